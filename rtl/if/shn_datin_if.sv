@@ -1,0 +1,15 @@
+// Inbound data beat broadcast
+
+interface shn_datin_if;
+  import shn_pkg::*;
+
+  logic         valid;
+  dat_in_flit_t flit;
+  logic         ready_dbuf;
+  logic         ready_wbb;
+
+  modport rx(output valid, output flit, input ready_dbuf, input ready_wbb);
+  modport dbuf(input valid, input flit, output ready_dbuf, input ready_wbb);
+  modport wbb(input valid, input flit, input ready_dbuf, output ready_wbb);
+  modport sink(input valid, input flit, input ready_dbuf, input ready_wbb);
+endinterface

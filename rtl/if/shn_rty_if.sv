@@ -1,0 +1,18 @@
+// Retry notification and credit grant
+
+interface shn_rty_if;
+  import shn_pkg::*;
+
+  logic               retry;
+  logic [AGENT_W-1:0] retry_agent;
+  logic               retry_qos;
+  logic               grant;
+  logic [AGENT_W-1:0] grant_agent;
+  logic               grant_qos;
+  logic               grant_ready;
+
+  modport trk(output retry, output retry_agent, output retry_qos,
+              input grant, input grant_agent, input grant_qos, output grant_ready);
+  modport rty(input retry, input retry_agent, input retry_qos,
+              output grant, output grant_agent, output grant_qos, input grant_ready);
+endinterface

@@ -1,0 +1,13 @@
+// Snoop completion of a tracker
+
+interface shn_snpdone_if;
+  import shn_pkg::*;
+
+  logic             valid;
+  logic [TRK_W-1:0] tracker;
+  logic             data;
+  logic             dirty;
+
+  modport snp(output valid, output tracker, output data, output dirty);
+  modport trk(input valid, input tracker, input data, input dirty);
+endinterface
