@@ -1,0 +1,167 @@
+=============
+Design Review
+=============
+
+The architecture was reviewed twice by working concrete cases through it, and
+every case that held is listed below with its fix and the test or run that
+covers it. Rows 1 to 10 come from the first review and rows 11 to 15 from
+the second. Tests marked "not yet written" do not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Test or run
+   * - 1
+     - A miss takes way W and waits about 120 cycles for its fill. A later
+       miss in the same set picks W as its victim. The back-invalidation
+       finds the first requester still in I, then the fill installs E. The
+       filter no longer lists that CA, and a second CA can be granted E on
+       stale memory. A forwarded read unique fails the same way.
+     - critical
+     - A way is busy while its line has an active tracker (successors
+       inherit the way record) or a lookup in the first three pipeline
+       stages. A busy way is never a victim, flushed or evicted for an
+       error. When every masked way is busy the lookup is replayed.
+     - dir_busy_way_fill (not yet written), ``make model`` (pipeline
+       model, not yet written)
+   * - 2
+     - A speculative memory read leaves early, then the lookup is replayed
+       behind a victim whose dirty data reaches memory later. The lookup
+       returns and uses the old fill.
+     - critical
+     - A replay cancels the speculative read and its data is discarded. The
+       lookup reads again when it re-enters.
+     - dir_replay_spec_read (not yet written)
+   * - 3
+     - Two CAs share a line and the pool is empty. One sharer's upgrade is
+       retried, another CA takes the line unique, and two readers turn the
+       entry broadcast. The upgrade then counts as listed and gets M without
+       data, so the unique owner's write is lost.
+     - critical
+     - A CA is listed only by a pointer, the vector or the owner field. An
+       upgrade from a CA not listed that way is served as a read unique with
+       data.
+     - dir_pool_exhaust_upgrade (not yet written), ``make model`` (message
+       model)
+   * - 4
+     - Lowering a partition's tracker minimum in mid-traffic made per-kind
+       counts promise more trackers than were free, so another partition
+       found none and a request resent after a credit grant could not be
+       admitted.
+     - critical
+     - Admission counts physical trackers: free trackers, holdings per
+       partition and per agent, and what is owed to other partitions'
+       minimums and to idle agents. A grant reserves one physical tracker.
+     - rand_cfg_rewrite (not yet written)
+   * - 5
+     - Two bits flip in the tag word of a line held in M. Invalidating the
+       way lost the line's holder, so a later reader got stale memory and
+       the dirty data was dropped as a stale write-back.
+     - critical
+     - The way is kept as poisoned. A miss in that set first invalidates its
+       own line everywhere through a broadcast victim, collecting dirty
+       data, and then proceeds as a true miss. Software clears poisoned ways
+       after flushing the caches.
+     - dir_tag_dbe_dirty (not yet written), ``make model`` (message model)
+   * - 6
+     - An upgrade got E while another sharer's invalidation still waited
+       behind a broadcast, so a writer and a stale reader coexisted. A
+       stream write released its line before its invalidation was
+       acknowledged, and a later write of the stream became visible first.
+     - critical
+     - No unique grant completes, no write unique ends and no atomic
+       executes before every invalidated holder has acknowledged.
+     - rand_sharing with the SWMR checker and dir_stream_slow_snoop (both
+       not yet written), ``make model`` (message model)
+   * - 7
+     - A forwarding snoop waited behind other partitions' snoops and behind
+       invalidation acknowledgments, and missed the 8-cycle budget from
+       acceptance.
+     - high
+     - Forwarding snoops leave at the last pipeline stage through their own
+       lane with a kept credit, alternating with the multicast queues. The
+       home completes a forwarded unique grant after the acknowledgments.
+       Acceptance is admission.
+     - perf_fwd_latency (not yet written)
+   * - 8
+     - Shared reads of full-map entries needed a read and a write of a
+       one-port pool RAM in every cycle and ran at half rate.
+     - high
+     - The pool and its free list use one-read one-write RAM, read in the
+       third stage and written in the fourth, with a same-index bypass.
+     - perf_fullmap_hits (not yet written)
+   * - 9
+     - Fifteen agents saturate memory reads and a victim agent requests at
+       5%. Round-robin gives the victim one grant in sixteen, below its
+       offered rate, so its wait grows without bound.
+     - high
+     - Each class has a first-retry FIFO that is served before the
+       round-robin FIFO.
+     - perf_retry_fairness (not yet written)
+   * - 10
+     - A flush of a set with 16 in-range ways needed 16 victim entries in one
+       operation and replayed forever.
+     - high
+     - A flush operation evicts at most one way, and the walker repeats the
+       set until no in-range way is left.
+     - dir_flush_full_set (not yet written)
+   * - 11
+     - A stream writes line D in one home slice and then flag F in another.
+       The first slice sent the ordering acknowledgment at admission while
+       the write of D still waited behind a read and a sharer still held D.
+       The second slice completed F at once. A CA read the new F and then
+       the old D from its own cache.
+     - critical
+     - The ordering acknowledgment is sent only when the write is the
+       active transaction on its line and every cached copy has acknowledged
+       invalidation. The data-buffer grant stays at admission. Not built in
+       the current release.
+     - dir_stream_cross_slice (not yet written)
+   * - 12
+     - Four hot lines, each with a chain of read uniques, keep every way of a
+       four-way mask busy. A miss in that set is replayed each time a
+       transaction ends, but every way record passes to a successor, so the
+       miss waits without bound while holding its tracker.
+     - high
+     - The set is reserved for the oldest lookup replayed for this cause.
+       Requests for the reserved way's line admitted later wait behind its
+       eviction instead of joining the chain. Not built in the current
+       release.
+     - dir_busy_way_starve (not yet written)
+   * - 13
+     - A tag word of a line held in M by one CA loses two bits while the
+       line's way is busy with a chained read. The way is not yet poisoned,
+       so the read misses and grants E on stale memory. On an idle way the
+       line was poisoned, but the dirty data stayed in the cache with no
+       snoop sent.
+     - critical
+     - Each row keeps the XOR of its 16 tag words. A single lost tag word is
+       rebuilt before the tag compare, and the entry is then evicted as for
+       a state-word error. A way is poisoned only when the rebuild is
+       impossible.
+     - dir_tag_dbe_busy (not yet written)
+   * - 14
+     - Four partitions of five agents with minimums of 10. One partition
+       fills while the agents of the other three hold one tracker each, and
+       those trackers then end. An agent of a partition that holds nothing
+       is refused although 30 trackers are free, because releasing an
+       agent's first tracker restored two debts while freeing one tracker.
+     - high
+     - An agent's first tracker does not count towards its partition's
+       minimum, so a release adds at most one to what is owed.
+     - dir_admit_first_tracker (not yet written)
+   * - 15
+     - Chained atomics or partial writes on one line each waited for the
+       predecessor's memory write response and then read memory again.
+       Twenty compare-and-swap increments on one counter took about 4,800
+       cycles, beyond the 2,000-cycle completion limit.
+     - high
+     - A successor is woken when the line is final in the data buffer and
+       takes its data from there. The chain's memory writes are issued in
+       order. Not built in the current release.
+     - dir_amo_chain_latency (not yet written)

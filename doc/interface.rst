@@ -1,0 +1,1773 @@
+==================================
+Salween-HN Interface Specification
+==================================
+
+Salween-HN is one home slice of a coherent fabric. It is the point of
+coherence and serialization for the lines whose addresses hash to it. It
+serves 16 caching agents (CA, agent IDs 0 to 15), each with a MOESI cache of
+64-byte lines, and four I/O-coherent agents (IO, agent IDs 16 to 19) that read
+and write coherently but never cache. The home tracks which CAs hold each line
+in a 2,048-set, 16-way snoop filter, runs every transaction in one of 128
+trackers, reaches memory through an AXI4 master and is configured through an
+APB4 slave.
+
+This document specifies what you see at the ports and registers. You can build
+the agent models, the memory model, the reference model and the checkers from
+it without reading the RTL. Field names, widths and encodings match the RTL
+package ``shn_pkg``.
+
+The design has one clock (``clk``, 360 MHz) and one synchronous, active-low
+reset (``rst_n``). Every port signal is sampled on the rising edge of ``clk``.
+
+Fabric port
+===========
+
+The fabric port connects the home to all 20 agents. Each flit carries the
+agent ID of its source or destination, and the fabric routes it. Data sent
+from one agent to another (direct cache-to-cache transfer) never crosses this
+port.
+
+Channels and credits
+--------------------
+
+The port has seven channels. Each channel carries at most one flit per cycle,
+signalled by a valid bit, and has no ready signal. A sender may send a flit
+only while it holds a credit for that channel, and the flit uses one credit.
+Every credit counter starts full when reset ends, so a flit may be sent in the
+first cycle after reset. The receiver returns credits with one-cycle pulses,
+at most one per channel per cycle. While ``rst_n`` is low the home returns no
+credit, accepts no flit and sends no flit.
+
+.. list-table:: Channels
+   :header-rows: 1
+   :widths: 10 12 28 18 10 22
+
+   * - Channel
+     - Direction
+     - Top ports
+     - Credits held by
+     - Initial credits
+     - Credit return
+   * - REQ
+     - agent to home
+     - ``req_valid``, ``req_flit[74:0]``
+     - each agent (one counter per agent)
+     - 4 per agent
+     - CRD channel
+   * - CRD
+     - home to agent
+     - ``crd_valid``, ``crd_agent[4:0]``
+     - none
+     - none
+     - none
+   * - RSP_IN
+     - agent to home
+     - ``rsp_in_valid``, ``rsp_in_flit[16:0]``
+     - fabric (one pool)
+     - 16
+     - ``rsp_in_crd_rtn``
+   * - DAT_IN
+     - agent to home
+     - ``dat_in_valid``, ``dat_in_flit[303:0]``
+     - fabric (one pool)
+     - 16 beats
+     - ``dat_in_crd_rtn``
+   * - SNP
+     - home to agent
+     - ``snp_valid``, ``snp_flit[70:0]``
+     - home
+     - 16
+     - ``snp_crd_rtn``
+   * - RSP_OUT
+     - home to agent
+     - ``rsp_out_valid``, ``rsp_out_flit[27:0]``
+     - home
+     - 16
+     - ``rsp_out_crd_rtn``
+   * - DAT_OUT
+     - home to agent
+     - ``dat_out_valid``, ``dat_out_flit[280:0]``
+     - home
+     - 16 beats
+     - ``dat_out_crd_rtn``
+
+Each agent owns four request credits, which match its four entries in the
+home's 80-entry request buffer. A CRD pulse (``crd_valid`` high) returns one
+request credit to the agent named by ``crd_agent``. The home returns it when
+the request leaves the request buffer, whether the request is then admitted,
+retried or dropped as an error.
+
+The home returns an RSP_IN credit after it has taken the flit, and RSP_IN is
+never held back by anything else. The home returns a DAT_IN credit when the
+beat has left its 16-beat inbound buffer for the data buffer or the write-back
+buffer. Because the home asks for data only after it has reserved the space
+for it, inbound data never waits for an outbound channel.
+
+The home keeps one of its 16 SNP credits for forwarding snoops. The fabric
+must return SNP, RSP_OUT and DAT_OUT credits without waiting for anything on
+the inbound channels.
+
+Flit formats
+------------
+
+Every flit is a packed vector. Fields are listed most significant first. A
+field that a message does not use is sent as zero, and the home ignores it on
+inbound flits.
+
+.. list-table:: REQ flit (75 bits)
+   :header-rows: 1
+   :widths: 16 12 8 64
+
+   * - Field
+     - Bits
+     - Width
+     - Meaning
+   * - ``opcode``
+     - [74:71]
+     - 4
+     - request opcode (``req_op_e``)
+   * - ``src``
+     - [70:66]
+     - 5
+     - requesting agent
+   * - ``txn``
+     - [65:58]
+     - 8
+     - the agent's transaction ID, returned in every answer
+   * - ``addr``
+     - [57:10]
+     - 48
+     - byte address. Bits [5:0] are zero except for atomics. The line
+       address is ``addr[47:6]``.
+   * - ``qos``
+     - [9]
+     - 1
+     - QoS class, 0 or 1
+   * - ``allow_retry``
+     - [8]
+     - 1
+     - 1 for a fresh request. 0 for a request resent after a credit grant.
+   * - ``stream``
+     - [7:3]
+     - 5
+     - write stream (``REQ_WR_FULL`` and ``REQ_WR_PARTIAL`` only)
+   * - ``amo``
+     - [2:0]
+     - 3
+     - atomic operation (``REQ_ATOMIC`` only, ``amo_op_e``)
+
+.. list-table:: SNP flit (71 bits)
+   :header-rows: 1
+   :widths: 16 12 8 64
+
+   * - Field
+     - Bits
+     - Width
+     - Meaning
+   * - ``opcode``
+     - [70:68]
+     - 3
+     - snoop opcode (``snp_op_e``)
+   * - ``dst``
+     - [67:63]
+     - 5
+     - snooped CA, 0 to 15
+   * - ``htid``
+     - [62:55]
+     - 8
+     - home transaction ID, to be echoed in the answer
+   * - ``line``
+     - [54:13]
+     - 42
+     - line address
+   * - ``fwd_agent``
+     - [12:8]
+     - 5
+     - requester that receives forwarded data (forwarding snoops only)
+   * - ``fwd_txn``
+     - [7:0]
+     - 8
+     - requester's ``txn`` (forwarding snoops only)
+
+.. list-table:: RSP_IN flit (17 bits)
+   :header-rows: 1
+   :widths: 16 12 8 64
+
+   * - Field
+     - Bits
+     - Width
+     - Meaning
+   * - ``opcode``
+     - [16:14]
+     - 3
+     - response opcode (``rsp_in_op_e``)
+   * - ``src``
+     - [13:9]
+     - 5
+     - responding agent
+   * - ``htid``
+     - [8:1]
+     - 8
+     - home transaction ID of the snoop or of the completed transaction
+   * - ``dirty``
+     - [0]
+     - 1
+     - ``RSPI_SNP_DATA`` only: 1 when the returned line was in M or O
+
+.. list-table:: DAT_IN flit (304 bits, one beat)
+   :header-rows: 1
+   :widths: 16 12 8 64
+
+   * - Field
+     - Bits
+     - Width
+     - Meaning
+   * - ``src``
+     - [303:299]
+     - 5
+     - sending agent
+   * - ``htid``
+     - [298:291]
+     - 8
+     - home transaction ID from the data-buffer grant or the snoop
+   * - ``beat``
+     - [290]
+     - 1
+     - 0 for line bytes 0 to 31, 1 for bytes 32 to 63
+   * - ``kind``
+     - [289]
+     - 1
+     - ``DATI_WRITE`` (0) or ``DATI_SNOOP`` (1)
+   * - ``dirty``
+     - [288]
+     - 1
+     - snoop beats: copy of the ``dirty`` bit of ``RSPI_SNP_DATA``. Zero on
+       write beats. The home uses the RSP_IN copy.
+   * - ``be``
+     - [287:256]
+     - 32
+     - byte enables, bit *i* for byte *i* of the beat
+   * - ``data``
+     - [255:0]
+     - 256
+     - data, byte *i* in bits [8\ *i*\ +7 : 8\ *i*]
+
+.. list-table:: RSP_OUT flit (28 bits)
+   :header-rows: 1
+   :widths: 16 12 8 64
+
+   * - Field
+     - Bits
+     - Width
+     - Meaning
+   * - ``opcode``
+     - [27:25]
+     - 3
+     - response opcode (``rsp_out_op_e``)
+   * - ``dst``
+     - [24:20]
+     - 5
+     - agent addressed
+   * - ``txn``
+     - [19:12]
+     - 8
+     - the request's ``txn`` (zero in ``RSPO_CREDIT_GRANT``)
+   * - ``htid``
+     - [11:4]
+     - 8
+     - home transaction ID (the tracker of the request)
+   * - ``state``
+     - [3:2]
+     - 2
+     - granted state (``grant_e``), ``RSPO_COMP`` only
+   * - ``qos``
+     - [1]
+     - 1
+     - class of a retry or credit grant
+   * - ``err``
+     - [0]
+     - 1
+     - ``RSPO_WRITE_COMP`` only: the memory write or the merged data failed
+
+.. list-table:: DAT_OUT flit (281 bits, one beat)
+   :header-rows: 1
+   :widths: 16 12 8 64
+
+   * - Field
+     - Bits
+     - Width
+     - Meaning
+   * - ``dst``
+     - [280:276]
+     - 5
+     - receiving agent
+   * - ``txn``
+     - [275:268]
+     - 8
+     - the request's ``txn``
+   * - ``htid``
+     - [267:260]
+     - 8
+     - home transaction ID, to be echoed in ``RSPI_COMP_ACK``
+   * - ``beat``
+     - [259]
+     - 1
+     - 0 for line bytes 0 to 31, 1 for bytes 32 to 63
+   * - ``state``
+     - [258:257]
+     - 2
+     - granted state (``grant_e``)
+   * - ``err``
+     - [256]
+     - 1
+     - the data is not valid (memory read error or uncorrectable data
+       buffer error)
+   * - ``data``
+     - [255:0]
+     - 256
+     - data, byte *i* in bits [8\ *i*\ +7 : 8\ *i*]
+
+A line is two beats. Multi-byte values are little-endian. Forwarded data uses
+the DAT_OUT format with ``dst`` and ``txn`` taken from the snoop's
+``fwd_agent`` and ``fwd_txn``, the snoop's ``htid``, and ``err`` zero. The two
+beats of a line may arrive in either order, and beats of different lines may
+interleave. This holds for DAT_IN, DAT_OUT and forwarded data.
+
+Encodings
+---------
+
+.. list-table:: Request opcodes (``req_op_e``)
+   :header-rows: 1
+   :widths: 22 8 14 56
+
+   * - Opcode
+     - Value
+     - Sent by
+     - Meaning
+   * - ``REQ_RD_SHARED``
+     - 4'h1
+     - CA in I
+     - read a copy. Granted S, or E when no other CA holds the line.
+   * - ``REQ_RD_UNIQUE``
+     - 4'h2
+     - CA in I
+     - read with ownership. Granted E or M.
+   * - ``REQ_UPGRADE``
+     - 4'h3
+     - CA in S or O
+     - obtain ownership of a held copy. Granted E or M, with data if the
+       copy was lost on the way.
+   * - ``REQ_WRITE_BACK``
+     - 4'h4
+     - CA in M or O
+     - write back and drop the line
+   * - ``REQ_EVICT``
+     - 4'h5
+     - CA in S or E
+     - drop a clean line
+   * - ``REQ_RD_ONCE``
+     - 4'h8
+     - IO
+     - read a snapshot, nothing cached
+   * - ``REQ_WR_FULL``
+     - 4'h9
+     - IO
+     - write unique, every byte of the line
+   * - ``REQ_WR_PARTIAL``
+     - 4'hA
+     - IO
+     - write unique, bytes selected by the byte enables
+   * - ``REQ_ATOMIC``
+     - 4'hC
+     - any agent
+     - 64-bit atomic executed at the home
+
+Every other request opcode is reserved.
+
+.. list-table:: Atomic operations (``amo_op_e``)
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Operation
+     - Value
+     - New value of the doubleword
+   * - ``AMO_ADD``
+     - 0
+     - old + operand, modulo 2\ :sup:`64`
+   * - ``AMO_SMIN``
+     - 1
+     - the smaller of old and operand, as signed 64-bit integers
+   * - ``AMO_SMAX``
+     - 2
+     - the larger, signed
+   * - ``AMO_UMIN``
+     - 3
+     - the smaller, unsigned
+   * - ``AMO_UMAX``
+     - 4
+     - the larger, unsigned
+   * - ``AMO_SWAP``
+     - 5
+     - operand
+   * - ``AMO_CAS``
+     - 6
+     - swap value if old equals the compare value, else old
+
+Value 7 is reserved.
+
+.. list-table:: Snoop opcodes (``snp_op_e``)
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Opcode
+     - Value
+     - The snooped CA must
+   * - ``SNP_FWD_SHARED``
+     - 1
+     - send the line to ``fwd_agent`` with state S, end in O, answer
+       ``RSPI_SNP_FWD``
+   * - ``SNP_FWD_UNIQUE``
+     - 2
+     - send the line to ``fwd_agent`` with state M, end in I, answer
+       ``RSPI_SNP_FWD``
+   * - ``SNP_FWD_ONCE``
+     - 3
+     - send the line to ``fwd_agent`` with state I, keep its own state,
+       answer ``RSPI_SNP_FWD``
+   * - ``SNP_INV``
+     - 4
+     - end in I without sending data, answer ``RSPI_SNP_ACK``
+   * - ``SNP_INV_HOME``
+     - 5
+     - end in I. From M, E or O, answer ``RSPI_SNP_DATA`` and send the line
+       to the home. From S or I, answer ``RSPI_SNP_ACK``.
+
+.. list-table:: Inbound response opcodes (``rsp_in_op_e``)
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Opcode
+     - Value
+     - Meaning
+   * - ``RSPI_SNP_ACK``
+     - 1
+     - snoop done, nothing sent. The line is now I, or unchanged after
+       ``SNP_FWD_ONCE``.
+   * - ``RSPI_SNP_FWD``
+     - 2
+     - forwarding snoop done, both beats sent to the requester
+   * - ``RSPI_SNP_DATA``
+     - 3
+     - snoop done, two DAT_IN beats of kind ``DATI_SNOOP`` with the same
+       ``htid`` are sent. ``dirty`` is 1 when the line was in M or O.
+   * - ``RSPI_COMP_ACK``
+     - 4
+     - the requester has received everything owed for its
+       ``REQ_RD_SHARED``, ``REQ_RD_UNIQUE``, ``REQ_UPGRADE`` or
+       ``REQ_RD_ONCE``
+
+.. list-table:: Outbound response opcodes (``rsp_out_op_e``)
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Opcode
+     - Value
+     - Meaning
+   * - ``RSPO_COMP``
+     - 1
+     - completion with ``state``: E or M for an upgrade, M for a read unique
+       whose data was forwarded, I for an evict
+   * - ``RSPO_COMP_STALE``
+     - 2
+     - write-back from a CA that is no longer the owner. Drop the data and
+       send nothing.
+   * - ``RSPO_DBUF_GRANT``
+     - 3
+     - send your data now, with this ``htid``: write-back data, I/O write
+       data or atomic operands
+   * - ``RSPO_ORDER_ACK``
+     - 4
+     - the I/O write is ordered. The next write of its stream may be sent.
+   * - ``RSPO_WRITE_COMP``
+     - 5
+     - final completion of an I/O write
+   * - ``RSPO_RETRY``
+     - 6
+     - request refused. Keep it and wait for a credit grant of class
+       ``qos``.
+   * - ``RSPO_CREDIT_GRANT``
+     - 7
+     - one retried request of class ``qos`` may be resent with
+       ``allow_retry`` clear
+
+Value 0 of every response and snoop opcode is reserved.
+
+.. list-table:: Other encodings
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Values
+   * - ``state`` (``grant_e``)
+     - ``ST_I`` = 0, ``ST_S`` = 1, ``ST_E`` = 2, ``ST_M`` = 3
+   * - ``kind`` (``dat_in_kind_e``)
+     - ``DATI_WRITE`` = 0 (write-back, I/O write or atomic operand, bytes
+       selected by ``be``), ``DATI_SNOOP`` = 1 (snoop data, full line)
+   * - ``htid``
+     - 0 to 127 name a tracker, 128 to 143 a victim entry
+
+Agent rules
+-----------
+
+The home relies on the following rules. The agent models must obey them, and
+a checker in the testbench should flag any breach.
+
+#. An agent does not reuse a ``txn`` while a transaction with that ``txn`` is
+   outstanding. A retried request keeps its ``txn`` until it is resent and
+   completed.
+#. A CA sends ``REQ_RD_SHARED`` and ``REQ_RD_UNIQUE`` only for a line it holds
+   in I, ``REQ_UPGRADE`` only from S or O, ``REQ_WRITE_BACK`` only from M or O,
+   and ``REQ_EVICT`` only from S or E. ``REQ_RD_ONCE``, ``REQ_WR_FULL`` and
+   ``REQ_WR_PARTIAL`` come only from IO agents. ``REQ_ATOMIC`` may come from
+   any agent in any state, and the home invalidates the requester's own copy
+   too.
+#. A CA has at most one outstanding request per line, and sends no new
+   request for a line while it has an eviction of that line outstanding.
+   A write-back is outstanding until its data has been sent or
+   ``RSPO_COMP_STALE`` has arrived, and an evict until ``RSPO_COMP``.
+#. A CA reports every eviction, with ``REQ_EVICT`` for S or E and
+   ``REQ_WRITE_BACK`` for M or O. Until the home answers, the line stays in the
+   CA's eviction buffer and snoops are answered from there. A CA may change E
+   to M silently, and nothing else silently.
+#. A CA answers every snoop without waiting for any of its own requests, as
+   in the table below. A snoop of a line that the CA has requested but not yet
+   received is answered at once from the current state (I for a read, S or O
+   for an upgrade).
+#. An agent always sinks RSP_OUT, DAT_OUT and forwarded data, and the fabric
+   returns their credits whatever the state of the inbound channels.
+#. An agent sends ``RSPI_COMP_ACK`` (with the ``htid`` it received) after it
+   has received everything its ``REQ_RD_SHARED``, ``REQ_RD_UNIQUE``,
+   ``REQ_UPGRADE`` or ``REQ_RD_ONCE`` is owed. A unique grant whose data was
+   forwarded is owed both the forwarded beats and ``RSPO_COMP`` from the home.
+   The CA may read the forwarded data at once, but it neither writes the line
+   nor sends ``RSPI_COMP_ACK`` before both have arrived.
+#. An agent sends DAT_IN write beats only after ``RSPO_DBUF_GRANT`` and with
+   its ``htid``, and snoop beats only for a snoop it answered with
+   ``RSPI_SNP_DATA``.
+#. A CA with an upgrade outstanding accepts either answer: ``RSPO_COMP``
+   without data, or data (two DAT_OUT beats, or forwarded beats followed by
+   ``RSPO_COMP``) when its copy was invalidated while the upgrade was in
+   flight.
+#. An IO agent sends the next write of a stream only after
+   ``RSPO_ORDER_ACK`` for the previous write of that stream.
+#. After ``RSPO_RETRY`` an agent keeps the request and resends it only after
+   a ``RSPO_CREDIT_GRANT`` of the same class. For each credit grant it sends
+   exactly one retried request of that class, with ``allow_retry`` clear,
+   and it may choose which. Every retried request is resent in the end.
+
+.. list-table:: Snoop answers of a CA
+   :header-rows: 1
+   :widths: 20 14 46 20
+
+   * - Snoop
+     - CA state
+     - CA sends
+     - CA ends in
+   * - ``SNP_FWD_SHARED``
+     - M, E or O
+     - two beats to ``fwd_agent`` with state S, then ``RSPI_SNP_FWD``
+     - O
+   * - ``SNP_FWD_UNIQUE``
+     - M, E or O
+     - two beats to ``fwd_agent`` with state M, then ``RSPI_SNP_FWD``
+     - I
+   * - ``SNP_FWD_ONCE``
+     - M, E or O
+     - two beats to ``fwd_agent`` with state I, then ``RSPI_SNP_FWD``
+     - unchanged
+   * - ``SNP_INV``
+     - any
+     - ``RSPI_SNP_ACK``
+     - I
+   * - ``SNP_INV_HOME``
+     - M or O
+     - ``RSPI_SNP_DATA`` with ``dirty`` 1, two ``DATI_SNOOP`` beats with all
+       byte enables set
+     - I
+   * - ``SNP_INV_HOME``
+     - E
+     - ``RSPI_SNP_DATA`` with ``dirty`` 0, two ``DATI_SNOOP`` beats
+     - I
+   * - ``SNP_INV_HOME``
+     - S or I
+     - ``RSPI_SNP_ACK``
+     - I
+
+The home sends a forwarding snoop only to the CA its filter names as owner,
+and that CA holds the line in M, E or O (possibly in its eviction buffer). A
+CA that receives a forwarding snoop in S or I has found a home fault and
+answers ``RSPI_SNP_ACK``, which the home logs as a protocol error.
+
+Message flows
+-------------
+
+The table lists what you see on the port for each request on its main path.
+Arrows name the sender and receiver. "Home" messages to the requester use its
+``txn`` and the request's tracker as ``htid``. Which snoops are sent, and the
+granted state, depend on the filter state found (see Transactions).
+
+.. list-table:: Message flows
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Request and case
+     - Messages in order
+   * - ``REQ_RD_SHARED``, owner X
+     - home to X ``SNP_FWD_SHARED``. X to requester two beats (S), X to home
+       ``RSPI_SNP_FWD``. Requester to home ``RSPI_COMP_ACK`` after both
+       beats.
+   * - ``REQ_RD_SHARED``, no owner
+     - home to requester two DAT_OUT beats (S, or E on a miss). Requester to
+       home ``RSPI_COMP_ACK``.
+   * - ``REQ_RD_UNIQUE``, owner X
+     - home to X ``SNP_FWD_UNIQUE`` and to every other holder ``SNP_INV``,
+       in the same cycle or in any order. X to requester two beats (M). Every
+       snooped CA answers. Home to requester ``RSPO_COMP`` (M) after the last
+       answer. Requester to home ``RSPI_COMP_ACK`` after the beats and the
+       completion.
+   * - ``REQ_RD_UNIQUE``, no owner
+     - home to every holder ``SNP_INV``. Home to requester two DAT_OUT beats
+       (E) after every acknowledgment. Requester ``RSPI_COMP_ACK``.
+   * - ``REQ_UPGRADE``, requester listed
+     - home to every other holder ``SNP_INV``. Home to requester
+       ``RSPO_COMP`` (M if there was an owner, else E) after every
+       acknowledgment. Requester ``RSPI_COMP_ACK``.
+   * - ``REQ_UPGRADE``, requester not listed
+     - as ``REQ_RD_UNIQUE``, with data
+   * - ``REQ_WRITE_BACK`` from the owner
+     - home to requester ``RSPO_DBUF_GRANT``. Requester to home two DAT_IN
+       beats (``DATI_WRITE``, all byte enables set). The requester's part
+       ends there.
+   * - ``REQ_WRITE_BACK`` from a non-owner
+     - home to requester ``RSPO_COMP_STALE``
+   * - ``REQ_EVICT``
+     - home to requester ``RSPO_COMP`` (I)
+   * - ``REQ_RD_ONCE``, owner X
+     - home to X ``SNP_FWD_ONCE``. X to requester two beats (I), X to home
+       ``RSPI_SNP_FWD``. Requester ``RSPI_COMP_ACK``.
+   * - ``REQ_RD_ONCE``, no owner
+     - home to requester two DAT_OUT beats (I). Requester ``RSPI_COMP_ACK``.
+   * - ``REQ_WR_FULL``, ``REQ_WR_PARTIAL``
+     - home to requester ``RSPO_DBUF_GRANT`` at admission. Requester to home
+       two DAT_IN beats (``DATI_WRITE``). Home to holders ``SNP_INV``, and
+       for a partial write ``SNP_INV_HOME`` to the owner. Home to requester
+       ``RSPO_ORDER_ACK``, then ``RSPO_WRITE_COMP`` after the memory write.
+   * - ``REQ_ATOMIC``
+     - home to requester ``RSPO_DBUF_GRANT`` at admission. Requester to home
+       one DAT_IN beat with the operands. Home to holders ``SNP_INV``, to
+       the owner ``SNP_INV_HOME``. Home to requester one DAT_OUT beat with
+       the old value (state I).
+   * - Refused request
+     - home to requester ``RSPO_RETRY`` (``qos`` of the request). Later home
+       to requester ``RSPO_CREDIT_GRANT`` (``qos``). Requester resends one
+       retried request of that class with ``allow_retry`` clear.
+   * - Victim (back-invalidation)
+     - home to every non-owner holder ``SNP_INV`` and to the owner
+       ``SNP_INV_HOME``, or ``SNP_INV_HOME`` to all 16 CAs for a broadcast
+       entry, with ``htid`` 128 to 143. Dirty data goes to memory.
+
+An atomic and a write-back are not acknowledged with ``RSPI_COMP_ACK``. The
+DAT_OUT beat with the old value is the atomic's only answer, and the data-
+buffer grant is the last message of a write-back that the CA sees.
+
+Transactions
+============
+
+Filter entry
+------------
+
+For every line that a CA may hold, the filter keeps one entry. You cannot read
+the filter from a port, but its content decides every snoop, and a checker
+can compare it with the agents' caches. The entry has an owner field and a
+sharer set. The owner field names the one CA that may hold the line in M, E or
+O, which is the CA that supplies data. It is exact in every mode. The sharer
+set lists the other holders and never includes the owner. A CA counts as
+listed only when the owner field or the sharer set names it.
+
+.. list-table:: Entry modes
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Mode
+     - Sharer set
+   * - Pointer
+     - up to two sharers, each in a pointer
+   * - Full map
+     - a 16-bit vector taken from the 1,024-vector pool
+   * - Broadcast
+     - unknown. Any CA may hold the line in S, and only the owner is listed.
+   * - Poisoned
+     - the tag word was lost. The way matches no line and is never a victim.
+
+The filter follows these rules:
+
+* A third sharer takes a vector from the pool, and the entry moves to full
+  map. When the pool is empty, or the partition already holds its pool limit
+  of vectors, the entry becomes broadcast instead.
+* A vector is released when the sharers drop to two or fewer (the entry
+  returns to pointer mode) or when the entry is invalidated.
+* An entry leaves broadcast mode only when a unique request makes the
+  requester the sole holder, or when the entry is invalidated.
+* An entry with no owner and no sharers is invalidated.
+* Holders are added at lookup, before any data is sent, and removed only by
+  an eviction that the home has processed or by an invalidating snoop. The
+  filter is therefore a superset of the CAs' lines at every moment.
+* Only ``REQ_RD_SHARED``, ``REQ_RD_UNIQUE`` and an unlisted ``REQ_UPGRADE``
+  allocate an entry on a miss. The new entry takes the requester's partition.
+* The victim way is chosen by pseudo-LRU among the ways of the partition's
+  way mask that are neither busy nor poisoned, and an invalid way is taken
+  first. A valid victim is back-invalidated through the victim buffer.
+* A way is busy while its line has an active tracker or is in the first
+  three pipeline stages. A busy way is never chosen as a victim, flushed or
+  evicted for an error.
+
+Every request on a line waits behind the older transactions on that line (see
+Ordering). The state found is the state that all older transactions left.
+
+Home actions
+------------
+
+In the table R is the requester, X the owner and "sharers" the sharer set
+without R. "Every other CA" means all 16 CAs except R and X, and applies when
+the entry is broadcast. A tracker's end frees it and wakes the next request on
+its line. Snoops, the speculative memory read and the filter update are all
+decided at lookup.
+
+.. list-table:: Home actions by request and filter state
+   :header-rows: 1
+   :widths: 13 15 22 16 16 18
+
+   * - Request
+     - Filter state found
+     - Snoops
+     - Answer to R (state, data source)
+     - Filter after lookup
+     - Tracker ends at
+   * - ``REQ_RD_SHARED``
+     - owner X
+     - ``SNP_FWD_SHARED`` to X
+     - S, forwarded by X
+     - R added to sharers, X stays owner (in O)
+     - ``RSPI_SNP_FWD`` and ``RSPI_COMP_ACK``
+   * - ``REQ_RD_SHARED``
+     - sharers, no owner
+     - none
+     - S, memory
+     - R added to sharers (broadcast stays broadcast)
+     - ``RSPI_COMP_ACK``
+   * - ``REQ_RD_SHARED``
+     - miss
+     - none
+     - E, memory
+     - new entry, R owner
+     - ``RSPI_COMP_ACK``
+   * - ``REQ_RD_UNIQUE``
+     - owner X
+     - ``SNP_FWD_UNIQUE`` to X, ``SNP_INV`` to sharers (every other CA if
+       broadcast)
+     - M, forwarded by X, and ``RSPO_COMP`` (M) after every answer
+     - R sole owner, pointer mode
+     - every answer and ``RSPI_COMP_ACK``
+   * - ``REQ_RD_UNIQUE``
+     - sharers, no owner
+     - ``SNP_INV`` to sharers (every CA but R if broadcast)
+     - E, memory, sent after every answer
+     - R sole owner, pointer mode
+     - ``RSPI_COMP_ACK``
+   * - ``REQ_RD_UNIQUE``
+     - miss
+     - none
+     - E, memory
+     - new entry, R owner
+     - ``RSPI_COMP_ACK``
+   * - ``REQ_UPGRADE``
+     - R is owner (in O)
+     - ``SNP_INV`` to sharers (every CA but R if broadcast)
+     - ``RSPO_COMP`` M, no data, after every answer
+     - R sole owner
+     - ``RSPI_COMP_ACK``
+   * - ``REQ_UPGRADE``
+     - R a listed sharer, owner X
+     - ``SNP_INV`` to X and the sharers
+     - ``RSPO_COMP`` M, no data, after every answer
+     - R sole owner
+     - ``RSPI_COMP_ACK``
+   * - ``REQ_UPGRADE``
+     - R a listed sharer, no owner
+     - ``SNP_INV`` to the sharers
+     - ``RSPO_COMP`` E, no data, after every answer
+     - R sole owner
+     - ``RSPI_COMP_ACK``
+   * - ``REQ_UPGRADE``
+     - R not listed (lost its copy, broadcast entry without R as owner, or
+       miss)
+     - as ``REQ_RD_UNIQUE``
+     - as ``REQ_RD_UNIQUE``, with data
+     - as ``REQ_RD_UNIQUE``
+     - as ``REQ_RD_UNIQUE``
+   * - ``REQ_WRITE_BACK``
+     - R is owner
+     - none
+     - ``RSPO_DBUF_GRANT``, data from R written to memory
+     - owner cleared. Entry invalidated if no sharers remain.
+     - AXI write response
+   * - ``REQ_WRITE_BACK``
+     - R not owner (stale)
+     - none
+     - ``RSPO_COMP_STALE``
+     - unchanged
+     - response sent
+   * - ``REQ_EVICT``
+     - R is owner (in E)
+     - none
+     - ``RSPO_COMP`` I
+     - owner cleared. Entry invalidated if no sharers remain.
+     - response sent
+   * - ``REQ_EVICT``
+     - R a listed sharer
+     - none
+     - ``RSPO_COMP`` I
+     - R removed, vector released at two sharers or fewer
+     - response sent
+   * - ``REQ_EVICT``
+     - R not listed
+     - none
+     - ``RSPO_COMP`` I
+     - unchanged
+     - response sent
+   * - ``REQ_RD_ONCE``
+     - owner X
+     - ``SNP_FWD_ONCE`` to X
+     - I, forwarded by X, X keeps its state
+     - unchanged
+     - ``RSPI_SNP_FWD`` and ``RSPI_COMP_ACK``
+   * - ``REQ_RD_ONCE``
+     - no owner, or miss
+     - none
+     - I, memory
+     - unchanged, nothing allocated
+     - ``RSPI_COMP_ACK``
+   * - ``REQ_WR_FULL``
+     - any
+     - ``SNP_INV`` to every holder, the owner included (all 16 CAs if
+       broadcast). The owner's data is dropped.
+     - see I/O writes
+     - entry invalidated
+     - AXI write response and ``RSPO_WRITE_COMP`` sent
+   * - ``REQ_WR_PARTIAL``
+     - any
+     - ``SNP_INV_HOME`` to X, ``SNP_INV`` to sharers (every other CA if
+       broadcast)
+     - see I/O writes. Merged over X's line, or over memory if no owner.
+     - entry invalidated
+     - AXI write response and ``RSPO_WRITE_COMP`` sent
+   * - ``REQ_ATOMIC``
+     - any
+     - as ``REQ_WR_PARTIAL``, R included when listed
+     - see Atomics. Executed on X's line, or on memory if no owner.
+     - entry invalidated
+     - AXI write response
+   * - Victim, flush
+     - (entry removed)
+     - ``SNP_INV_HOME`` to X, ``SNP_INV`` to sharers, or ``SNP_INV_HOME``
+       to all 16 CAs if broadcast
+     - none. Dirty data (``dirty`` 1) is written to memory.
+     - entry already removed
+     - every answer and, if written, the AXI write response
+
+A full-line write drops the owner's data because every byte is replaced. A
+CA answers ``SNP_INV_HOME`` from E with clean data, which the home uses for a
+merge or an atomic but does not write to memory on its own.
+
+Cases worth a directed test
+---------------------------
+
+Upgrade that lost its copy
+  A CA in S sends ``REQ_UPGRADE`` while an older unique request on the line
+  invalidates it. The CA answers ``RSPI_SNP_ACK`` at once and holds I. When
+  the upgrade is looked up, the CA is not listed, so the home treats it as a
+  read unique and sends data. The same applies when the pool ran out and the
+  entry went broadcast: an upgrade from a CA that only the broadcast covers
+  always receives data.
+
+Stale write-back
+  A CA in M or O sends ``REQ_WRITE_BACK`` and, before it is looked up, an
+  older transaction takes the line with ``SNP_FWD_UNIQUE``, ``SNP_INV`` or
+  ``SNP_INV_HOME``. The CA answers from its eviction buffer and ends in I.
+  The write-back then finds another owner, or none, and gets
+  ``RSPO_COMP_STALE``. After ``SNP_FWD_SHARED`` the CA is still the owner, so
+  its write-back proceeds and writes memory.
+
+Evict from the owner
+  A CA in E sends ``REQ_EVICT``. The owner field is cleared and no data is
+  written, because the line is clean. If an older ``REQ_RD_SHARED`` forwarded
+  the line from the eviction buffer first, the CA is owner in O with clean
+  data, and the evict still only clears the owner.
+
+Forwarded unique grant
+  The owner's data may reach the requester before the invalidations are
+  acknowledged. The requester can read it, but it writes the line and sends
+  ``RSPI_COMP_ACK`` only after ``RSPO_COMP`` (M), which the home sends after
+  the last snoop answer of the transaction.
+
+Broadcast entry
+  A read in broadcast mode adds nobody. A unique request sends ``SNP_INV`` to
+  every CA except the requester and the owner, and leaves a pointer-mode
+  entry with the requester as sole owner.
+
+Back-invalidation
+  A victim is taken only from an idle line, so no tracker is active on its
+  line when it is created. Requests for its line that arrive later wait until
+  every snoop is answered and the dirty data has its AXI write response, and
+  then miss. A lookup of the same line that is already in the first three
+  pipeline stages when the victim is created is replayed behind the victim.
+
+Poisoned way
+  A lookup that misses every other way of a set that holds a poisoned way
+  cannot know where its line is. The home first sends a broadcast victim for
+  the lookup's own line (``SNP_INV_HOME`` to all 16 CAs, dirty data written
+  to memory), placed ahead of the request on its line. The request then
+  proceeds as a true miss. This applies to every request kind, so a
+  write-back that misses is answered ``RSPO_COMP_STALE`` only after its dirty
+  data has been collected by the sweep.
+
+Flush
+  The flush walker visits every set. Each flush operation moves at most one
+  idle, valid, in-range way of the set into the victim buffer, and the walker
+  repeats the set until no in-range way is left. A busy in-range way is
+  visited again once it is idle. A line allocated in a set after the walker
+  has left it is not flushed. Poisoned ways are not flushed.
+
+Scrub
+  The scrub walker reads one row at each visit, writes back single-bit
+  corrections and handles double-bit errors as in the Errors section. It
+  changes no entry otherwise.
+
+I/O requests
+============
+
+An IO agent reads with ``REQ_RD_ONCE`` and writes with ``REQ_WR_FULL`` or
+``REQ_WR_PARTIAL``. It never caches, so the filter never lists it.
+
+Read once
+---------
+
+A read once returns the line as it stands after every older transaction on
+the line. An owner forwards a copy and keeps its state, otherwise the home
+reads memory. The data arrives with state I, and the agent answers
+``RSPI_COMP_ACK``.
+
+Writes
+------
+
+Every write names one of 32 streams in ``stream``. Stream numbers are global
+to the home: writes with the same ``stream`` are ordered together whichever IO
+agent sends them.
+
+#. At admission the home sends ``RSPO_DBUF_GRANT``. The agent sends both
+   DAT_IN beats (``DATI_WRITE``) at once. A full write sets every byte
+   enable. A partial write sets the enables of the bytes it writes, and a
+   beat may have none set.
+#. At lookup the home invalidates every cached copy (see Home actions).
+#. The home sends ``RSPO_ORDER_ACK`` when the write is the active
+   transaction on its line and every invalidated CA has answered. From then
+   on every later request for the line waits behind the write, so no agent
+   can read the old data. This is what keeps a stream ordered when its
+   writes go to different home slices. The agent may then send the next
+   write of the stream.
+#. The home merges the data, writes the line to memory and, after the AXI
+   write response, sends
+   ``RSPO_WRITE_COMP``. Among writes of one stream at this home,
+   ``RSPO_WRITE_COMP`` is sent in stream order.
+
+A partial write keeps the agent's bytes over the owner's line, or over the
+memory line when there is no owner, whether the agent's data arrives before or
+after that line. ``RSPO_WRITE_COMP`` has ``err`` set when the AXI write
+response was an error
+or the merged line had an uncorrectable data-buffer error. A full write whose
+byte enables are not all set is a protocol error, and the bytes without an
+enable are then undefined in memory.
+
+Atomics
+=======
+
+``REQ_ATOMIC`` executes a 64-bit operation at the home on the doubleword at
+``addr``. Any agent may send it. The address must be 8-byte aligned, and
+16-byte aligned for ``AMO_CAS``.
+
+.. list-table:: Atomic operand layout on DAT_IN (one beat)
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value
+   * - ``beat``
+     - ``addr[5]``
+   * - ``kind``
+     - ``DATI_WRITE``
+   * - operand
+     - bytes ``addr[4:0]`` to ``addr[4:0]`` + 7 of the beat, byte enables set
+   * - ``AMO_CAS`` compare value
+     - bytes ``addr[4:0]`` to ``addr[4:0]`` + 7 (the addressed doubleword)
+   * - ``AMO_CAS`` swap value
+     - bytes ``addr[4:0]`` + 8 to ``addr[4:0]`` + 15 (the next doubleword of
+       the 16-byte pair)
+   * - other bytes
+     - byte enables clear
+
+The home sends ``RSPO_DBUF_GRANT`` at admission, and the agent then sends the
+single operand beat. The home invalidates every cached copy, collects the
+owner's line or reads memory, and executes when every snoop is answered and
+the operand has arrived. It writes the result into the line with a byte
+merge, returns the old value and writes the whole line to memory. The
+tracker ends at the AXI write response.
+
+The old value comes back in one DAT_OUT beat with ``beat`` equal to
+``addr[5]``, ``state`` I, the old doubleword in bytes ``addr[4:0]`` to
+``addr[4:0]`` + 7 and every other byte zero. ``err`` is set when the line
+read from memory had an error or the data buffer found an uncorrectable
+error. The DAT_OUT beat may be sent before the memory write completes. Every
+later request for the line sees the new value. An operand beat whose byte
+enables differ from the table is a protocol error, and the home still uses
+the bytes at the addressed offset.
+
+Twenty agents that each add one to a counter with ``AMO_CAS`` loops end at
+the exact total, because every atomic on a line is executed in the line's
+order (see Ordering).
+
+Ordering
+========
+
+Requests on one line
+--------------------
+
+The home serializes every transaction on a line in the order of admission.
+Each request waits until the transaction before it on the line has ended, and
+then sees the state it left. Requests that are still waiting in the request
+buffers, or that were retried, have no place in that order yet. Requests of
+one agent and one QoS class are admitted in the order they were sent. Between
+agents, and between the two classes of one agent, the admission order is
+decided by arbitration and is free.
+
+A successor of an atomic or of a partial write does not wait for the memory
+write. It is woken as soon as the line is final in the data buffer and takes
+its data from there, without a memory read. The memory writes of such a chain
+are issued in chain order, each one after the AXI write response of the one
+before, so the memory never holds two writes of one line.
+
+.. list-table:: Operations that meet on one line
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Operations
+     - Outcome
+   * - any two requests for one line
+     - serialized in admission order, each sees the final state of the one
+       before
+   * - ``REQ_WRITE_BACK`` and an older invalidating or forwarding-unique
+       snoop of the same CA
+     - the CA answers from its eviction buffer (with data for
+       ``SNP_INV_HOME``), the write-back then gets ``RSPO_COMP_STALE``
+   * - ``REQ_WRITE_BACK`` and an older ``SNP_FWD_SHARED`` to the same CA
+     - the CA forwards from its eviction buffer and stays owner, the
+       write-back writes memory
+   * - ``REQ_EVICT`` and an older snoop of the same CA
+     - the CA answers from its eviction buffer, the evict gets ``RSPO_COMP``
+       and changes nothing that the snoop already removed
+   * - ``REQ_UPGRADE`` and an older unique request, write or atomic
+     - the upgrade loses its copy and is served as a read unique with data
+   * - a victim and a request of the same CA for its line
+     - if the request was admitted first the line is busy and no victim is
+       made. If the victim was made first the request waits for it to end and
+       then misses, reading the line after the victim's write.
+   * - a victim and a lookup of its line in the first three pipeline stages
+     - the lookup is replayed behind the victim
+   * - a broadcast sweep victim (poisoned way) and its request
+     - the victim runs first, the request then proceeds as a true miss
+   * - two writes of one stream
+     - the second is sent only after ``RSPO_ORDER_ACK`` of the first, so
+       every agent sees them in stream order. ``RSPO_WRITE_COMP`` follows
+       stream order at this home.
+   * - writes of different streams, or a read once and a write, on one line
+     - admission order
+   * - a read once and stream writes to other lines
+     - order is free
+   * - two atomics on one line
+     - admission order, the second sees the first's result
+   * - an atomic or partial write and its successor
+     - the successor takes the final line from the data buffer, memory
+       writes stay in chain order
+   * - a memory read and a memory write of one line
+     - a read whose data is used is never outstanding together with a write
+       of that line. A cancelled speculative read may be, and its data is
+       discarded.
+   * - a flush and a request on one line
+     - a busy line is flushed later. A request admitted after the flush
+       victim was made waits for it and then misses.
+
+Operations that meet on a set or a resource
+-------------------------------------------
+
+.. list-table:: Operations that meet on a set or resource
+   :header-rows: 1
+   :widths: 24 30 46
+
+   * - Set or resource
+     - Operations
+     - Outcome
+   * - filter set
+     - two lookups of different lines
+     - pipeline order, the later one sees the earlier one's update
+   * - filter set
+     - a miss that needs a victim and every masked way busy
+     - the lookup is replayed, and the set is reserved for the oldest such
+       lookup (see Set reservation)
+   * - filter set
+     - a miss and a poisoned way
+     - sweep victim first, then the miss
+   * - filter set
+     - flush, scrub or poisoned-way clear and requests
+     - pipeline order. Maintenance never touches a busy way.
+   * - tracker
+     - fresh requests, no-retry requests and grants
+     - admission rule below. A no-retry request is always admitted.
+   * - victim entry
+     - misses of several partitions needing a victim
+     - each partition keeps one entry. A lookup that finds none is
+       replayed when any victim ends. Order among the replayed lookups is
+       free.
+   * - pool vector
+     - entries of several partitions needing a vector
+     - pipeline order. A lookup that finds the pool empty or its partition
+       at its limit makes the entry broadcast.
+   * - write stream
+     - writes of one stream
+     - stream order, as above
+   * - AXI ID
+     - reads or writes waiting for a free ID
+     - order is free. Responses of different IDs return in any order.
+   * - SNP credits
+     - forwarding snoops and multicast snoops
+     - forwarding snoops use their own lane and a kept credit. When both
+       wait they alternate. Invalidations of different partitions are sent
+       round-robin one flit at a time.
+   * - RSP_OUT and DAT_OUT credits
+     - answers of different transactions
+     - order is free, within the per-transaction rules of the message flows
+   * - request buffer
+     - requests of different agents
+     - weighted round-robin between classes, round-robin among agents,
+       aging across both
+
+Set reservation
+---------------
+
+A lookup that replays because every way of its partition's mask in the set is
+busy could wait without bound while new requests keep joining the chains of
+those lines. The home therefore reserves the set for the oldest lookup that
+replayed for that reason. It marks one way of the mask (the pseudo-LRU
+choice among the ways that are not poisoned) as reserved. A request for the
+reserved way's line that is admitted after the reservation does not join the
+line's current chain. It waits behind the eviction of that line instead. When
+the chain that was active at the reservation ends, the reserving lookup is
+replayed, takes the reserved way as its victim and ends the reservation. The
+waiting requests then miss and proceed in their own order. Other misses in
+the set never take the reserved way, and a younger lookup that replays for the
+same cause waits until the reservation has ended.
+
+Admission, retry and credit grant
+=================================
+
+A request is accepted when it is admitted to a tracker. Write-backs and
+evicts take a tracker like every other request.
+
+Admission rule
+--------------
+
+Each agent belongs to one of four partitions (register ``PART_MAP``). The home
+counts physical trackers. Let F be the number of free trackers, not counting
+trackers reserved by outstanding credit grants. For each partition p, let
+H'(p) be the number of trackers held by p's agents beyond each agent's first,
+so an agent's first tracker does not count towards its partition's minimum.
+What is owed is
+
+  owed = sum over p of max(min(p) - H'(p), 0)
+  + the number of agents that hold no tracker and no reservation
+
+where min(p) is the partition's tracker minimum (register ``TRK_MIN``). A
+fresh request is admitted only if F - 1 is at least the amount owed computed
+as if the request had been taken. An agent can therefore always get one
+tracker, a partition can always hold its minimum in addition to its agents'
+first trackers, and no partition takes what is owed to another. Each tracker
+records its agent and partition at admission, and a register change alters
+only what is owed from then on.
+
+A fresh request of class c from an agent in partition p is also retried while
+another agent of partition p waits for a credit grant of class c, so freed
+trackers go to waiting agents first.
+
+Retry and grant
+---------------
+
+A refused fresh request gets ``RSPO_RETRY`` with its ``qos``. The home counts
+pending retries per agent and class and keeps, per class, two FIFOs of agent
+IDs in which an agent appears at most once:
+
+#. An agent whose pending count rises from zero joins the tail of the
+   first-retry FIFO of that class.
+#. After a grant, an agent that still has retries pending in that class joins
+   the tail of the round-robin FIFO.
+#. In each class the first-retry FIFO is served before the round-robin FIFO.
+   The classes are served by weighted round-robin with the weights
+   ``QOS_CTRL.WEIGHT0`` and ``WEIGHT1``, and a FIFO head that has waited
+   longer than ``QOS_CTRL.AGING_LIMIT`` cycles is served first.
+#. A grant is given only when one physical tracker can be reserved for the
+   agent under the admission rule. It is sent as ``RSPO_CREDIT_GRANT`` with
+   the class, and at most one grant is sent per cycle. A head that cannot be
+   reserved now stays at its head, and another FIFO's head may be served in
+   that cycle.
+
+The agent then resends one retried request of that class with
+``allow_retry`` clear. This request is always admitted, on the reserved
+tracker. A request with ``allow_retry`` clear from an agent that holds no
+reservation is a protocol error.
+
+The aging limit bounds the wait from retry to grant, which the fair-sharing
+figure measures.
+
+Errors
+======
+
+Every error is counted and written to the first-error log (see Registers).
+The log keeps the first error after it was last cleared.
+
+.. list-table:: Error events
+   :header-rows: 1
+   :widths: 30 50 10 10
+
+   * - Event
+     - Action
+     - Code
+     - Interrupt
+   * - filter single-bit error
+     - corrected in the pipeline, the row written back
+     - 1
+     - ``SF_SBE``
+   * - filter double-bit error in a state word
+     - the entry is made broadcast and moved to the victim buffer once the
+       way is idle: ``SNP_INV_HOME`` to all 16 CAs, dirty data written to
+       memory
+     - 2
+     - ``SF_DBE``
+   * - filter double-bit error in one tag word of a row, or in the row's tag
+       XOR word
+     - the tag word is rebuilt from the XOR word, then the entry is evicted
+       as for a state-word error once the way is idle. A lost XOR word is
+       recomputed from the 16 tag words.
+     - 3
+     - ``SF_DBE``
+   * - filter double-bit error in two or more tag words of a row, or in a
+       tag word and the XOR word together
+     - each lost way becomes poisoned, keeping the partition from its state
+       word (see Poisoned way)
+     - 4
+     - ``SF_DBE``
+   * - pool double-bit error
+     - the entry is made broadcast and the vector released
+     - 5
+     - ``FMP_DBE``
+   * - data buffer single-bit error
+     - corrected
+     - 15
+     - none
+   * - data buffer double-bit error
+     - outbound data flagged (``err`` in DAT_OUT or ``RSPO_WRITE_COMP``), the
+       memory write proceeds
+     - 6
+     - ``DBUF_DBE``
+   * - AXI read response SLVERR or DECERR
+     - both DAT_OUT beats of the line flagged with ``err``. A cancelled
+       read's error is only logged.
+     - 7
+     - ``AXI_ERR``
+   * - AXI write response SLVERR or DECERR
+     - ``RSPO_WRITE_COMP`` flagged for an I/O write, otherwise only logged
+     - 8
+     - ``AXI_ERR``
+   * - AXI R or B with an ID that has nothing outstanding
+     - ignored
+     - 9
+     - ``AXI_ERR``
+   * - flit without a credit, or a credit return beyond the initial count
+     - the flit or the return is dropped
+     - 10
+     - ``PROTOCOL``
+   * - REQ with a reserved opcode or atomic operation, from the wrong kind
+       of agent, or with a misaligned address
+     - dropped, the request credit returned on CRD, no answer
+     - 11
+     - ``PROTOCOL``
+   * - REQ with ``allow_retry`` clear from an agent with no reservation
+     - dropped, the request credit returned, no answer
+     - 12
+     - ``PROTOCOL``
+   * - unexpected RSP_IN (reserved opcode, no snoop or completion waiting
+       for it, ``RSPI_SNP_ACK`` to a forwarding snoop)
+     - dropped, the credit returned. After an acknowledgment of a forwarding
+       snoop the requester's transaction cannot complete.
+     - 13
+     - ``PROTOCOL``
+   * - unexpected DAT_IN (no grant or ``RSPI_SNP_DATA`` for it, a beat sent
+       twice, wrong ``kind``), byte enables that break the rules of a full
+       write or an atomic
+     - an unexpected beat is dropped and its credit returned. A beat with
+       wrong byte enables is used as described in I/O requests and Atomics.
+     - 14
+     - ``PROTOCOL``
+
+A double-bit error in the way of the lookup's own line is handled by that
+lookup. The home creates the victim for the line ahead of the request on the
+line, the request is replayed and then proceeds as a miss. A double-bit error
+in any other busy way is left until that way is idle. Scrub finds errors in
+rows that no request reads.
+
+Each filter row stores the XOR of the data bits of its 16 tag words, with its
+own check bits, and every row write recomputes it. When exactly one tag word
+of a row cannot be corrected, the lookup rebuilds it as the XOR of the stored
+XOR word and the other 15 corrected tag words, before the tag compare. A
+request that follows on the same line therefore still finds its entry, and
+the rebuilt entry is then evicted so that the line is invalidated everywhere
+and dirty data is written back. Only when the rebuild is impossible does the
+way become poisoned. A poisoned line can stay in a cache until a miss in that
+set sweeps it, so software must flush the caches before it clears poisoned
+ways with the ``POISON_CLEAR`` command.
+
+Reset and initialization
+========================
+
+Reset is synchronous and active low. The home has one clock domain, so a reset
+always resets the whole home. While ``rst_n`` is low:
+
+* every valid output (``snp_valid``, ``rsp_out_valid``, ``dat_out_valid``,
+  ``crd_valid``, ``axi_arvalid``, ``axi_awvalid``, ``axi_wvalid``) and every
+  credit return is low,
+* no port accepts a transfer: ``axi_rready``, ``axi_bready`` and
+  ``apb_pready`` are low, and inbound flits are ignored,
+* trackers, victim entries, request and data buffers, AXI ID tables, retry
+  FIFOs, stream tables and credit counters are emptied, the home's outbound
+  credit counters are set to their initial values, and the registers take
+  their reset values,
+* the filter and pool RAMs keep their contents, which are not trusted.
+
+A reset discards every line the home tracks, so you must reset the agents'
+caches and the memory model's AXI state together with the home. A reset in
+mid-traffic drops every transaction in flight without an answer.
+
+In the first cycle after reset ends, a flit on any inbound channel, an AXI
+response handshake and an APB access are all legal. Inbound flits go into the
+request buffers and inbound buffers. The home may assert ``axi_rready`` and
+``axi_bready`` and completes the APB access.
+
+After reset the init walkers write every filter row empty and fill the pool
+free list. The four filter banks are written in parallel, one row per cycle,
+which takes 512 cycles for 512 rows per bank. The free list takes 1,024
+cycles for 1,024 entries. The pipeline input is held until both have
+finished, so requests wait in the request buffers, and the first request
+enters the pipeline no later than 1,040 cycles after reset ends.
+``STATUS.INIT_DONE`` shows the end of initialization.
+
+AXI4 master
+===========
+
+.. list-table:: AXI4 use
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Value
+   * - IDs
+     - ``axi_arid`` 0 to 63 and ``axi_awid`` 0 to 63. An ID is in use from its
+       address handshake to its last R beat or its B response. At most one
+       transaction per ID is outstanding.
+   * - address
+     - line address followed by six zero bits (64-byte aligned)
+   * - burst
+     - ``len`` 1 (two beats), ``size`` 5 (32 bytes), ``burst`` INCR (2'b01)
+   * - cache
+     - 4'b0011 (normal, non-cacheable, bufferable) on AR and AW
+   * - prot
+     - 3'b000 on AR and AW
+   * - write data
+     - a full line, ``axi_wstrb`` all ones, ``axi_wlast`` on the second beat.
+       W bursts follow AW order and never run ahead of their AW.
+   * - read data
+     - beats of one ID arrive in order. Reads of different IDs may return in
+       any order.
+   * - ready
+     - the home may hold ``axi_rready`` and ``axi_bready`` low for a while,
+       but never waits for an AR, AW or W handshake before accepting R or B
+   * - responses
+     - OKAY and EXOKAY are success. SLVERR and DECERR are logged as in
+       Errors.
+   * - lines
+     - no two writes of one line are outstanding at once, and a read whose
+       data is used is never outstanding together with a write of its line
+
+Registers
+=========
+
+The register block is specified here but not yet built, so in the current
+release every APB access completes with PSLVERR and the reset configuration
+applies (every agent in partition 0, all ways and pool vectors open, minimums
+0, QoS weights 1, aging limit 128).
+
+The APB4 slave has a 12-bit address and 32-bit registers. It completes every
+access in its access phase without wait states. A write must set all four
+``apb_pstrb`` bits, and ``apb_pprot`` is ignored. PSLVERR is returned for an
+unmapped address, a write to a read-only register, a write with other strobes,
+and the refused writes named below. A refused write changes nothing. Reads
+of write-only registers and of unused bits return zero. ``irq`` is high while
+any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x000
+     - ``STATUS``
+     - RO
+     - 0x0010_8000
+     - status fields below
+   * - 0x004
+     - ``IRQ_STATUS``
+     - W1C
+     - 0x0000_0000
+     - interrupt events, write 1 to clear
+   * - 0x008
+     - ``IRQ_ENABLE``
+     - RW
+     - 0x0000_003A
+     - interrupt enables, same bits as ``IRQ_STATUS``
+   * - 0x00C
+     - ``ERR_CTRL``
+     - WO
+     - none
+     - ``CLEAR_LOG`` [0] clears the first-error log, ``CLEAR_COUNTS`` [1]
+       clears every error count
+   * - 0x010
+     - ``ERR_LOG_INFO``
+     - RO
+     - 0x0000_0000
+     - ``CODE`` [3:0], ``AGENT`` [8:4], ``WAY`` [12:9], ``SET`` [23:13],
+       ``VALID`` [31]
+   * - 0x014
+     - ``ERR_LOG_LINE_LO``
+     - RO
+     - 0x0000_0000
+     - line address [31:0] of the logged error
+   * - 0x018
+     - ``ERR_LOG_LINE_HI``
+     - RO
+     - 0x0000_0000
+     - ``LINE_HI`` [9:0], line address [41:32]
+   * - 0x020 + 4 *n*
+     - ``ERR_COUNT``\ *n* (*n* = 0 to 6)
+     - RO
+     - 0x0000_0000
+     - saturating 32-bit count of error class *n*
+   * - 0x03C
+     - ``POISON_COUNT``
+     - RO
+     - 0x0000_0000
+     - ``COUNT`` [15:0], ways now poisoned
+   * - 0x040
+     - ``PART_MAP0``
+     - RW
+     - 0x0000_0000
+     - partition of agent *a* (0 to 15) in bits [2\ *a*\ +1 : 2\ *a*]
+   * - 0x044
+     - ``PART_MAP1``
+     - RW
+     - 0x0000_0000
+     - partition of agent 16 + *a* (*a* = 0 to 3) in bits
+       [2\ *a*\ +1 : 2\ *a*]
+   * - 0x048
+     - ``QOS_CTRL``
+     - RW
+     - 0x0080_0011
+     - ``WEIGHT0`` [3:0], ``WEIGHT1`` [7:4], ``AGING_LIMIT`` [25:16] in
+       cycles. A zero weight is refused.
+   * - 0x050 + 4 *p*
+     - ``TRK_MIN``\ *p* (*p* = 0 to 3)
+     - RW
+     - 0x0000_0000
+     - ``MIN`` [7:0], tracker minimum of partition *p*. Refused if the four
+       minimums would add up to more than 108 (128 trackers less 20 agent
+       reserves).
+   * - 0x060 + 4 *p*
+     - ``WAY_MASK``\ *p*
+     - RW
+     - 0x0000_FFFF
+     - ``MASK`` [15:0], ways partition *p* may allocate. Zero is refused.
+   * - 0x070 + 4 *p*
+     - ``POOL_LIMIT``\ *p*
+     - RW
+     - 0x0000_0400
+     - ``LIMIT`` [10:0], pool vectors partition *p* may hold. Values above
+       1,024 act as 1,024.
+   * - 0x080
+     - ``FLUSH_BASE_LO``
+     - RW
+     - 0x0000_0000
+     - first line address of the flush range, bits [31:0]
+   * - 0x084
+     - ``FLUSH_BASE_HI``
+     - RW
+     - 0x0000_0000
+     - ``BASE_HI`` [9:0], bits [41:32]
+   * - 0x088
+     - ``FLUSH_LIMIT_LO``
+     - RW
+     - 0x0000_0000
+     - last line address of the flush range (inclusive), bits [31:0]
+   * - 0x08C
+     - ``FLUSH_LIMIT_HI``
+     - RW
+     - 0x0000_0000
+     - ``LIMIT_HI`` [9:0], bits [41:32]
+   * - 0x090
+     - ``FLUSH_CTRL``
+     - WO
+     - none
+     - ``START`` [0] starts a flush of the range
+   * - 0x094
+     - ``SCRUB_CTRL``
+     - RW
+     - 0x0100_0000
+     - ``ENABLE`` [0], ``INTERVAL`` [31:16], cycles between row visits
+   * - 0x098
+     - ``POISON_CLEAR``
+     - WO
+     - none
+     - ``START`` [0] makes every poisoned way invalid
+   * - 0x100 + 16 *p*
+     - ``OCC_TRK``\ *p*
+     - RO
+     - 0x0000_0000
+     - ``COUNT`` [7:0], trackers held by partition *p*
+   * - 0x104 + 16 *p*
+     - ``OCC_SF``\ *p*
+     - RO
+     - 0x0000_0000
+     - ``COUNT`` [15:0], valid filter entries of partition *p*
+   * - 0x108 + 16 *p*
+     - ``OCC_POOL``\ *p*
+     - RO
+     - 0x0000_0000
+     - ``COUNT`` [10:0], pool vectors held by partition *p*
+
+Writes to the flush range registers, ``FLUSH_CTRL`` or ``POISON_CLEAR``
+while a flush or a poisoned-way clear is running are refused.
+
+.. list-table:: ``STATUS`` fields
+   :header-rows: 1
+   :widths: 22 12 12 54
+
+   * - Field
+     - Bits
+     - Reset
+     - Meaning
+   * - ``INIT_DONE``
+     - [0]
+     - 0
+     - the init walkers have finished
+   * - ``FLUSH_BUSY``
+     - [1]
+     - 0
+     - a flush is running
+   * - ``SCRUB_BUSY``
+     - [2]
+     - 0
+     - the scrub walker is enabled and running
+   * - ``POISON_CLEAR_BUSY``
+     - [3]
+     - 0
+     - a poisoned-way clear is running
+   * - ``TRK_FREE``
+     - [15:8]
+     - 128
+     - free trackers
+   * - ``VIC_FREE``
+     - [20:16]
+     - 16
+     - free victim entries
+
+.. list-table:: ``IRQ_STATUS`` and ``IRQ_ENABLE`` bits
+   :header-rows: 1
+   :widths: 22 12 12 54
+
+   * - Bit
+     - Position
+     - Enable at reset
+     - Set when
+   * - ``SF_SBE``
+     - [0]
+     - 0
+     - a filter single-bit error was corrected
+   * - ``SF_DBE``
+     - [1]
+     - 1
+     - a filter double-bit error was found (codes 2 to 4)
+   * - ``FMP_DBE``
+     - [2]
+     - 0
+     - a pool double-bit error was found
+   * - ``DBUF_DBE``
+     - [3]
+     - 1
+     - a data buffer double-bit error was found
+   * - ``AXI_ERR``
+     - [4]
+     - 1
+     - an AXI error or unexpected response (codes 7 to 9)
+   * - ``PROTOCOL``
+     - [5]
+     - 1
+     - a protocol error (codes 10 to 14)
+   * - ``FLUSH_DONE``
+     - [6]
+     - 0
+     - a flush has finished
+   * - ``POISON_CLEAR_DONE``
+     - [7]
+     - 0
+     - a poisoned-way clear has finished
+
+.. list-table:: Error count classes
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - *n*
+     - Class
+     - Codes counted
+   * - 0
+     - filter single-bit
+     - 1
+   * - 1
+     - filter double-bit
+     - 2, 3, 4
+   * - 2
+     - pool double-bit
+     - 5
+   * - 3
+     - data buffer single-bit
+     - 15
+   * - 4
+     - data buffer double-bit
+     - 6
+   * - 5
+     - AXI
+     - 7, 8, 9
+   * - 6
+     - protocol
+     - 10 to 14
+
+``ERR_LOG_INFO.AGENT`` names the source agent of a protocol error, and
+``SET`` and ``WAY`` the filter location of a filter error. ``ERR_LOG_LINE``
+holds the line address where it is known and zero otherwise.
+
+A change of the partition map, minimums or masks applies from the next
+admission or lookup. Each tracker and filter entry keeps the partition it was
+given, and occupancy counts follow the recorded partition.
+
+Measured figures
+================
+
+Every top-level figure is measured by ``make test`` and printed with its
+target. The protocol models run with ``make model``, and the clock is checked
+by ``make synth`` and ``make pnr``.
+
+.. list-table:: Figures
+   :header-rows: 1
+   :widths: 18 32 38 12
+
+   * - Use case
+     - Target
+     - How it is measured
+     - Make target
+   * - coherent sharing
+     - zero data mismatches over 200,000 transactions, at most one CA in M
+       or E and at most one in O, filter a superset, every request done
+       within 2,000 cycles
+     - random traffic from all 20 agents on fixed seeds over a small address
+       pool. The scoreboard checks every read against the per-line write
+       order. Checkers run every cycle. Latency runs from the REQ flit to the
+       requester's last message, retries included.
+     - ``make test``
+   * - fair sharing
+     - victim p99 wait from retry to grant at most 256 cycles, and each of 16
+       streaming agents within 10% of one sixteenth of accepted requests over
+       100,000 cycles
+     - the wait runs from ``RSPO_RETRY`` to the next ``RSPO_CREDIT_GRANT``
+       to the victim. A request counts as accepted when its first answer is
+       not ``RSPO_RETRY``.
+     - ``make test``
+   * - isolation
+     - zero back-invalidations of partition A's lines while B streams four
+       times its way capacity, A's trackers never below its minimum
+     - victim snoops (``htid`` 128 to 143) are matched to the lines A
+       allocated. A's tracker count is sampled every cycle while A has
+       requests waiting.
+     - ``make test``
+   * - throughput
+     - filter-hit reads without snoop accepted at one per cycle, random
+       memory reads at 0.45 lines per cycle or more, forwarding snoop within
+       8 cycles of acceptance
+     - admissions per cycle over a window, DAT_OUT lines per cycle, and the
+       cycles from admission to ``snp_valid``. With the ingress idle,
+       admission is two cycles after the REQ flit, so the snoop must be on
+       the port within 10 cycles of the flit.
+     - ``make test``
+   * - I/O ordering and atomics
+     - agents never see a stream's writes out of order, 20 agents
+       incrementing one counter by compare-and-swap end at the exact total
+     - the scoreboard checks every read against stream order, and the final
+       counter value is read back
+     - ``make test``
+   * - filter errors
+     - single-bit errors corrected, a double-bit error makes the entry
+       broadcast, invalidates the line everywhere, writes back dirty data and
+       logs the event
+     - errors forced into the filter RAM model, followed by traffic to the
+       line and checks of the snoops, memory and log
+     - ``make test``
+   * - protocol
+     - no deadlock, single writer or multiple readers, data and order held
+     - message model and pipeline model in Murphi
+     - ``make model``
+   * - clock
+     - 360 MHz at the slow corner on ASAP7
+     - synthesis and layout timing
+     - ``make synth``, ``make pnr``
+
+Current release
+===============
+
+I/O requests, atomics (including the early wake of their successors), the
+register block, flush and scrub, and the set reservation are specified here
+but not built in the current release.
