@@ -348,6 +348,44 @@ package shn_pkg;
     return cfg;
   endfunction
 
+  // Error event reported to the register block
+  typedef struct packed {
+    logic               valid;
+    logic [3:0]         code;
+    logic [AGENT_W-1:0] agent;
+    logic [SET_W-1:0]   set;
+    logic [WAY_W-1:0]   way;
+    logic [LINE_W-1:0]  line;
+  } err_event_t;
+
+  localparam int unsigned NUM_ERR_SOURCES = 8;
+
+  // Status and occupancy seen by the register block
+  typedef struct packed {
+    logic                                init_done;
+    logic                                flush_busy;
+    logic                                scrub_busy;
+    logic                                poison_clear_busy;
+    logic                                flush_done;
+    logic                                poison_clear_done;
+    logic [TRK_W:0]                      trk_free;
+    logic [VIC_W:0]                      vic_free;
+    logic [15:0]                         poison_count;
+    logic [NUM_PARTS-1:0][TRK_W:0]       occ_trk;
+    logic [NUM_PARTS-1:0][15:0]          occ_sf;
+    logic [NUM_PARTS-1:0][FMP_INDEX_W:0] occ_pool;
+  } status_t;
+
+  // Maintenance commands from the register block
+  typedef struct packed {
+    logic              flush_start;
+    logic [LINE_W-1:0] flush_base;
+    logic [LINE_W-1:0] flush_limit;
+    logic              scrub_enable;
+    logic [15:0]       scrub_interval;
+    logic              poison_clear_start;
+  } maint_t;
+
   // Set index hash
   function automatic logic [SET_W-1:0] set_of(input logic [LINE_W-1:0] line);
     return line[SET_W-1:0] ^ line[2*SET_W-1:SET_W];
