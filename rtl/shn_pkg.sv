@@ -2,6 +2,9 @@
 
 package shn_pkg;
 
+  // The package lists every size and field of the specification, and no single unit uses them all
+  /* verilator lint_off UNUSEDPARAM */
+
   // Address and line
   localparam int unsigned PA_W = 48;
   localparam int unsigned LINE_OFFSET_W = 6;
@@ -386,7 +389,8 @@ package shn_pkg;
     logic              poison_clear_start;
   } maint_t;
 
-  // Set index hash
+  // Set index hash and tag, each reading only part of the line address
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [SET_W-1:0] set_of(input logic [LINE_W-1:0] line);
     return line[SET_W-1:0] ^ line[2*SET_W-1:SET_W];
   endfunction
@@ -394,5 +398,8 @@ package shn_pkg;
   function automatic logic [TAG_W-1:0] tag_of(input logic [LINE_W-1:0] line);
     return line[LINE_W-1:SET_W];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage
