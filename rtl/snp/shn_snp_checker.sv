@@ -1,0 +1,207 @@
+// Snoop engine assertions
+
+module shn_snp_checker
+  import shn_pkg::*;
+#(
+    parameter int unsigned TRACKERS = NUM_TRK,
+    parameter int unsigned VICTIMS = NUM_VIC,
+    localparam int unsigned ENTRIES = TRACKERS + VICTIMS,
+    localparam int unsigned CREDIT_W = $clog2(SNP_CREDITS + 1),
+    localparam int unsigned VICTIM_COUNT_W = $clog2(VICTIMS + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // verilator lint_off UNUSEDSIGNAL
+    // Whole flits and records are passed, each property reads a few fields.
+
+    // SNP port
+    input logic      [CREDIT_W-1:0] credits,
+    input logic                     send,
+    input logic                     mc_take,
+    input logic                     snp_crd_rtn,
+    input logic                     snp_valid,
+    input snp_flit_t                snp_flit,
+
+    // Jobs
+    input logic       job_in_valid,
+    input snoop_job_t job_in,
+    input logic       lane_valid,
+    input logic       lane_backlog_valid,
+    input logic       lane_backlog_ready,
+    input logic       lane_enqueue,
+
+    // Collection
+    input logic [ENTRIES-1:0]             active,
+    input logic [ENTRIES-1:0][NUM_CA-1:0] outstanding,
+    input logic [ENTRIES-1:0]             complete,
+    input logic [ENTRIES-1:0]             retire,
+
+    // Victim buffer
+    input logic                                             alloc,
+    input victim_t                                          victim,
+    input logic    [     NUM_PARTS-1:0]                     avail,
+    input logic    [       VICTIMS-1:0]                     free,
+    input logic    [VICTIM_COUNT_W-1:0]                     free_count,
+    input logic    [     NUM_PARTS-1:0][VICTIM_COUNT_W-1:0] held,
+    input logic                                             mwr_valid,
+    input logic                                             mwr_ready,
+    input logic    [        HTID_W-1:0]                     mwr_htid,
+    input logic    [        LINE_W-1:0]                     mwr_line
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  // Map a home transaction ID to a table entry
+  function automatic int unsigned entry_of(input logic [HTID_W-1:0] htid);
+    if (htid < HTID_W'(NUM_TRK)) begin
+      return int'(htid);
+    end
+    return TRACKERS + int'(htid) - NUM_TRK;
+  endfunction
+
+  // Credits
+
+  a_send_with_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) send |-> credits != '0);
+
+  a_lane_credit_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) mc_take |-> credits > CREDIT_W'(1));
+
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) credits <= CREDIT_W'(SNP_CREDITS));
+
+  a_credit_return_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    snp_crd_rtn |-> (credits < CREDIT_W'(SNP_CREDITS)) || send);
+
+  // Jobs
+
+  a_job_masks_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_in_valid |-> ((job_in.inv_mask & job_in.home_mask) == '0)
+        && (!job_in.fwd_valid
+            || (((job_in.inv_mask | job_in.home_mask) & (NUM_CA'(1) << job_in.fwd_target)) == '0)));
+
+  a_fwd_job_is_tracker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_in_valid && job_in.fwd_valid |-> job_in.htid < HTID_W'(TRACKERS));
+
+  a_lane_backlog_room :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_enqueue |-> lane_backlog_ready);
+
+  // Forwarding snoop on the port two cycles after its job, or three after one
+  // multicast turn, when it finds the lane empty and a credit free
+  logic              watch_valid;
+  logic [HTID_W-1:0] watch_htid;
+  logic [       1:0] watch_age;
+  logic              watch_seen;
+
+  assign watch_seen = snp_valid && (snp_flit.htid == watch_htid)
+      && (snp_flit.opcode inside {SNP_FWD_SHARED, SNP_FWD_UNIQUE, SNP_FWD_ONCE});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watch_valid <= 1'b0;
+      watch_htid  <= '0;
+      watch_age   <= '0;
+    end else if (watch_valid) begin
+      if (watch_seen) begin
+        watch_valid <= 1'b0;
+      end else begin
+        watch_age <= watch_age + 1'b1;
+      end
+    end else if (job_in_valid && job_in.fwd_valid && !lane_valid && !lane_backlog_valid
+        && (credits != '0)) begin
+      watch_valid <= 1'b1;
+      watch_htid  <= job_in.htid;
+      watch_age   <= 2'd1;
+    end
+  end
+
+  a_fwd_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    watch_valid && !watch_seen |-> watch_age < 2'd3);
+
+  // Collection
+
+  // Every snoop on the port is owed an answer, so no count can underflow
+  a_snoop_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_valid |-> active[entry_of(
+      snp_flit.htid
+  )] && outstanding[entry_of(
+      snp_flit.htid
+  )][snp_flit.dst[CA_W-1:0]]);
+
+  a_retire_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) (retire & ~complete) == '0);
+
+  // Victim buffer
+
+  a_alloc_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc |-> avail[victim.part] && free[victim.vic[$clog2(
+      VICTIMS
+  )-1:0]]);
+
+  // Keep one free entry for every partition that holds none
+  logic [2:0] empty_parts;
+
+  always_comb begin
+    empty_parts = '0;
+    for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+      empty_parts = empty_parts + 3'(held[part] == '0);
+    end
+  end
+
+  a_reserve_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) free_count >= VICTIM_COUNT_W'(empty_parts));
+
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n) free_count == VICTIM_COUNT_W'($countones(
+      free
+  )));
+
+  // Hold the memory write while stalled
+  a_write_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mwr_valid && !mwr_ready |=> mwr_valid && $stable(
+      mwr_htid
+  ) && $stable(
+      mwr_line
+  ));
+
+endmodule
+
+bind shn_snp shn_snp_checker #(
+    .TRACKERS(TRACKERS),
+    .VICTIMS (VICTIMS)
+) u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .credits(credits),
+    .send(send),
+    .mc_take(mc_take),
+    .snp_crd_rtn(snp_crd_rtn),
+    .snp_valid(snp_valid),
+    .snp_flit(snp_flit),
+    .job_in_valid(snpjob.valid),
+    .job_in(snpjob.job),
+    .lane_valid(lane_valid),
+    .lane_backlog_valid(u_lane.backlog_valid),
+    .lane_backlog_ready(u_lane.backlog_ready),
+    .lane_enqueue(u_lane.enqueue),
+    .active(u_collect.active),
+    .outstanding(u_collect.outstanding),
+    .complete(u_collect.complete),
+    .retire(u_collect.retire),
+    .alloc(vic.alloc),
+    .victim(vic.victim),
+    .avail(vic.avail),
+    .free(u_victim.free),
+    .free_count(u_victim.free_count),
+    .held(u_victim.held),
+    .mwr_valid(mwr.valid),
+    .mwr_ready(mwr.ready),
+    .mwr_htid(mwr.htid),
+    .mwr_line(mwr.line)
+);
