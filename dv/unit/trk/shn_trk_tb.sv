@@ -1,0 +1,1356 @@
+// Tracker unit testbench
+
+module shn_trk_tb;
+  import shn_pkg::*;
+
+  localparam int unsigned TRACKERS = NUM_TRK;
+  localparam int unsigned ERR_NO_RESERVATION = 0;
+  localparam int unsigned ERR_BAD_REQUEST = 1;
+  localparam int unsigned ERR_ACK = 2;
+  localparam int unsigned ERR_WRITE_DATA = 3;
+  localparam int unsigned ERR_EVENT = 4;
+  localparam int unsigned ERR_ACTION = 5;
+  localparam int unsigned LINES = 24;
+  localparam int unsigned PHASE_CYCLES = 12000;
+  localparam int unsigned DRAIN_CYCLES = 20000;
+
+  // Transaction progress
+  localparam int unsigned T_QUEUED = 0;
+  localparam int unsigned T_RETRIED = 1;
+  localparam int unsigned T_ADMITTED = 2;
+  localparam int unsigned T_LOOKED = 3;
+  localparam int unsigned T_ACTIVE = 4;
+  localparam int unsigned T_COMPLETE = 5;
+
+  typedef struct {
+    req_flit_t   flit;
+    int unsigned progress;
+    int          trk;
+    act_kind_e   kind;
+    grant_e      grant;
+    bit          snooped;
+    bit          fwd_unique;
+    bit          snoop_given;
+    bit          fill_given;
+    bit          fill_err;
+    int unsigned beats;
+    bit          rsp_seen;
+    bit          ack_sent;
+    int unsigned write_beats;
+    bit          mwr_seen;
+    bit          mwr_done;
+    bit          chained;
+  } txn_t;
+
+  logic clk;
+  logic rst_n;
+  cfg_t cfg;
+  cfg_t cfg_last;
+
+  shn_req_if req ();
+  shn_look_if look ();
+  shn_busy_if busy ();
+  shn_act_if act ();
+  shn_vic_if vic ();
+  shn_snpdone_if snpdone ();
+  shn_mrd_if mrd ();
+  shn_mwr_if mwr ();
+  shn_rspin_if rspin ();
+  shn_datin_if datin ();
+  shn_dbr_if dbr ();
+  shn_dbctl_if dbctl ();
+  shn_rty_if rty ();
+
+  logic                rsp_out_valid;
+  rsp_out_flit_t       rsp_out_flit;
+  logic                rsp_out_crd_rtn;
+  logic                dat_out_valid;
+  dat_out_flit_t       dat_out_flit;
+  logic                dat_out_crd_rtn;
+  logic          [5:0] err_events;
+  logic          [0:0] rty_err_events;
+
+  shn_trk #(
+      .TRACKERS(TRACKERS)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .req            (req),
+      .look           (look),
+      .busy           (busy),
+      .act            (act),
+      .vic            (vic),
+      .snpdone        (snpdone),
+      .mrd            (mrd),
+      .mwr            (mwr),
+      .rspin          (rspin),
+      .datin          (datin),
+      .dbr            (dbr),
+      .dbctl          (dbctl),
+      .rty            (rty),
+      .rsp_out_valid  (rsp_out_valid),
+      .rsp_out_flit   (rsp_out_flit),
+      .rsp_out_crd_rtn(rsp_out_crd_rtn),
+      .dat_out_valid  (dat_out_valid),
+      .dat_out_flit   (dat_out_flit),
+      .dat_out_crd_rtn(dat_out_crd_rtn),
+      .err_events     (err_events)
+  );
+
+  shn_rty u_rty (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .rty       (rty),
+      .err_events(rty_err_events)
+  );
+
+  // Testbench state
+  txn_t                     txns             [int];
+  int                       trk_key          [int];
+  int                       request_queue    [         $];
+  int                       resend_queue     [         $];
+  int                       retried          [NUM_AGENTS] [NUM_QOS] [$];
+  int unsigned              next_txn         [NUM_AGENTS];
+  int unsigned              outstanding      [NUM_AGENTS];
+  longint                   cyc;
+  int unsigned              errors;
+  int unsigned              phase;
+  bit                       generate_on;
+  int unsigned              load_percent;
+  int unsigned              hold_ack_percent;
+  bit                       credit_hold;
+
+  // Reference admission counts
+  int                       model_free;
+  int                       model_held       [NUM_AGENTS];
+  int                       model_resv       [NUM_AGENTS];
+
+  // Line order and filter model
+  int                       line_order       [     LINES] [      $];
+  int                       line_active      [     LINES];
+  int                       line_owner       [     LINES];
+  bit          [NUM_CA-1:0] line_sharers     [     LINES];
+  int                       line_record_key  [     LINES];
+  longint                   line_record_since[     LINES];
+  int                       line_last_key    [     LINES];
+  int                       line_way         [     LINES];
+  longint                   line_idle_since  [     LINES];
+  int                       victim_line      [   NUM_VIC];
+  longint                   victim_due       [   NUM_VIC];
+
+  // Pipeline model
+  int                       hp_key           [         4];
+  bit                       hp_valid         [         4];
+
+  // Scheduled events
+  longint                   snoop_due        [int];
+  longint                   fill_due         [int];
+  longint                   ack_due          [int];
+  longint                   mwr_due          [int];
+  int                       beat_queue       [         $];
+  longint                   beat_due         [         $];
+  int                       bogus_ack_queue  [         $];
+  int                       rsp_credit_debt;
+  int                       dat_credit_debt;
+  int                       rsp_credits_held;
+  int                       dat_credits_held;
+
+  // Data buffer reads
+  int                       read_line_queue  [         $];
+  int                       read_beat_queue  [         $];
+  bit                       read_err_queue   [         $];
+  bit                       dbr_pending;
+  int                       dbr_pending_line;
+  int                       dbr_pending_beat;
+  bit                       dbr_pending_err;
+
+  // Expected errors
+  int                       expect_err       [         6] [longint];
+  int unsigned              seen_err         [         6];
+  int unsigned              want_err         [         6];
+
+  // Statistics
+  int unsigned              stat_admitted;
+  int unsigned              stat_retried;
+  int unsigned              stat_granted;
+  int unsigned              stat_completed;
+  int unsigned              stat_replays;
+  int unsigned              stat_victims;
+  int unsigned              stat_chained;
+
+  function automatic txn_t blank_txn();
+    txn_t txn;
+    txn.flit = '0;
+    txn.progress = T_QUEUED;
+    txn.trk = -1;
+    txn.kind = ACT_REPLAY;
+    txn.grant = ST_I;
+    txn.snooped = 1'b0;
+    txn.fwd_unique = 1'b0;
+    txn.snoop_given = 1'b0;
+    txn.fill_given = 1'b0;
+    txn.fill_err = 1'b0;
+    txn.beats = 0;
+    txn.rsp_seen = 1'b0;
+    txn.ack_sent = 1'b0;
+    txn.write_beats = 0;
+    txn.mwr_seen = 1'b0;
+    txn.mwr_done = 1'b0;
+    txn.chained = 1'b0;
+    return txn;
+  endfunction
+
+  function automatic int key_of(int agent, int txn);
+    return agent * 256 + txn;
+  endfunction
+
+  function automatic int line_index(logic [LINE_W-1:0] line);
+    return int'(line[4:0]) % LINES;
+  endfunction
+
+  function automatic logic [LINE_W-1:0] line_of_index(int index);
+    return LINE_W'(index) | (LINE_W'(index) << 11);
+  endfunction
+
+  function automatic logic [BEAT_W-1:0] pattern(int line, int beat, longint generation);
+    return {8{line[7:0], beat[7:0], generation[15:0]}};
+  endfunction
+
+  task automatic fail(string message);
+    errors++;
+    $display("[%0d] ERROR %s", cyc, message);
+    if (errors > 20) begin
+      $display("FAIL shn_trk unit test: too many errors");
+      $finish;
+    end
+  endtask
+
+  function automatic int random_range(int low, int high);
+    return low + int'($urandom_range(high - low));
+  endfunction
+
+  // Owed by the rule of the tracker admission contract
+  function automatic int owed_of(cfg_t config_now);
+    int owed;
+    int extra[NUM_PARTS];
+    owed = 0;
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      extra[part] = 0;
+    end
+    for (int agent = 0; agent < NUM_AGENTS; agent++) begin
+      if (model_held[agent] > 0) begin
+        extra[config_now.agent_part[agent]] += model_held[agent] - 1;
+      end else if (model_resv[agent] == 0) begin
+        owed++;
+      end
+    end
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      if (int'(config_now.trk_min[part]) > extra[part]) begin
+        owed += int'(config_now.trk_min[part]) - extra[part];
+      end
+    end
+    return owed;
+  endfunction
+
+  // Judge one admission by taking the tracker and comparing free and owed
+  function automatic bit admissible(int agent, bit reservation);
+    int owed_after;
+    bit result;
+    model_free--;
+    if (reservation) begin
+      model_resv[agent]++;
+    end else begin
+      model_held[agent]++;
+    end
+    owed_after = owed_of(cfg_last);
+    result = model_free >= owed_after;
+    model_free++;
+    if (reservation) begin
+      model_resv[agent]--;
+    end else begin
+      model_held[agent]--;
+    end
+    return result;
+  endfunction
+
+  // Expect an error pulse; inputs sampled at this edge show one edge later, inputs driven
+  // now are sampled at the next edge and show the edge after
+  task automatic expect_error(int bit_index, int delay);
+    expect_err[bit_index][cyc+longint'(delay)]++;
+    want_err[bit_index]++;
+  endtask
+
+  // Clock and reset
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // Create a new request from a random agent
+  task automatic new_request();
+    int   agent;
+    int   key;
+    int   line;
+    int   roll;
+    txn_t txn;
+    agent = random_range(0, NUM_AGENTS - 1);
+    if (outstanding[agent] >= 24) begin
+      return;
+    end
+    key = key_of(agent, int'(next_txn[agent]));
+    if (txns.exists(key)) begin
+      return;
+    end
+    next_txn[agent] = (next_txn[agent] + 1) % 256;
+    line = random_range(0, LINES - 1);
+    txn = blank_txn();
+    txn.flit = '0;
+    txn.flit.src = AGENT_W'(agent);
+    txn.flit.txn = TXN_W'(key % 256);
+    txn.flit.addr = {line_of_index(line), 6'd0};
+    txn.flit.qos = 1'($urandom_range(1));
+    txn.flit.allow_retry = 1'b1;
+    txn.trk = -1;
+    roll = random_range(0, 99);
+    if (agent >= NUM_CA) begin
+      txn.flit.opcode = REQ_RD_ONCE;
+    end else if (roll < 30) begin
+      txn.flit.opcode = REQ_RD_SHARED;
+    end else if (roll < 50) begin
+      txn.flit.opcode = REQ_RD_UNIQUE;
+    end else if (roll < 65) begin
+      txn.flit.opcode = REQ_UPGRADE;
+    end else if (roll < 85) begin
+      txn.flit.opcode = REQ_WRITE_BACK;
+    end else begin
+      txn.flit.opcode = REQ_EVICT;
+    end
+    txns[key] = txn;
+    outstanding[agent]++;
+    request_queue.push_back(key);
+  endtask
+
+  // Decide the action as the filter would
+  task automatic decide(int key, output act_t record);
+    txn_t txn;
+    int line;
+    int agent;
+    bit listed;
+    bit [NUM_CA-1:0] others;
+    txn = txns[key];
+    line = line_index(txn.flit.addr[PA_W-1:LINE_OFFSET_W]);
+    agent = int'(txn.flit.src);
+    record = '0;
+    record.trk = TRK_W'(txn.trk);
+    record.record_valid = 1'b1;
+    record.set = set_of(txn.flit.addr[PA_W-1:LINE_OFFSET_W]);
+    record.way = WAY_W'(line_way[line]);
+    others = line_sharers[line];
+    if (agent < NUM_CA) begin
+      others[agent] = 1'b0;
+    end
+    listed = (agent < NUM_CA) && (line_sharers[line][agent] || (line_owner[line] == agent));
+    unique case (txn.flit.opcode)
+      REQ_RD_SHARED: begin
+        if ((line_owner[line] >= 0) && (line_owner[line] != agent)) begin
+          record.kind = ACT_READ_FWD;
+          record.snooped = 1'b1;
+        end else begin
+          record.kind  = ACT_READ_MEM;
+          record.grant = (line_sharers[line] != '0) ? ST_S : ST_E;
+          if (record.grant == ST_E) begin
+            line_owner[line] = agent;
+          end
+        end
+        line_sharers[line][agent] = 1'b1;
+      end
+      REQ_RD_UNIQUE, REQ_UPGRADE: begin
+        if ((txn.flit.opcode == REQ_UPGRADE) && listed) begin
+          record.kind = ACT_UPGRADE;
+          record.grant = ((line_owner[line] >= 0) && (line_owner[line] != agent)) ? ST_M : ST_E;
+          record.snooped = others != '0;
+        end else if ((line_owner[line] >= 0) && (line_owner[line] != agent)) begin
+          record.kind = ACT_READ_FWD;
+          record.snooped = 1'b1;
+          record.fwd_unique = 1'b1;
+          record.grant = ST_M;
+        end else begin
+          record.kind = ACT_READ_MEM;
+          record.grant = ST_E;
+          record.snooped = others != '0;
+        end
+        line_owner[line] = agent;
+        line_sharers[line] = '0;
+        line_sharers[line][agent] = 1'b1;
+      end
+      REQ_WRITE_BACK: begin
+        if (line_owner[line] == agent) begin
+          record.kind = ACT_WRITE_BACK;
+          line_owner[line] = -1;
+        end else begin
+          record.kind = ACT_STALE;
+        end
+        line_sharers[line][agent] = 1'b0;
+      end
+      REQ_EVICT: begin
+        record.kind = ACT_EVICT;
+        line_sharers[line][agent] = 1'b0;
+        if (line_owner[line] == agent) begin
+          line_owner[line] = -1;
+        end
+      end
+      default: begin
+        if (line_owner[line] >= 0) begin
+          record.kind = ACT_READ_FWD;
+          record.snooped = 1'b1;
+        end else begin
+          record.kind  = ACT_READ_MEM;
+          record.grant = ST_I;
+        end
+      end
+    endcase
+  endtask
+
+  // Find a free victim entry
+  function automatic int free_victim();
+    for (int index = 0; index < NUM_VIC; index++) begin
+      if (victim_line[index] < 0) begin
+        return index;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic bit any_victim_live();
+    for (int index = 0; index < NUM_VIC; index++) begin
+      if (victim_line[index] >= 0) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Count transactions past HP4 that will end without a replay
+  function automatic int live_transactions();
+    int count;
+    count = 0;
+    for (int line = 0; line < LINES; line++) begin
+      if ((line_active[line] >= 0) && (txns[line_active[line]].progress == T_ACTIVE)) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Mark a transaction complete at the ports
+  task automatic complete(int key);
+    int line;
+    line = line_index(txns[key].flit.addr[PA_W-1:LINE_OFFSET_W]);
+    if (line_active[line] != key) begin
+      fail($sformatf("completion of %0h that is not active on line %0d", key, line));
+    end
+    line_active[line] = -1;
+    line_last_key[line] = key;
+    line_idle_since[line] = cyc;
+    txns[key].progress = T_COMPLETE;
+    stat_completed++;
+  endtask
+
+  // Check whether a transaction has everything it needs
+  task automatic check_complete(int key);
+    txn_t txn;
+    bit   finished;
+    txn = txns[key];
+    if (txn.progress != T_ACTIVE) begin
+      return;
+    end
+    unique case (txn.kind)
+      ACT_READ_MEM:   finished = txn.ack_sent;
+      ACT_READ_FWD:   finished = txn.ack_sent && txn.snoop_given;
+      ACT_UPGRADE:    finished = txn.ack_sent;
+      ACT_WRITE_BACK: finished = txn.mwr_done;
+      default:        finished = txn.rsp_seen;
+    endcase
+    if (finished) begin
+      complete(key);
+    end
+  endtask
+
+  // Schedule the acknowledgment of a read
+  task automatic schedule_ack(int key);
+    int delay;
+    delay = (random_range(0, 99) < int'(hold_ack_percent)) ? random_range(200, 700) :
+        random_range(1, 20);
+    ack_due[key] = cyc + longint'(delay);
+  endtask
+
+  // Sample everything at the clock edge
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cyc = 0;
+    end else begin
+      cyc++;
+      sample ();
+    end
+  end
+
+  task automatic sample ();
+    int resv_before[NUM_AGENTS];
+    resv_before = model_resv;
+    // Check expected error pulses
+    for (int bit_index = 0; bit_index < 6; bit_index++) begin
+      bit expected;
+      expected = expect_err[bit_index].exists(cyc);
+      if (err_events[bit_index]) begin
+        seen_err[bit_index]++;
+      end
+      if (err_events[bit_index] != expected) begin
+        fail($sformatf(
+             "err_events[%0d] = %0b, expected %0b", bit_index, err_events[bit_index], expected));
+      end
+    end
+
+    // Credit grants from the retry engine
+    if (rty.grant) begin
+      bit expected;
+      int agent;
+      agent = int'(rty.grant_agent);
+      expected = u_dut.u_out.grant_space && admissible(agent, 1'b1);
+      if (expected != rty.grant_ready) begin
+        fail($sformatf(
+             "grant for agent %0d: ready %0b, model %0b (free %0d owed %0d)",
+             agent,
+             rty.grant_ready,
+             expected,
+             model_free,
+             owed_of(
+                 cfg_last
+             )
+             ));
+      end
+      if (rty.grant_ready) begin
+        model_free--;
+        model_resv[agent]++;
+        stat_granted++;
+      end
+    end
+
+    // Requests taken at HP1
+    if (req.valid && req.ready) begin
+      int key;
+      int agent;
+      bit expect_admit;
+      bit expect_retry;
+      key = request_queue.pop_front();
+      agent = int'(req.flit.src);
+      expect_retry = 1'b0;
+      if (req.flit.opcode == req_op_e'(4'hF)) begin
+        expect_error(ERR_BAD_REQUEST, 1);
+        expect_admit = 1'b0;
+        txns.delete(key);
+      end else if (!req.flit.allow_retry) begin
+        expect_admit = resv_before[agent] > 0;
+        if (!expect_admit) begin
+          expect_error(ERR_NO_RESERVATION, 1);
+          txns.delete(key);
+          outstanding[agent]--;
+        end else begin
+          model_resv[agent]--;
+          model_held[agent]++;
+        end
+      end else begin
+        expect_admit = admissible(agent, 1'b0);
+        expect_retry = !expect_admit;
+        if (expect_admit) begin
+          model_free--;
+          model_held[agent]++;
+        end
+      end
+      if (rty.retry != expect_retry) begin
+        fail($sformatf(
+             "request %0h: retry %0b, model %0b (free %0d owed %0d)",
+             key,
+             rty.retry,
+             expect_retry,
+             model_free,
+             owed_of(
+                 cfg_last
+             )
+             ));
+      end
+      if (expect_retry) begin
+        txns[key].progress = T_RETRIED;
+        stat_retried++;
+      end else if (expect_admit) begin
+        int line;
+        line = line_index(req.flit.addr[PA_W-1:LINE_OFFSET_W]);
+        txns[key].progress = T_ADMITTED;
+        line_order[line].push_back(key);
+        stat_admitted++;
+        if (!look.valid) begin
+          stat_chained++;
+          txns[key].chained = 1'b1;
+        end
+      end
+    end
+
+    // Trackers released
+    if (u_dut.end_valid) begin
+      int trk;
+      int agent;
+      trk = int'(u_dut.end_trk);
+      if (!trk_key.exists(trk)) begin
+        fail($sformatf("tracker %0d ended with no transaction", trk));
+      end else begin
+        int key;
+        key   = trk_key[trk];
+        agent = int'(txns[key].flit.src);
+        if (txns[key].progress != T_COMPLETE) begin
+          fail($sformatf("tracker %0d ended before its transaction %0h completed", trk, key));
+        end
+        model_free++;
+        model_held[agent]--;
+        outstanding[agent]--;
+        trk_key.delete(trk);
+        txns.delete(key);
+      end
+    end
+
+    // Lookups entering HP1
+    for (int stage = 3; stage > 0; stage--) begin
+      hp_valid[stage] = hp_valid[stage-1];
+      hp_key[stage]   = hp_key[stage-1];
+    end
+    hp_valid[0] = 1'b0;
+    if (look.valid && look.ready) begin
+      int key;
+      int line;
+      key  = key_of(int'(look.look.agent), int'(look.look.txn));
+      line = line_index(look.look.line);
+      if (!txns.exists(key)) begin
+        fail($sformatf("lookup for unknown transaction %0h", key));
+      end else begin
+        if (line_active[line] == key) begin
+          if ((txns[key].trk != int'(look.look.trk)) || (txns[key].progress != T_LOOKED)) begin
+            fail($sformatf("re-entry of %0h on tracker %0d", key, look.look.trk));
+          end
+        end else begin
+          if (line_active[line] >= 0) begin
+            fail($sformatf(
+                 "lookup of %0h while %0h is active on line %0d", key, line_active[line], line));
+          end
+          if ((line_order[line].size() == 0) || (line_order[line][0] != key)) begin
+            fail($sformatf("lookup of %0h out of order on line %0d", key, line));
+          end else begin
+            void'(line_order[line].pop_front());
+          end
+          if (trk_key.exists(int'(look.look.trk))) begin
+            fail($sformatf("tracker %0d given twice", look.look.trk));
+          end
+          trk_key[int'(look.look.trk)] = key;
+          txns[key].trk = int'(look.look.trk);
+          // A woken successor inherits its predecessor's way record
+          if (txns[key].chained && (line_last_key[line] >= 0)
+              && (line_record_key[line] == line_last_key[line])) begin
+            line_record_key[line]   = key;
+            line_record_since[line] = cyc;
+          end else if (line_record_key[line] != key) begin
+            line_record_key[line] = -1;
+          end
+          txns[key].progress = T_LOOKED;
+          line_active[line]  = key;
+        end
+        for (int index = 0; index < NUM_VIC; index++) begin
+          if (victim_line[index] == line) begin
+            fail($sformatf("lookup of %0h while victim %0d holds line %0d", key, index, line));
+          end
+        end
+        hp_valid[0] = 1'b1;
+        hp_key[0]   = key;
+      end
+    end
+
+    // Busy ways seen by HP2
+    if (hp_valid[1]) begin
+      int line;
+      line = line_index(txns[hp_key[1]].flit.addr[PA_W-1:LINE_OFFSET_W]);
+      for (int other = 0; other < LINES; other++) begin
+        if ((other != line) && (line_active[other] >= 0)
+            && (line_record_key[other] == line_active[other]) && (cyc > line_record_since[other])
+            && (set_of(
+                line_of_index(other)
+            ) == set_of(
+                line_of_index(line)
+            )) && !busy.busy[line_way[other]]) begin
+          fail($sformatf("way %0d of line %0d not busy", line_way[other], other));
+        end
+      end
+    end
+
+    // Responses out
+    if (rsp_out_valid) begin
+      if (rsp_credits_held == 0) begin
+        fail("RSP_OUT without a credit");
+      end
+      rsp_credits_held--;
+      rsp_credit_debt++;
+      check_rsp(rsp_out_flit);
+    end
+
+    // Data out
+    if (dat_out_valid) begin
+      if (dat_credits_held == 0) begin
+        fail("DAT_OUT without a credit");
+      end
+      dat_credits_held--;
+      dat_credit_debt++;
+      check_dat(dat_out_flit);
+    end
+
+    // Data buffer reads
+    dbr_pending = 1'b0;
+    if (dbr.valid && dbr.ready) begin
+      int key;
+      dbr_pending = 1'b1;
+      dbr_pending_line = int'(dbr.line);
+      dbr_pending_beat = int'(dbr.beat);
+      dbr_pending_err = random_range(0, 199) == 0;
+      read_line_queue.push_back(dbr_pending_line);
+      read_beat_queue.push_back(dbr_pending_beat);
+      read_err_queue.push_back(dbr_pending_err);
+      if (!trk_key.exists(dbr_pending_line)) begin
+        fail($sformatf("data read of idle tracker %0d", dbr_pending_line));
+      end else begin
+        key = trk_key[dbr_pending_line];
+        if (!txns[key].fill_given || (txns[key].snooped && !txns[key].snoop_given)) begin
+          fail($sformatf("data read of tracker %0d before its fill and snoops", dbr_pending_line));
+        end
+      end
+    end
+
+    // Memory writes
+    if (mwr.valid && mwr.ready) begin
+      int trk;
+      trk = int'(mwr.htid);
+      if (!trk_key.exists(
+              trk
+          ) || (txns[trk_key[trk]].kind != ACT_WRITE_BACK) ||
+              (txns[trk_key[trk]].write_beats != 2) || txns[trk_key[trk]].mwr_seen) begin
+        fail($sformatf("unexpected memory write from %0d", trk));
+      end else begin
+        txns[trk_key[trk]].mwr_seen = 1'b1;
+        if (mwr.line != txns[trk_key[trk]].flit.addr[PA_W-1:LINE_OFFSET_W]) begin
+          fail($sformatf("memory write line wrong for %0d", trk));
+        end
+        mwr_due[trk] = cyc + longint'(random_range(2, 60));
+      end
+    end
+
+    // Write beats taken
+    if (datin.valid && datin.ready_dbuf && (datin.flit.kind == DATI_WRITE)) begin
+      int entry;
+      entry = beat_queue.pop_front();
+      void'(beat_due.pop_front());
+      if (entry >= 0) begin
+        txns[entry].write_beats++;
+      end
+    end
+  endtask
+
+  // Check a response against the transaction's expected sequence
+  task automatic check_rsp(rsp_out_flit_t flit);
+    int key;
+    unique case (flit.opcode)
+      RSPO_RETRY: begin
+        key = key_of(int'(flit.dst), int'(flit.txn));
+        if (!txns.exists(key) || (txns[key].progress != T_RETRIED)) begin
+          fail($sformatf("unexpected retry to %0h", key));
+        end else begin
+          retried[int'(flit.dst)][int'(flit.qos)].push_back(key);
+        end
+      end
+      RSPO_CREDIT_GRANT: begin
+        if (retried[int'(flit.dst)][int'(flit.qos)].size() == 0) begin
+          fail($sformatf("credit grant to agent %0d with nothing retried", flit.dst));
+        end else begin
+          key = retried[int'(flit.dst)][int'(flit.qos)].pop_front();
+          txns[key].flit.allow_retry = 1'b0;
+          txns[key].progress = T_QUEUED;
+          resend_queue.push_back(key);
+        end
+      end
+      default: begin
+        if (!trk_key.exists(int'(flit.htid))) begin
+          fail($sformatf("response to idle tracker %0d", flit.htid));
+          return;
+        end
+        key = trk_key[int'(flit.htid)];
+        if ((txns[key].progress != T_ACTIVE) || txns[key].rsp_seen
+            || (flit.dst != txns[key].flit.src) || (flit.txn != txns[key].flit.txn)) begin
+          fail($sformatf("unexpected response %0d to %0h", flit.opcode, key));
+          return;
+        end
+        txns[key].rsp_seen = 1'b1;
+        unique case (txns[key].kind)
+          ACT_WRITE_BACK: begin
+            if (flit.opcode != RSPO_DBUF_GRANT) begin
+              fail($sformatf("write-back %0h got opcode %0d", key, flit.opcode));
+            end
+            for (int beat = 0; beat < 2; beat++) begin
+              beat_queue.push_back(key);
+              beat_due.push_back(cyc + longint'(random_range(1, 12)));
+            end
+          end
+          ACT_STALE: begin
+            if (flit.opcode != RSPO_COMP_STALE) begin
+              fail($sformatf("stale write-back %0h got opcode %0d", key, flit.opcode));
+            end
+          end
+          ACT_EVICT: begin
+            if ((flit.opcode != RSPO_COMP) || (flit.state != ST_I)) begin
+              fail($sformatf("evict %0h got opcode %0d", key, flit.opcode));
+            end
+          end
+          ACT_UPGRADE: begin
+            if ((flit.opcode != RSPO_COMP) || (flit.state != txns[key].grant)
+                || (txns[key].snooped && !txns[key].snoop_given)) begin
+              fail($sformatf("upgrade %0h got opcode %0d state %0d", key, flit.opcode, flit.state));
+            end
+            schedule_ack(key);
+          end
+          ACT_READ_FWD: begin
+            if (!txns[key].fwd_unique || (flit.opcode != RSPO_COMP) || (flit.state != ST_M)
+                || !txns[key].snoop_given) begin
+              fail($sformatf("forwarded read %0h got opcode %0d", key, flit.opcode));
+            end
+            schedule_ack(key);
+          end
+          default: begin
+            fail($sformatf("read %0h got response opcode %0d", key, flit.opcode));
+          end
+        endcase
+        check_complete(key);
+      end
+    endcase
+  endtask
+
+  // Check a data beat against the fill and the transaction
+  task automatic check_dat(dat_out_flit_t flit);
+    int key;
+    int line;
+    int beat;
+    bit read_err;
+    line = read_line_queue.pop_front();
+    beat = read_beat_queue.pop_front();
+    read_err = read_err_queue.pop_front();
+    if (!trk_key.exists(
+            int'(flit.htid)
+        ) || (int'(flit.htid) != line) || (int'(flit.beat) != beat)) begin
+      fail($sformatf("data beat for tracker %0d beat %0d out of read order", flit.htid, flit.beat));
+      return;
+    end
+    key = trk_key[line];
+    if ((txns[key].kind != ACT_READ_MEM) || (flit.dst != txns[key].flit.src)
+        || (flit.txn != txns[key].flit.txn) || (flit.state != txns[key].grant)
+        || (flit.err != (txns[key].fill_err || read_err))
+        || (flit.data != pattern(
+            line, beat, longint'(key)
+        )) || (txns[key].beats != int'(flit.beat))) begin
+      fail($sformatf("bad data beat %0d for %0h", flit.beat, key));
+    end
+    txns[key].beats++;
+    if (txns[key].beats == 2) begin
+      schedule_ack(key);
+    end
+  endtask
+
+  // Drive inputs between clock edges
+  always @(negedge clk) begin
+    if (rst_n) begin
+      drive();
+    end
+  end
+
+  task automatic drive();
+    act_t record;
+    // Generate and present requests
+    if (generate_on && (random_range(0, 99) < int'(load_percent))) begin
+      new_request();
+    end
+    while ((resend_queue.size() != 0) && (random_range(
+        0, 3
+    ) == 0)) begin
+      request_queue.push_front(resend_queue.pop_front());
+    end
+    if ((request_queue.size() != 0) && (random_range(0, 9) != 0)) begin
+      req.valid = 1'b1;
+      req.flit  = txns[request_queue[0]].flit;
+    end else if (generate_on && (random_range(0, 999) == 0)) begin
+      int key;
+      // Present a request with a reserved opcode
+      key = key_of(NUM_AGENTS - 1, 255);
+      if (!txns.exists(key)) begin
+        txns[key] = blank_txn();
+        txns[key].flit = '0;
+        txns[key].flit.opcode = req_op_e'(4'hF);
+        txns[key].flit.src = AGENT_W'(NUM_AGENTS - 1);
+        txns[key].flit.txn = 8'd255;
+        txns[key].flit.allow_retry = 1'b1;
+        request_queue.push_front(key);
+        req.valid = 1'b1;
+        req.flit  = txns[key].flit;
+      end else begin
+        req.valid = 1'b0;
+      end
+    end else begin
+      req.valid = 1'b0;
+    end
+    drop_bad_requests();
+
+    // Answer the busy query at HP2
+    busy.query_set = hp_valid[0] ? set_of(txns[hp_key[0]].flit.addr[PA_W-1:LINE_OFFSET_W]) :
+        SET_W'($urandom);
+
+    // Produce the action at HP4
+    act.valid = 1'b0;
+    act.act = '0;
+    vic.alloc = 1'b0;
+    vic.victim = '0;
+    if (hp_valid[2]) begin
+      int key;
+      int line;
+      int roll;
+      int victim;
+      key = hp_key[2];
+      line = line_index(txns[key].flit.addr[PA_W-1:LINE_OFFSET_W]);
+      roll = random_range(0, 99);
+      victim = free_victim();
+      act.valid = 1'b1;
+      if ((roll < 3) && (victim >= 0)) begin
+        // Place a victim for the lookup's own line ahead of it
+        act.act = '0;
+        act.act.trk = TRK_W'(txns[key].trk);
+        act.act.kind = ACT_REPLAY;
+        act.act.replay = RPL_VICTIM_AHEAD;
+        act.act.replay_vic = VIC_W'(victim);
+        vic.alloc = 1'b1;
+        vic.victim.vic = VIC_W'(victim);
+        vic.victim.line = txns[key].flit.addr[PA_W-1:LINE_OFFSET_W];
+        vic.victim.behind_lookup = 1'b1;
+        victim_line[victim] = line;
+        victim_due[victim] = cyc + longint'(random_range(1, 40));
+        line_active[line] = -1;
+        line_order[line].push_front(key);
+        txns[key].progress = T_ADMITTED;
+        trk_key.delete(txns[key].trk);
+        stat_replays++;
+        stat_victims++;
+      end else if ((roll < 6) && (live_transactions() > 0)) begin
+        act.act = '0;
+        act.act.trk = TRK_W'(txns[key].trk);
+        act.act.kind = ACT_REPLAY;
+        act.act.replay = RPL_ALL_BUSY;
+        stat_replays++;
+      end else if ((roll < 8) && any_victim_live()) begin
+        act.act = '0;
+        act.act.trk = TRK_W'(txns[key].trk);
+        act.act.kind = ACT_REPLAY;
+        act.act.replay = RPL_NO_VICTIM;
+        stat_replays++;
+      end else begin
+        decide(key, record);
+        act.act = record;
+        txns[key].kind = record.kind;
+        txns[key].grant = record.grant;
+        txns[key].snooped = record.snooped || (record.kind == ACT_READ_FWD);
+        txns[key].fwd_unique = record.fwd_unique;
+        txns[key].progress = T_ACTIVE;
+        line_record_key[line] = key;
+        line_record_since[line] = cyc + 1;
+        if (txns[key].snooped) begin
+          snoop_due[key] = cyc + longint'(random_range(2, 40));
+        end
+        if (record.kind == ACT_READ_MEM) begin
+          fill_due[key] = cyc + longint'(random_range(3, 80));
+        end
+        if ((record.kind == ACT_READ_FWD) && !record.fwd_unique) begin
+          ack_due[key] = cyc + longint'(random_range(4, 60));
+        end
+      end
+    end
+
+    // Create an ordinary victim on an idle line
+    if (!vic.alloc && (random_range(0, 99) < 2)) begin
+      int line;
+      int victim;
+      line   = random_range(0, LINES - 1);
+      victim = free_victim();
+      if ((victim >= 0) && (line_active[line] < 0) && (line_order[line].size() == 0)
+          && (cyc - line_idle_since[line] > 20) && !victim_holds(
+              line
+          ) && !(req.valid && (line_index(
+              req.flit.addr[PA_W-1:LINE_OFFSET_W]
+          ) == line))) begin
+        vic.alloc = 1'b1;
+        vic.victim.vic = VIC_W'(victim);
+        vic.victim.line = line_of_index(line);
+        vic.victim.behind_lookup = 1'b0;
+        victim_line[victim] = line;
+        victim_due[victim] = cyc + longint'(random_range(5, 60));
+        line_owner[line] = -1;
+        line_sharers[line] = '0;
+        line_record_key[line] = -1;
+        stat_victims++;
+      end
+    end
+
+    // Release one victim
+    vic.done = 1'b0;
+    vic.done_vic = '0;
+    for (int index = 0; index < NUM_VIC; index++) begin
+      if ((victim_line[index] >= 0) && (victim_due[index] <= cyc)
+          && !(vic.alloc && (vic.victim.vic == VIC_W'(index)))) begin
+        vic.done = 1'b1;
+        vic.done_vic = VIC_W'(index);
+        victim_line[index] = -1;
+        break;
+      end
+    end
+
+    drive_completions();
+  endtask
+
+  function automatic bit victim_holds(int line);
+    for (int index = 0; index < NUM_VIC; index++) begin
+      if (victim_line[index] == line) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Send no-retry requests without a reservation now and then
+  task automatic drop_bad_requests();
+    if (req.valid && generate_on && (random_range(0, 499) == 0)) begin
+      int agent;
+      agent = int'(req.flit.src);
+      if (req.flit.allow_retry && (model_resv[agent] == 0)
+          && (req.flit.opcode != req_op_e'(4'hF))) begin
+        // The request is dropped as a protocol error, so a fresh one takes its place later
+        txns[request_queue[0]].flit.allow_retry = 1'b0;
+        req.flit.allow_retry = 1'b0;
+      end
+    end
+  endtask
+
+  task automatic drive_completions();
+    // Snoop completions
+    snpdone.valid = 1'b0;
+    snpdone.tracker = '0;
+    snpdone.data = 1'b0;
+    snpdone.dirty = 1'b0;
+    foreach (snoop_due[key]) begin
+      if (snoop_due[key] <= cyc) begin
+        snpdone.valid = 1'b1;
+        snpdone.tracker = TRK_W'(txns[key].trk);
+        txns[key].snoop_given = 1'b1;
+        snoop_due.delete(key);
+        check_complete(key);
+        break;
+      end
+    end
+
+    // Fills
+    mrd.done = 1'b0;
+    mrd.done_trk = '0;
+    mrd.done_err = 1'b0;
+    foreach (fill_due[key]) begin
+      if (fill_due[key] <= cyc) begin
+        mrd.done = 1'b1;
+        mrd.done_trk = TRK_W'(txns[key].trk);
+        mrd.done_err = random_range(0, 49) == 0;
+        txns[key].fill_given = 1'b1;
+        txns[key].fill_err = mrd.done_err;
+        fill_due.delete(key);
+        break;
+      end
+    end
+
+    // Memory write responses
+    mwr.done = 1'b0;
+    mwr.done_htid = '0;
+    mwr.done_err = 1'b0;
+    foreach (mwr_due[trk]) begin
+      if (mwr_due[trk] <= cyc) begin
+        mwr.done = 1'b1;
+        mwr.done_htid = HTID_W'(trk);
+        txns[trk_key[trk]].mwr_done = 1'b1;
+        check_complete(trk_key[trk]);
+        mwr_due.delete(trk);
+        break;
+      end
+    end
+    mwr.ready   = random_range(0, 3) != 0;
+
+    // Acknowledgments, with an unexpected one now and then
+    rspin.valid = 1'b0;
+    rspin.flit  = '0;
+    foreach (ack_due[key]) begin
+      if (ack_due[key] <= cyc) begin
+        rspin.valid = 1'b1;
+        rspin.flit.opcode = RSPI_COMP_ACK;
+        rspin.flit.src = txns[key].flit.src;
+        rspin.flit.htid = HTID_W'(txns[key].trk);
+        txns[key].ack_sent = 1'b1;
+        ack_due.delete(key);
+        check_complete(key);
+        break;
+      end
+    end
+    if (!rspin.valid && generate_on && (random_range(0, 999) == 0)) begin
+      int trk;
+      trk = random_range(0, TRACKERS - 1);
+      if (!trk_key.exists(trk) || (txns[trk_key[trk]].progress < T_ACTIVE)) begin
+        rspin.valid = 1'b1;
+        rspin.flit.opcode = RSPI_COMP_ACK;
+        rspin.flit.src = trk_key.exists(trk) ? txns[trk_key[trk]].flit.src : AGENT_W'(0);
+        rspin.flit.htid = HTID_W'(trk);
+        expect_error(ERR_ACK, 2);
+      end
+    end
+    if (!rspin.valid && (random_range(0, 3) == 0)) begin
+      // Snoop responses for other units pass by
+      rspin.valid = 1'b1;
+      rspin.flit.opcode = RSPI_SNP_ACK;
+      rspin.flit.htid = HTID_W'($urandom_range(TRACKERS - 1));
+    end
+
+    // Write data beats
+    datin.valid = 1'b0;
+    datin.flit = '0;
+    datin.ready_dbuf = random_range(0, 4) != 0;
+    datin.ready_wbb = 1'b1;
+    if ((beat_queue.size() != 0) && (beat_due[0] <= cyc)) begin
+      int key;
+      key = beat_queue[0];
+      datin.valid = 1'b1;
+      datin.flit.kind = DATI_WRITE;
+      datin.flit.src = txns[key].flit.src;
+      datin.flit.htid = HTID_W'(txns[key].trk);
+      datin.flit.beat = 1'(txns[key].write_beats == 1);
+    end else if (generate_on && (random_range(0, 999) == 0)) begin
+      int trk;
+      trk = random_range(0, TRACKERS - 1);
+      if (!trk_key.exists(
+              trk
+          ) || (txns[trk_key[trk]].progress < T_ACTIVE) ||
+              (txns[trk_key[trk]].kind != ACT_WRITE_BACK)) begin
+        datin.valid = 1'b1;
+        datin.ready_dbuf = 1'b1;
+        datin.flit.kind = DATI_WRITE;
+        datin.flit.htid = HTID_W'(trk);
+        datin.flit.src = trk_key.exists(trk) ? txns[trk_key[trk]].flit.src : AGENT_W'(0);
+        beat_queue.push_front(-1);
+        beat_due.push_front(cyc);
+        expect_error(ERR_WRITE_DATA, 2);
+      end
+    end else if (random_range(0, 3) == 0) begin
+      // Snoop data for other units passes by
+      datin.valid = 1'b1;
+      datin.flit.kind = DATI_SNOOP;
+      datin.flit.htid = HTID_W'($urandom_range(TRACKERS - 1));
+    end
+
+    // Data buffer read port
+    dbr.ready = random_range(0, 4) != 0;
+    dbr.rsp_valid = dbr_pending;
+    dbr.rsp_err = dbr_pending && dbr_pending_err;
+    dbr.rsp_data = dbr_pending ? pattern(dbr_pending_line, dbr_pending_beat,
+                                         longint'(trk_key[dbr_pending_line])) : BEAT_W'($urandom);
+
+    // Credit returns
+    rsp_out_crd_rtn = 1'b0;
+    dat_out_crd_rtn = 1'b0;
+    if (!credit_hold && (rsp_credit_debt > 0) && (random_range(0, 2) != 0)) begin
+      rsp_out_crd_rtn = 1'b1;
+      rsp_credit_debt--;
+      rsp_credits_held++;
+    end
+    if (!credit_hold && (dat_credit_debt > 0) && (random_range(0, 3) != 0)) begin
+      dat_out_crd_rtn = 1'b1;
+      dat_credit_debt--;
+      dat_credits_held++;
+    end
+  endtask
+
+  // Keep the registered copy of the configuration
+  always @(posedge clk) begin
+    cfg_last <= cfg;
+  end
+
+  // Spread agents over partitions with minimums
+  task automatic configure(int unsigned minimum);
+    for (int agent = 0; agent < NUM_AGENTS; agent++) begin
+      cfg.agent_part[agent] = PART_W'(agent % NUM_PARTS);
+    end
+    cfg.trk_min = '{default: (TRK_W + 1)'(minimum)};
+  endtask
+
+  // Run the phases
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    $display("shn_trk unit test, seed %0d, %0d trackers", seed, TRACKERS);
+    cfg = cfg_default();
+    rst_n = 1'b0;
+    errors = 0;
+    generate_on = 1'b0;
+    credit_hold = 1'b0;
+    load_percent = 60;
+    hold_ack_percent = 0;
+    model_free = TRACKERS;
+    rsp_credits_held = RSP_OUT_CREDITS;
+    dat_credits_held = DAT_OUT_CREDITS;
+    rsp_credit_debt = 0;
+    dat_credit_debt = 0;
+    for (int agent = 0; agent < NUM_AGENTS; agent++) begin
+      model_held[agent] = 0;
+      model_resv[agent] = 0;
+      next_txn[agent] = 0;
+      outstanding[agent] = 0;
+    end
+    for (int line = 0; line < LINES; line++) begin
+      line_active[line] = -1;
+      line_owner[line] = -1;
+      line_sharers[line] = '0;
+      line_record_key[line] = -1;
+      line_last_key[line] = -1;
+      line_way[line] = line % SF_WAYS;
+      line_idle_since[line] = 0;
+    end
+    for (int index = 0; index < NUM_VIC; index++) begin
+      victim_line[index] = -1;
+    end
+    for (int stage = 0; stage < 4; stage++) begin
+      hp_valid[stage] = 1'b0;
+    end
+    req.valid = 1'b0;
+    req.flit = '0;
+    look.ready = 1'b1;
+    act.valid = 1'b0;
+    vic.alloc = 1'b0;
+    vic.done = 1'b0;
+    snpdone.valid = 1'b0;
+    mrd.done = 1'b0;
+    mwr.ready = 1'b0;
+    mwr.done = 1'b0;
+    rspin.valid = 1'b0;
+    datin.valid = 1'b0;
+    dbr.ready = 1'b0;
+    dbr.rsp_valid = 1'b0;
+    rsp_out_crd_rtn = 1'b0;
+    dat_out_crd_rtn = 1'b0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    phase = 1;
+    generate_on = 1'b1;
+    $display("[%0d] phase 1: default configuration, colliding lines", cyc);
+    run_phase();
+
+    phase = 2;
+    configure(8);
+    load_percent = 90;
+    hold_ack_percent = 40;
+    $display("[%0d] phase 2: four partitions, minimum 8, held acknowledgments", cyc);
+    run_phase();
+
+    phase = 3;
+    configure(20);
+    hold_ack_percent = 60;
+    $display("[%0d] phase 3: minimum 20, credit back-pressure", cyc);
+    run_phase();
+
+    phase = 4;
+    @(negedge clk);
+    generate_on = 1'b0;
+    credit_hold = 1'b0;
+    look.ready  = 1'b1;
+    $display("[%0d] drain", cyc);
+    for (int count = 0; count < DRAIN_CYCLES; count++) begin
+      @(posedge clk);
+      if ((txns.size() == 0) && (request_queue.size() == 0)) begin
+        break;
+      end
+    end
+    finish_test();
+  end
+
+  task automatic run_phase();
+    for (int count = 0; count < PHASE_CYCLES; count++) begin
+      @(negedge clk);
+      if (phase == 3) begin
+        credit_hold = (count % 1000) > 800;
+      end
+      look.ready = random_range(0, 19) != 0;
+      if ((count % 4000) == 0) begin
+        $display(
+            "[%0d] admitted %0d retried %0d granted %0d completed %0d chained %0d replays %0d victims %0d live %0d",
+            cyc, stat_admitted, stat_retried, stat_granted, stat_completed, stat_chained,
+            stat_replays, stat_victims, txns.size());
+      end
+    end
+  endtask
+
+  task automatic finish_test();
+    repeat (10) @(posedge clk);
+    $display(
+        "[%0d] admitted %0d retried %0d granted %0d completed %0d chained %0d replays %0d victims %0d",
+        cyc, stat_admitted, stat_retried, stat_granted, stat_completed, stat_chained, stat_replays,
+        stat_victims);
+    if (txns.size() != 0) begin
+      fail($sformatf("%0d transactions never completed", txns.size()));
+      foreach (txns[key]) begin
+        $display("  %0h progress %0d trk %0d kind %0d rsp %0b beats %0d/%0d mwr %0b%0b ack %0b",
+                 key, txns[key].progress, txns[key].trk, txns[key].kind, txns[key].rsp_seen,
+                 txns[key].beats, txns[key].write_beats, txns[key].mwr_seen, txns[key].mwr_done,
+                 txns[key].ack_sent);
+      end
+    end
+    busy.query_set = '0;
+    #1;
+    if (busy.busy != '0) begin
+      fail($sformatf("ways %04h still busy after the drain", busy.busy));
+    end
+    if (model_free != TRACKERS) begin
+      fail($sformatf("free count %0d at the end", model_free));
+    end
+    for (int bit_index = 0; bit_index < 6; bit_index++) begin
+      if (seen_err[bit_index] != want_err[bit_index]) begin
+        fail($sformatf(
+             "err_events[%0d]: %0d pulses, %0d expected",
+             bit_index,
+             seen_err[bit_index],
+             want_err[bit_index]
+             ));
+      end
+    end
+    $display(
+        "protocol errors injected: no reservation %0d, bad request %0d, ack %0d, write data %0d",
+        want_err[ERR_NO_RESERVATION], want_err[ERR_BAD_REQUEST], want_err[ERR_ACK],
+        want_err[ERR_WRITE_DATA]);
+    if (errors == 0) begin
+      $display("PASS shn_trk unit test");
+    end else begin
+      $display("FAIL shn_trk unit test: %0d errors", errors);
+    end
+    $finish;
+  endtask
+
+endmodule

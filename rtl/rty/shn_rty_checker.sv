@@ -1,0 +1,56 @@
+// Retry engine assertions
+
+module shn_rty_checker
+  import shn_pkg::*;
+#(
+    localparam int unsigned PENDING_W = 8
+) (
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic                                              grant,
+    input logic [   AGENT_W-1:0]                             grant_agent,
+    input logic                                              grant_qos,
+    input logic                                              grant_ready,
+    input logic [NUM_AGENTS-1:0][NUM_QOS-1:0][PENDING_W-1:0] pending,
+    input logic [NUM_AGENTS-1:0][NUM_QOS-1:0]                queued
+);
+
+  // Hold a grant offer until it is taken
+  grant_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant && !grant_ready) |=> (grant && ($past(
+      grant_agent
+  ) == grant_agent) && ($past(
+      grant_qos
+  ) == grant_qos)));
+
+  // Offer only agents with retries pending
+  grant_has_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant |-> (pending[grant_agent][grant_qos] != '0));
+
+  logic [NUM_AGENTS-1:0][NUM_QOS-1:0] has_pending;
+
+  // Queue exactly the agents with retries pending
+  always_comb begin
+    for (int unsigned agent = 0; agent < NUM_AGENTS; agent++) begin
+      for (int unsigned qos = 0; qos < NUM_QOS; qos++) begin
+        has_pending[agent][qos] = pending[agent][qos] != '0;
+      end
+    end
+  end
+
+  queued_matches_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) queued == has_pending);
+
+endmodule
+
+bind shn_rty shn_rty_checker u_shn_rty_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .grant      (rty.grant),
+    .grant_agent(rty.grant_agent),
+    .grant_qos  (rty.grant_qos),
+    .grant_ready(rty.grant_ready),
+    .pending    (pending),
+    .queued     (queued)
+);

@@ -1,0 +1,426 @@
+// Transaction trackers
+
+module shn_trk
+  import shn_pkg::*;
+#(
+    parameter int unsigned TRACKERS = NUM_TRK,
+    localparam int unsigned TRK_INDEX_W = $clog2(TRACKERS),
+    localparam int unsigned ERR_W = 6
+) (
+    input logic clk,
+    input logic rst_n,
+    // Way masks, QoS weights, aging and pool limits belong to other units.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Pipeline input and HP4 results
+    shn_req_if.trk     req,
+    shn_look_if.trk    look,
+    shn_busy_if.trk    busy,
+    shn_act_if.trk     act,
+    shn_vic_if.trk     vic,
+    shn_snpdone_if.trk snpdone,
+
+    // Memory
+    shn_mrd_if.trk mrd,
+    shn_mwr_if.req mwr,
+
+    // Inbound responses and data
+    shn_rspin_if.sink rspin,
+    shn_datin_if.sink datin,
+
+    // Data buffer
+    shn_dbr_if.user  dbr,
+    shn_dbctl_if.trk dbctl,
+
+    // Retry engine
+    shn_rty_if.trk rty,
+
+    // RSP out channel
+    output logic          rsp_out_valid,
+    output rsp_out_flit_t rsp_out_flit,
+    input  logic          rsp_out_crd_rtn,
+
+    // DAT out channel
+    output logic          dat_out_valid,
+    output dat_out_flit_t dat_out_flit,
+    input  logic          dat_out_crd_rtn,
+
+    output logic [ERR_W-1:0] err_events
+);
+
+  // Event bits
+  localparam int unsigned ERR_NO_RESERVATION = 0;
+  localparam int unsigned ERR_BAD_REQUEST = 1;
+  localparam int unsigned ERR_ACK = 2;
+  localparam int unsigned ERR_WRITE_DATA = 3;
+  localparam int unsigned ERR_EVENT = 4;
+  localparam int unsigned ERR_ACTION = 5;
+
+  // Tracker fields
+  logic          [   TRACKERS-1:0][AGENT_W-1:0] trk_agent;
+  logic          [   TRACKERS-1:0][  TXN_W-1:0] trk_txn;
+  logic          [   TRACKERS-1:0]              trk_qos;
+  logic          [   TRACKERS-1:0][ PART_W-1:0] trk_part;
+  req_op_e       [   TRACKERS-1:0]              trk_opcode;
+  logic          [   TRACKERS-1:0][ LINE_W-1:0] trk_line;
+
+  // Entry status
+  logic          [   TRACKERS-1:0]              free;
+  logic                                         ready_valid;
+  logic          [TRK_INDEX_W-1:0]              ready_trk;
+  logic          [   TRACKERS-1:0]              wake;
+  logic          [   TRACKERS-1:0]              swept;
+  logic                                         end_valid;
+  logic          [TRK_INDEX_W-1:0]              end_trk;
+
+  // Scheduler handshakes
+  logic          [   TRACKERS-1:0]              rsp_request;
+  rsp_out_op_e   [   TRACKERS-1:0]              rsp_opcode;
+  grant_e        [   TRACKERS-1:0]              rsp_state;
+  logic          [   TRACKERS-1:0]              dat_request;
+  grant_e        [   TRACKERS-1:0]              dat_state;
+  logic          [   TRACKERS-1:0]              dat_err;
+  logic          [   TRACKERS-1:0]              mwr_request;
+  logic                                         rsp_taken;
+  logic          [TRK_INDEX_W-1:0]              rsp_taken_trk;
+  logic                                         dat_taken;
+  logic          [TRK_INDEX_W-1:0]              dat_taken_trk;
+  logic                                         dat_sent;
+  logic          [TRK_INDEX_W-1:0]              dat_sent_trk;
+  logic                                         mwr_taken;
+  logic          [TRK_INDEX_W-1:0]              mwr_taken_trk;
+  logic                                         retry_space;
+  logic                                         grant_space;
+
+  // HP1 selection
+  logic                                         old_last;
+  logic                                         primed;
+  logic                                         new_turn;
+  logic                                         take_new;
+  logic                                         take_old;
+  logic                                         request_legal;
+  logic                                         fresh_valid;
+  logic                                         fresh_admit;
+  logic                                         resv_valid;
+  logic                                         resv_admit;
+  logic                                         admitted;
+  logic                                         retried;
+  logic                                         chained;
+  logic          [TRK_INDEX_W-1:0]              alloc_trk;
+  logic          [     LINE_W-1:0]              req_line;
+  logic                                         grant_accept;
+  rsp_out_flit_t                                retry_flit;
+  rsp_out_flit_t                                grant_flit;
+
+  // Inbound events
+  logic                                         ack_valid;
+  logic                                         ack_in_range;
+  logic          [TRK_INDEX_W-1:0]              ack_trk;
+  logic                                         write_valid;
+  logic                                         write_in_range;
+  logic          [TRK_INDEX_W-1:0]              write_trk;
+  logic                                         mwr_done_valid;
+  logic          [    NUM_VIC-1:0]              vic_live_now;
+  logic          [    NUM_VIC-1:0]              vic_live;
+  logic                                         ack_error;
+  logic                                         write_error;
+  logic                                         event_error;
+  logic                                         action_error;
+
+  assign req_line = req.flit.addr[PA_W-1:LINE_OFFSET_W];
+
+  // Check the request fields
+  always_comb begin
+    case (req.flit.opcode)
+      REQ_RD_SHARED, REQ_RD_UNIQUE, REQ_UPGRADE, REQ_WRITE_BACK, REQ_EVICT, REQ_RD_ONCE,
+      REQ_WR_FULL, REQ_WR_PARTIAL, REQ_ATOMIC: begin
+        request_legal = req.flit.src < AGENT_W'(NUM_AGENTS);
+      end
+      default: begin
+        request_legal = 1'b0;
+      end
+    endcase
+  end
+
+  // Select the pipeline input
+  // Woken and replayed trackers go first, but a waiting new request gets the slot after
+  // every slot that older work took. No request is taken in the first cycle after reset,
+  // while the owed count is formed.
+  assign new_turn  = !ready_valid || old_last;
+  assign req.ready = look.ready && new_turn && retry_space && primed;
+  assign take_new  = req.valid && req.ready;
+  assign take_old  = ready_valid && look.ready && !take_new;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      old_last <= 1'b0;
+    end else begin
+      old_last <= take_old;
+    end
+  end
+
+  // Admit, retry or refuse the new request
+  assign fresh_valid = take_new && request_legal && req.flit.allow_retry;
+  assign resv_valid  = take_new && request_legal && !req.flit.allow_retry;
+  assign admitted    = fresh_admit || resv_admit;
+  assign retried     = fresh_valid && !fresh_admit;
+
+  shn_trk_admit #(
+      .TRACKERS(TRACKERS)
+  ) u_admit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .agent_part   (cfg.agent_part),
+      .trk_min      (cfg.trk_min),
+      .fresh_valid  (fresh_valid),
+      .fresh_agent  (req.flit.src),
+      .fresh_admit  (fresh_admit),
+      .resv_valid   (resv_valid),
+      .resv_admit   (resv_admit),
+      .grant_valid  (rty.grant && grant_space),
+      .grant_agent  (rty.grant_agent),
+      .grant_accept (grant_accept),
+      .release_valid(end_valid),
+      .release_agent(trk_agent[end_trk]),
+      .primed       (primed)
+  );
+
+  // Take the lowest free tracker
+  always_comb begin
+    alloc_trk = '0;
+    for (int trk = TRACKERS - 1; trk >= 0; trk--) begin
+      if (free[trk]) begin
+        alloc_trk = TRK_INDEX_W'(trk);
+      end
+    end
+  end
+
+  // Notify the retry engine
+  assign rty.retry       = retried;
+  assign rty.retry_agent = req.flit.src;
+  assign rty.retry_qos   = req.flit.qos;
+  assign rty.grant_ready = grant_accept;
+
+  // Build retry and grant responses
+  always_comb begin
+    retry_flit        = '0;
+    retry_flit.opcode = RSPO_RETRY;
+    retry_flit.dst    = req.flit.src;
+    retry_flit.txn    = req.flit.txn;
+    retry_flit.qos    = req.flit.qos;
+    grant_flit        = '0;
+    grant_flit.opcode = RSPO_CREDIT_GRANT;
+    grant_flit.dst    = rty.grant_agent;
+    grant_flit.qos    = rty.grant_qos;
+  end
+
+  // Store the request in its tracker
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      trk_agent  <= '0;
+      trk_txn    <= '0;
+      trk_qos    <= '0;
+      trk_part   <= '0;
+      trk_opcode <= '{default: REQ_RD_SHARED};
+    end else if (admitted) begin
+      trk_agent[alloc_trk]  <= req.flit.src;
+      trk_txn[alloc_trk]    <= req.flit.txn;
+      trk_qos[alloc_trk]    <= req.flit.qos;
+      trk_part[alloc_trk]   <= cfg.agent_part[req.flit.src];
+      trk_opcode[alloc_trk] <= req.flit.opcode;
+    end
+  end
+
+  // Drive the lookup
+  always_comb begin
+    look.valid = take_old || (admitted && !chained);
+    look.look  = '0;
+    if (take_old) begin
+      look.look.trk[TRK_INDEX_W-1:0] = ready_trk;
+      look.look.opcode = trk_opcode[ready_trk];
+      look.look.line   = trk_line[ready_trk];
+      look.look.agent  = trk_agent[ready_trk];
+      look.look.txn    = trk_txn[ready_trk];
+      look.look.part   = trk_part[ready_trk];
+      look.look.swept  = swept[ready_trk];
+    end else begin
+      look.look.trk[TRK_INDEX_W-1:0] = alloc_trk;
+      look.look.opcode = req.flit.opcode;
+      look.look.line   = req_line;
+      look.look.agent  = req.flit.src;
+      look.look.txn    = req.flit.txn;
+      look.look.part   = cfg.agent_part[req.flit.src];
+    end
+  end
+
+  // Clear the data buffer byte mask of a new tracker
+  assign dbctl.clear = admitted;
+  always_comb begin
+    dbctl.clear_line                  = '0;
+    dbctl.clear_line[TRK_INDEX_W-1:0] = alloc_trk;
+  end
+
+  // Victim entries live now, as a replayed lookup sees them
+  always_comb begin
+    vic_live_now = vic_live;
+    if (vic.alloc) begin
+      vic_live_now[vic.victim.vic] = 1'b1;
+    end
+    if (vic.done) begin
+      vic_live_now[vic.done_vic] = 1'b0;
+    end
+  end
+
+  shn_trk_cam #(
+      .TRACKERS(TRACKERS),
+      .VICTIMS (NUM_VIC)
+  ) u_cam (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .search_line     (req_line),
+      .chained         (chained),
+      .alloc           (admitted),
+      .alloc_trk       (alloc_trk),
+      .vic_alloc       (vic.alloc),
+      .vic_alloc_index (vic.victim.vic),
+      .vic_alloc_line  (vic.victim.line),
+      .vic_alloc_behind(vic.victim.behind_lookup),
+      .vic_done        (vic.done),
+      .vic_done_index  (vic.done_vic),
+      .vic_live        (vic_live),
+      .end_valid       (end_valid),
+      .end_trk         (end_trk),
+      .wake            (wake),
+      .act_valid       (act.valid),
+      .act             (act.act),
+      .query_set       (busy.query_set),
+      .busy            (busy.busy),
+      .trk_line        (trk_line)
+  );
+
+  // Decode inbound acknowledgments and write beats
+  assign ack_valid = rspin.valid && (rspin.flit.opcode == RSPI_COMP_ACK);
+  assign ack_in_range   = (rspin.flit.htid < HTID_W'(TRACKERS))
+                          && (trk_agent[ack_trk] == rspin.flit.src);
+  assign ack_trk = rspin.flit.htid[TRK_INDEX_W-1:0];
+  assign write_valid    = datin.valid && datin.ready_dbuf && (datin.flit.kind == DATI_WRITE)
+                          && (datin.flit.htid < HTID_W'(NUM_TRK));
+  assign write_in_range = (datin.flit.htid < HTID_W'(TRACKERS))
+                          && (trk_agent[write_trk] == datin.flit.src);
+  assign write_trk = datin.flit.htid[TRK_INDEX_W-1:0];
+  assign mwr_done_valid = mwr.done && (mwr.done_htid < HTID_W'(NUM_TRK));
+
+  shn_trk_seq #(
+      .TRACKERS(TRACKERS)
+  ) u_seq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc           (admitted),
+      .alloc_trk       (alloc_trk),
+      .alloc_chained   (chained),
+      .reenter         (take_old),
+      .wake            (wake),
+      .free            (free),
+      .ready_valid     (ready_valid),
+      .ready_trk       (ready_trk),
+      .act_valid       (act.valid),
+      .act             (act.act),
+      .vic_done        (vic.done),
+      .vic_done_index  (vic.done_vic),
+      .vic_live        (vic_live_now),
+      .fill            (mrd.done),
+      .fill_trk        (mrd.done_trk[TRK_INDEX_W-1:0]),
+      .fill_err        (mrd.done_err),
+      .snoop_done      (snpdone.valid),
+      .snoop_trk       (snpdone.tracker[TRK_INDEX_W-1:0]),
+      .comp_ack        (ack_valid && ack_in_range),
+      .comp_ack_trk    (ack_trk),
+      .write_beat      (write_valid && write_in_range),
+      .write_trk       (write_trk),
+      .write_beat_index(datin.flit.beat),
+      .mwr_done        (mwr_done_valid),
+      .mwr_done_trk    (mwr.done_htid[TRK_INDEX_W-1:0]),
+      .rsp_taken       (rsp_taken),
+      .rsp_taken_trk   (rsp_taken_trk),
+      .dat_taken       (dat_taken),
+      .dat_taken_trk   (dat_taken_trk),
+      .dat_sent        (dat_sent),
+      .dat_sent_trk    (dat_sent_trk),
+      .mwr_taken       (mwr_taken),
+      .mwr_taken_trk   (mwr_taken_trk),
+      .rsp_request     (rsp_request),
+      .rsp_opcode      (rsp_opcode),
+      .rsp_state       (rsp_state),
+      .dat_request     (dat_request),
+      .dat_state       (dat_state),
+      .dat_err         (dat_err),
+      .mwr_request     (mwr_request),
+      .swept           (swept),
+      .end_valid       (end_valid),
+      .end_trk         (end_trk),
+      .ack_error       (ack_error),
+      .write_error     (write_error),
+      .event_error     (event_error),
+      .action_error    (action_error)
+  );
+
+  shn_trk_out #(
+      .TRACKERS(TRACKERS)
+  ) u_out (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .retry_push     (retried),
+      .retry_flit     (retry_flit),
+      .retry_space    (retry_space),
+      .grant_push     (grant_accept),
+      .grant_flit     (grant_flit),
+      .grant_space    (grant_space),
+      .trk_agent      (trk_agent),
+      .trk_txn        (trk_txn),
+      .trk_qos        (trk_qos),
+      .trk_line       (trk_line),
+      .rsp_request    (rsp_request),
+      .rsp_opcode     (rsp_opcode),
+      .rsp_state      (rsp_state),
+      .rsp_taken      (rsp_taken),
+      .rsp_taken_trk  (rsp_taken_trk),
+      .dat_request    (dat_request),
+      .dat_state      (dat_state),
+      .dat_err        (dat_err),
+      .dat_taken      (dat_taken),
+      .dat_taken_trk  (dat_taken_trk),
+      .dat_sent       (dat_sent),
+      .dat_sent_trk   (dat_sent_trk),
+      .mwr_request    (mwr_request),
+      .mwr_taken      (mwr_taken),
+      .mwr_taken_trk  (mwr_taken_trk),
+      .dbr            (dbr),
+      .mwr_valid      (mwr.valid),
+      .mwr_ready      (mwr.ready),
+      .mwr_htid       (mwr.htid),
+      .mwr_line       (mwr.line),
+      .rsp_out_valid  (rsp_out_valid),
+      .rsp_out_flit   (rsp_out_flit),
+      .rsp_out_crd_rtn(rsp_out_crd_rtn),
+      .dat_out_valid  (dat_out_valid),
+      .dat_out_flit   (dat_out_flit),
+      .dat_out_crd_rtn(dat_out_crd_rtn)
+  );
+
+  // Report events
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_events <= '0;
+    end else begin
+      err_events[ERR_NO_RESERVATION] <= resv_valid && !resv_admit;
+      err_events[ERR_BAD_REQUEST]    <= take_new && !request_legal;
+      err_events[ERR_ACK]            <= (ack_valid && !ack_in_range) || ack_error;
+      err_events[ERR_WRITE_DATA]     <= (write_valid && !write_in_range) || write_error;
+      err_events[ERR_EVENT]          <= event_error;
+      err_events[ERR_ACTION]         <= action_error;
+    end
+  end
+
+endmodule

@@ -1,0 +1,187 @@
+// Tracker assertions
+
+module shn_trk_checker
+  import shn_pkg::*;
+#(
+    parameter int unsigned TRACKERS = NUM_TRK,
+    localparam int unsigned TRK_INDEX_W = $clog2(TRACKERS),
+    localparam int unsigned ENTRIES = TRACKERS + NUM_VIC,
+    localparam int unsigned ENTRY_W = $clog2(ENTRIES),
+    localparam int unsigned COUNT_W = $clog2(TRACKERS + 1),
+    localparam int unsigned OWED_W = COUNT_W + 4,
+    localparam int unsigned RSP_CREDIT_W = $clog2(RSP_OUT_CREDITS + 1),
+    localparam int unsigned DAT_CREDIT_W = $clog2(DAT_OUT_CREDITS + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input cfg_t cfg,
+
+    // Line chains
+    input logic [ENTRIES-1:0]                  cam_valid,
+    input logic [ENTRIES-1:0]                  cam_tail,
+    input logic [ENTRIES-1:0][     LINE_W-1:0] cam_line,
+    input logic [ENTRIES-1:0]                  cam_succ_valid,
+    input logic [ENTRIES-1:0][TRK_INDEX_W-1:0] cam_succ,
+
+    // Accounting
+    input logic [  TRACKERS-1:0]              free,
+    input logic [   COUNT_W-1:0]              free_count,
+    input logic [   COUNT_W-1:0]              free_next,
+    input logic [    OWED_W-1:0]              owed_next,
+    input logic [NUM_AGENTS-1:0][COUNT_W-1:0] held,
+    input logic [NUM_AGENTS-1:0][COUNT_W-1:0] reserved,
+    input logic                               fresh_admit,
+    input logic                               grant_accept,
+    input logic                               resv_admit,
+    input logic [   AGENT_W-1:0]              fresh_agent,
+    input logic                               release_valid,
+    input logic [   AGENT_W-1:0]              release_agent,
+
+    // Outbound credits
+    input logic [RSP_CREDIT_W-1:0] rsp_credits,
+    input logic [DAT_CREDIT_W-1:0] dat_credits,
+    input logic                    rsp_send,
+    input logic                    dat_issue,
+    input logic                    rsp_out_crd_rtn,
+    input logic                    dat_out_crd_rtn
+);
+
+  logic        [ENTRIES-1:0] has_pred;
+  logic                      two_tails;
+  logic                      two_heads;
+  logic        [ENTRY_W-1:0] scan;
+  int unsigned               held_total;
+  int unsigned               reserved_total;
+  int unsigned               busy_trackers;
+  cfg_t                      cfg_last;
+
+  // Find entries with a predecessor
+  always_comb begin
+    has_pred = '0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (cam_valid[entry] && cam_succ_valid[entry]) begin
+        has_pred[ENTRY_W'(cam_succ[entry])] = 1'b1;
+      end
+    end
+  end
+
+  // Compare one entry per cycle against every other on its line
+  // The scan visits every entry within ENTRIES cycles, so a second tail or head that lasts
+  // that long is caught; a shorter one may pass unseen.
+  always_ff @(posedge clk) begin
+    if (!rst_n || (scan == ENTRY_W'(ENTRIES - 1))) begin
+      scan <= '0;
+    end else begin
+      scan <= scan + 1'b1;
+    end
+  end
+
+  always_comb begin
+    two_tails = 1'b0;
+    two_heads = 1'b0;
+    for (int unsigned other = 0; other < ENTRIES; other++) begin
+      if ((ENTRY_W'(other) != scan) && cam_valid[scan] && cam_valid[other]
+          && (cam_line[scan] == cam_line[other])) begin
+        if (cam_tail[scan] && cam_tail[other]) begin
+          two_tails = 1'b1;
+        end
+        if (!has_pred[scan] && !has_pred[other]
+            && ((32'(scan) < TRACKERS) || cam_tail[scan])
+            && ((other < TRACKERS) || cam_tail[other])) begin
+          two_heads = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Sum the counts
+  always_comb begin
+    held_total     = 0;
+    reserved_total = 0;
+    busy_trackers  = 0;
+    for (int unsigned agent = 0; agent < NUM_AGENTS; agent++) begin
+      held_total     = held_total + 32'(held[agent]);
+      reserved_total = reserved_total + 32'(reserved[agent]);
+    end
+    for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
+      busy_trackers = busy_trackers + 32'(!free[trk]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cfg_last <= cfg;
+  end
+
+  one_tail_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !two_tails);
+
+  one_head_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !two_heads);
+
+  free_count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (32'(free_count) + reserved_total + busy_trackers) == TRACKERS);
+
+  held_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) held_total == busy_trackers);
+
+  release_not_negative :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_valid |-> (held[release_agent] != '0));
+
+  reservation_not_negative :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    resv_admit |-> (reserved[fresh_agent] != '0));
+
+  admission_covers_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((fresh_admit || grant_accept) && (cfg == cfg_last)) |-> (OWED_W'(free_next) >= owed_next));
+
+  rsp_send_has_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_send |-> (rsp_credits != '0));
+
+  dat_issue_has_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_issue |-> (dat_credits != '0));
+
+  rsp_credits_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rsp_credits <= RSP_CREDIT_W'(RSP_OUT_CREDITS))
+    && !(rsp_out_crd_rtn && !rsp_send && (rsp_credits == RSP_CREDIT_W'(RSP_OUT_CREDITS))));
+
+  dat_credits_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (dat_credits <= DAT_CREDIT_W'(DAT_OUT_CREDITS))
+    && !(dat_out_crd_rtn && !dat_issue && (dat_credits == DAT_CREDIT_W'(DAT_OUT_CREDITS))));
+
+endmodule
+
+bind shn_trk shn_trk_checker #(
+    .TRACKERS(TRACKERS)
+) u_shn_trk_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cfg            (cfg),
+    .cam_valid      (u_cam.valid),
+    .cam_tail       (u_cam.tail),
+    .cam_line       (u_cam.line),
+    .cam_succ_valid (u_cam.succ_valid),
+    .cam_succ       (u_cam.succ),
+    .free           (free),
+    .free_count     (u_admit.free_count),
+    .free_next      (u_admit.free_next),
+    .owed_next      (u_admit.owed_next),
+    .held           (u_admit.held),
+    .reserved       (u_admit.reserved),
+    .fresh_admit    (fresh_admit),
+    .grant_accept   (grant_accept),
+    .resv_admit     (resv_admit),
+    .fresh_agent    (req.flit.src),
+    .release_valid  (end_valid),
+    .release_agent  (trk_agent[end_trk]),
+    .rsp_credits    (u_out.rsp_credits),
+    .dat_credits    (u_out.dat_credits),
+    .rsp_send       (u_out.rsp_send),
+    .dat_issue      (u_out.dat_issue),
+    .rsp_out_crd_rtn(rsp_out_crd_rtn),
+    .dat_out_crd_rtn(dat_out_crd_rtn)
+);

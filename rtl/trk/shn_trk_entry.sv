@@ -1,0 +1,329 @@
+// Tracker entry sequencer
+
+module shn_trk_entry
+  import shn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Admission and pipeline entry
+    input logic alloc,
+    input logic alloc_chained,
+    input logic reenter,
+    input logic wake,
+
+    // Action record
+    input logic act_valid,
+    // The tracker ID and the way record are decoded outside the entry.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input act_t act,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Replay release conditions
+    input logic               any_end,
+    input logic               end_recent,
+    input logic               vic_done,
+    input logic [  VIC_W-1:0] vic_done_index,
+    input logic               vic_recent,
+    input logic [NUM_VIC-1:0] vic_live,
+
+    // Completion events
+    input logic fill,
+    input logic fill_err,
+    input logic snoop_done,
+    input logic comp_ack,
+    input logic write_beat,
+    input logic write_beat_index,
+    input logic mwr_done,
+
+    // Scheduler feedback
+    input logic rsp_taken,
+    input logic dat_taken,
+    input logic dat_sent,
+    input logic mwr_taken,
+    input logic ended,
+
+    // Status
+    output logic        free,
+    output logic        ready,
+    output logic        done,
+    output logic        swept,
+    output logic        rsp_request,
+    output rsp_out_op_e rsp_opcode,
+    output grant_e      rsp_state,
+    output logic        dat_request,
+    output grant_e      dat_state,
+    output logic        dat_err,
+    output logic        mwr_request,
+
+    // Protocol and sequencing errors
+    output logic ack_error,
+    output logic write_error,
+    output logic event_error,
+    output logic action_error
+);
+
+  typedef enum logic [3:0] {
+    TS_FREE,
+    TS_CHAIN,
+    TS_READY,
+    TS_PIPE,
+    TS_WAIT_VIC,
+    TS_WAIT_VIC_ANY,
+    TS_WAIT_END_ANY,
+    TS_ACTIVE,
+    TS_DONE
+  } entry_state_e;
+
+  entry_state_e                      state;
+  act_kind_e                         kind;
+  grant_e                            grant;
+  logic                              snooped;
+  logic                              fwd_unique;
+  logic         [         VIC_W-1:0] wait_vic;
+  logic                              fill_done;
+  logic                              fill_error_flag;
+  logic                              snoop_seen;
+  logic                              ack_seen;
+  logic                              rsp_sent;
+  logic                              dat_loaded;
+  logic                              dat_done;
+  logic         [BEATS_PER_LINE-1:0] beats_seen;
+  logic                              mwr_loaded;
+  logic                              mwr_finished;
+  logic                              swept_flag;
+
+  logic                              active;
+  logic                              need_snoop;
+  logic                              need_rsp;
+  logic                              rsp_gate;
+  logic                              ack_window;
+  logic                              write_window;
+  logic                              fill_window;
+  logic                              snoop_window;
+  logic                              mwr_window;
+  logic                              complete;
+
+  assign active = state == TS_ACTIVE;
+
+  // Decode what the action still needs
+  assign need_snoop = snooped || (kind == ACT_READ_FWD);
+  always_comb begin
+    need_rsp   = 1'b0;
+    rsp_gate   = 1'b1;
+    rsp_opcode = RSPO_COMP;
+    rsp_state  = ST_I;
+    case (kind)
+      ACT_WRITE_BACK: begin
+        need_rsp   = 1'b1;
+        rsp_opcode = RSPO_DBUF_GRANT;
+      end
+      ACT_STALE: begin
+        need_rsp   = 1'b1;
+        rsp_opcode = RSPO_COMP_STALE;
+      end
+      ACT_EVICT: begin
+        need_rsp = 1'b1;
+      end
+      ACT_UPGRADE: begin
+        need_rsp  = 1'b1;
+        rsp_gate  = !need_snoop || snoop_seen;
+        rsp_state = grant;
+      end
+      ACT_READ_FWD: begin
+        need_rsp  = fwd_unique;
+        rsp_gate  = snoop_seen;
+        rsp_state = ST_M;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Open the windows for inbound events
+  always_comb begin
+    case (kind)
+      ACT_READ_MEM: ack_window = dat_done;
+      ACT_READ_FWD: ack_window = !fwd_unique || rsp_sent;
+      ACT_UPGRADE:  ack_window = rsp_sent;
+      default:      ack_window = 1'b0;
+    endcase
+  end
+  assign write_window = active && (kind == ACT_WRITE_BACK) && rsp_sent
+                        && !beats_seen[write_beat_index];
+  assign fill_window = !fill_done && ((state == TS_PIPE) || (active && (kind == ACT_READ_MEM)));
+  assign snoop_window = active && need_snoop && !snoop_seen;
+  assign mwr_window = active && (kind == ACT_WRITE_BACK) && mwr_loaded && !mwr_finished;
+
+  // Decide completion
+  always_comb begin
+    case (kind)
+      ACT_READ_MEM:   complete = dat_done && ack_seen;
+      ACT_READ_FWD:   complete = snoop_seen && ack_seen && (!fwd_unique || rsp_sent);
+      ACT_UPGRADE:    complete = ack_seen;
+      ACT_WRITE_BACK: complete = mwr_finished;
+      ACT_STALE:      complete = rsp_sent;
+      ACT_EVICT:      complete = rsp_sent;
+      default:        complete = 1'b1;
+    endcase
+  end
+
+  // Drive status
+  assign free = state == TS_FREE;
+  assign ready = state == TS_READY;
+  assign done = state == TS_DONE;
+  assign swept = swept_flag;
+  assign rsp_request = active && need_rsp && rsp_gate && !rsp_sent;
+  assign dat_request = active && (kind == ACT_READ_MEM) && fill_done
+                       && (!need_snoop || snoop_seen) && !dat_loaded;
+  assign dat_state = grant;
+  assign dat_err = fill_error_flag;
+  assign mwr_request = active && (kind == ACT_WRITE_BACK) && (&beats_seen) && !mwr_loaded;
+
+  // Flag events that arrive outside their window
+  assign ack_error = comp_ack && !(active && ack_window && !ack_seen);
+  assign write_error = write_beat && !write_window;
+  assign event_error  = (fill && !fill_window) || (snoop_done && !snoop_window)
+                        || (mwr_done && !mwr_window);
+  assign action_error = act_valid
+                        && ((state != TS_PIPE) || (act.kind == ACT_WRITE) || (act.kind == ACT_ATOMIC));
+
+  // Advance the entry
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state           <= TS_FREE;
+      kind            <= ACT_REPLAY;
+      grant           <= ST_I;
+      snooped         <= 1'b0;
+      fwd_unique      <= 1'b0;
+      wait_vic        <= '0;
+      fill_done       <= 1'b0;
+      fill_error_flag <= 1'b0;
+      snoop_seen      <= 1'b0;
+      ack_seen        <= 1'b0;
+      rsp_sent        <= 1'b0;
+      dat_loaded      <= 1'b0;
+      dat_done        <= 1'b0;
+      beats_seen      <= '0;
+      mwr_loaded      <= 1'b0;
+      mwr_finished    <= 1'b0;
+      swept_flag      <= 1'b0;
+    end else begin
+      // Record inbound events inside their windows
+      if (fill && fill_window) begin
+        fill_done       <= 1'b1;
+        fill_error_flag <= fill_err;
+      end
+      if (snoop_done && snoop_window) begin
+        snoop_seen <= 1'b1;
+      end
+      if (comp_ack && !ack_error) begin
+        ack_seen <= 1'b1;
+      end
+      if (write_beat && write_window) begin
+        beats_seen[write_beat_index] <= 1'b1;
+      end
+      if (mwr_done && mwr_window) begin
+        mwr_finished <= 1'b1;
+      end
+
+      // Record scheduler progress
+      if (rsp_taken) begin
+        rsp_sent <= 1'b1;
+      end
+      if (dat_taken) begin
+        dat_loaded <= 1'b1;
+      end
+      if (dat_sent) begin
+        dat_done <= 1'b1;
+      end
+      if (mwr_taken) begin
+        mwr_loaded <= 1'b1;
+      end
+
+      case (state)
+        TS_FREE: begin
+          if (alloc) begin
+            state      <= alloc_chained ? TS_CHAIN : TS_PIPE;
+            swept_flag <= 1'b0;
+            fill_done  <= 1'b0;
+          end
+        end
+        TS_CHAIN: begin
+          if (wake) begin
+            state <= TS_READY;
+          end
+        end
+        TS_READY: begin
+          if (reenter) begin
+            state     <= TS_PIPE;
+            fill_done <= 1'b0;
+          end
+        end
+        TS_PIPE: begin
+          if (act_valid) begin
+            kind         <= act.kind;
+            grant        <= act.grant;
+            snooped      <= act.snooped;
+            fwd_unique   <= act.fwd_unique;
+            snoop_seen   <= 1'b0;
+            ack_seen     <= 1'b0;
+            rsp_sent     <= 1'b0;
+            dat_loaded   <= 1'b0;
+            dat_done     <= 1'b0;
+            beats_seen   <= '0;
+            mwr_loaded   <= 1'b0;
+            mwr_finished <= 1'b0;
+            if (act.kind != ACT_REPLAY) begin
+              state <= TS_ACTIVE;
+            end else begin
+              // Release at once if the awaited event fell between the lookup and its action
+              case (act.replay)
+                RPL_NO_VICTIM: begin
+                  state <= vic_recent ? TS_READY : TS_WAIT_VIC_ANY;
+                end
+                RPL_ALL_BUSY: begin
+                  state <= end_recent ? TS_READY : TS_WAIT_END_ANY;
+                end
+                default: begin
+                  swept_flag <= 1'b1;
+                  wait_vic   <= act.replay_vic;
+                  state      <= vic_live[act.replay_vic] ? TS_WAIT_VIC : TS_READY;
+                end
+              endcase
+            end
+          end
+        end
+        TS_WAIT_VIC: begin
+          if (vic_done && (vic_done_index == wait_vic)) begin
+            state <= TS_READY;
+          end
+        end
+        TS_WAIT_VIC_ANY: begin
+          if (vic_done) begin
+            state <= TS_READY;
+          end
+        end
+        TS_WAIT_END_ANY: begin
+          if (any_end) begin
+            state <= TS_READY;
+          end
+        end
+        TS_ACTIVE: begin
+          if (complete) begin
+            state <= TS_DONE;
+          end
+        end
+        TS_DONE: begin
+          if (ended) begin
+            state <= TS_FREE;
+          end
+        end
+        default: begin
+          state <= TS_FREE;
+        end
+      endcase
+    end
+  end
+
+endmodule

@@ -1,0 +1,318 @@
+// Outbound response, data and memory write scheduling
+
+module shn_trk_out
+  import shn_pkg::*;
+#(
+    parameter int unsigned TRACKERS = NUM_TRK,
+    localparam int unsigned TRK_INDEX_W = $clog2(TRACKERS),
+    localparam int unsigned RSP_CREDIT_W = $clog2(RSP_OUT_CREDITS + 1),
+    localparam int unsigned DAT_CREDIT_W = $clog2(DAT_OUT_CREDITS + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Retry and credit-grant responses
+    input  logic          retry_push,
+    input  rsp_out_flit_t retry_flit,
+    output logic          retry_space,
+    input  logic          grant_push,
+    input  rsp_out_flit_t grant_flit,
+    output logic          grant_space,
+
+    // Tracker fields
+    input logic [TRACKERS-1:0][AGENT_W-1:0] trk_agent,
+    input logic [TRACKERS-1:0][  TXN_W-1:0] trk_txn,
+    input logic [TRACKERS-1:0]              trk_qos,
+    input logic [TRACKERS-1:0][ LINE_W-1:0] trk_line,
+
+    // Tracker responses
+    input  logic        [   TRACKERS-1:0] rsp_request,
+    input  rsp_out_op_e [   TRACKERS-1:0] rsp_opcode,
+    input  grant_e      [   TRACKERS-1:0] rsp_state,
+    output logic                          rsp_taken,
+    output logic        [TRK_INDEX_W-1:0] rsp_taken_trk,
+
+    // Tracker read data
+    input  logic   [   TRACKERS-1:0] dat_request,
+    input  grant_e [   TRACKERS-1:0] dat_state,
+    input  logic   [   TRACKERS-1:0] dat_err,
+    output logic                     dat_taken,
+    output logic   [TRK_INDEX_W-1:0] dat_taken_trk,
+    output logic                     dat_sent,
+    output logic   [TRK_INDEX_W-1:0] dat_sent_trk,
+
+    // Tracker memory writes
+    input  logic [   TRACKERS-1:0] mwr_request,
+    output logic                   mwr_taken,
+    output logic [TRK_INDEX_W-1:0] mwr_taken_trk,
+
+    // Data buffer read port
+    shn_dbr_if.user dbr,
+
+    // Memory write request
+    output logic              mwr_valid,
+    input  logic              mwr_ready,
+    output logic [HTID_W-1:0] mwr_htid,
+    output logic [LINE_W-1:0] mwr_line,
+
+    // RSP out channel
+    output logic          rsp_out_valid,
+    output rsp_out_flit_t rsp_out_flit,
+    input  logic          rsp_out_crd_rtn,
+
+    // DAT out channel
+    output logic          dat_out_valid,
+    output dat_out_flit_t dat_out_flit,
+    input  logic          dat_out_crd_rtn
+);
+
+  localparam int unsigned SOURCE_QUEUE = 0;
+  localparam int unsigned SOURCE_TRACKER = 1;
+  localparam int unsigned SOURCES = 2;
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+
+  logic [RSP_CREDIT_W-1:0] rsp_credits;
+  logic [DAT_CREDIT_W-1:0] dat_credits;
+
+  // Encode a one-hot tracker vector
+  function automatic logic [TRK_INDEX_W-1:0] encode(input logic [TRACKERS-1:0] onehot);
+    logic [TRK_INDEX_W-1:0] index;
+    index = '0;
+    for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
+      if (onehot[trk]) begin
+        index = index | TRK_INDEX_W'(trk);
+      end
+    end
+    return index;
+  endfunction
+
+  // RSP out
+  rsp_out_flit_t [  QUEUE_DEPTH-1:0] queue;
+  logic          [      QUEUE_W-1:0] queue_head;
+  logic          [      QUEUE_W-1:0] queue_tail;
+  logic          [QUEUE_COUNT_W-1:0] queue_count;
+  logic                              queue_pop;
+  logic          [      SOURCES-1:0] source_request;
+  logic          [      SOURCES-1:0] source_grant;
+  logic                              source_any;
+  logic          [     TRACKERS-1:0] rsp_pick;
+  logic                              rsp_pick_valid;
+  logic          [  TRK_INDEX_W-1:0] rsp_trk;
+  logic                              rsp_credit_ok;
+  logic                              rsp_send;
+  rsp_out_flit_t                     tracker_flit;
+  rsp_out_flit_t                     rsp_next;
+
+  // Queue retry and grant responses in order
+  // Both may arrive in one cycle, and a grant must never pass the retry that it answers,
+  // so they share one queue with two write ports.
+  assign retry_space = queue_count <= QUEUE_COUNT_W'(QUEUE_DEPTH - 2);
+  assign grant_space = retry_space;
+  assign queue_pop   = rsp_send && source_grant[SOURCE_QUEUE];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue       <= '0;
+      queue_head  <= '0;
+      queue_tail  <= '0;
+      queue_count <= '0;
+    end else begin
+      if (retry_push) begin
+        queue[queue_tail] <= retry_flit;
+      end
+      if (grant_push) begin
+        queue[queue_tail+QUEUE_W'(retry_push)] <= grant_flit;
+      end
+      queue_tail <= queue_tail + QUEUE_W'(retry_push) + QUEUE_W'(grant_push);
+      queue_head <= queue_head + QUEUE_W'(queue_pop);
+      queue_count <= queue_count + QUEUE_COUNT_W'(retry_push) + QUEUE_COUNT_W'(grant_push)
+                     - QUEUE_COUNT_W'(queue_pop);
+    end
+  end
+
+  // Pick a tracker response
+  shn_rr_arb #(
+      .N(TRACKERS)
+  ) u_rsp_trk_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (rsp_request),
+      .advance    (rsp_send && source_grant[SOURCE_TRACKER]),
+      .grant      (rsp_pick),
+      .grant_valid(rsp_pick_valid)
+  );
+  assign rsp_trk = encode(rsp_pick);
+
+  // Alternate between the queue and the trackers
+  assign source_request = {rsp_pick_valid, queue_count != '0};
+  shn_rr_arb #(
+      .N(SOURCES)
+  ) u_rsp_source_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (source_request),
+      .advance    (rsp_send),
+      .grant      (source_grant),
+      .grant_valid(source_any)
+  );
+
+  assign rsp_credit_ok = rsp_credits != '0;
+  assign rsp_send      = source_any && rsp_credit_ok;
+  assign rsp_taken     = rsp_send && source_grant[SOURCE_TRACKER];
+  assign rsp_taken_trk = rsp_trk;
+
+  // Build the tracker flit
+  always_comb begin
+    tracker_flit        = '0;
+    tracker_flit.opcode = rsp_opcode[rsp_trk];
+    tracker_flit.dst    = trk_agent[rsp_trk];
+    tracker_flit.txn    = trk_txn[rsp_trk];
+    tracker_flit.htid   = HTID_W'(rsp_trk);
+    tracker_flit.state  = rsp_state[rsp_trk];
+    tracker_flit.qos    = trk_qos[rsp_trk];
+  end
+
+  assign rsp_next = source_grant[SOURCE_QUEUE] ? queue[queue_head] : tracker_flit;
+
+  // Register the port and count credits
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_out_valid <= 1'b0;
+      rsp_out_flit  <= '0;
+      rsp_credits   <= RSP_CREDIT_W'(RSP_OUT_CREDITS);
+    end else begin
+      rsp_out_valid <= rsp_send;
+      if (rsp_send) begin
+        rsp_out_flit <= rsp_next;
+      end
+      rsp_credits <= rsp_credits - RSP_CREDIT_W'(rsp_send) + RSP_CREDIT_W'(rsp_out_crd_rtn);
+    end
+  end
+
+  // DAT out
+
+  logic                            job_valid;
+  logic          [TRK_INDEX_W-1:0] job_trk;
+  logic                            job_beat;
+  logic          [   TRACKERS-1:0] dat_pick;
+  logic                            dat_pick_valid;
+  logic                            dat_issue;
+  logic                            job_load;
+  logic                            read_valid;
+  dat_out_flit_t                   read_flit;
+
+  shn_rr_arb #(
+      .N(TRACKERS)
+  ) u_dat_trk_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (dat_request),
+      .advance    (job_load),
+      .grant      (dat_pick),
+      .grant_valid(dat_pick_valid)
+  );
+
+  // Read a beat while a credit is held
+  assign dbr.valid     = job_valid && (dat_credits != '0);
+  assign dbr.line      = job_trk;
+  assign dbr.beat      = job_beat;
+  assign dat_issue     = dbr.valid && dbr.ready;
+
+  // Load the next line as the last beat issues
+  assign job_load      = dat_pick_valid && (!job_valid || (dat_issue && job_beat));
+  assign dat_taken     = job_load;
+  assign dat_taken_trk = encode(dat_pick);
+  assign dat_sent      = dat_issue && job_beat;
+  assign dat_sent_trk  = job_trk;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_valid   <= 1'b0;
+      job_trk     <= '0;
+      job_beat    <= 1'b0;
+      dat_credits <= DAT_CREDIT_W'(DAT_OUT_CREDITS);
+    end else begin
+      if (job_load) begin
+        job_valid <= 1'b1;
+        job_trk   <= dat_taken_trk;
+        job_beat  <= 1'b0;
+      end else if (dat_issue) begin
+        job_valid <= !job_beat;
+        job_beat  <= 1'b1;
+      end
+      dat_credits <= dat_credits - DAT_CREDIT_W'(dat_issue) + DAT_CREDIT_W'(dat_out_crd_rtn);
+    end
+  end
+
+  // Carry the flit fields beside the buffer read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid <= 1'b0;
+      read_flit  <= '0;
+    end else begin
+      read_valid <= dat_issue;
+      if (dat_issue) begin
+        read_flit       <= '0;
+        read_flit.dst   <= trk_agent[job_trk];
+        read_flit.txn   <= trk_txn[job_trk];
+        read_flit.htid  <= HTID_W'(job_trk);
+        read_flit.beat  <= job_beat;
+        read_flit.state <= dat_state[job_trk];
+        read_flit.err   <= dat_err[job_trk];
+      end
+    end
+  end
+
+  // Register the port with the buffer data
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dat_out_valid <= 1'b0;
+      dat_out_flit  <= '0;
+    end else begin
+      dat_out_valid <= read_valid;
+      if (read_valid) begin
+        dat_out_flit      <= read_flit;
+        dat_out_flit.err  <= read_flit.err || dbr.rsp_err;
+        dat_out_flit.data <= dbr.rsp_data;
+      end
+    end
+  end
+
+  // Memory writes
+
+  logic [TRACKERS-1:0] mwr_pick;
+  logic                mwr_pick_valid;
+  logic                mwr_load;
+
+  shn_rr_arb #(
+      .N(TRACKERS)
+  ) u_mwr_trk_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (mwr_request),
+      .advance    (mwr_load),
+      .grant      (mwr_pick),
+      .grant_valid(mwr_pick_valid)
+  );
+
+  assign mwr_load      = mwr_pick_valid && (!mwr_valid || mwr_ready);
+  assign mwr_taken     = mwr_load;
+  assign mwr_taken_trk = encode(mwr_pick);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mwr_valid <= 1'b0;
+      mwr_htid  <= '0;
+      mwr_line  <= '0;
+    end else if (mwr_load) begin
+      mwr_valid <= 1'b1;
+      mwr_htid  <= HTID_W'(mwr_taken_trk);
+      mwr_line  <= trk_line[mwr_taken_trk];
+    end else if (mwr_ready) begin
+      mwr_valid <= 1'b0;
+    end
+  end
+
+endmodule
