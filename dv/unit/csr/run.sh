@@ -1,0 +1,31 @@
+#!/usr/bin/env bash
+# Register block APB test
+set -euo pipefail
+
+here="$(cd "$(dirname "$0")" && pwd)"
+root="$(cd "$here/../../.." && pwd)"
+build="${1:?usage: run.sh BUILD_FOLDER}"
+mkdir -p "$build"
+
+# Build the test with the bound checker
+echo "csr: building in $build"
+if ! verilator --binary --timing --assert -j 2 \
+  --top-module shn_csr_tb -Mdir "$build/obj" \
+  "$here/shn_csr_tb.vlt" \
+  "$root/rtl/shn_pkg.sv" \
+  "$root/rtl/csr/shn_csr.sv" \
+  "$root/rtl/csr/shn_csr_checker.sv" \
+  "$here/shn_csr_tb.sv" >"$build/build.log" 2>&1; then
+  cat "$build/build.log"
+  echo "csr: FAIL: build"
+  exit 1
+fi
+
+# Run it and require the PASS line
+echo "csr: running"
+status=0
+"$build/obj/Vshn_csr_tb" 2>&1 | tee "$build/run.log" || status=$?
+if [ "$status" -ne 0 ] || ! grep -q "^csr: PASS$" "$build/run.log"; then
+  echo "csr: FAIL: see $build/run.log"
+  exit 1
+fi

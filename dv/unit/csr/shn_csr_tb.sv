@@ -1,0 +1,904 @@
+// Register block APB test
+
+module shn_csr_tb;
+  import shn_pkg::*;
+
+  localparam int unsigned CLOCK_PERIOD = 10;
+  localparam int unsigned WATCHDOG_CYCLES = 20000;
+
+  // Offsets from the register map
+  localparam logic [11:0] STATUS = 12'h000;
+  localparam logic [11:0] IRQ_STATUS = 12'h004;
+  localparam logic [11:0] IRQ_ENABLE = 12'h008;
+  localparam logic [11:0] ERR_CTRL = 12'h00C;
+  localparam logic [11:0] ERR_LOG_INFO = 12'h010;
+  localparam logic [11:0] ERR_LOG_LINE_LO = 12'h014;
+  localparam logic [11:0] ERR_LOG_LINE_HI = 12'h018;
+  localparam logic [11:0] ERR_COUNT0 = 12'h020;
+  localparam logic [11:0] POISON_COUNT = 12'h03C;
+  localparam logic [11:0] PART_MAP0 = 12'h040;
+  localparam logic [11:0] PART_MAP1 = 12'h044;
+  localparam logic [11:0] QOS_CTRL = 12'h048;
+  localparam logic [11:0] TRK_MIN0 = 12'h050;
+  localparam logic [11:0] WAY_MASK0 = 12'h060;
+  localparam logic [11:0] POOL_LIMIT0 = 12'h070;
+  localparam logic [11:0] FLUSH_BASE_LO = 12'h080;
+  localparam logic [11:0] FLUSH_BASE_HI = 12'h084;
+  localparam logic [11:0] FLUSH_LIMIT_LO = 12'h088;
+  localparam logic [11:0] FLUSH_LIMIT_HI = 12'h08C;
+  localparam logic [11:0] FLUSH_CTRL = 12'h090;
+  localparam logic [11:0] SCRUB_CTRL = 12'h094;
+  localparam logic [11:0] POISON_CLEAR = 12'h098;
+  localparam logic [11:0] OCC_TRK0 = 12'h100;
+  localparam logic [11:0] OCC_SF0 = 12'h104;
+  localparam logic [11:0] OCC_POOL0 = 12'h108;
+
+  // Reset values from the register map
+  localparam logic [31:0] STATUS_RESET = 32'h0010_8000;
+  localparam logic [31:0] IRQ_ENABLE_RESET = 32'h0000_003A;
+  localparam logic [31:0] QOS_CTRL_RESET = 32'h0080_0011;
+  localparam logic [31:0] WAY_MASK_RESET = 32'h0000_FFFF;
+  localparam logic [31:0] POOL_LIMIT_RESET = 32'h0000_0400;
+  localparam logic [31:0] SCRUB_CTRL_RESET = 32'h0100_0000;
+
+  // Writable bits from the register map
+  localparam logic [31:0] IRQ_BITS = 32'h0000_00FF;
+  localparam logic [31:0] PART_MAP1_BITS = 32'h0000_00FF;
+  localparam logic [31:0] QOS_CTRL_BITS = 32'h03FF_00FF;
+  localparam logic [31:0] TRK_MIN_BITS = 32'h0000_00FF;
+  localparam logic [31:0] WAY_MASK_BITS = 32'h0000_FFFF;
+  localparam logic [31:0] POOL_LIMIT_BITS = 32'h0000_07FF;
+  localparam logic [31:0] LINE_HI_BITS = 32'h0000_03FF;
+  localparam logic [31:0] SCRUB_CTRL_BITS = 32'hFFFF_0001;
+
+  // Interrupt bits
+  localparam logic [31:0] IRQ_SF_SBE = 32'h01;
+  localparam logic [31:0] IRQ_SF_DBE = 32'h02;
+  localparam logic [31:0] IRQ_FMP_DBE = 32'h04;
+  localparam logic [31:0] IRQ_DBUF_DBE = 32'h08;
+  localparam logic [31:0] IRQ_AXI_ERR = 32'h10;
+  localparam logic [31:0] IRQ_PROTOCOL = 32'h20;
+  localparam logic [31:0] IRQ_FLUSH_DONE = 32'h40;
+  localparam logic [31:0] IRQ_POISON_CLEAR_DONE = 32'h80;
+
+  logic                              clk;
+  logic                              rst_n;
+  logic                              apb_psel;
+  logic                              apb_penable;
+  logic                              apb_pwrite;
+  logic        [     APB_ADDR_W-1:0] apb_paddr;
+  logic        [     APB_DATA_W-1:0] apb_pwdata;
+  logic        [                3:0] apb_pstrb;
+  logic        [                2:0] apb_pprot;
+  logic                              apb_pready;
+  logic        [     APB_DATA_W-1:0] apb_prdata;
+  logic                              apb_pslverr;
+  logic                              irq;
+  cfg_t                              cfg;
+  maint_t                            maint;
+  status_t                           status;
+  err_event_t  [NUM_ERR_SOURCES-1:0] err;
+
+  // Events driven in the access phase of the next transfer
+  err_event_t  [NUM_ERR_SOURCES-1:0] access_err;
+  logic                              access_flush_done;
+
+  int unsigned                       errors;
+  int unsigned                       checks;
+  int unsigned                       cycle;
+  int unsigned                       flush_pulses;
+  int unsigned                       poison_clear_pulses;
+
+  shn_csr u_csr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .apb_psel   (apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite (apb_pwrite),
+      .apb_paddr  (apb_paddr),
+      .apb_pwdata (apb_pwdata),
+      .apb_pstrb  (apb_pstrb),
+      .apb_pprot  (apb_pprot),
+      .apb_pready (apb_pready),
+      .apb_prdata (apb_prdata),
+      .apb_pslverr(apb_pslverr),
+      .irq        (irq),
+      .cfg        (cfg),
+      .maint      (maint),
+      .status     (status),
+      .err        (err)
+  );
+
+  // Run the clock
+  initial begin
+    clk = 1'b0;
+    forever #(CLOCK_PERIOD / 2) clk = ~clk;
+  end
+
+  // Stop a hung test
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("csr: FAIL: watchdog after %0d cycles", cycle);
+      $finish;
+    end
+  end
+
+  // Count maintenance pulses
+  always @(posedge clk) begin
+    if (rst_n && maint.flush_start) begin
+      flush_pulses <= flush_pulses + 1;
+    end
+    if (rst_n && maint.poison_clear_start) begin
+      poison_clear_pulses <= poison_clear_pulses + 1;
+    end
+  end
+
+  // Compare one value
+  task automatic check(input string what, input logic [63:0] seen, input logic [63:0] expected);
+    checks++;
+    if (seen !== expected) begin
+      errors++;
+      $display("csr: ERROR %s: seen 0x%0h, expected 0x%0h", what, seen, expected);
+    end
+  endtask
+
+  // Drive the idle bus
+  task automatic bus_idle();
+    apb_psel    = 1'b0;
+    apb_penable = 1'b0;
+    apb_pwrite  = 1'b0;
+    apb_paddr   = '0;
+    apb_pwdata  = '0;
+    apb_pstrb   = '0;
+    apb_pprot   = '0;
+  endtask
+
+  // Run one transfer, inputs changing on the falling edge
+  task automatic transfer(input logic write, input logic [11:0] address, input logic [31:0] data,
+                          input logic [3:0] strobe, input logic [2:0] protection,
+                          output logic [31:0] read_data, output logic slave_error);
+    @(negedge clk);
+    apb_psel    = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite  = write;
+    apb_paddr   = address;
+    apb_pwdata  = write ? data : 32'h0;
+    apb_pstrb   = write ? strobe : 4'h0;
+    apb_pprot   = protection;
+
+    // Enter the access phase with any events of this cycle
+    @(negedge clk);
+    apb_penable       = 1'b1;
+    err               = access_err;
+    status.flush_done = access_flush_done;
+    #1;
+    if (!apb_pready) begin
+      errors++;
+      $display("csr: ERROR access to 0x%03h without pready", address);
+    end
+    read_data   = apb_prdata;
+    slave_error = apb_pslverr;
+
+    // Return to idle
+    @(negedge clk);
+    bus_idle();
+    err               = '0;
+    status.flush_done = 1'b0;
+    access_err        = '0;
+    access_flush_done = 1'b0;
+  endtask
+
+  // Read and compare a register
+  task automatic read_expect(input string what, input logic [11:0] address,
+                             input logic [31:0] expected);
+    logic [31:0] data;
+    logic        slave_error;
+    transfer(1'b0, address, '0, 4'h0, 3'b000, data, slave_error);
+    check({what, " pslverr"}, 64'(slave_error), 64'(0));
+    check(what, 64'(data), 64'(expected));
+  endtask
+
+  // Write a register that must accept
+  task automatic write_ok(input string what, input logic [11:0] address, input logic [31:0] data);
+    logic [31:0] unused;
+    logic        slave_error;
+    transfer(1'b1, address, data, 4'hF, 3'b000, unused, slave_error);
+    check({what, " write pslverr"}, 64'(slave_error), 64'(0));
+  endtask
+
+  // Write a register that must refuse
+  task automatic write_refused(input string what, input logic [11:0] address,
+                               input logic [31:0] data, input logic [3:0] strobe);
+    logic [31:0] unused;
+    logic        slave_error;
+    transfer(1'b1, address, data, strobe, 3'b000, unused, slave_error);
+    check({what, " refused pslverr"}, 64'(slave_error), 64'(1));
+  endtask
+
+  // Read an address that must return an error
+  task automatic read_refused(input string what, input logic [11:0] address);
+    logic [31:0] data;
+    logic        slave_error;
+    transfer(1'b0, address, '0, 4'h0, 3'b000, data, slave_error);
+    check({what, " read pslverr"}, 64'(slave_error), 64'(1));
+    check({what, " read data"}, 64'(data), 64'(0));
+  endtask
+
+  // Build one error event
+  function automatic err_event_t make_event(input logic [3:0] code, input logic [4:0] agent,
+                                            input logic [10:0] set, input logic [3:0] way,
+                                            input logic [41:0] line);
+    err_event_t error_event;
+    error_event.valid = 1'b1;
+    error_event.code  = code;
+    error_event.agent = agent;
+    error_event.set   = set;
+    error_event.way   = way;
+    error_event.line  = line;
+    return error_event;
+  endfunction
+
+  // Pulse events for one cycle
+  task automatic pulse_events(input err_event_t [NUM_ERR_SOURCES-1:0] events);
+    @(negedge clk);
+    err = events;
+    @(negedge clk);
+    err = '0;
+  endtask
+
+  // Expected ERR_LOG_INFO word, from the field table
+  function automatic logic [31:0] info_word(input logic [3:0] code, input logic [4:0] agent,
+                                            input logic [10:0] set, input logic [3:0] way);
+    return 32'h8000_0000 | (32'(set) << 13) | (32'(way) << 9) | (32'(agent) << 4) | 32'(code);
+  endfunction
+
+  // Drive the reset status of the other units
+  task automatic status_reset();
+    status          = '0;
+    status.trk_free = 8'd128;
+    status.vic_free = 5'd16;
+  endtask
+
+  // Hold reset for some cycles
+  task automatic apply_reset(input int unsigned cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Compare every register with its reset value
+  task automatic check_reset_values(input string phase);
+    $display("csr: %s: reset values", phase);
+    read_expect("STATUS", STATUS, STATUS_RESET);
+    read_expect("IRQ_STATUS", IRQ_STATUS, 32'h0);
+    read_expect("IRQ_ENABLE", IRQ_ENABLE, IRQ_ENABLE_RESET);
+    read_expect("ERR_CTRL", ERR_CTRL, 32'h0);
+    read_expect("ERR_LOG_INFO", ERR_LOG_INFO, 32'h0);
+    read_expect("ERR_LOG_LINE_LO", ERR_LOG_LINE_LO, 32'h0);
+    read_expect("ERR_LOG_LINE_HI", ERR_LOG_LINE_HI, 32'h0);
+    for (int n = 0; n < 7; n++) begin
+      read_expect($sformatf("ERR_COUNT%0d", n), ERR_COUNT0 + 12'(4 * n), 32'h0);
+    end
+    read_expect("POISON_COUNT", POISON_COUNT, 32'h0);
+    read_expect("PART_MAP0", PART_MAP0, 32'h0);
+    read_expect("PART_MAP1", PART_MAP1, 32'h0);
+    read_expect("QOS_CTRL", QOS_CTRL, QOS_CTRL_RESET);
+    for (int p = 0; p < 4; p++) begin
+      read_expect($sformatf("TRK_MIN%0d", p), TRK_MIN0 + 12'(4 * p), 32'h0);
+      read_expect($sformatf("WAY_MASK%0d", p), WAY_MASK0 + 12'(4 * p), WAY_MASK_RESET);
+      read_expect($sformatf("POOL_LIMIT%0d", p), POOL_LIMIT0 + 12'(4 * p), POOL_LIMIT_RESET);
+      read_expect($sformatf("OCC_TRK%0d", p), OCC_TRK0 + 12'(16 * p), 32'h0);
+      read_expect($sformatf("OCC_SF%0d", p), OCC_SF0 + 12'(16 * p), 32'h0);
+      read_expect($sformatf("OCC_POOL%0d", p), OCC_POOL0 + 12'(16 * p), 32'h0);
+    end
+    read_expect("FLUSH_BASE_LO", FLUSH_BASE_LO, 32'h0);
+    read_expect("FLUSH_BASE_HI", FLUSH_BASE_HI, 32'h0);
+    read_expect("FLUSH_LIMIT_LO", FLUSH_LIMIT_LO, 32'h0);
+    read_expect("FLUSH_LIMIT_HI", FLUSH_LIMIT_HI, 32'h0);
+    read_expect("FLUSH_CTRL", FLUSH_CTRL, 32'h0);
+    read_expect("SCRUB_CTRL", SCRUB_CTRL, SCRUB_CTRL_RESET);
+    read_expect("POISON_CLEAR", POISON_CLEAR, 32'h0);
+
+    // Compare the configuration outputs with the reset configuration
+    for (int agent = 0; agent < 20; agent++) begin
+      check($sformatf("cfg agent %0d partition", agent), 64'(cfg.agent_part[agent]), 64'(0));
+    end
+    check("cfg weight 0", 64'(cfg.qos_weight[0]), 64'(1));
+    check("cfg weight 1", 64'(cfg.qos_weight[1]), 64'(1));
+    check("cfg aging limit", 64'(cfg.aging_limit), 64'(128));
+    for (int p = 0; p < 4; p++) begin
+      check($sformatf("cfg trk_min %0d", p), 64'(cfg.trk_min[p]), 64'(0));
+      check($sformatf("cfg way_mask %0d", p), 64'(cfg.way_mask[p]), 64'hFFFF);
+      check($sformatf("cfg pool_limit %0d", p), 64'(cfg.pool_limit[p]), 64'(1024));
+    end
+    check("maint flush base", 64'(maint.flush_base), 64'(0));
+    check("maint flush limit", 64'(maint.flush_limit), 64'(0));
+    check("maint scrub enable", 64'(maint.scrub_enable), 64'(0));
+    check("maint scrub interval", 64'(maint.scrub_interval), 64'(256));
+    check("irq after reset", 64'(irq), 64'(0));
+  endtask
+
+  // Write a pattern and read back the writable bits
+  task automatic check_read_write(input logic [31:0] pattern);
+    logic [31:0] hi_pattern;
+    hi_pattern = ~pattern;
+    $display("csr: read/write pattern 0x%08h", pattern);
+    write_ok("IRQ_ENABLE", IRQ_ENABLE, pattern);
+    read_expect("IRQ_ENABLE", IRQ_ENABLE, pattern & IRQ_BITS);
+    write_ok("PART_MAP0", PART_MAP0, pattern);
+    read_expect("PART_MAP0", PART_MAP0, pattern);
+    write_ok("PART_MAP1", PART_MAP1, hi_pattern);
+    read_expect("PART_MAP1", PART_MAP1, hi_pattern & PART_MAP1_BITS);
+    for (int agent = 0; agent < 16; agent++) begin
+      check($sformatf("cfg agent %0d partition", agent), 64'(cfg.agent_part[agent]),
+            64'(pattern[2*agent+:2]));
+    end
+    for (int agent = 0; agent < 4; agent++) begin
+      check($sformatf("cfg agent %0d partition", 16 + agent), 64'(cfg.agent_part[16+agent]),
+            64'(hi_pattern[2*agent+:2]));
+    end
+    write_ok("QOS_CTRL", QOS_CTRL, pattern);
+    read_expect("QOS_CTRL", QOS_CTRL, pattern & QOS_CTRL_BITS);
+    check("cfg weight 0", 64'(cfg.qos_weight[0]), 64'(pattern[3:0]));
+    check("cfg weight 1", 64'(cfg.qos_weight[1]), 64'(pattern[7:4]));
+    check("cfg aging limit", 64'(cfg.aging_limit), 64'(pattern[25:16]));
+    for (int p = 0; p < 4; p++) begin
+      logic [31:0] mask;
+      logic [31:0] limit;
+      mask  = (p % 2 == 0) ? pattern : pattern ^ 32'h0000_0F0F;
+      limit = (p % 2 == 0) ? hi_pattern : pattern;
+      write_ok($sformatf("WAY_MASK%0d", p), WAY_MASK0 + 12'(4 * p), mask);
+      read_expect($sformatf("WAY_MASK%0d", p), WAY_MASK0 + 12'(4 * p), mask & WAY_MASK_BITS);
+      check($sformatf("cfg way_mask %0d", p), 64'(cfg.way_mask[p]), 64'(mask & WAY_MASK_BITS));
+      write_ok($sformatf("POOL_LIMIT%0d", p), POOL_LIMIT0 + 12'(4 * p), limit);
+      read_expect($sformatf("POOL_LIMIT%0d", p), POOL_LIMIT0 + 12'(4 * p), limit & POOL_LIMIT_BITS);
+      check($sformatf("cfg pool_limit %0d", p), 64'(cfg.pool_limit[p]),
+            ((limit & POOL_LIMIT_BITS) > 1024) ? 64'(1024) : 64'(limit & POOL_LIMIT_BITS));
+    end
+    write_ok("FLUSH_BASE_LO", FLUSH_BASE_LO, pattern);
+    write_ok("FLUSH_BASE_HI", FLUSH_BASE_HI, hi_pattern);
+    write_ok("FLUSH_LIMIT_LO", FLUSH_LIMIT_LO, hi_pattern);
+    write_ok("FLUSH_LIMIT_HI", FLUSH_LIMIT_HI, pattern);
+    read_expect("FLUSH_BASE_LO", FLUSH_BASE_LO, pattern);
+    read_expect("FLUSH_BASE_HI", FLUSH_BASE_HI, hi_pattern & LINE_HI_BITS);
+    read_expect("FLUSH_LIMIT_LO", FLUSH_LIMIT_LO, hi_pattern);
+    read_expect("FLUSH_LIMIT_HI", FLUSH_LIMIT_HI, pattern & LINE_HI_BITS);
+    check("maint flush base", 64'(maint.flush_base), {22'h0, hi_pattern[9:0], pattern});
+    check("maint flush limit", 64'(maint.flush_limit), {22'h0, pattern[9:0], hi_pattern});
+    write_ok("SCRUB_CTRL", SCRUB_CTRL, pattern);
+    read_expect("SCRUB_CTRL", SCRUB_CTRL, pattern & SCRUB_CTRL_BITS);
+    check("maint scrub enable", 64'(maint.scrub_enable), 64'(pattern[0]));
+    check("maint scrub interval", 64'(maint.scrub_interval), 64'(pattern[31:16]));
+  endtask
+
+  // Check the minimums and their sum limit
+  task automatic check_trk_min();
+    $display("csr: tracker minimums");
+    write_ok("TRK_MIN0 108", TRK_MIN0, 32'hFFFF_FF6C);
+    read_expect("TRK_MIN0", TRK_MIN0, 32'hFFFF_FF6C & TRK_MIN_BITS);
+    check("cfg trk_min 0", 64'(cfg.trk_min[0]), 64'd108);
+    write_refused("TRK_MIN1 1 over 108", TRK_MIN0 + 12'h4, 32'h1, 4'hF);
+    read_expect("TRK_MIN1 after refusal", TRK_MIN0 + 12'h4, 32'h0);
+    write_refused("TRK_MIN0 255", TRK_MIN0, 32'hFF, 4'hF);
+    read_expect("TRK_MIN0 after refusal", TRK_MIN0, 32'h6C);
+    write_ok("TRK_MIN0 27", TRK_MIN0, 32'd27);
+    for (int p = 1; p < 4; p++) begin
+      write_ok($sformatf("TRK_MIN%0d 27", p), TRK_MIN0 + 12'(4 * p), 32'd27);
+    end
+    for (int p = 0; p < 4; p++) begin
+      read_expect($sformatf("TRK_MIN%0d", p), TRK_MIN0 + 12'(4 * p), 32'd27);
+      check($sformatf("cfg trk_min %0d", p), 64'(cfg.trk_min[p]), 64'd27);
+    end
+    write_refused("TRK_MIN3 28", TRK_MIN0 + 12'hC, 32'd28, 4'hF);
+    write_ok("TRK_MIN3 0", TRK_MIN0 + 12'hC, 32'd0);
+    write_ok("TRK_MIN2 54", TRK_MIN0 + 12'h8, 32'd54);
+    read_expect("TRK_MIN2", TRK_MIN0 + 12'h8, 32'd54);
+    write_refused("TRK_MIN1 28", TRK_MIN0 + 12'h4, 32'd28, 4'hF);
+    read_expect("TRK_MIN1 after refusal", TRK_MIN0 + 12'h4, 32'd27);
+    for (int p = 0; p < 4; p++) begin
+      write_ok($sformatf("TRK_MIN%0d 0", p), TRK_MIN0 + 12'(4 * p), 32'd0);
+    end
+  endtask
+
+  // Check every refused access
+  task automatic check_slave_errors();
+    logic [11:0] unmapped[12];
+    $display("csr: PSLVERR cases");
+
+    // Refuse unmapped and unaligned addresses
+    unmapped = '{
+        12'h01C,
+        12'h04C,
+        12'h09C,
+        12'h0A0,
+        12'h0FC,
+        12'h10C,
+        12'h13C,
+        12'h140,
+        12'h800,
+        12'hFFC,
+        12'h041,
+        12'h002
+    };
+    write_ok("PART_MAP0 before unmapped", PART_MAP0, 32'h1234_5678);
+    foreach (unmapped[i]) begin
+      read_refused($sformatf("unmapped 0x%03h", unmapped[i]), unmapped[i]);
+      write_refused($sformatf("unmapped 0x%03h", unmapped[i]), unmapped[i], 32'hFFFF_FFFF, 4'hF);
+    end
+    read_expect("PART_MAP0 after unmapped writes", PART_MAP0, 32'h1234_5678);
+
+    // Refuse writes to read-only registers
+    write_refused("STATUS", STATUS, 32'hFFFF_FFFF, 4'hF);
+    write_refused("ERR_LOG_INFO", ERR_LOG_INFO, 32'hFFFF_FFFF, 4'hF);
+    write_refused("ERR_LOG_LINE_LO", ERR_LOG_LINE_LO, 32'hFFFF_FFFF, 4'hF);
+    write_refused("ERR_LOG_LINE_HI", ERR_LOG_LINE_HI, 32'hFFFF_FFFF, 4'hF);
+    for (int n = 0; n < 7; n++) begin
+      write_refused($sformatf("ERR_COUNT%0d", n), ERR_COUNT0 + 12'(4 * n), 32'h1, 4'hF);
+    end
+    write_refused("POISON_COUNT", POISON_COUNT, 32'hFFFF_FFFF, 4'hF);
+    for (int p = 0; p < 4; p++) begin
+      write_refused($sformatf("OCC_TRK%0d", p), OCC_TRK0 + 12'(16 * p), 32'h1, 4'hF);
+      write_refused($sformatf("OCC_SF%0d", p), OCC_SF0 + 12'(16 * p), 32'h1, 4'hF);
+      write_refused($sformatf("OCC_POOL%0d", p), OCC_POOL0 + 12'(16 * p), 32'h1, 4'hF);
+    end
+    read_expect("STATUS after write", STATUS, STATUS_RESET);
+    read_expect("ERR_LOG_INFO after write", ERR_LOG_INFO, 32'h0);
+    read_expect("ERR_COUNT0 after write", ERR_COUNT0, 32'h0);
+
+    // Refuse writes without all strobes
+    write_ok("IRQ_ENABLE", IRQ_ENABLE, 32'h3A);
+    write_refused("IRQ_ENABLE strobe 0x7", IRQ_ENABLE, 32'hFF, 4'h7);
+    write_refused("IRQ_ENABLE strobe 0x1", IRQ_ENABLE, 32'hFF, 4'h1);
+    write_refused("IRQ_ENABLE strobe 0x0", IRQ_ENABLE, 32'hFF, 4'h0);
+    read_expect("IRQ_ENABLE after strobes", IRQ_ENABLE, 32'h3A);
+    write_refused("WAY_MASK1 strobe 0xE", WAY_MASK0 + 12'h4, 32'h1, 4'hE);
+    write_refused("FLUSH_CTRL strobe 0x1", FLUSH_CTRL, 32'h1, 4'h1);
+    write_refused("ERR_CTRL strobe 0x1", ERR_CTRL, 32'h3, 4'h1);
+
+    // Refuse an empty way mask
+    for (int p = 0; p < 4; p++) begin
+      write_ok($sformatf("WAY_MASK%0d", p), WAY_MASK0 + 12'(4 * p), 32'h0000_8001);
+      write_refused($sformatf("WAY_MASK%0d zero", p), WAY_MASK0 + 12'(4 * p), 32'h0, 4'hF);
+      write_refused($sformatf("WAY_MASK%0d zero field", p), WAY_MASK0 + 12'(4 * p), 32'hFFFF_0000,
+                    4'hF);
+      read_expect($sformatf("WAY_MASK%0d after refusal", p), WAY_MASK0 + 12'(4 * p), 32'h0000_8001);
+      check($sformatf("cfg way_mask %0d", p), 64'(cfg.way_mask[p]), 64'h8001);
+    end
+
+    // Refuse a zero weight
+    write_ok("QOS_CTRL", QOS_CTRL, 32'h0040_0023);
+    write_refused("QOS_CTRL weight 0 zero", QOS_CTRL, 32'h0080_0010, 4'hF);
+    write_refused("QOS_CTRL weight 1 zero", QOS_CTRL, 32'h0080_0001, 4'hF);
+    write_refused("QOS_CTRL weights zero", QOS_CTRL, 32'h03FF_FF00, 4'hF);
+    read_expect("QOS_CTRL after refusal", QOS_CTRL, 32'h0040_0023);
+
+    // Ignore the protection type
+    begin
+      logic [31:0] unused;
+      logic        slave_error;
+      transfer(1'b1, QOS_CTRL, 32'h0080_0011, 4'hF, 3'b111, unused, slave_error);
+      check("QOS_CTRL with pprot pslverr", 64'(slave_error), 64'(0));
+      read_expect("QOS_CTRL after pprot write", QOS_CTRL, QOS_CTRL_RESET);
+    end
+  endtask
+
+  // Check the maintenance commands and their refusal while busy
+  task automatic check_maintenance();
+    int unsigned pulses;
+    $display("csr: maintenance commands");
+    write_ok("FLUSH_BASE_LO", FLUSH_BASE_LO, 32'h1111_2222);
+    write_ok("FLUSH_BASE_HI", FLUSH_BASE_HI, 32'h0000_0133);
+    write_ok("FLUSH_LIMIT_LO", FLUSH_LIMIT_LO, 32'h4444_5555);
+    write_ok("FLUSH_LIMIT_HI", FLUSH_LIMIT_HI, 32'h0000_0266);
+
+    // Pulse a flush start once
+    pulses = flush_pulses;
+    write_ok("FLUSH_CTRL start", FLUSH_CTRL, 32'h1);
+    @(negedge clk);
+    check("flush start pulses", 64'(flush_pulses - pulses), 64'(1));
+    check("maint flush base", 64'(maint.flush_base), 64'h133_1111_2222);
+    check("maint flush limit", 64'(maint.flush_limit), 64'h266_4444_5555);
+    write_ok("FLUSH_CTRL without start", FLUSH_CTRL, 32'h0);
+    check("flush start pulses without start", 64'(flush_pulses - pulses), 64'(1));
+
+    // Pulse a poisoned-way clear once
+    pulses = poison_clear_pulses;
+    write_ok("POISON_CLEAR start", POISON_CLEAR, 32'h1);
+    @(negedge clk);
+    check("poison clear pulses", 64'(poison_clear_pulses - pulses), 64'(1));
+    write_ok("POISON_CLEAR without start", POISON_CLEAR, 32'hFFFF_FFFE);
+    check("poison clear pulses without start", 64'(poison_clear_pulses - pulses), 64'(1));
+
+    // Refuse the flush and clear registers while either runs
+    for (int busy = 0; busy < 2; busy++) begin
+      string name;
+      name = (busy == 0) ? "flush busy" : "poison clear busy";
+      @(negedge clk);
+      status.flush_busy = (busy == 0);
+      status.poison_clear_busy = (busy == 1);
+      pulses = flush_pulses + poison_clear_pulses;
+      write_refused({"FLUSH_BASE_LO ", name}, FLUSH_BASE_LO, 32'h0, 4'hF);
+      write_refused({"FLUSH_BASE_HI ", name}, FLUSH_BASE_HI, 32'h0, 4'hF);
+      write_refused({"FLUSH_LIMIT_LO ", name}, FLUSH_LIMIT_LO, 32'h0, 4'hF);
+      write_refused({"FLUSH_LIMIT_HI ", name}, FLUSH_LIMIT_HI, 32'h0, 4'hF);
+      write_refused({"FLUSH_CTRL ", name}, FLUSH_CTRL, 32'h1, 4'hF);
+      write_refused({"POISON_CLEAR ", name}, POISON_CLEAR, 32'h1, 4'hF);
+      @(negedge clk);
+      check({"pulses while ", name}, 64'(flush_pulses + poison_clear_pulses), 64'(pulses));
+      read_expect({"FLUSH_BASE_LO ", name}, FLUSH_BASE_LO, 32'h1111_2222);
+      read_expect({"FLUSH_BASE_HI ", name}, FLUSH_BASE_HI, 32'h0000_0133);
+      read_expect({"FLUSH_LIMIT_LO ", name}, FLUSH_LIMIT_LO, 32'h4444_5555);
+      read_expect({"FLUSH_LIMIT_HI ", name}, FLUSH_LIMIT_HI, 32'h0000_0266);
+      write_ok({"SCRUB_CTRL ", name}, SCRUB_CTRL, 32'h0040_0001);
+      read_expect({"SCRUB_CTRL ", name}, SCRUB_CTRL, 32'h0040_0001);
+      write_ok({"ERR_CTRL ", name}, ERR_CTRL, 32'h0);
+      @(negedge clk);
+      status.flush_busy = 1'b0;
+      status.poison_clear_busy = 1'b0;
+    end
+    write_ok("FLUSH_BASE_LO after busy", FLUSH_BASE_LO, 32'h0);
+    read_expect("FLUSH_BASE_LO after busy", FLUSH_BASE_LO, 32'h0);
+  endtask
+
+  // Check the status and occupancy registers
+  task automatic check_status();
+    $display("csr: status and occupancy");
+    @(negedge clk);
+    status.init_done    = 1'b1;
+    status.scrub_busy   = 1'b1;
+    status.trk_free     = 8'h55;
+    status.vic_free     = 5'h0A;
+    status.poison_count = 16'hBEEF;
+    status.occ_trk      = {8'h44, 8'h33, 8'h22, 8'h11};
+    status.occ_sf       = {16'h8004, 16'h7003, 16'h6002, 16'h5001};
+    status.occ_pool     = {11'h7FF, 11'h400, 11'h123, 11'h001};
+    read_expect("STATUS fields", STATUS, 32'h000A_5505);
+    read_expect("POISON_COUNT", POISON_COUNT, 32'h0000_BEEF);
+    read_expect("OCC_TRK0", OCC_TRK0, 32'h11);
+    read_expect("OCC_TRK3", OCC_TRK0 + 12'h30, 32'h44);
+    read_expect("OCC_SF1", OCC_SF0 + 12'h10, 32'h6002);
+    read_expect("OCC_SF3", OCC_SF0 + 12'h30, 32'h8004);
+    read_expect("OCC_POOL2", OCC_POOL0 + 12'h20, 32'h400);
+    read_expect("OCC_POOL3", OCC_POOL0 + 12'h30, 32'h7FF);
+    read_expect("OCC_POOL0", OCC_POOL0, 32'h001);
+    read_expect("OCC_TRK1", OCC_TRK0 + 12'h10, 32'h22);
+    @(negedge clk);
+    status.flush_busy        = 1'b1;
+    status.poison_clear_busy = 1'b1;
+    status.scrub_busy        = 1'b0;
+    status.init_done         = 1'b0;
+    read_expect("STATUS busy fields", STATUS, 32'h000A_550A);
+    @(negedge clk);
+    status_reset();
+    read_expect("STATUS restored", STATUS, STATUS_RESET);
+  endtask
+
+  // Check the first-error log, the counts and the interrupt
+  task automatic check_errors();
+    err_event_t [NUM_ERR_SOURCES-1:0]       events;
+    logic       [                6:0][31:0] expected_counts;
+    $display("csr: error log, counts and irq");
+
+    // Log one protocol error
+    events    = '0;
+    events[3] = make_event(4'd11, 5'd17, 11'h5A5, 4'hC, 42'h2AB_CDEF_0123);
+    pulse_events(events);
+    read_expect("ERR_LOG_INFO first", ERR_LOG_INFO, info_word(4'd11, 5'd17, 11'h5A5, 4'hC));
+    read_expect("ERR_LOG_LINE_LO first", ERR_LOG_LINE_LO, 32'hCDEF_0123);
+    read_expect("ERR_LOG_LINE_HI first", ERR_LOG_LINE_HI, 32'h0000_02AB);
+    read_expect("IRQ_STATUS protocol", IRQ_STATUS, IRQ_PROTOCOL);
+    read_expect("ERR_COUNT6", ERR_COUNT0 + 12'h18, 32'd1);
+    check("irq on protocol", 64'(irq), 64'(1));
+
+    // Keep the first error over later ones
+    events    = '0;
+    events[0] = make_event(4'd1, 5'd0, 11'h001, 4'h1, 42'h1);
+    pulse_events(events);
+    read_expect("ERR_LOG_INFO kept", ERR_LOG_INFO, info_word(4'd11, 5'd17, 11'h5A5, 4'hC));
+    read_expect("ERR_LOG_LINE_LO kept", ERR_LOG_LINE_LO, 32'hCDEF_0123);
+    read_expect("ERR_COUNT0", ERR_COUNT0, 32'd1);
+    read_expect("IRQ_STATUS two", IRQ_STATUS, IRQ_PROTOCOL | IRQ_SF_SBE);
+
+    // Clear the log only
+    write_ok("ERR_CTRL clear log", ERR_CTRL, 32'h1);
+    read_expect("ERR_LOG_INFO cleared", ERR_LOG_INFO, 32'h0);
+    read_expect("ERR_LOG_LINE_LO cleared", ERR_LOG_LINE_LO, 32'h0);
+    read_expect("ERR_LOG_LINE_HI cleared", ERR_LOG_LINE_HI, 32'h0);
+    read_expect("ERR_COUNT0 kept", ERR_COUNT0, 32'd1);
+    read_expect("ERR_COUNT6 kept", ERR_COUNT0 + 12'h18, 32'd1);
+
+    // Log the lowest source of one cycle
+    events    = '0;
+    events[6] = make_event(4'd2, 5'd0, 11'h7FF, 4'hF, 42'h3FF_FFFF_FFFF);
+    events[2] = make_event(4'd7, 5'd3, 11'h000, 4'h0, 42'h155_5555_5555);
+    events[5] = make_event(4'd14, 5'd19, 11'h0, 4'h0, 42'h0);
+    pulse_events(events);
+    read_expect("ERR_LOG_INFO lowest source", ERR_LOG_INFO, info_word(4'd7, 5'd3, 11'h0, 4'h0));
+    read_expect("ERR_LOG_LINE_LO lowest source", ERR_LOG_LINE_LO, 32'h5555_5555);
+    read_expect("ERR_LOG_LINE_HI lowest source", ERR_LOG_LINE_HI, 32'h0000_0155);
+    read_expect("ERR_COUNT1 one cycle", ERR_COUNT0 + 12'h04, 32'd1);
+    read_expect("ERR_COUNT5 one cycle", ERR_COUNT0 + 12'h14, 32'd1);
+    read_expect("ERR_COUNT6 one cycle", ERR_COUNT0 + 12'h18, 32'd2);
+
+    // Clear the counts only
+    write_ok("ERR_CTRL clear counts", ERR_CTRL, 32'h2);
+    for (int n = 0; n < 7; n++) begin
+      read_expect($sformatf("ERR_COUNT%0d cleared", n), ERR_COUNT0 + 12'(4 * n), 32'h0);
+    end
+    read_expect("ERR_LOG_INFO after count clear", ERR_LOG_INFO, info_word(4'd7, 5'd3, 11'h0, 4'h0));
+
+    // Count every code by class
+    write_ok("ERR_CTRL clear both", ERR_CTRL, 32'h3);
+    write_ok("IRQ_STATUS clear", IRQ_STATUS, 32'hFF);
+    for (int code = 1; code <= 15; code++) begin
+      events    = '0;
+      events[code%8] = make_event(4'(code), 5'(code), 11'(code), 4'(code), 42'(code));
+      pulse_events(events);
+    end
+    expected_counts = {32'd5, 32'd3, 32'd1, 32'd1, 32'd1, 32'd3, 32'd1};
+    for (int n = 0; n < 7; n++) begin
+      read_expect($sformatf("ERR_COUNT%0d by class", n), ERR_COUNT0 + 12'(4 * n),
+                  expected_counts[n]);
+    end
+    read_expect("ERR_LOG_INFO code 1 first", ERR_LOG_INFO, info_word(4'd1, 5'd1, 11'd1, 4'd1));
+    read_expect("IRQ_STATUS every class", IRQ_STATUS, 32'h3F);
+
+    // Count eight events of one class in one cycle
+    events = '0;
+    for (int source = 0; source < 8; source++) begin
+      events[source] = make_event(4'd10 + 4'(source % 5), 5'(source), 11'h0, 4'h0, 42'h0);
+    end
+    pulse_events(events);
+    read_expect("ERR_COUNT6 eight at once", ERR_COUNT0 + 12'h18, 32'd13);
+
+    // Raise no interrupt for a data buffer correction
+    write_ok("IRQ_STATUS clear", IRQ_STATUS, 32'hFF);
+    write_ok("IRQ_ENABLE all", IRQ_ENABLE, 32'hFF);
+    events    = '0;
+    events[7] = make_event(4'd15, 5'd0, 11'h0, 4'h0, 42'h0);
+    pulse_events(events);
+    read_expect("IRQ_STATUS after code 15", IRQ_STATUS, 32'h0);
+    read_expect("ERR_COUNT3 after code 15", ERR_COUNT0 + 12'h0C, 32'd2);
+    check("irq after code 15", 64'(irq), 64'(0));
+
+    // Clear single IRQ_STATUS bits
+    write_ok("IRQ_ENABLE reset value", IRQ_ENABLE, 32'h3A);
+    events = '0;
+    events[0] = make_event(4'd1, 5'd0, 11'h0, 4'h0, 42'h0);
+    events[1] = make_event(4'd3, 5'd0, 11'h0, 4'h0, 42'h0);
+    events[2] = make_event(4'd5, 5'd0, 11'h0, 4'h0, 42'h0);
+    events[3] = make_event(4'd6, 5'd0, 11'h0, 4'h0, 42'h0);
+    events[4] = make_event(4'd9, 5'd0, 11'h0, 4'h0, 42'h0);
+    events[5] = make_event(4'd12, 5'd0, 11'h0, 4'h0, 42'h0);
+    pulse_events(events);
+    read_expect("IRQ_STATUS six", IRQ_STATUS,
+                IRQ_SF_SBE | IRQ_SF_DBE | IRQ_FMP_DBE | IRQ_DBUF_DBE | IRQ_AXI_ERR | IRQ_PROTOCOL);
+    write_ok("IRQ_STATUS write zero", IRQ_STATUS, 32'h0);
+    read_expect("IRQ_STATUS unchanged", IRQ_STATUS, 32'h3F);
+    write_ok("IRQ_STATUS clear 0x05", IRQ_STATUS, 32'h05);
+    read_expect("IRQ_STATUS partly cleared", IRQ_STATUS, 32'h3A);
+    check("irq with enabled bits", 64'(irq), 64'(1));
+    write_ok("IRQ_STATUS clear 0x3A", IRQ_STATUS, 32'h3A);
+    read_expect("IRQ_STATUS clear", IRQ_STATUS, 32'h0);
+    check("irq after clear", 64'(irq), 64'(0));
+
+    // Hold irq low for a disabled bit until it is enabled
+    events    = '0;
+    events[4] = make_event(4'd1, 5'd0, 11'h0, 4'h0, 42'h0);
+    pulse_events(events);
+    read_expect("IRQ_STATUS SF_SBE", IRQ_STATUS, IRQ_SF_SBE);
+    check("irq with SF_SBE disabled", 64'(irq), 64'(0));
+    write_ok("IRQ_ENABLE SF_SBE", IRQ_ENABLE, IRQ_SF_SBE);
+    check("irq with SF_SBE enabled", 64'(irq), 64'(1));
+    write_ok("IRQ_STATUS clear SF_SBE", IRQ_STATUS, IRQ_SF_SBE);
+    check("irq after SF_SBE clear", 64'(irq), 64'(0));
+
+    // Set the done bits from status pulses
+    @(negedge clk);
+    status.flush_done = 1'b1;
+    @(negedge clk);
+    status.flush_done        = 1'b0;
+    status.poison_clear_done = 1'b1;
+    @(negedge clk);
+    status.poison_clear_done = 1'b0;
+    read_expect("IRQ_STATUS done bits", IRQ_STATUS, IRQ_FLUSH_DONE | IRQ_POISON_CLEAR_DONE);
+    check("irq with done bits disabled", 64'(irq), 64'(0));
+    write_ok("IRQ_ENABLE POISON_CLEAR_DONE", IRQ_ENABLE, IRQ_POISON_CLEAR_DONE);
+    check("irq with POISON_CLEAR_DONE", 64'(irq), 64'(1));
+    write_ok("IRQ_STATUS clear POISON_CLEAR_DONE", IRQ_STATUS, IRQ_POISON_CLEAR_DONE);
+    check("irq after POISON_CLEAR_DONE clear", 64'(irq), 64'(0));
+    write_ok("IRQ_ENABLE FLUSH_DONE", IRQ_ENABLE, IRQ_FLUSH_DONE);
+    check("irq with FLUSH_DONE", 64'(irq), 64'(1));
+
+    // Keep a bit set by an event that meets its clear
+    access_flush_done = 1'b1;
+    write_ok("IRQ_STATUS clear meeting FLUSH_DONE", IRQ_STATUS, IRQ_FLUSH_DONE);
+    read_expect("IRQ_STATUS set wins", IRQ_STATUS, IRQ_FLUSH_DONE);
+    write_ok("IRQ_STATUS clear FLUSH_DONE", IRQ_STATUS, IRQ_FLUSH_DONE);
+    read_expect("IRQ_STATUS cleared", IRQ_STATUS, 32'h0);
+    check("irq after FLUSH_DONE clear", 64'(irq), 64'(0));
+
+    // Log and count an event that meets the clear
+    access_err    = '0;
+    access_err[1] = make_event(4'd8, 5'd2, 11'h3, 4'h4, 42'h5);
+    write_ok("ERR_CTRL clear meeting an event", ERR_CTRL, 32'h3);
+    read_expect("ERR_LOG_INFO event at clear", ERR_LOG_INFO, info_word(4'd8, 5'd2, 11'h3, 4'h4));
+    read_expect("ERR_LOG_LINE_LO event at clear", ERR_LOG_LINE_LO, 32'h5);
+    read_expect("ERR_COUNT5 event at clear", ERR_COUNT0 + 12'h14, 32'd1);
+    read_expect("ERR_COUNT6 cleared", ERR_COUNT0 + 12'h18, 32'd0);
+    read_expect("IRQ_STATUS event at clear", IRQ_STATUS, IRQ_AXI_ERR);
+
+    // Saturate a count loaded through the hierarchy
+    $display("csr: count saturation (count preloaded through the hierarchy)");
+    @(negedge clk);
+    force u_csr.count_q = {32'd0, 32'hFFFF_FFFD, 160'd0};
+    @(negedge clk);
+    release u_csr.count_q;
+    read_expect("ERR_COUNT5 preloaded", ERR_COUNT0 + 12'h14, 32'hFFFF_FFFD);
+    events    = '0;
+    events[0] = make_event(4'd7, 5'd0, 11'h0, 4'h0, 42'h0);
+    events[3] = make_event(4'd8, 5'd0, 11'h0, 4'h0, 42'h0);
+    events[7] = make_event(4'd9, 5'd0, 11'h0, 4'h0, 42'h0);
+    pulse_events(events);
+    read_expect("ERR_COUNT5 saturated", ERR_COUNT0 + 12'h14, 32'hFFFF_FFFF);
+    pulse_events(events);
+    read_expect("ERR_COUNT5 stays saturated", ERR_COUNT0 + 12'h14, 32'hFFFF_FFFF);
+    write_ok("ERR_CTRL clear counts", ERR_CTRL, 32'h2);
+    read_expect("ERR_COUNT5 after clear", ERR_COUNT0 + 12'h14, 32'h0);
+  endtask
+
+  // Reset in the middle of a transfer sequence
+  task automatic check_reset_mid_access();
+    $display("csr: reset in the middle of an access sequence");
+    write_ok("WAY_MASK2", WAY_MASK0 + 12'h8, 32'h0000_00F0);
+    write_ok("PART_MAP1", PART_MAP1, 32'h0000_00E4);
+    write_ok("TRK_MIN1", TRK_MIN0 + 12'h4, 32'd9);
+    write_ok("SCRUB_CTRL", SCRUB_CTRL, 32'h0002_0001);
+    write_ok("IRQ_ENABLE", IRQ_ENABLE, 32'hFF);
+    pulse_events({NUM_ERR_SOURCES{make_event(4'd13, 5'd4, 11'h0, 4'h0, 42'h0)}});
+    check("irq before reset", 64'(irq), 64'(1));
+
+    // Start a write and enter reset in its access phase
+    @(negedge clk);
+    apb_psel    = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite  = 1'b1;
+    apb_paddr   = WAY_MASK0;
+    apb_pwdata  = 32'h0000_0003;
+    apb_pstrb   = 4'hF;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    rst_n       = 1'b0;
+    #1;
+    check("pready in reset", 64'(apb_pready), 64'(0));
+    check("pslverr in reset", 64'(apb_pslverr), 64'(0));
+
+    // Hold the access through reset
+    repeat (3) begin
+      @(negedge clk);
+      check("pready held low in reset", 64'(apb_pready), 64'(0));
+    end
+    check("irq in reset", 64'(irq), 64'(0));
+    bus_idle();
+    repeat (2) @(negedge clk);
+
+    // Complete an access in the first cycle after reset ends
+    rst_n       = 1'b1;
+    apb_psel    = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite  = 1'b0;
+    apb_paddr   = WAY_MASK0;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    #1;
+    check("pready first access after reset", 64'(apb_pready), 64'(1));
+    check("pslverr first access after reset", 64'(apb_pslverr), 64'(0));
+    check("WAY_MASK0 first access after reset", 64'(apb_prdata), 64'(WAY_MASK_RESET));
+    @(negedge clk);
+    bus_idle();
+    check_reset_values("after reset in mid-sequence");
+  endtask
+
+  // Finish an access phase held through reset in the first cycle after reset
+  task automatic check_access_at_reset_exit();
+    $display("csr: access phase completing in the first cycle after reset");
+    write_ok("PART_MAP0", PART_MAP0, 32'hFFFF_FFFF);
+    @(negedge clk);
+    rst_n       = 1'b0;
+    apb_psel    = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite  = 1'b1;
+    apb_paddr   = QOS_CTRL;
+    apb_pwdata  = 32'h0010_0032;
+    apb_pstrb   = 4'hF;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    #1;
+    check("pready held in reset", 64'(apb_pready), 64'(0));
+    @(negedge clk);
+    rst_n = 1'b1;
+    #1;
+    check("pready at reset exit", 64'(apb_pready), 64'(1));
+    check("pslverr at reset exit", 64'(apb_pslverr), 64'(0));
+    @(negedge clk);
+    bus_idle();
+    read_expect("QOS_CTRL written at reset exit", QOS_CTRL, 32'h0010_0032);
+    read_expect("PART_MAP0 reset", PART_MAP0, 32'h0);
+    check("cfg weight 1 at reset exit", 64'(cfg.qos_weight[1]), 64'(3));
+    check("cfg aging at reset exit", 64'(cfg.aging_limit), 64'(16));
+  endtask
+
+  // Run the test
+  initial begin
+    errors              = 0;
+    checks              = 0;
+    cycle               = 0;
+    flush_pulses        = 0;
+    poison_clear_pulses = 0;
+    rst_n               = 1'b0;
+    err                 = '0;
+    access_err          = '0;
+    access_flush_done   = 1'b0;
+    bus_idle();
+    status_reset();
+    $display("csr: start");
+
+    // Write in reset and expect nothing to change
+    repeat (2) @(negedge clk);
+    apb_psel   = 1'b1;
+    apb_pwrite = 1'b1;
+    apb_paddr  = IRQ_ENABLE;
+    apb_pwdata = 32'h0000_00FF;
+    apb_pstrb  = 4'hF;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    err[0] = make_event(4'd11, 5'd1, 11'h0, 4'h0, 42'h0);
+    repeat (3) begin
+      @(negedge clk);
+      check("pready in reset", 64'(apb_pready), 64'(0));
+    end
+    bus_idle();
+    err = '0;
+
+    // Complete a setup phase in the first cycle after reset ends
+    @(negedge clk);
+    rst_n       = 1'b1;
+    apb_psel    = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite  = 1'b0;
+    apb_paddr   = QOS_CTRL;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    #1;
+    check("first access pready", 64'(apb_pready), 64'(1));
+    check("first access pslverr", 64'(apb_pslverr), 64'(0));
+    check("first access QOS_CTRL", 64'(apb_prdata), 64'(QOS_CTRL_RESET));
+    @(negedge clk);
+    bus_idle();
+
+    check_reset_values("after power-on reset");
+    check_read_write(32'hFFFF_FFFF);
+    check_read_write(32'hA5A5_A5A5);
+    check_read_write(32'h5A5A_5A5A);
+    check_read_write(32'h0000_0011);
+    check_trk_min();
+    check_slave_errors();
+    check_maintenance();
+    check_status();
+    check_errors();
+    check_reset_mid_access();
+    check_access_at_reset_exit();
+
+    repeat (4) @(negedge clk);
+    $display("csr: %0d checks, %0d errors", checks, errors);
+    if (errors == 0) begin
+      $display("csr: PASS");
+    end else begin
+      $display("csr: FAIL");
+    end
+    $finish;
+  end
+
+endmodule
