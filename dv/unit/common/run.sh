@@ -1,0 +1,25 @@
+#!/bin/sh
+# Run the common cell unit tests; the build folder is the first argument
+set -e
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+build=${1:-build/unit_common}
+mkdir -p "$build"
+status=0
+
+for test in secded fifo; do
+  echo "unit/common: building ${test}_tb"
+  case $test in
+    secded) files="$root/rtl/common/shn_secded_enc.sv $root/rtl/common/shn_secded_dec.sv
+                   $root/dv/unit/common/secded_width_test.sv $root/dv/unit/common/secded_tb.sv" ;;
+    fifo) files="$root/rtl/common/shn_fifo.sv $root/rtl/common/shn_fifo_checker.sv
+                 $root/dv/unit/common/fifo_depth_test.sv $root/dv/unit/common/fifo_tb.sv" ;;
+  esac
+  verilator --binary --timing --assert -j 2 --top-module ${test}_tb -Mdir "$build/$test" $files > "$build/$test.build.log" 2>&1 \
+    || { echo "FAIL ${test}_tb: build, see $build/$test.build.log"; status=1; continue; }
+  echo "unit/common: running ${test}_tb"
+  "$build/$test/V${test}_tb" > "$build/$test.log" 2>&1 || true
+  cat "$build/$test.log"
+  grep -q "^PASS ${test}_tb" "$build/$test.log" || { echo "FAIL ${test}_tb"; status=1; }
+done
+
+exit $status

@@ -1,0 +1,410 @@
+// Line data buffer
+
+module shn_dbuf
+  import shn_pkg::*;
+#(
+    parameter int unsigned LINES = DBUF_LINES,
+    localparam int unsigned LINE_INDEX_W = (LINES > 1) ? $clog2(LINES) : 1,
+    localparam int unsigned EVENTS = 3
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+           shn_datin_if.dbuf              datin,
+           shn_dbw_if.dbuf                fill,
+           shn_dbctl_if.dbuf              dbctl,
+           shn_dbr_if.dbuf                out_rd,
+           shn_dbr_if.dbuf                mem_rd,
+           shn_amo_if.dbuf                amo,
+    output logic             [EVENTS-1:0] err_events
+);
+
+  localparam int unsigned WORDS = BEAT_W / DBUF_WORD_W;
+  localparam int unsigned WORD_BYTES = DBUF_WORD_W / 8;
+  localparam int unsigned ROW_W = WORDS * DBUF_CODE_W;
+  localparam int unsigned READERS = 4;
+
+  // Read port users, arbiter bit order
+  localparam int unsigned USER_MERGE = 0;
+  localparam int unsigned USER_OUT = 1;
+  localparam int unsigned USER_MEM = 2;
+  localparam int unsigned USER_AMO = 3;
+
+  // Event bits
+  localparam int unsigned EVENT_CORRECTED = 0;
+  localparam int unsigned EVENT_READ_UNCORRECTABLE = 1;
+  localparam int unsigned EVENT_MERGE_POISONED = 2;
+
+  // Byte mask and filled flags per line
+  logic [       LINES-1:0][    LINE_BYTES-1:0] mask;
+  logic [       LINES-1:0][BEATS_PER_LINE-1:0] filled;
+
+  // Write sources
+  logic                                        write_valid      [             2];
+  logic [LINE_INDEX_W-1:0]                     write_line       [             2];
+  logic                                        write_beat       [             2];
+  logic [      BEAT_W-1:0]                     write_data       [             2];
+  logic [  BEAT_BYTES-1:0]                     write_enable     [             2];
+  logic [  BEAT_BYTES-1:0]                     write_old_mask   [             2];
+  logic                                        write_old_filled [             2];
+  logic [  BEAT_BYTES-1:0]                     write_sets_mask  [             2];
+  logic                                        write_sets_filled[             2];
+  logic                                        write_needs_merge[             2];
+  logic                                        write_candidate  [             2];
+  logic                                        write_accept     [             2];
+  logic                                        prefer_fill;
+
+  // Bank-side wires
+  logic                                        merge_request    [BEATS_PER_LINE];
+  logic                                        merge_source     [BEATS_PER_LINE];
+  logic [     READERS-1:0]                     read_grant       [BEATS_PER_LINE];
+  logic                                        out_accept;
+  logic                                        mem_accept;
+  logic                                        amo_accept;
+  logic                                        out_blocked;
+  logic                                        mem_blocked;
+  logic                                        amo_blocked;
+  logic                                        amo_write    [BEATS_PER_LINE];
+
+  // Merge stage per bank
+  logic                                        merge_active     [BEATS_PER_LINE];
+  logic [LINE_INDEX_W-1:0]                     merge_line       [BEATS_PER_LINE];
+  logic [      BEAT_W-1:0]                     merge_data       [BEATS_PER_LINE];
+  logic [  BEAT_BYTES-1:0]                     merge_enable     [BEATS_PER_LINE];
+  logic [  BEAT_BYTES-1:0]                     merge_keeps_valid[BEATS_PER_LINE];
+
+  // Decoded bank read data
+  logic [      BEAT_W-1:0]                     bank_data        [BEATS_PER_LINE];
+  logic [       WORDS-1:0]                     bank_single      [BEATS_PER_LINE];
+  logic [       WORDS-1:0]                     bank_double      [BEATS_PER_LINE];
+  logic                                        bank_read_used   [BEATS_PER_LINE];
+
+  // Read responses
+  logic                                        out_pending;
+  logic                                        out_beat;
+  logic                                        mem_pending;
+  logic                                        mem_beat;
+  logic                                        amo_pending;
+  logic                                        amo_beat;
+
+  // Describe the two write sources
+  always_comb begin
+    write_valid[0] = datin.valid && !datin.flit.htid[HTID_W-1] && !amo.claim;
+    write_line[0]  = LINE_INDEX_W'(datin.flit.htid);
+    write_beat[0]  = datin.flit.beat;
+    write_data[0]  = datin.flit.data;
+    write_valid[1] = fill.valid;
+    write_line[1]  = fill.line[LINE_INDEX_W-1:0];
+    write_beat[1]  = fill.beat;
+    write_data[1]  = fill.data;
+
+    for (int source = 0; source < 2; source++) begin
+      write_old_mask[source] = mask[write_line[source]][write_beat[source]*BEAT_BYTES+:BEAT_BYTES];
+      write_old_filled[source] = filled[write_line[source]][write_beat[source]];
+    end
+
+    // Agent bytes go in with their enables, snoop and fill bytes only where unmasked
+    if (datin.flit.kind == DATI_WRITE) begin
+      write_enable[0]      = datin.flit.be;
+      write_sets_mask[0]   = datin.flit.be;
+      write_sets_filled[0] = 1'b0;
+    end else begin
+      write_enable[0]      = ~write_old_mask[0];
+      write_sets_mask[0]   = '0;
+      write_sets_filled[0] = 1'b1;
+    end
+    write_enable[1]      = ~write_old_mask[1];
+    write_sets_mask[1]   = '0;
+    write_sets_filled[1] = 1'b1;
+
+    for (int source = 0; source < 2; source++) begin
+      write_needs_merge[source] = write_enable[source] != '0 && write_enable[source] != '1;
+    end
+  end
+
+  // Pick one source per bank
+  // Two sources aimed at one bank alternate, so neither fabric data nor memory fill starves.
+  always_comb begin
+    write_candidate[0] = write_valid[0] && !merge_active[write_beat[0]]
+                         && !(amo.wr_valid && amo.wr_beat == write_beat[0]);
+    write_candidate[1] = write_valid[1] && !merge_active[write_beat[1]]
+                         && !(amo.wr_valid && amo.wr_beat == write_beat[1]);
+    if (write_candidate[0] && write_candidate[1] && write_beat[0] == write_beat[1]) begin
+      write_candidate[0] = !prefer_fill;
+      write_candidate[1] = prefer_fill;
+    end
+  end
+
+  // Request the read port for merges
+  always_comb begin
+    for (int bank = 0; bank < BEATS_PER_LINE; bank++) begin
+      merge_request[bank] = 1'b0;
+      merge_source[bank]  = 1'b0;
+      for (int source = 0; source < 2; source++) begin
+        if (write_candidate[source] && write_needs_merge[source] && write_beat[source] == 1'(bank)) begin
+          merge_request[bank] = 1'b1;
+          merge_source[bank]  = 1'(source);
+        end
+      end
+    end
+  end
+
+  // Hold a read behind a merge into the same line and beat
+  assign out_blocked = merge_active[out_rd.beat] && merge_line[out_rd.beat] == LINE_INDEX_W'(out_rd.line);
+  assign mem_blocked = merge_active[mem_rd.beat] && merge_line[mem_rd.beat] == LINE_INDEX_W'(mem_rd.line);
+  assign amo_blocked = merge_active[amo.rd_beat] && merge_line[amo.rd_beat] == LINE_INDEX_W'(amo.rd_line);
+
+  for (genvar bank = 0; bank < BEATS_PER_LINE; bank++) begin : g_bank
+    logic [     READERS-1:0] read_request;
+    logic                    read_enable;
+    logic                    read_granted;
+    logic [LINE_INDEX_W-1:0] read_line;
+    logic [       ROW_W-1:0] read_row;
+    logic                    write_enable_bank;
+    logic [LINE_INDEX_W-1:0] write_line_bank;
+    logic [      BEAT_W-1:0] write_word_data;
+    logic [       ROW_W-1:0] write_row;
+    logic [      BEAT_W-1:0] merged;
+    logic                    direct_valid;
+    logic                    direct_source;
+
+    // Arbitrate the read port
+    assign read_request[USER_MERGE] = merge_request[bank];
+    assign read_request[USER_OUT]   = out_rd.valid && out_rd.beat == 1'(bank) && !out_blocked;
+    assign read_request[USER_MEM]   = mem_rd.valid && mem_rd.beat == 1'(bank) && !mem_blocked;
+    assign read_request[USER_AMO]   = amo.rd_valid && amo.rd_beat == 1'(bank) && !amo_blocked;
+
+    shn_rr_arb #(
+        .N(READERS)
+    ) u_read_arb (
+        .clk(clk),
+        .rst_n(rst_n),
+        .req(read_request),
+        .advance(1'b1),
+        .grant(read_grant[bank]),
+        .grant_valid(read_granted)
+    );
+
+    // Select the read address
+    assign read_enable = read_granted;
+
+    always_comb begin
+      read_line = write_line[merge_source[bank]];
+      if (read_grant[bank][USER_OUT]) begin
+        read_line = LINE_INDEX_W'(out_rd.line);
+      end else if (read_grant[bank][USER_MEM]) begin
+        read_line = LINE_INDEX_W'(mem_rd.line);
+      end else if (read_grant[bank][USER_AMO]) begin
+        read_line = LINE_INDEX_W'(amo.rd_line);
+      end
+    end
+
+    // Find a full-beat write for this bank
+    always_comb begin
+      direct_valid  = 1'b0;
+      direct_source = 1'b0;
+      for (int source = 0; source < 2; source++) begin
+        if (write_candidate[source] && !write_needs_merge[source] && write_enable[source] == '1
+            && write_beat[source] == 1'(bank)) begin
+          direct_valid  = 1'b1;
+          direct_source = 1'(source);
+        end
+      end
+    end
+
+    // Merge old and new bytes
+    always_comb begin
+      for (int byte_index = 0; byte_index < BEAT_BYTES; byte_index++) begin
+        merged[byte_index*8+:8] = merge_enable[bank][byte_index] ? merge_data[bank][byte_index*8+:8]
+                                                                 : bank_data[bank][byte_index*8+:8];
+      end
+    end
+
+    // Choose what the write port writes
+    // A merge in its second cycle owns the write port, so a new write to this bank waits.
+    // An atomic result comes next and holds off new writes to its bank until it is written.
+    assign amo_write[bank] = amo.wr_valid && amo.wr_beat == 1'(bank) && !merge_active[bank];
+
+    always_comb begin
+      if (merge_active[bank]) begin
+        write_enable_bank = 1'b1;
+        write_line_bank   = merge_line[bank];
+        write_word_data   = merged;
+      end else if (amo_write[bank]) begin
+        write_enable_bank = 1'b1;
+        write_line_bank   = LINE_INDEX_W'(amo.wr_line);
+        write_word_data   = amo.wr_data;
+      end else begin
+        write_enable_bank = direct_valid;
+        write_line_bank   = write_line[direct_source];
+        write_word_data   = write_data[direct_source];
+      end
+    end
+
+    for (genvar word = 0; word < WORDS; word++) begin : g_word
+      logic [DBUF_CODE_W-1:0] code;
+      logic                   poison;
+
+      shn_secded_enc #(
+          .DATA_W(DBUF_WORD_W)
+      ) u_enc (
+          .data(write_word_data[word*DBUF_WORD_W+:DBUF_WORD_W]),
+          .code(code)
+      );
+
+      shn_secded_dec #(
+          .DATA_W(DBUF_WORD_W)
+      ) u_dec (
+          .code(read_row[word*DBUF_CODE_W+:DBUF_CODE_W]),
+          .data(bank_data[bank][word*DBUF_WORD_W+:DBUF_WORD_W]),
+          .single_err(bank_single[bank][word]),
+          .double_err(bank_double[bank][word])
+      );
+
+      // Poison a merged word that kept bytes it could not read
+      // Flipping two check bits makes every later read report a double-bit error.
+      // An atomic result keeps the poison of every word that read back uncorrectable.
+      assign poison = (merge_active[bank] && bank_double[bank][word]
+          && merge_keeps_valid[bank][word*WORD_BYTES+:WORD_BYTES] != '0)
+          || (amo_write[bank] && amo.wr_poison[word]);
+      assign write_row[word*DBUF_CODE_W+:DBUF_CODE_W] = code ^ {{(DBUF_CODE_W - 3) {1'b0}}, poison, poison, 1'b0};
+    end
+
+    shn_ram_1r1w #(
+        .WIDTH(ROW_W),
+        .DEPTH(LINES)
+    ) u_ram (
+        .clk(clk),
+        .rd_en(read_enable),
+        .rd_addr(read_line),
+        .rd_data(read_row),
+        .wr_en(write_enable_bank),
+        .wr_addr(write_line_bank),
+        .wr_data(write_row)
+    );
+
+    // Register the merge stage
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        merge_active[bank]   <= 1'b0;
+        bank_read_used[bank] <= 1'b0;
+      end else begin
+        merge_active[bank]   <= read_grant[bank][USER_MERGE];
+        bank_read_used[bank] <= read_enable;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_grant[bank][USER_MERGE]) begin
+        merge_line[bank] <= write_line[merge_source[bank]];
+        merge_data[bank] <= write_data[merge_source[bank]];
+        merge_enable[bank] <= write_enable[merge_source[bank]];
+        merge_keeps_valid[bank] <= ~write_enable[merge_source[bank]]
+            & (write_old_mask[merge_source[bank]] | {BEAT_BYTES{write_old_filled[merge_source[bank]]}});
+      end
+    end
+  end
+
+  // Accept writes
+  always_comb begin
+    for (int source = 0; source < 2; source++) begin
+      write_accept[source] = write_candidate[source]
+          && (!write_needs_merge[source] || (read_grant[write_beat[source]][USER_MERGE]
+                                             && merge_source[write_beat[source]] == 1'(source)));
+    end
+  end
+
+  assign datin.ready_dbuf = write_accept[0] || (datin.valid && amo.claim);
+  assign fill.ready       = write_accept[1];
+
+  // Accept reads
+  assign out_accept       = read_grant[out_rd.beat][USER_OUT];
+  assign mem_accept       = read_grant[mem_rd.beat][USER_MEM];
+  assign amo_accept       = read_grant[amo.rd_beat][USER_AMO];
+  assign out_rd.ready     = out_accept;
+  assign mem_rd.ready     = mem_accept;
+  assign amo.rd_ready     = amo_accept;
+  assign amo.wr_ready     = amo.wr_valid && !merge_active[amo.wr_beat];
+
+  // Update masks and filled flags
+  // A clear at admission wins over a beat of the line's previous transaction in the same cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mask   <= '0;
+      filled <= '0;
+    end else begin
+      for (int source = 0; source < 2; source++) begin
+        if (write_accept[source]) begin
+          mask[write_line[source]][write_beat[source]*BEAT_BYTES+:BEAT_BYTES] <=
+              write_old_mask[source] | write_sets_mask[source];
+          if (write_sets_filled[source]) begin
+            filled[write_line[source]][write_beat[source]] <= 1'b1;
+          end
+        end
+      end
+      if (dbctl.clear) begin
+        mask[dbctl.clear_line[LINE_INDEX_W-1:0]]   <= '0;
+        filled[dbctl.clear_line[LINE_INDEX_W-1:0]] <= '0;
+      end
+    end
+  end
+
+  // Alternate on bank conflicts
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prefer_fill <= 1'b0;
+    end else if (write_valid[0] && write_valid[1] && write_beat[0] == write_beat[1]) begin
+      prefer_fill <= !prefer_fill;
+    end
+  end
+
+  // Track read responses
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_pending <= 1'b0;
+      mem_pending <= 1'b0;
+      amo_pending <= 1'b0;
+    end else begin
+      out_pending <= out_accept;
+      mem_pending <= mem_accept;
+      amo_pending <= amo_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_accept) begin
+      out_beat <= out_rd.beat;
+    end
+    if (mem_accept) begin
+      mem_beat <= mem_rd.beat;
+    end
+    if (amo_accept) begin
+      amo_beat <= amo.rd_beat;
+    end
+  end
+
+  // Return read data
+  assign out_rd.rsp_valid = out_pending;
+  assign out_rd.rsp_data  = bank_data[out_beat];
+  assign out_rd.rsp_err   = out_pending && bank_double[out_beat] != '0;
+  assign mem_rd.rsp_valid = mem_pending;
+  assign mem_rd.rsp_data  = bank_data[mem_beat];
+  assign mem_rd.rsp_err   = mem_pending && bank_double[mem_beat] != '0;
+  assign amo.rd_rsp_valid  = amo_pending;
+  assign amo.rd_rsp_data   = bank_data[amo_beat];
+  assign amo.rd_rsp_double = amo_pending ? bank_double[amo_beat] : '0;
+
+  // Report errors
+  always_comb begin
+    err_events = '0;
+    for (int bank = 0; bank < BEATS_PER_LINE; bank++) begin
+      if (bank_read_used[bank] && bank_single[bank] != '0) begin
+        err_events[EVENT_CORRECTED] = 1'b1;
+      end
+      if (merge_active[bank] && bank_double[bank] != '0 && merge_keeps_valid[bank] != '0) begin
+        err_events[EVENT_MERGE_POISONED] = 1'b1;
+      end
+    end
+    err_events[EVENT_READ_UNCORRECTABLE] = out_rd.rsp_err || mem_rd.rsp_err || amo.rd_rsp_double != '0;
+  end
+
+endmodule

@@ -1,0 +1,84 @@
+// Data buffer checker
+
+module shn_dbuf_checker
+  import shn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic out_valid,
+    input logic out_ready,
+    input logic out_rsp_valid,
+    input logic mem_valid,
+    input logic mem_ready,
+    input logic mem_rsp_valid,
+    input logic datin_accept,
+    input logic datin_beat,
+    input logic fill_accept,
+    input logic fill_beat,
+    input logic out_beat,
+    input logic mem_beat
+);
+
+  logic out_accepted;
+  logic mem_accepted;
+
+  // Remember accepted reads
+  always_ff @(posedge clk) begin
+    out_accepted <= rst_n && out_valid && out_ready;
+    mem_accepted <= rst_n && mem_valid && mem_ready;
+  end
+
+  // Answer every read in the next cycle
+  property out_response_p;
+    @(posedge clk) disable iff (!rst_n) out_rsp_valid == out_accepted;
+  endproperty
+
+  a_out_response :
+  assert property (out_response_p)
+  else $error("shn_dbuf out_rd response not one cycle after acceptance");
+
+  property mem_response_p;
+    @(posedge clk) disable iff (!rst_n) mem_rsp_valid == mem_accepted;
+  endproperty
+
+  a_mem_response :
+  assert property (mem_response_p)
+  else $error("shn_dbuf mem_rd response not one cycle after acceptance");
+
+  // Keep one writer per bank
+  property one_writer_p;
+    @(posedge clk) disable iff (!rst_n) !(datin_accept && fill_accept && datin_beat == fill_beat);
+  endproperty
+
+  a_one_writer :
+  assert property (one_writer_p)
+  else $error("shn_dbuf two writes accepted into one bank");
+
+  // Keep one reader per bank
+  property one_reader_p;
+    @(posedge clk) disable iff (!rst_n)
+    !(out_valid && out_ready && mem_valid && mem_ready && out_beat == mem_beat);
+  endproperty
+
+  a_one_reader :
+  assert property (one_reader_p)
+  else $error("shn_dbuf two reads accepted from one bank");
+
+endmodule
+
+bind shn_dbuf shn_dbuf_checker u_shn_dbuf_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .out_valid(out_rd.valid),
+    .out_ready(out_rd.ready),
+    .out_rsp_valid(out_rd.rsp_valid),
+    .mem_valid(mem_rd.valid),
+    .mem_ready(mem_rd.ready),
+    .mem_rsp_valid(mem_rd.rsp_valid),
+    .datin_accept(write_accept[0]),
+    .datin_beat(write_beat[0]),
+    .fill_accept(write_accept[1]),
+    .fill_beat(write_beat[1]),
+    .out_beat(out_rd.beat),
+    .mem_beat(mem_rd.beat)
+);
