@@ -23,64 +23,66 @@ module shn_secded_dec #(
 
   localparam int unsigned HAMMING_W = DATA_W + CHECK_W;
 
+  // Find the Hamming position of a data bit
+  function automatic int unsigned data_position(input int unsigned index);
+    int unsigned seen;
+    seen = 0;
+    for (int unsigned position = 1; position <= HAMMING_W; position++) begin
+      if ((position & (position - 1)) != 0) begin
+        if (seen == index) begin
+          return position;
+        end
+        seen++;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Mark the positions a check bit covers, itself included
+  function automatic logic [HAMMING_W:1] group_mask(input int unsigned check);
+    logic [HAMMING_W:1] mask;
+    mask = '0;
+    for (int unsigned position = 1; position <= HAMMING_W; position++) begin
+      if ((position & (2 ** check)) != 0) begin
+        mask[position] = 1'b1;
+      end
+    end
+    return mask;
+  endfunction
+
   logic [HAMMING_W:1] hamming;
   logic [HAMMING_W:1] corrected;
-  logic [CHECK_W-1:0] syndrome;
+  logic [ CHECK_W-1:0] syndrome;
   logic               parity;
+  logic               in_range;
+  // Bit 0 of the flip mask stands for the overall parity bit, which carries no data
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [HAMMING_W:0] flip;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign hamming = code[CODE_W-1:1];
   assign parity  = ^code;
 
   // Compute syndrome
-  always_comb begin
-    syndrome = '0;
-    for (int unsigned check = 0; check < CHECK_W; check++) begin
-      for (int unsigned position = 1; position <= HAMMING_W; position++) begin
-        if ((position & (2 ** check)) != 0) begin
-          syndrome[check] ^= hamming[position];
-        end
-      end
-    end
+  for (genvar check = 0; check < CHECK_W; check++) begin : g_syndrome
+    localparam logic [HAMMING_W:1] GROUP = group_mask(check);
+    assign syndrome[check] = ^(hamming & GROUP);
   end
 
   // Flip the bit the syndrome names
-  always_comb begin
-    corrected = hamming;
-    for (int unsigned position = 1; position <= HAMMING_W; position++) begin
-      if (parity && syndrome == CHECK_W'(position)) begin
-        corrected[position] = ~hamming[position];
-      end
-    end
-  end
+  assign in_range  = 32'(syndrome) <= HAMMING_W;
+  assign flip      = (HAMMING_W + 1)'(1) << syndrome;
+  assign corrected = (parity && in_range) ? (hamming ^ flip[HAMMING_W:1]) : hamming;
 
   // Classify the error
   // A syndrome past the last position with odd parity cannot come from one flip, so it is
   // reported as uncorrectable.
-  always_comb begin
-    single_err = 1'b0;
-    double_err = 1'b0;
-    if (parity) begin
-      if (32'(syndrome) > HAMMING_W) begin
-        double_err = 1'b1;
-      end else begin
-        single_err = 1'b1;
-      end
-    end else if (syndrome != '0) begin
-      double_err = 1'b1;
-    end
-  end
+  assign single_err = parity && in_range;
+  assign double_err = parity ? !in_range : (syndrome != '0);
 
   // Extract data bits
-  always_comb begin
-    int unsigned next;
-    next = 0;
-    data = '0;
-    for (int unsigned position = 1; position <= HAMMING_W; position++) begin
-      if ((position & (position - 1)) != 0) begin
-        data[next] = corrected[position];
-        next++;
-      end
-    end
+  for (genvar index = 0; index < DATA_W; index++) begin : g_data
+    assign data[index] = corrected[data_position(index)];
   end
 
 endmodule
