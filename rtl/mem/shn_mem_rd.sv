@@ -85,6 +85,7 @@ module shn_mem_rd
   // R channel
   logic [ID_INDEX_W-1:0] rid;
   logic                  r_known;
+  logic                  r_open;
   logic                  r_handshake;
   logic                  r_error;
 
@@ -208,7 +209,16 @@ module shn_mem_rd
   assign fill.line   = TRK_W'(id_trk[rid]);
   assign fill.beat   = id_second[rid];
   assign fill.data   = axi_rdata;
-  assign axi_rready  = !r_known || id_discard[rid] || fill.ready;
+  // Hold R off until the first cycle after reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_open <= 1'b0;
+    end else begin
+      r_open <= 1'b1;
+    end
+  end
+
+  assign axi_rready  = r_open && (!r_known || id_discard[rid] || fill.ready);
   assign r_handshake = axi_rvalid && axi_rready && r_known;
   assign r_error     = axi_rresp[1];
 

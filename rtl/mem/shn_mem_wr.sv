@@ -219,7 +219,14 @@ module shn_mem_wr
   assign axi_wstrb   = '1;
 
   // Take B and free the ID
-  assign axi_bready  = 1'b1;
+  // Hold B off until the first cycle after reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      axi_bready <= 1'b0;
+    end else begin
+      axi_bready <= 1'b1;
+    end
+  end
   assign bid         = ID_INDEX_W'(axi_bid);
   assign b_known     = id_busy[bid] && 32'(axi_bid) < WRITE_IDS;
   assign b_handshake = axi_bvalid && b_known;
