@@ -1,0 +1,43 @@
+#!/bin/sh
+# Build and run the filter and pool unit testbenches: run.sh <build folder> [seed]
+set -e
+BUILD=${1:?build folder}
+SEED=${2:-1}
+HERE=$(cd "$(dirname "$0")" && pwd)
+RTL=$HERE/../../../rtl
+mkdir -p "$BUILD"
+
+# Small loop unrolling and -O1 keep the build under a minute
+FLAGS="--binary --timing --assert -j 2 -fno-inline --unroll-count 4"
+MAKE_OPT="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+COMMON="$RTL/shn_pkg.sv $RTL/sf/shn_sf_pkg.sv $RTL/if/shn_fmp_if.sv
+  $RTL/common/shn_ram_1p.sv $RTL/common/shn_ram_1r1w.sv
+  $RTL/common/shn_secded_enc.sv $RTL/common/shn_secded_dec.sv
+  $RTL/fmp/shn_fmp.sv $RTL/fmp/shn_fmp_checker.sv"
+FILTER="$RTL/if/shn_look_if.sv $RTL/if/shn_busy_if.sv $RTL/if/shn_act_if.sv
+  $RTL/if/shn_snpjob_if.sv $RTL/if/shn_vic_if.sv $RTL/if/shn_mrd_if.sv
+  $RTL/sf/shn_plru16.sv $RTL/sf/shn_sf_row_dec.sv $RTL/sf/shn_sf_row_enc.sv
+  $RTL/sf/shn_sf_bank.sv $RTL/sf/shn_sf_init.sv $RTL/sf/shn_sf_match.sv
+  $RTL/sf/shn_sf_decide.sv $RTL/sf/shn_sf.sv $RTL/sf/shn_sf_checker.sv"
+
+echo "tb_fmp, tb_sf: building in $BUILD"
+verilator $FLAGS -MAKEFLAGS "$MAKE_OPT" --top-module tb_fmp --Mdir "$BUILD/fmp" -o tb_fmp \
+  $COMMON "$HERE/tb_fmp.sv" > "$BUILD/fmp_build.log" 2>&1 &
+FMP_BUILD=$!
+verilator $FLAGS -MAKEFLAGS "$MAKE_OPT" --top-module tb_sf --Mdir "$BUILD/sf" -o tb_sf \
+  $COMMON $FILTER "$HERE/tb_sf.sv" > "$BUILD/sf_build.log" 2>&1 \
+  || { tail -40 "$BUILD/sf_build.log"; echo "FAIL: tb_sf build"; exit 1; }
+wait $FMP_BUILD || { tail -40 "$BUILD/fmp_build.log"; echo "FAIL: tb_fmp build"; exit 1; }
+
+echo "tb_fmp: running"
+"$BUILD/fmp/tb_fmp" | tee "$BUILD/fmp_run.log"
+echo "tb_sf: running seed $SEED"
+"$BUILD/sf/tb_sf" +seed="$SEED" | tee "$BUILD/sf_run.log"
+
+# Both must end with PASS
+if tail -n 5 "$BUILD/fmp_run.log" | grep -q '^PASS$' && tail -n 5 "$BUILD/sf_run.log" | grep -q '^PASS$'; then
+  echo "unit sf: PASS"
+else
+  echo "unit sf: FAIL"
+  exit 1
+fi

@@ -1,0 +1,1302 @@
+// Snoop filter unit testbench
+
+module tb_sf;
+  import shn_pkg::*;
+
+  localparam int SETS = 16;
+  localparam int SET_BITS = 4;
+  localparam int VECTORS = 8;
+  localparam int LINES = 48;
+  localparam int USED_SETS = 6;
+  localparam int NO_LINE = -1;
+  localparam int POISONED = -2;
+  localparam int FOREVER = 1 << 30;
+
+  // Agent states in the reference
+  localparam int I = 0;
+  localparam int S = 1;
+  localparam int E = 2;
+  localparam int M = 3;
+  localparam int O = 4;
+
+  // Row layout at 16 sets
+  localparam int TAG_CODE_W = 48;
+  localparam int STATE_CODE_W = 25;
+  localparam int WAY_CODE_W = TAG_CODE_W + STATE_CODE_W;
+  localparam int ROW_CODE_W = SF_WAYS * WAY_CODE_W + PLRU_W + TAG_CODE_W;
+
+  int unsigned seed;
+  int trace_line;
+  int unsigned cycles_random;
+
+  logic clk;
+  logic rst_n;
+  cfg_t cfg;
+  logic [5:0] sf_events;
+  logic [1:0] fmp_events;
+
+  shn_look_if look ();
+  shn_busy_if busy ();
+  shn_act_if act ();
+  shn_snpjob_if snpjob ();
+  shn_vic_if vic ();
+  shn_mrd_if mrd ();
+  shn_fmp_if fmp ();
+
+  shn_sf #(
+      .SETS(SETS)
+  ) dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .look      (look),
+      .busy      (busy),
+      .act       (act),
+      .snpjob    (snpjob),
+      .vic       (vic),
+      .mrd       (mrd),
+      .fmp       (fmp),
+      .err_events(sf_events)
+  );
+
+  shn_fmp #(
+      .VECTORS(VECTORS)
+  ) u_fmp (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .fmp       (fmp),
+      .err_events(fmp_events)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // Line pool
+  logic [LINE_W-1:0] line_addr[LINES];
+  int line_set[LINES];
+
+  // Reference filter and agent states
+  int st[LINES][NUM_CA];
+  bit in_f[LINES];
+  int way_of[LINES];
+  int part_of[LINES];
+  bit bcast[LINES];
+  bit mapped[LINES];
+  int vidx[LINES];
+  bit vcorrupt[LINES];
+  bit state_lost[LINES];
+  bit tag_lost[LINES];
+  int way_line[SETS][SF_WAYS];
+
+  // Pool reference
+  int pool_free;
+  int part_count[NUM_PARTS];
+
+  // Transactions, trk = line index
+  bit active[LINES];
+  int last_accept[LINES];
+  int rec_start[LINES];
+  int rec_end[LINES];
+  int end_at[LINES];
+  bit rec_valid[LINES];
+  int rec_set[LINES];
+  int rec_way[LINES];
+  int pend_rec[$];
+
+  // Replays waiting to re-enter
+  bit wait_replay[LINES];
+  int replay_at[LINES];
+  int replay_vic_of[LINES];
+  look_t replay_look[LINES];
+
+  // Lookups in flight
+  typedef struct {
+    look_t look;
+    int    accepted;
+    bit    ahead;
+    int    ahead_vic;
+  } flight_t;
+  flight_t flight[$];
+
+  // Victim buffer model
+  bit vic_used[NUM_VIC];
+  int vic_line[NUM_VIC];
+  int vic_done_at[NUM_VIC];
+  int avail_hold;
+
+  // Presentation
+  bit presenting;
+  look_t present;
+
+  int cycle;
+  int errors;
+  int acts;
+  int replays;
+  int victims;
+  int error_victims;
+  int sweeps;
+  int forwards;
+  int broadcasts_seen;
+  int pool_allocs;
+  int pool_fails;
+  bit traffic_on;
+  bit only_hits;
+  bit running;
+  bit new_traffic;
+  int forced[$];
+  int event_error_victims;
+  int event_corrected;
+  int event_pool_errors;
+  int pool_errors;
+  int injected_single;
+  int order[$];
+  int position;
+  int measured;
+  int first_measured;
+  int last_measured;
+
+  // Answer the busy query from the tracker records
+  always_comb begin
+    busy.busy = '0;
+    for (int line = 0; line < LINES; line++) begin
+      if (rec_valid[line] && rec_set[line] == int'(busy.query_set)) begin
+        busy.busy[rec_way[line]] = 1'b1;
+      end
+    end
+  end
+
+  // Report a mismatch
+  task automatic fail(input string what);
+    errors++;
+    if (errors <= 20) begin
+      $display("ERROR cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  function automatic int set_of_line(input logic [LINE_W-1:0] line);
+    return int'(line[SET_BITS-1:0]) ^ int'(line[2*SET_BITS-1:SET_BITS]);
+  endfunction
+
+  function automatic int line_index(input logic [LINE_W-1:0] line);
+    for (int index = 0; index < LINES; index++) begin
+      if (line_addr[index] == line) return index;
+    end
+    return NO_LINE;
+  endfunction
+
+  // Holders and owner from the agent states
+  function automatic logic [NUM_CA-1:0] holders_of(input int line);
+    logic [NUM_CA-1:0] mask;
+    mask = '0;
+    for (int ca = 0; ca < NUM_CA; ca++) begin
+      if (st[line][ca] != I) mask[ca] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  function automatic int owner_of(input int line);
+    for (int ca = 0; ca < NUM_CA; ca++) begin
+      if (st[line][ca] == M || st[line][ca] == E || st[line][ca] == O) return ca;
+    end
+    return -1;
+  endfunction
+
+  function automatic int count_ones(input logic [NUM_CA-1:0] mask);
+    int count;
+    count = 0;
+    for (int bit_index = 0; bit_index < NUM_CA; bit_index++) count += int'(mask[bit_index]);
+    return count;
+  endfunction
+
+  // A line is busy for a lookup whose act is at cycle now
+  function automatic bit line_busy(input int line, input int now);
+    if (last_accept[line] >= now - 2 && last_accept[line] <= now - 1) return 1'b1;
+    if (rec_start[line] <= now && rec_end[line] > now - 2) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Release a pool vector in the reference
+  task automatic ref_release(input int line, input bit expect_port);
+    if (!mapped[line]) return;
+    mapped[line] = 1'b0;
+    if (expect_port) begin
+      pool_free++;
+      part_count[part_of[line]]--;
+      if (!fmp.release_valid || int'(fmp.release_index) != vidx[line]) begin
+        fail($sformatf("line %0d: pool release of %0d expected", line, vidx[line]));
+      end
+    end
+  endtask
+
+  // Remove a line from the filter
+  task automatic ref_remove(input int line, input bit expect_release);
+    ref_release(line, expect_release);
+    if (in_f[line] && way_line[line_set[line]][way_of[line]] == line) begin
+      way_line[line_set[line]][way_of[line]] = NO_LINE;
+    end
+    in_f[line] = 1'b0;
+    bcast[line] = 1'b0;
+    vcorrupt[line] = 1'b0;
+    state_lost[line] = 1'b0;
+    tag_lost[line] = 1'b0;
+  endtask
+
+  // Check a victim record against the reference
+  task automatic check_victim(input int line, input bit error_kind, input int part);
+    logic [NUM_CA-1:0] holders;
+    int owner;
+    int vic_index;
+    holders = holders_of(line);
+    owner = owner_of(line);
+    vic_index = int'(vic.victim.vic);
+    if (!vic.alloc) begin
+      fail($sformatf("victim of line %0d expected", line));
+      return;
+    end
+    if (int'(vic.victim.part) != part) fail("victim partition");
+    if (vic.victim.line != line_addr[line]) begin
+      fail($sformatf("victim line %h, expected line %0d", vic.victim.line, line));
+    end
+    if (vic_used[vic_index] || vic_index != int'(vic.next_vic))
+      fail("victim entry not the free one");
+    if (error_kind) begin
+      if (!vic.victim.broadcast) fail("error victim not broadcast");
+      if (!state_lost[line] && (vic.victim.owner.valid != (owner >= 0)
+                                || (owner >= 0 && int'(vic.victim.owner.ca) != owner))) begin
+        fail("error victim owner");
+      end
+    end else begin
+      if (vic.victim.broadcast != (bcast[line] || vcorrupt[line])) fail("victim broadcast flag");
+      if (vic.victim.owner.valid != (owner >= 0)
+          || (owner >= 0 && int'(vic.victim.owner.ca) != owner)) begin
+        fail($sformatf("victim owner %0d expected", owner));
+      end
+      if (!vic.victim.broadcast) begin
+        if (owner >= 0) holders[owner] = 1'b0;
+        if (vic.victim.holders != holders) begin
+          fail($sformatf("victim holders %h expected %h", vic.victim.holders, holders));
+        end
+      end
+    end
+
+    // Mark younger lookups of the line
+    begin
+      bit behind;
+      behind = 1'b0;
+      foreach (flight[index]) begin
+        if (flight[index].look.line == line_addr[line] && flight[index].accepted >= cycle - 2) begin
+          flight[index].ahead = 1'b1;
+          flight[index].ahead_vic = vic_index;
+          behind = 1'b1;
+        end
+      end
+      if (!error_kind && vic.victim.behind_lookup != behind) fail("victim behind_lookup");
+    end
+
+    // Back-invalidate everywhere
+    for (int ca = 0; ca < NUM_CA; ca++) st[line][ca] = I;
+    vic_used[vic_index] = 1'b1;
+    vic_line[vic_index] = line;
+    vic_done_at[vic_index] = cycle + 5 + int'($urandom_range(30));
+    victims++;
+  endtask
+
+  // Expected snoop job
+  task automatic check_job(input bit expect_valid, input logic [NUM_CA-1:0] inv,
+                           input logic [NUM_CA-1:0] home, input bit fwd, input snp_op_e op,
+                           input int target, input look_t look_value);
+    if (snpjob.valid != expect_valid) begin
+      fail($sformatf(
+           "snoop job valid %0d expected %0d (op %s)",
+           snpjob.valid,
+           expect_valid,
+           look_value.opcode.name()
+           ));
+      return;
+    end
+    if (!expect_valid) return;
+    if (snpjob.job.inv_mask != inv) begin
+      fail($sformatf(
+           "inv_mask %h expected %h (op %s)", snpjob.job.inv_mask, inv, look_value.opcode.name()));
+    end
+    if (snpjob.job.home_mask != home) fail("home_mask");
+    if (snpjob.job.fwd_valid != fwd) fail("fwd_valid");
+    if (fwd && (snpjob.job.fwd_op != op || int'(snpjob.job.fwd_target) != target)) begin
+      fail("forwarding snoop op or target");
+    end
+    if (snpjob.job.line != look_value.line || snpjob.job.htid != HTID_W'(look_value.trk)
+        || snpjob.job.req_agent != look_value.agent || snpjob.job.req_txn != look_value.txn) begin
+      fail("snoop job fields");
+    end
+  endtask
+
+  // Replay bookkeeping
+  task automatic take_replay(input int line, input look_t look_value, input int delay,
+                             input int wait_vic);
+    wait_replay[line] = 1'b1;
+    replay_at[line] = cycle + delay;
+    replay_vic_of[line] = wait_vic;
+    replay_look[line] = look_value;
+    active[line] = 1'b0;
+    replays++;
+  endtask
+
+  function automatic bit speculates(input req_op_e opcode);
+    return opcode inside {REQ_RD_SHARED, REQ_RD_UNIQUE, REQ_UPGRADE, REQ_RD_ONCE,
+                          REQ_WR_PARTIAL, REQ_ATOMIC};
+  endfunction
+
+  // Check one action against the reference
+  task automatic process_act(input flight_t entry);
+    look_t lk;
+    int line;
+    int set;
+    int requester;
+    int owner;
+    bit hit;
+    bit is_bcast;
+    logic [NUM_CA-1:0] holders;
+    logic [NUM_CA-1:0] requester_bit;
+    logic [NUM_CA-1:0] owner_bit;
+    logic [NUM_CA-1:0] all;
+    bit need_alloc;
+    int lost_way;
+    bit poison_set;
+    act_kind_e kind;
+    grant_e grant;
+    logic [NUM_CA-1:0] inv;
+    logic [NUM_CA-1:0] home;
+    bit fwd;
+    snp_op_e fwd_op;
+    bit fwd_unique;
+    bit memory_data;
+    bit listed;
+    bit unique_op;
+    bit invalidates;
+
+    lk   = entry.look;
+    line = int'(lk.trk);
+    if (line == trace_line) begin
+      $display(
+          "trace %0d: %s agent %0d swept %0d: act %s %s way %0d; in_f %0d bcast %0d mapped %0d vidx %0d holders %h owner %0d; release %0d/%0d alloc %0d/%0d",
+          cycle, lk.opcode.name(), lk.agent, lk.swept, act.act.kind.name(), act.act.replay.name(),
+          act.act.way, in_f[line], bcast[line], mapped[line], vidx[line], holders_of(line),
+          owner_of(line), fmp.release_valid, fmp.release_index, fmp.alloc, fmp.alloc_index);
+    end
+    set = line_set[line];
+    requester = int'(lk.agent);
+    acts++;
+    if (act.act.trk != lk.trk) fail("act for the wrong tracker");
+    if (int'(act.act.set) != set) fail("act set");
+
+    // Replay behind a victim of the line
+    if (entry.ahead) begin
+      if (act.act.kind != ACT_REPLAY || act.act.replay != RPL_VICTIM_AHEAD
+          || int'(act.act.replay_vic) != entry.ahead_vic) begin
+        fail($sformatf("line %0d: replay behind victim %0d expected", line, entry.ahead_vic));
+      end
+      if (vic.alloc || snpjob.valid) fail("replayed lookup made a victim or snoop");
+      if (speculates(lk.opcode) && !mrd.cancel) fail("replay did not cancel the read");
+      take_replay(line, lk, 1, entry.ahead_vic);
+      return;
+    end
+
+    hit = in_f[line];
+
+    // Errors in the set
+    lost_way = -1;
+    poison_set = 1'b0;
+    for (int way = 0; way < SF_WAYS; way++) begin
+      int other;
+      other = way_line[set][way];
+      if (other == POISONED) poison_set = 1'b1;
+      if (other >= 0 && other != line && lost_way < 0 && (state_lost[other] || tag_lost[other])
+          && !line_busy(
+              other, cycle
+          )) begin
+        lost_way = way;
+      end
+    end
+
+    if (hit && (state_lost[line] || tag_lost[line])) begin
+      // Own line lost a word
+      if (vic.avail[part_of[line]]) begin
+        if (act.act.kind != ACT_REPLAY || act.act.replay != RPL_VICTIM_AHEAD
+            || act.act.replay_vic != vic.victim.vic) begin
+          fail("own-line error: replay behind the victim expected");
+        end
+        if (!vic.victim.behind_lookup) fail("own-line error victim not behind the lookup");
+        check_victim(line, 1'b1, part_of[line]);
+        ref_remove(line, !state_lost[line]);
+        error_victims++;
+        take_replay(line, lk, 1, int'(vic.victim.vic));
+      end else begin
+        if (act.act.kind != ACT_REPLAY || act.act.replay != RPL_NO_VICTIM)
+          fail("own-line error replay");
+        take_replay(line, lk, 3, -1);
+      end
+      return;
+    end
+
+    if (!hit && poison_set && !lk.swept) begin
+      // Sweep the poisoned set
+      if (vic.avail[lk.part]) begin
+        if (act.act.kind != ACT_REPLAY || act.act.replay != RPL_VICTIM_AHEAD) fail("sweep replay");
+        if (!vic.alloc || vic.victim.line != lk.line || !vic.victim.broadcast
+            || !vic.victim.behind_lookup) begin
+          fail("sweep victim");
+        end else begin
+          for (int ca = 0; ca < NUM_CA; ca++) st[line][ca] = I;
+          vic_used[vic.victim.vic] = 1'b1;
+          vic_line[vic.victim.vic] = line;
+          vic_done_at[vic.victim.vic] = cycle + 5 + int'($urandom_range(20));
+          sweeps++;
+        end
+        lk.swept = 1'b1;
+        take_replay(line, lk, 1, int'(vic.victim.vic));
+      end else begin
+        if (act.act.kind != ACT_REPLAY || act.act.replay != RPL_NO_VICTIM) fail("sweep replay");
+        take_replay(line, lk, 3, -1);
+      end
+      return;
+    end
+
+    if (lost_way >= 0) begin
+      // Another idle way lost a word
+      int other;
+      other = way_line[set][lost_way];
+      if (act.act.kind != ACT_REPLAY || act.act.replay != RPL_NO_VICTIM)
+        fail("error eviction replay");
+      if (vic.avail[part_of[other]]) begin
+        bit matched;
+        matched = 1'b0;
+        for (int way = 0; way < SF_WAYS; way++) begin
+          int candidate;
+          candidate = way_line[set][way];
+          if (!matched && candidate >= 0 && candidate != line
+              && (state_lost[candidate] || tag_lost[candidate])
+              && vic.alloc && vic.victim.line == line_addr[candidate]) begin
+            matched = 1'b1;
+            check_victim(candidate, 1'b1, part_of[candidate]);
+            ref_remove(candidate, !state_lost[candidate]);
+            error_victims++;
+          end
+        end
+        if (!matched) fail("error victim of a lost way expected");
+      end
+      take_replay(line, lk, 3, -1);
+      return;
+    end
+
+    // Pool vector lost to a double-bit error
+    if (hit && mapped[line] && vcorrupt[line]) begin
+      pool_errors++;
+      bcast[line] = 1'b1;
+      ref_release(line, 1'b1);
+      vcorrupt[line] = 1'b0;
+    end
+
+    // Normal transition
+    owner = hit ? owner_of(line) : -1;
+    holders = hit ? holders_of(line) : '0;
+    is_bcast = hit && bcast[line];
+    requester_bit = requester < NUM_CA ? NUM_CA'(1) << requester : '0;
+    owner_bit = owner >= 0 ? NUM_CA'(1) << owner : '0;
+    all = '1;
+    listed = requester < NUM_CA && ((!is_bcast && holders[requester]) || owner == requester);
+    unique_op = lk.opcode == REQ_RD_UNIQUE || (lk.opcode == REQ_UPGRADE && !listed);
+    need_alloc = !hit && lk.opcode inside {REQ_RD_SHARED, REQ_RD_UNIQUE, REQ_UPGRADE};
+    invalidates = lk.opcode inside {REQ_WR_FULL, REQ_WR_PARTIAL, REQ_ATOMIC};
+
+    // Choose or check the way
+    if (need_alloc) begin
+      logic [SF_WAYS-1:0] mask;
+      logic [SF_WAYS-1:0] invalid_free;
+      logic [SF_WAYS-1:0] valid_free;
+      mask = cfg.way_mask[lk.part];
+      invalid_free = '0;
+      valid_free = '0;
+      for (int way = 0; way < SF_WAYS; way++) begin
+        int other;
+        other = way_line[set][way];
+        if (mask[way] && other == NO_LINE) invalid_free[way] = 1'b1;
+        if (mask[way] && other >= 0 && !line_busy(
+                other, cycle
+            ) && !state_lost[other] && !tag_lost[other]) begin
+          valid_free[way] = 1'b1;
+        end
+      end
+      if (invalid_free == '0 && valid_free == '0) begin
+        if (act.act.kind != ACT_REPLAY || act.act.replay != RPL_ALL_BUSY) begin
+          fail($sformatf("line %0d: all-busy replay expected, got %s", line, act.act.kind.name()));
+        end
+        take_replay(line, lk, 40 + int'($urandom_range(20)), -1);
+        return;
+      end
+      if (invalid_free == '0 && !vic.avail[lk.part]) begin
+        if (act.act.kind != ACT_REPLAY || act.act.replay != RPL_NO_VICTIM) begin
+          fail($sformatf("line %0d: no-victim replay expected", line));
+        end
+        take_replay(line, lk, 3, -1);
+        return;
+      end
+      if (act.act.kind == ACT_REPLAY) begin
+        fail($sformatf("line %0d: unexpected replay %s", line, act.act.replay.name()));
+        take_replay(line, lk, 3, -1);
+        return;
+      end
+      if (invalid_free != '0) begin
+        if (!invalid_free[act.act.way]) fail("new entry not in a free invalid way");
+        if (vic.alloc) fail("victim made while an invalid way was free");
+      end else begin
+        int victim_line;
+        victim_line = way_line[set][act.act.way];
+        if (!valid_free[act.act.way]) begin
+          fail($sformatf("victim way %0d busy or outside the mask", act.act.way));
+        end else begin
+          check_victim(victim_line, 1'b0, int'(lk.part));
+          if (vcorrupt[victim_line]) begin
+            pool_errors++;
+            ref_release(victim_line, 1'b1);
+          end
+          ref_remove(victim_line, 1'b1);
+        end
+      end
+      way_line[set][act.act.way] = line;
+      way_of[line] = int'(act.act.way);
+      part_of[line] = int'(lk.part);
+      in_f[line] = 1'b1;
+      bcast[line] = 1'b0;
+      mapped[line] = 1'b0;
+    end else begin
+      if (act.act.kind == ACT_REPLAY) begin
+        fail($sformatf("line %0d: unexpected replay %s", line, act.act.replay.name()));
+        take_replay(line, lk, 3, -1);
+        return;
+      end
+      if (vic.alloc) fail("unexpected victim");
+      if (hit && int'(act.act.way) != way_of[line]) fail("hit in the wrong way");
+    end
+
+    // Expected action
+    kind = ACT_STALE;
+    grant = ST_I;
+    inv = '0;
+    home = '0;
+    fwd = 1'b0;
+    fwd_op = SNP_FWD_SHARED;
+    fwd_unique = 1'b0;
+    memory_data = 1'b0;
+    case (lk.opcode)
+      REQ_RD_SHARED: begin
+        if (!hit) begin
+          kind = ACT_READ_MEM;
+          grant = ST_E;
+          memory_data = 1'b1;
+        end else if (owner >= 0 && owner != requester) begin
+          kind = ACT_READ_FWD;
+          grant = ST_S;
+          fwd = 1'b1;
+          fwd_op = SNP_FWD_SHARED;
+        end else begin
+          kind = ACT_READ_MEM;
+          grant = ST_S;
+          memory_data = 1'b1;
+        end
+      end
+      REQ_RD_UNIQUE, REQ_UPGRADE: begin
+        if (unique_op) begin
+          inv = (is_bcast ? all : holders) & ~requester_bit & ~owner_bit;
+          if (hit && owner >= 0 && owner != requester) begin
+            kind = ACT_READ_FWD;
+            grant = ST_M;
+            fwd = 1'b1;
+            fwd_op = SNP_FWD_UNIQUE;
+            fwd_unique = 1'b1;
+          end else begin
+            kind = ACT_READ_MEM;
+            grant = ST_E;
+            memory_data = 1'b1;
+          end
+        end else begin
+          kind  = ACT_UPGRADE;
+          grant = owner >= 0 ? ST_M : ST_E;
+          inv   = (is_bcast ? all : holders) & ~requester_bit;
+        end
+      end
+      REQ_WRITE_BACK: kind = (hit && owner == requester) ? ACT_WRITE_BACK : ACT_STALE;
+      REQ_EVICT: kind = ACT_EVICT;
+      REQ_RD_ONCE: begin
+        if (hit && owner >= 0) begin
+          kind = ACT_READ_FWD;
+          fwd = 1'b1;
+          fwd_op = SNP_FWD_ONCE;
+        end else begin
+          kind = ACT_READ_MEM;
+          memory_data = 1'b1;
+        end
+      end
+      REQ_WR_FULL: begin
+        kind = ACT_WRITE;
+        inv  = hit ? (is_bcast ? all : holders) : '0;
+      end
+      default: begin
+        kind = lk.opcode == REQ_ATOMIC ? ACT_ATOMIC : ACT_WRITE;
+        home = owner_bit;
+        inv = hit ? ((is_bcast ? all : holders) & ~owner_bit) : '0;
+        memory_data = !(hit && owner >= 0);
+      end
+    endcase
+
+    if (act.act.kind != kind || act.act.grant != grant || act.act.fwd_unique != fwd_unique) begin
+      fail($sformatf(
+           "line %0d %s from %0d: act %s/%s expected %s/%s",
+           line,
+           lk.opcode.name(),
+           requester,
+           act.act.kind.name(),
+           act.act.grant.name(),
+           kind.name(),
+           grant.name()
+           ));
+    end
+    if (act.act.snooped != (fwd || inv != '0 || home != '0)) fail("act snooped flag");
+    check_job(fwd || inv != '0 || home != '0, inv, home, fwd, fwd_op, owner, lk);
+    if (mrd.cancel != (speculates(lk.opcode) && !memory_data)) begin
+      fail($sformatf("speculative read cancel %0d for %s", mrd.cancel, lk.opcode.name()));
+    end
+    if (fwd) forwards++;
+    if (is_bcast && inv != '0) broadcasts_seen++;
+
+    // Apply the transition to the agents
+    case (lk.opcode)
+      REQ_RD_SHARED: begin
+        if (owner >= 0 && owner != requester) st[line][owner] = O;
+        st[line][requester] = hit ? S : E;
+      end
+      REQ_RD_UNIQUE, REQ_UPGRADE: begin
+        for (int ca = 0; ca < NUM_CA; ca++) st[line][ca] = I;
+        st[line][requester] = (owner >= 0) ? M : E;
+      end
+      REQ_WRITE_BACK, REQ_EVICT: st[line][requester] = I;
+      REQ_RD_ONCE: ;
+      default: for (int ca = 0; ca < NUM_CA; ca++) st[line][ca] = I;
+    endcase
+
+    // Apply the transition to the filter entry
+    if (hit || need_alloc) begin
+      int sharers;
+      int new_owner;
+      logic [NUM_CA-1:0] new_holders;
+      new_holders = holders_of(line);
+      new_owner = owner_of(line);
+      sharers = count_ones(new_holders) - (new_owner >= 0 ? 1 : 0);
+      if (unique_op || (lk.opcode == REQ_UPGRADE && listed)) bcast[line] = 1'b0;
+      if (invalidates) begin
+        ref_remove(line, 1'b1);
+      end else if (bcast[line]) begin
+        ref_release(line, 1'b1);
+      end else if (new_holders == '0) begin
+        ref_remove(line, 1'b1);
+      end else if (sharers <= 2) begin
+        ref_release(line, 1'b1);
+      end else if (!mapped[line]) begin
+        bit expect_ok;
+        expect_ok = pool_free > 0 && part_count[part_of[line]] < int'(cfg.pool_limit[part_of[line]]);
+        if (!fmp.alloc) fail("pool allocation expected");
+        if (fmp.alloc_ok != expect_ok) begin
+          fail($sformatf("pool alloc_ok %0d expected %0d", fmp.alloc_ok, expect_ok));
+        end
+        if (fmp.alloc_ok) begin
+          mapped[line] = 1'b1;
+          vidx[line]   = int'(fmp.alloc_index);
+          pool_free--;
+          part_count[part_of[line]]++;
+          pool_allocs++;
+        end else begin
+          bcast[line] = 1'b1;
+          pool_fails++;
+        end
+      end
+    end
+    if (act.act.record_valid != in_f[line]) fail("act record flag");
+
+    // Keep the tracker busy for a while
+    if (act.act.record_valid) pend_rec.push_back(line);
+    end_at[line] = cycle + 1 + (only_hits ? 0 : int'($urandom_range(12)));
+  endtask
+
+  // Pick a legal request for an agent
+  function automatic req_op_e pick_op(input int line, input int agent);
+    int roll;
+    roll = int'($urandom_range(99));
+    if (agent >= NUM_CA) begin
+      if (roll < 55) return REQ_RD_ONCE;
+      if (roll < 70) return REQ_WR_FULL;
+      if (roll < 85) return REQ_WR_PARTIAL;
+      return REQ_ATOMIC;
+    end
+    case (st[line][agent])
+      I: begin
+        if (roll < 2) return REQ_ATOMIC;
+        if (roll < 4) return REQ_WRITE_BACK;
+        if (roll < 7) return REQ_UPGRADE;
+        if (roll < 75) return REQ_RD_SHARED;
+        return REQ_RD_UNIQUE;
+      end
+      S: return roll < 50 ? REQ_UPGRADE : REQ_EVICT;
+      E: return REQ_EVICT;
+      M: return REQ_WRITE_BACK;
+      default: return roll < 50 ? REQ_UPGRADE : REQ_WRITE_BACK;
+    endcase
+  endfunction
+
+  function automatic bit line_free(input int line);
+    if (active[line] || wait_replay[line]) return 1'b0;
+    for (int index = 0; index < NUM_VIC; index++) begin
+      if (vic_used[index] && vic_line[index] == line) return 1'b0;
+    end
+    if (presenting && int'(present.trk) == line) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Drive the inputs of one cycle
+  task automatic drive();
+    bit replay_turn;
+    // Apply records of last cycle's actions
+    while (pend_rec.size() > 0) begin
+      int line;
+      line = pend_rec.pop_front();
+      rec_valid[line] = 1'b1;
+      rec_set[line] = line_set[line];
+      rec_way[line] = way_of[line];
+      rec_start[line] = cycle;
+      rec_end[line] = FOREVER;
+    end
+
+    // End transactions
+    for (int line = 0; line < LINES; line++) begin
+      if (active[line] && end_at[line] == cycle) begin
+        active[line] = 1'b0;
+        if (rec_valid[line]) begin
+          rec_valid[line] = 1'b0;
+          rec_end[line]   = cycle;
+        end
+      end
+    end
+
+    // Finish victims
+    vic.done = 1'b0;
+    for (int index = 0; index < NUM_VIC; index++) begin
+      if (vic_used[index] && vic_done_at[index] <= cycle && !vic.done) begin
+        vic_used[index] = 1'b0;
+        vic.done = 1'b1;
+        vic.done_vic = VIC_W'(index);
+      end
+    end
+
+    // Offer victim entries
+    if (avail_hold > 0) begin
+      avail_hold--;
+    end else if (!only_hits && $urandom_range(99) < 2) begin
+      avail_hold = 10 + int'($urandom_range(40));
+    end
+    begin
+      int free_entry;
+      free_entry = -1;
+      for (int index = NUM_VIC - 1; index >= 0; index--) begin
+        if (!vic_used[index]) free_entry = index;
+      end
+      vic.next_vic = VIC_W'(free_entry < 0 ? 0 : free_entry);
+      for (int part = 0; part < NUM_PARTS; part++) begin
+        vic.avail[part] = free_entry >= 0 && !(avail_hold > 0 && part != 0);
+      end
+    end
+
+    // Present a lookup
+    if (!presenting && traffic_on) begin
+      replay_turn = $urandom_range(99) < 70;
+      for (int line = 0; line < LINES && !presenting && replay_turn; line++) begin
+        if (wait_replay[line] && replay_at[line] <= cycle) begin
+          bit vic_pending;
+          vic_pending = 1'b0;
+          if (replay_vic_of[line] >= 0) vic_pending = vic_used[replay_vic_of[line]];
+          if (!vic_pending) begin
+            wait_replay[line] = 1'b0;
+            presenting = 1'b1;
+            present = replay_look[line];
+          end
+        end
+      end
+      if (!presenting && forced.size() > 0) begin
+        int line;
+        line = forced[0];
+        if (line_free(line)) begin
+          void'(forced.pop_front());
+          if (!in_f[line]) begin
+            int agent;
+            agent = 0;
+            while (agent < 7 && st[line][agent] != I) agent++;
+            present = '0;
+            present.trk = TRK_W'(line);
+            present.line = line_addr[line];
+            present.agent = AGENT_W'(agent);
+            present.part = cfg.agent_part[agent];
+            present.opcode = REQ_RD_SHARED;
+            presenting = 1'b1;
+          end
+        end
+      end
+      if (!presenting && !only_hits && new_traffic && $urandom_range(99) < 80) begin
+        int line;
+        int agent;
+        line  = int'($urandom_range(LINES - 1));
+        agent = int'($urandom_range(NUM_AGENTS - 1));
+        if (line_free(line)) begin
+          present = '0;
+          present.trk = TRK_W'(line);
+          present.line = line_addr[line];
+          present.agent = AGENT_W'(agent);
+          present.txn = TXN_W'($urandom_range(255));
+          present.part = cfg.agent_part[agent];
+          present.opcode = pick_op(line, agent);
+          presenting = 1'b1;
+        end
+      end
+    end
+    if (!presenting && only_hits) begin
+      int line;
+      int agent;
+      line  = order[position%order.size()];
+      agent = NUM_CA + position % NUM_IO;
+      if (line_free(line)) begin
+        present = '0;
+        present.trk = TRK_W'(line);
+        present.line = line_addr[line];
+        present.agent = AGENT_W'(agent);
+        present.part = cfg.agent_part[agent];
+        present.opcode = REQ_RD_ONCE;
+        presenting = 1'b1;
+        position++;
+      end
+    end
+    look.valid = presenting;
+    look.look  = present;
+  endtask
+
+  // Sample the outputs of one cycle
+  task automatic observe();
+    if (sf_events[shn_sf_pkg::SF_EVENT_ERROR_VICTIM]) event_error_victims++;
+    if (sf_events[shn_sf_pkg::SF_EVENT_CORRECTED]) event_corrected++;
+    if (sf_events[shn_sf_pkg::SF_EVENT_POOL_ERROR]) event_pool_errors++;
+    // Accept the presented lookup
+    if (look.valid && look.ready) begin
+      flight_t entry;
+      int line;
+      line = int'(look.look.trk);
+      entry.look = look.look;
+      entry.accepted = cycle;
+      entry.ahead = 1'b0;
+      entry.ahead_vic = 0;
+      flight.push_back(entry);
+      if (only_hits) begin
+        measured++;
+        if (first_measured < 0) first_measured = cycle;
+        last_measured = cycle;
+      end
+      active[line] = 1'b1;
+      last_accept[line] = cycle;
+      end_at[line] = FOREVER;
+      presenting = 1'b0;
+    end
+
+    // Check the speculative read of HP2
+    begin
+      bit expect_issue;
+      expect_issue = 1'b0;
+      foreach (flight[index]) begin
+        if (flight[index].accepted == cycle - 1 && speculates(flight[index].look.opcode)) begin
+          expect_issue = 1'b1;
+          if (mrd.issue_trk != flight[index].look.trk || mrd.issue_line != flight[index].look.line) begin
+            fail("speculative read fields");
+          end
+        end
+      end
+      if (mrd.issue != expect_issue) fail("speculative read issue");
+    end
+
+    // Check the action of HP4
+    if (flight.size() > 0 && flight[0].accepted == cycle - 3) begin
+      flight_t entry;
+      entry = flight.pop_front();
+      if (!act.valid) begin
+        fail("action missing three cycles after acceptance");
+      end else begin
+        process_act(entry);
+      end
+    end else begin
+      if (act.valid) fail("action without a lookup");
+      if (snpjob.valid || vic.alloc || mrd.cancel || fmp.alloc || fmp.release_valid) begin
+        fail("HP4 output without a lookup");
+      end
+    end
+  endtask
+
+  // Force bit errors into a filter row
+  task automatic flip_row_bits(input int set, input int first, input int second);
+    int bank;
+    int row;
+    bank = set % SF_BANKS;
+    row  = set / SF_BANKS;
+    case (bank)
+      0: begin
+        dut.g_bank[0].u_bank.u_ram.g_flops.memory[row][first] ^= 1'b1;
+        if (second >= 0) dut.g_bank[0].u_bank.u_ram.g_flops.memory[row][second] ^= 1'b1;
+      end
+      1: begin
+        dut.g_bank[1].u_bank.u_ram.g_flops.memory[row][first] ^= 1'b1;
+        if (second >= 0) dut.g_bank[1].u_bank.u_ram.g_flops.memory[row][second] ^= 1'b1;
+      end
+      2: begin
+        dut.g_bank[2].u_bank.u_ram.g_flops.memory[row][first] ^= 1'b1;
+        if (second >= 0) dut.g_bank[2].u_bank.u_ram.g_flops.memory[row][second] ^= 1'b1;
+      end
+      default: begin
+        dut.g_bank[3].u_bank.u_ram.g_flops.memory[row][first] ^= 1'b1;
+        if (second >= 0) dut.g_bank[3].u_bank.u_ram.g_flops.memory[row][second] ^= 1'b1;
+      end
+    endcase
+  endtask
+
+  // Return the reference to its reset state
+  task automatic reset_reference();
+    for (int line = 0; line < LINES; line++) begin
+      for (int ca = 0; ca < NUM_CA; ca++) st[line][ca] = I;
+      in_f[line] = 1'b0;
+      mapped[line] = 1'b0;
+      bcast[line] = 1'b0;
+      vcorrupt[line] = 1'b0;
+      state_lost[line] = 1'b0;
+      tag_lost[line] = 1'b0;
+      active[line] = 1'b0;
+      wait_replay[line] = 1'b0;
+      rec_valid[line] = 1'b0;
+      last_accept[line] = -100;
+      rec_start[line] = FOREVER;
+      rec_end[line] = -100;
+      end_at[line] = FOREVER;
+    end
+    for (int set = 0; set < SETS; set++) begin
+      for (int way = 0; way < SF_WAYS; way++) way_line[set][way] = NO_LINE;
+    end
+    for (int index = 0; index < NUM_VIC; index++) vic_used[index] = 1'b0;
+    for (int part = 0; part < NUM_PARTS; part++) part_count[part] = 0;
+    pool_free = VECTORS;
+    flight.delete();
+    pend_rec.delete();
+    presenting = 1'b0;
+    avail_hold = 0;
+    traffic_on = 1'b1;
+  endtask
+
+  // Wait until no lookup or row write is pending
+  task automatic quiesce();
+    traffic_on = 1'b0;
+    repeat (12) @(negedge clk);
+  endtask
+
+  // Pick an idle line held in the filter
+  function automatic int idle_line(input bit need_vector);
+    for (int tries = 0; tries < 400; tries++) begin
+      int line;
+      bit usable;
+      line = int'($urandom_range(LINES - 1));
+      usable = in_f[line] && line_free(line) && !state_lost[line] && !tag_lost[line];
+      usable = usable && !line_busy(line, cycle + 8) &&
+          (!need_vector || (mapped[line] && !bcast[line]));
+      if (usable) return line;
+    end
+    return NO_LINE;
+  endfunction
+
+  // Inject one error of a random kind
+  task automatic inject_error(input int kind);
+    int line;
+    int base;
+    int first;
+    quiesce();
+    line = idle_line(kind == 4);
+    if (line == NO_LINE) begin
+      traffic_on = 1'b1;
+      return;
+    end
+    base  = way_of[line] * WAY_CODE_W;
+    first = int'($urandom_range(STATE_CODE_W - 2));
+    case (kind)
+      0: begin
+        flip_row_bits(line_set[line], base + first, -1);
+        injected_single++;
+      end
+      1: begin
+        flip_row_bits(line_set[line], base + STATE_CODE_W + int'($urandom_range(TAG_CODE_W - 1)),
+                      -1);
+        injected_single++;
+      end
+      2: begin
+        flip_row_bits(line_set[line], base + first, base + first + 1);
+        state_lost[line] = 1'b1;
+        if (mapped[line]) mapped[line] = 1'b0;
+      end
+      3: begin
+        first = int'($urandom_range(TAG_CODE_W - 2));
+        flip_row_bits(line_set[line], base + STATE_CODE_W + first, base + STATE_CODE_W + first + 1);
+        tag_lost[line] = 1'b1;
+      end
+      4: begin
+        if (mapped[line]) begin
+          u_fmp.u_vectors.g_flops.memory[vidx[line]] ^= 22'h000003;
+          vcorrupt[line] = 1'b1;
+        end
+      end
+      default: begin
+        // Two lost tag words in one row poison both ways
+        int other;
+        int other_base;
+        other = NO_LINE;
+        for (int way = 0; way < SF_WAYS; way++) begin
+          int candidate;
+          candidate = way_line[line_set[line]][way];
+          if (candidate >= 0 && candidate != line && line_free(candidate)) other = candidate;
+        end
+        if (other != NO_LINE) begin
+          other_base = way_of[other] * WAY_CODE_W;
+          flip_row_bits(line_set[line], base + STATE_CODE_W + 3, base + STATE_CODE_W + 9);
+          flip_row_bits(line_set[line], other_base + STATE_CODE_W + 4,
+                        other_base + STATE_CODE_W + 11);
+          for (int way = 0; way < SF_WAYS; way++) begin
+            if (way_line[line_set[line]][way] == line || way_line[line_set[line]][way] == other) begin
+              way_line[line_set[line]][way] = POISONED;
+            end
+          end
+          in_f[line]  = 1'b0;
+          in_f[other] = 1'b0;
+          $display("cycle %0d: poisoned lines %0d and %0d in set %0d", cycle, line, other,
+                   line_set[line]);
+        end
+      end
+    endcase
+    traffic_on = 1'b1;
+  endtask
+
+  // Measure hit lookups over a bank sequence
+  task automatic measure_hits(input bit spread, output real rate);
+    int chosen[SF_BANKS][$];
+    quiesce();
+    repeat (80) @(negedge clk);
+
+    // Bring idle lines of every bank into the filter, six of bank 0
+    for (int line = 0; line < LINES; line++) begin
+      int bank;
+      bank = line_set[line] % SF_BANKS;
+      if (chosen[bank].size() < (bank == 0 ? 6 : 2) && line_free(line)) begin
+        chosen[bank].push_back(line);
+        forced.push_back(line);
+      end
+    end
+    new_traffic = 1'b0;
+    traffic_on  = 1'b1;
+    repeat (300) @(negedge clk);
+    quiesce();
+    repeat (40) @(negedge clk);
+    order.delete();
+    for (int bank = 0; bank < SF_BANKS; bank++) begin
+      foreach (chosen[bank][index]) begin
+        if (!in_f[chosen[bank][index]]) fail("measurement line not in the filter");
+      end
+    end
+    if (spread) begin
+      for (int round = 0; round < 100; round++) begin
+        for (int bank = 0; bank < SF_BANKS; bank++) begin
+          order.push_back(chosen[bank][round%2]);
+        end
+      end
+    end else begin
+      foreach (chosen[0][index]) order.push_back(chosen[0][index]);
+    end
+    measured = 0;
+    first_measured = -1;
+    last_measured = 0;
+    position = 0;
+    only_hits = 1'b1;
+    repeat (400) @(negedge clk);
+    only_hits = 1'b0;
+    rate = real'(measured) / real'(last_measured - first_measured + 1);
+    quiesce();
+    traffic_on  = 1'b1;
+    new_traffic = 1'b1;
+  endtask
+
+  // Run the testbench side of every cycle
+  always @(negedge clk) begin
+    if (running) begin
+      cycle++;
+      drive();
+      #1;
+      observe();
+    end
+  end
+
+  // Main sequence
+  initial begin
+    real spread_rate;
+    real conflict_rate;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("trace_line=%d", trace_line)) trace_line = -1;
+    if (!$value$plusargs("cycles=%d", cycles_random)) cycles_random = 24000;
+    void'($urandom(seed));
+    $display("tb_sf: seed %0d, %0d random cycles, %0d sets, %0d pool vectors", seed, cycles_random,
+             SETS, VECTORS);
+
+    // Build a line pool that collides in a few sets
+    for (int line = 0; line < LINES; line++) begin
+      logic [LINE_W-1:0] tag;
+      int set;
+      int low;
+      set = (line % USED_SETS) * 3 % SETS;
+      tag = LINE_W'({$urandom(), $urandom()});
+      tag = tag >> SET_BITS;
+      low = (set ^ int'(tag[SET_BITS-1:0])) & (SETS - 1);
+      line_addr[line] = (tag << SET_BITS) | LINE_W'(low);
+      line_set[line] = set_of_line(line_addr[line]);
+      if (line_set[line] != set) $display("line pool hash mismatch");
+    end
+
+    // Partitions and masks
+    cfg = cfg_default();
+    for (int agent = 0; agent < NUM_AGENTS; agent++) begin
+      cfg.agent_part[agent] = agent < 8 ? 2'd0 : agent < 12 ? 2'd1 : agent < 14 ? 2'd2 :
+                              agent < 16 ? 2'd3 : PART_W'(agent - NUM_CA);
+    end
+    cfg.way_mask[0]   = 16'h00ff;
+    cfg.way_mask[1]   = 16'h0ff0;
+    cfg.way_mask[2]   = 16'h1000;
+    cfg.way_mask[3]   = 16'he000;
+    cfg.pool_limit[0] = 11'd6;
+    cfg.pool_limit[1] = 11'd2;
+    cfg.pool_limit[2] = 11'd1;
+    cfg.pool_limit[3] = 11'd8;
+
+    // Reference at reset
+    for (int line = 0; line < LINES; line++) begin
+      for (int ca = 0; ca < NUM_CA; ca++) st[line][ca] = I;
+      in_f[line] = 1'b0;
+      last_accept[line] = -100;
+      rec_start[line] = FOREVER;
+      rec_end[line] = -100;
+      end_at[line] = FOREVER;
+    end
+    foreach (way_line[set, way]) way_line[set][way] = NO_LINE;
+    pool_free = VECTORS;
+    look.valid = 1'b0;
+    look.look = '0;
+    vic.avail = '1;
+    vic.next_vic = '0;
+    vic.done = 1'b0;
+    vic.done_vic = '0;
+
+    // Reset and wait for the init walkers
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    cycle = 0;
+    while (!look.ready) begin
+      @(negedge clk);
+      cycle++;
+      if (cycle > 100) begin
+        fail("ready never rose after reset");
+        break;
+      end
+    end
+    $display("cycle %0d: init walkers done", cycle);
+    running = 1'b1;
+
+    // Random traffic with forced errors
+    traffic_on = 1'b1;
+    new_traffic = 1'b1;
+    for (int block = 0; block < int'(cycles_random) / 500; block++) begin
+      repeat (500) @(negedge clk);
+      if (block % 3 == 2 || block == 20 || block == 45) begin
+        inject_error((block == 20 || block == 45) ? 5 : int'($urandom_range(4)));
+      end
+      if (block % 10 == 9) begin
+        $display(
+            "cycle %0d: %0d acts, %0d replays, %0d victims (%0d error, %0d sweep), %0d forwards, %0d pool vectors taken, %0d broadcast fallbacks, %0d errors",
+            cycle, acts, replays, victims, error_victims, sweeps, forwards, pool_allocs,
+            pool_fails, errors);
+      end
+    end
+
+    // Error events
+    $display("error events: %0d error victims, %0d corrected rows after %0d single-bit errors",
+             event_error_victims, event_corrected, injected_single);
+    if (event_error_victims != error_victims) fail("error victim events do not match");
+    $display("pool errors: %0d handled, %0d events", pool_errors, event_pool_errors);
+    if (event_pool_errors != pool_errors) fail("pool error events do not match");
+    if (injected_single > 0 && event_corrected == 0) fail("no corrected-error event");
+
+    // Reset in mid-traffic, then present a lookup in the first cycle after reset
+    repeat (300) @(negedge clk);
+    running = 1'b0;
+    rst_n   = 1'b0;
+    repeat (3) @(negedge clk);
+    reset_reference();
+    $display("cycle %0d: reset in mid-traffic", cycle);
+    present = '0;
+    present.line = line_addr[0];
+    present.part = cfg.agent_part[0];
+    present.opcode = REQ_RD_SHARED;
+    presenting = 1'b1;
+    look.valid = 1'b1;
+    look.look = present;
+    rst_n = 1'b1;
+    cycle = 0;
+    running = 1'b1;
+    @(posedge clk);
+    #2;
+    if (look.ready) fail("ready high in the first cycle after reset");
+    repeat (3000) @(negedge clk);
+    $display("cycle %0d: %0d acts after the reset, %0d errors", cycle, acts, errors);
+
+    // Hit throughput
+    for (int spread = 1; spread >= 0; spread--) begin
+      real rate;
+      measure_hits(spread == 1, rate);
+      if (spread == 1) spread_rate = rate;
+      else conflict_rate = rate;
+    end
+    $display("filter-hit lookups spread over banks: %0.2f per cycle", spread_rate);
+    $display("filter-hit lookups in one bank: %0.2f per cycle", conflict_rate);
+    if (spread_rate < 0.99) fail("spread hit rate below one per cycle");
+
+
+    $display(
+        "totals: %0d acts, %0d replays, %0d victims, %0d error victims, %0d sweeps, %0d forwards, %0d broadcast invalidations, %0d pool vectors, %0d fallbacks",
+        acts, replays, victims, error_victims, sweeps, forwards, broadcasts_seen, pool_allocs,
+        pool_fails);
+    if (errors == 0 && acts > 1000) begin
+      $display("PASS");
+    end else begin
+      $display("FAIL (%0d errors)", errors);
+    end
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    #50000000;
+    $display("FAIL: watchdog");
+    $finish;
+  end
+
+endmodule

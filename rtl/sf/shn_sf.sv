@@ -1,0 +1,617 @@
+// Snoop filter home pipeline
+
+module shn_sf
+  import shn_pkg::*;
+  import shn_sf_pkg::*;
+#(
+    parameter int unsigned SETS = SF_SETS
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    // Only the way masks are read from the shared configuration record
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                             cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+           shn_look_if.sf                    look,
+           shn_busy_if.sf                    busy,
+           shn_act_if.sf                     act,
+           shn_snpjob_if.sf                  snpjob,
+           shn_vic_if.sf                     vic,
+           shn_mrd_if.sf                     mrd,
+           shn_fmp_if.sf                     fmp,
+    output logic            [SF_EVENT_W-1:0] err_events
+);
+
+  localparam int unsigned SET_BITS = $clog2(SETS);
+  localparam int unsigned ROWS = SETS / SF_BANKS;
+  localparam int unsigned ROW_INDEX_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned TAG_DATA_W = 1 + PART_W + LINE_W - SET_BITS;
+  localparam int unsigned TAG_CODE_W = secded_code_w(TAG_DATA_W);
+  localparam int unsigned WAY_CODE_W = TAG_CODE_W + SF_STATE_CODE_W;
+  localparam int unsigned ROW_CODE_W = SF_WAYS * WAY_CODE_W + PLRU_W + TAG_CODE_W;
+
+  // Stage registers
+  logic                                          hp2_valid;
+  sf_lookup_t                                    hp2;
+  logic                                          hp3_valid;
+  sf_lookup_t                                    hp3;
+  sf_row_t                                       hp3_row_reg;
+  logic       [     SF_WAYS-1:0]                 hp3_trk_busy;
+  logic                                          hp4_valid;
+  sf_lookup_t                                    hp4;
+  sf_row_t                                       hp4_row;
+
+  // HP3 results held for HP4
+  logic                                          hp4_hit;
+  logic       [       WAY_W-1:0]                 hp4_hit_way;
+  logic                                          hp4_own_error;
+  logic                                          hp4_any_poison;
+  logic                                          hp4_error_valid;
+  logic       [       WAY_W-1:0]                 hp4_error_way;
+  logic                                          hp4_need_alloc;
+  logic                                          hp4_no_candidate;
+  logic                                          hp4_evicts;
+  logic                                          hp4_target_valid;
+  logic       [       WAY_W-1:0]                 hp4_target_way;
+  logic       [      PLRU_W-1:0]                 hp4_touched_plru;
+  logic                                          hp4_pool_read;
+  logic       [     SF_WAYS-1:0]                 hp4_busy;
+
+  // Way records of the last two HP4 lookups
+  logic                                          record_now;
+  logic                                          record_prev_valid;
+  logic       [       SET_W-1:0]                 record_prev_set;
+  logic       [       WAY_W-1:0]                 record_prev_way;
+
+  // HP1
+  logic                                          init_active;
+  logic       [ ROW_INDEX_W-1:0]                 init_index;
+  logic                                          hp1_valid;
+  logic       [       SET_W-1:0]                 hp1_set;
+  logic       [SF_TAG_MAX_W-1:0]                 hp1_tag;
+  sf_lookup_t                                    hp1;
+  logic       [    SF_BANKS-1:0]                 bank_full;
+  logic       [    SF_BANKS-1:0]                 bank_overflow;
+
+  // HP2
+  logic       [    SF_BANKS-1:0][ROW_CODE_W-1:0] bank_code;
+  logic       [    SF_BANKS-1:0]                 bank_search_hit;
+  sf_row_t                                       bank_search_row       [SF_BANKS];
+  logic       [  ROW_CODE_W-1:0]                 hp2_code;
+  sf_row_t                                       hp2_decoded;
+  sf_row_t                                       hp2_row;
+  logic                                          hp2_bypass;
+  logic                                          decode_corrected;
+  logic                                          decode_state_lost;
+  logic                                          decode_tag_rebuilt;
+  logic                                          decode_tag_poisoned;
+
+  // HP3
+  sf_row_t                                       hp3_row;
+  sf_row_t                                       hp3_fast_row;
+  logic       [     SF_WAYS-1:0]                 record_busy;
+  logic                                          match_hit;
+  logic       [       WAY_W-1:0]                 match_hit_way;
+  logic                                          match_own_error;
+  logic                                          match_any_poison;
+  logic                                          match_error_valid;
+  logic       [       WAY_W-1:0]                 match_error_way;
+  logic                                          match_need_alloc;
+  logic                                          match_no_candidate;
+  logic                                          match_evicts;
+  logic                                          match_target_valid;
+  logic       [       WAY_W-1:0]                 match_target_way;
+  logic       [      PLRU_W-1:0]                 match_touched_plru;
+  logic       [     SF_WAYS-1:0]                 match_busy;
+  sf_mode_e                                      pool_mode;
+  logic       [ FMP_INDEX_W-1:0]                 pool_index;
+  logic                                          pool_state_lost;
+
+  // HP4
+  sf_state_t                                     hit_state;
+  logic                                          hit_state_lost;
+  logic       [      PART_W-1:0]                 hit_part;
+  sf_state_t                                     target_state;
+  logic       [SF_TAG_MAX_W-1:0]                 target_tag;
+  sf_state_t                                     error_state;
+  logic                                          error_state_lost;
+  logic       [SF_TAG_MAX_W-1:0]                 error_tag;
+  logic       [      PART_W-1:0]                 error_part;
+  logic                                          pool_err;
+  act_kind_e                                     decide_kind;
+  grant_e                                        decide_grant;
+  logic                                          decide_fwd_unique;
+  logic                                          decide_memory_data;
+  logic                                          decide_snooped;
+  logic       [      NUM_CA-1:0]                 decide_inv_mask;
+  logic       [      NUM_CA-1:0]                 decide_home_mask;
+  logic                                          decide_fwd_valid;
+  snp_op_e                                       decide_fwd_op;
+  logic       [        CA_W-1:0]                 decide_fwd_target;
+  logic                                          decide_entry_valid;
+  sf_state_t                                     decide_entry_state;
+  logic                                          decide_touch;
+  logic                                          decide_want_alloc;
+  logic                                          decide_vector_write;
+  logic       [      NUM_CA-1:0]                 decide_vector_data;
+  logic                                          decide_vector_release;
+  logic                                          speculative;
+  logic                                          replay;
+  replay_e                                       replay_cause;
+  logic       [       VIC_W-1:0]                 replay_vic;
+  logic                                          proceed;
+  logic                                          victim_alloc;
+  victim_t                                       victim;
+  logic                                          victim_own;
+  logic                                          error_victim;
+  logic                                          write_row;
+  sf_row_t                                       early_row;
+  sf_row_t                                       new_row;
+  logic                                          release_valid;
+  logic       [ FMP_INDEX_W-1:0]                 release_index;
+  logic       [      PART_W-1:0]                 release_part;
+  logic       [      NUM_CA-1:0]                 target_sharers;
+  logic                                          target_broadcast;
+  logic                                          mark_hp1;
+  logic                                          mark_hp2;
+  logic                                          mark_hp3;
+
+  // Speculative read opcodes
+  function automatic logic speculates(input req_op_e opcode);
+    return opcode == REQ_RD_SHARED || opcode == REQ_RD_UNIQUE || opcode == REQ_UPGRADE
+        || opcode == REQ_RD_ONCE || opcode == REQ_WR_PARTIAL || opcode == REQ_ATOMIC;
+  endfunction
+
+  // Init walker
+  shn_sf_init #(
+      .ROWS(ROWS)
+  ) u_init (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .active(init_active),
+      .index (init_index)
+  );
+
+  // Select the pipeline input
+  // Lookups are the only source; a maintenance source joins here behind the same ready.
+  assign look.ready = !init_active && fmp.ready && bank_full == '0;
+  assign hp1_valid = look.valid && look.ready;
+
+  assign hp1_set = SET_W'(SET_BITS'(look.look.line) ^ SET_BITS'(look.look.line >> SET_BITS));
+  assign hp1_tag = SF_TAG_MAX_W'(look.look.line >> SET_BITS);
+
+  always_comb begin
+    hp1           = '0;
+    hp1.look      = look.look;
+    hp1.set       = hp1_set;
+    hp1.tag       = hp1_tag;
+    hp1.ahead     = mark_hp1;
+    hp1.ahead_vic = vic.next_vic;
+  end
+
+  // Banks
+  for (genvar bank = 0; bank < SF_BANKS; bank++) begin : g_bank
+    shn_sf_bank #(
+        .SETS(SETS)
+    ) u_bank (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .read        (hp1_valid && hp1_set[BANK_W-1:0] == BANK_W'(bank)),
+        .read_index  (hp1_set[BANK_W+:ROW_INDEX_W]),
+        .read_code   (bank_code[bank]),
+        .init_write  (init_active),
+        .init_index  (init_index),
+        .push        (hp4_valid && write_row && hp4.set[BANK_W-1:0] == BANK_W'(bank)),
+        .push_index  (hp4.set[BANK_W+:ROW_INDEX_W]),
+        .push_row    (new_row),
+        .search_index(hp2.set[BANK_W+:ROW_INDEX_W]),
+        .search_hit  (bank_search_hit[bank]),
+        .search_row  (bank_search_row[bank]),
+        .full        (bank_full[bank]),
+        .overflow    (bank_overflow[bank])
+    );
+  end
+
+  // Advance HP1 to HP2
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hp2_valid <= 1'b0;
+    end else begin
+      hp2_valid <= hp1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    hp2 <= hp1;
+  end
+
+  // Decode the bank row
+  assign hp2_code = bank_code[hp2.set[BANK_W-1:0]];
+
+  shn_sf_row_dec #(
+      .SETS(SETS)
+  ) u_dec (
+      .code        (hp2_code),
+      .row         (hp2_decoded),
+      .corrected   (decode_corrected),
+      .state_lost  (decode_state_lost),
+      .tag_rebuilt (decode_tag_rebuilt),
+      .tag_poisoned(decode_tag_poisoned)
+  );
+
+  // Take the newest copy of the row
+  // An update of the same set in HP4 or a write queue is newer than the bank read.
+  always_comb begin
+    hp2_bypass = 1'b1;
+    if (hp4_valid && write_row && hp4.set == hp2.set) begin
+      hp2_row = new_row;
+    end else if (bank_search_hit[hp2.set[BANK_W-1:0]]) begin
+      hp2_row = bank_search_row[hp2.set[BANK_W-1:0]];
+    end else begin
+      hp2_row    = hp2_decoded;
+      hp2_bypass = 1'b0;
+    end
+  end
+
+  // Issue the speculative read
+  assign mrd.issue      = hp2_valid && speculates(hp2.look.opcode);
+  assign mrd.issue_trk  = hp2.look.trk;
+  assign mrd.issue_line = hp2.look.line;
+
+  // Ask the tracker records for busy ways
+  assign busy.query_set = hp2.set;
+
+  // Advance HP2 to HP3
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hp3_valid <= 1'b0;
+    end else begin
+      hp3_valid <= hp2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    hp3          <= hp2;
+    hp3.ahead    <= hp2.ahead || mark_hp2;
+    hp3_row_reg  <= hp2_row;
+    hp3_trk_busy <= busy.busy;
+    if (!hp2.ahead) begin
+      hp3.ahead_vic <= vic.next_vic;
+    end
+  end
+
+  // Take the HP4 update of the same set
+  // The compare uses the early row, whose only stale word is the state of the way HP4 updates.
+  // That way is busy for this lookup, which never reads its state.
+  assign hp3_row      = (hp4_valid && write_row && hp4.set == hp3.set) ? new_row : hp3_row_reg;
+  assign hp3_fast_row = (hp4_valid && write_row && hp4.set == hp3.set) ? early_row : hp3_row_reg;
+
+  // Mark ways recorded by HP4 but not yet by the trackers
+  always_comb begin
+    record_busy = hp3_trk_busy;
+    if (record_now && hp4.set == hp3.set) begin
+      record_busy[hp4_target_way] = 1'b1;
+    end
+    if (record_prev_valid && record_prev_set == hp3.set) begin
+      record_busy[record_prev_way] = 1'b1;
+    end
+  end
+
+  shn_sf_match u_match (
+      .row         (hp3_fast_row),
+      .tag         (hp3.tag),
+      .opcode      (hp3.look.opcode),
+      .way_mask    (cfg.way_mask[hp3.look.part]),
+      .busy_in     (record_busy),
+      .hp1_same_set(hp1_valid && hp1_set == hp3.set),
+      .hp1_tag     (hp1_tag),
+      .hp2_same_set(hp2_valid && hp2.set == hp3.set),
+      .hp2_tag     (hp2.tag),
+      .hit         (match_hit),
+      .hit_way     (match_hit_way),
+      .own_error   (match_own_error),
+      .any_poison  (match_any_poison),
+      .error_valid (match_error_valid),
+      .error_way   (match_error_way),
+      .need_alloc  (match_need_alloc),
+      .no_candidate(match_no_candidate),
+      .evicts      (match_evicts),
+      .target_valid(match_target_valid),
+      .target_way  (match_target_way),
+      .touched_plru(match_touched_plru),
+      .busy        (match_busy)
+  );
+
+  // Read the pool vector of the hit way or the victim
+  assign pool_mode = hp3_fast_row.way[match_target_way].state.mode;
+  assign pool_index = hp3_fast_row.way[match_target_way].state.payload[FMP_INDEX_W-1:0];
+  assign pool_state_lost = hp3_fast_row.way[match_target_way].state_lost;
+  assign fmp.read = hp3_valid && match_target_valid && !pool_state_lost && pool_mode == MODE_MAP
+                 && (match_hit || match_evicts);
+  assign fmp.read_index = pool_index;
+
+  // Advance HP3 to HP4
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hp4_valid         <= 1'b0;
+      record_prev_valid <= 1'b0;
+    end else begin
+      hp4_valid         <= hp3_valid;
+      record_prev_valid <= record_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    hp4              <= hp3;
+    hp4.ahead        <= hp3.ahead || mark_hp3;
+    hp4_row          <= hp3_row;
+    hp4_hit          <= match_hit;
+    hp4_hit_way      <= match_hit_way;
+    hp4_own_error    <= match_own_error;
+    hp4_any_poison   <= match_any_poison;
+    hp4_error_valid  <= match_error_valid;
+    hp4_error_way    <= match_error_way;
+    hp4_need_alloc   <= match_need_alloc;
+    hp4_no_candidate <= match_no_candidate;
+    hp4_evicts       <= match_evicts;
+    hp4_target_valid <= match_target_valid;
+    hp4_target_way   <= match_target_way;
+    hp4_touched_plru <= match_touched_plru;
+    hp4_pool_read    <= fmp.read;
+    hp4_busy         <= match_busy;
+    record_prev_set  <= hp4.set;
+    record_prev_way  <= hp4_target_way;
+    if (!hp3.ahead) begin
+      hp4.ahead_vic <= vic.next_vic;
+    end
+  end
+
+  // Select the entries HP4 works on
+  assign hit_state        = hp4_row.way[hp4_hit_way].state;
+  assign hit_state_lost   = hp4_row.way[hp4_hit_way].state_lost;
+  assign hit_part         = hp4_row.way[hp4_hit_way].tag_word.part;
+  assign target_state     = hp4_row.way[hp4_target_way].state;
+  assign target_tag       = hp4_row.way[hp4_target_way].tag_word.tag;
+  assign error_state      = hp4_row.way[hp4_error_way].state;
+  assign error_state_lost = hp4_row.way[hp4_error_way].state_lost;
+  assign error_tag        = hp4_row.way[hp4_error_way].tag_word.tag;
+  assign error_part       = hp4_row.way[hp4_error_way].tag_word.part;
+  assign pool_err         = hp4_pool_read && fmp.read_err;
+
+  shn_sf_decide u_decide (
+      .opcode        (hp4.look.opcode),
+      .agent         (hp4.look.agent),
+      .part          (hp4.look.part),
+      .hit           (hp4_hit),
+      .state         (hit_state),
+      .vector        (fmp.read_vector),
+      .pool_err      (pool_err),
+      .alloc_ok      (fmp.alloc_ok),
+      .alloc_index   (fmp.alloc_index),
+      .kind          (decide_kind),
+      .grant         (decide_grant),
+      .fwd_unique    (decide_fwd_unique),
+      .memory_data   (decide_memory_data),
+      .snooped       (decide_snooped),
+      .inv_mask      (decide_inv_mask),
+      .home_mask     (decide_home_mask),
+      .fwd_valid     (decide_fwd_valid),
+      .fwd_op        (decide_fwd_op),
+      .fwd_target    (decide_fwd_target),
+      .entry_valid   (decide_entry_valid),
+      .entry_state   (decide_entry_state),
+      .touch         (decide_touch),
+      .want_alloc    (decide_want_alloc),
+      .vector_write  (decide_vector_write),
+      .vector_data   (decide_vector_data),
+      .vector_release(decide_vector_release)
+  );
+
+  // List the holders of the evicted entry
+  always_comb begin
+    target_sharers   = '0;
+    target_broadcast = target_state.mode == MODE_BCAST;
+    if (target_state.mode == MODE_PTR) begin
+      for (int unsigned pointer = 0; pointer < 2; pointer++) begin
+        if (target_state.payload[pointer*(CA_W+1)+CA_W]) begin
+          target_sharers[target_state.payload[pointer*(CA_W+1)+:CA_W]] = 1'b1;
+        end
+      end
+    end else if (target_state.mode == MODE_MAP) begin
+      target_sharers   = fmp.read_vector;
+      target_broadcast = pool_err;
+    end
+    if (target_state.owner.valid) begin
+      target_sharers[target_state.owner.ca] = 1'b0;
+    end
+  end
+
+  // Resolve the lookup
+  // Order: replay behind a victim, own-line error, poisoned-set sweep, another way's error,
+  // then the normal transition with its replay causes.
+  always_comb begin
+    replay           = 1'b1;
+    replay_cause     = RPL_NO_VICTIM;
+    replay_vic       = vic.next_vic;
+    proceed          = 1'b0;
+    victim_alloc     = 1'b0;
+    victim_own       = 1'b0;
+    error_victim     = 1'b0;
+    write_row        = 1'b0;
+    early_row        = hp4_row;
+    release_valid    = 1'b0;
+    release_index    = target_state.payload[FMP_INDEX_W-1:0];
+    release_part     = target_state.part;
+
+    victim           = '0;
+    victim.vic       = vic.next_vic;
+    victim.line      = line_of(target_tag, hp4.set, SET_BITS);
+    victim.part      = hp4.look.part;
+    victim.holders   = target_sharers;
+    victim.owner     = target_state.owner;
+    victim.broadcast = target_broadcast;
+
+    if (hp4.ahead) begin
+      replay_cause = RPL_VICTIM_AHEAD;
+      replay_vic   = hp4.ahead_vic;
+    end else if (hp4_own_error) begin
+      victim.line      = hp4.look.line;
+      victim.part      = hit_part;
+      victim.holders   = '0;
+      victim.owner     = hit_state_lost ? '0 : hit_state.owner;
+      victim.broadcast = 1'b1;
+      if (vic.avail[hit_part]) begin
+        replay_cause               = RPL_VICTIM_AHEAD;
+        victim_alloc               = 1'b1;
+        victim_own                 = 1'b1;
+        error_victim               = 1'b1;
+        write_row                  = 1'b1;
+        early_row.way[hp4_hit_way] = '0;
+        release_valid              = !hit_state_lost && hit_state.mode == MODE_MAP;
+        release_index              = hit_state.payload[FMP_INDEX_W-1:0];
+        release_part               = hit_state.part;
+      end
+    end else if (!hp4_hit && hp4_any_poison && !hp4.look.swept) begin
+      victim.line      = hp4.look.line;
+      victim.holders   = '0;
+      victim.owner     = '0;
+      victim.broadcast = 1'b1;
+      if (vic.avail[hp4.look.part]) begin
+        replay_cause = RPL_VICTIM_AHEAD;
+        victim_alloc = 1'b1;
+        victim_own   = 1'b1;
+      end
+    end else if (hp4_error_valid) begin
+      victim.line      = line_of(error_tag, hp4.set, SET_BITS);
+      victim.part      = error_part;
+      victim.holders   = '0;
+      victim.owner     = error_state_lost ? '0 : error_state.owner;
+      victim.broadcast = 1'b1;
+      if (vic.avail[error_part]) begin
+        victim_alloc                 = 1'b1;
+        error_victim                 = 1'b1;
+        write_row                    = 1'b1;
+        early_row.way[hp4_error_way] = '0;
+        release_valid                = !error_state_lost && error_state.mode == MODE_MAP;
+        release_index                = error_state.payload[FMP_INDEX_W-1:0];
+        release_part                 = error_state.part;
+      end
+    end else if (hp4_need_alloc && hp4_no_candidate) begin
+      replay_cause = RPL_ALL_BUSY;
+    end else if (hp4_need_alloc && hp4_evicts && !vic.avail[hp4.look.part]) begin
+      replay_cause = RPL_NO_VICTIM;
+    end else begin
+      replay    = 1'b0;
+      proceed   = 1'b1;
+      write_row = 1'b1;
+
+      // Evict the way a new entry takes
+      if (hp4_need_alloc && hp4_evicts) begin
+        victim_alloc  = 1'b1;
+        release_valid = target_state.mode == MODE_MAP;
+      end else if (decide_vector_release) begin
+        release_valid = 1'b1;
+      end
+
+      // Write the entry and its age
+      if (hp4_target_valid) begin
+        if (decide_entry_valid) begin
+          early_row.way[hp4_target_way].tag_word.valid = 1'b1;
+          early_row.way[hp4_target_way].tag_word.part  = hp4_hit ? hit_part : hp4.look.part;
+          early_row.way[hp4_target_way].tag_word.tag   = hp4.tag;
+          early_row.way[hp4_target_way].tag_lost       = 1'b0;
+          early_row.way[hp4_target_way].state_lost     = 1'b0;
+        end else begin
+          early_row.way[hp4_target_way] = '0;
+        end
+      end
+      if (decide_touch) begin
+        early_row.plru = hp4_touched_plru;
+      end
+    end
+
+    // Replay lookups of the victim's line behind it
+    mark_hp1 = victim_alloc && hp4_valid && hp1_valid && look.look.line == victim.line;
+    mark_hp2 = victim_alloc && hp4_valid && hp2_valid && hp2.look.line == victim.line;
+    mark_hp3 = victim_alloc && hp4_valid && hp3_valid && hp3.look.line == victim.line;
+    victim.behind_lookup = victim_own || mark_hp1 || mark_hp2 || mark_hp3;
+  end
+
+  // Add the new state word
+  // The state waits for the pool vector; everything HP3 compares is in the early row.
+  always_comb begin
+    new_row = early_row;
+    if (proceed && hp4_target_valid && decide_entry_valid) begin
+      new_row.way[hp4_target_way].state = decide_entry_state;
+    end
+  end
+
+  assign speculative = speculates(hp4.look.opcode);
+  assign record_now  = hp4_valid && proceed && hp4_target_valid && decide_entry_valid;
+
+  // Send the action
+  always_comb begin
+    act.valid            = hp4_valid;
+    act.act              = '0;
+    act.act.trk          = hp4.look.trk;
+    act.act.kind         = replay ? ACT_REPLAY : decide_kind;
+    act.act.replay       = replay_cause;
+    act.act.replay_vic   = replay_vic;
+    act.act.grant        = replay ? ST_I : decide_grant;
+    act.act.snooped      = proceed && decide_snooped;
+    act.act.fwd_unique   = proceed && decide_fwd_unique;
+    act.act.record_valid = proceed && hp4_target_valid && decide_entry_valid;
+    act.act.set          = hp4.set;
+    act.act.way          = hp4_target_way;
+  end
+
+  // Send the snoop job
+  always_comb begin
+    snpjob.valid          = hp4_valid && proceed && decide_snooped;
+    snpjob.job            = '0;
+    snpjob.job.htid       = HTID_W'(hp4.look.trk);
+    snpjob.job.line       = hp4.look.line;
+    snpjob.job.part       = hp4.look.part;
+    snpjob.job.inv_mask   = decide_inv_mask;
+    snpjob.job.home_mask  = decide_home_mask;
+    snpjob.job.fwd_valid  = decide_fwd_valid;
+    snpjob.job.fwd_op     = decide_fwd_op;
+    snpjob.job.fwd_target = decide_fwd_target;
+    snpjob.job.req_agent  = hp4.look.agent;
+    snpjob.job.req_txn    = hp4.look.txn;
+  end
+
+  // Create the victim
+  assign vic.alloc         = hp4_valid && victim_alloc;
+  assign vic.victim        = victim;
+
+  // Cancel an unneeded speculative read
+  assign mrd.cancel        = hp4_valid && speculative && (replay || !decide_memory_data);
+  assign mrd.cancel_trk    = hp4.look.trk;
+
+  // Update the pool
+  assign fmp.alloc         = hp4_valid && proceed && decide_want_alloc;
+  assign fmp.alloc_part    = hit_state.part;
+  assign fmp.write         = hp4_valid && proceed && decide_vector_write;
+  assign fmp.write_index   = decide_entry_state.payload[FMP_INDEX_W-1:0];
+  assign fmp.write_vector  = decide_vector_data;
+  assign fmp.release_valid = hp4_valid && release_valid;
+  assign fmp.release_index = release_index;
+  assign fmp.release_part  = release_part;
+
+  // Report errors
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_events <= '0;
+    end else begin
+      err_events                        <= '0;
+      err_events[SF_EVENT_CORRECTED]    <= hp2_valid && !hp2_bypass && decode_corrected;
+      err_events[SF_EVENT_STATE_LOST]   <= hp2_valid && !hp2_bypass && decode_state_lost;
+      err_events[SF_EVENT_TAG_REBUILT]  <= hp2_valid && !hp2_bypass && decode_tag_rebuilt;
+      err_events[SF_EVENT_TAG_POISONED] <= hp2_valid && !hp2_bypass && decode_tag_poisoned;
+      err_events[SF_EVENT_POOL_ERROR]   <= hp4_valid && proceed && pool_err;
+      err_events[SF_EVENT_ERROR_VICTIM] <= hp4_valid && error_victim && victim_alloc;
+    end
+  end
+
+endmodule

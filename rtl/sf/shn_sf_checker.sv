@@ -1,0 +1,88 @@
+// Snoop filter assertions
+
+module shn_sf_checker
+  import shn_pkg::*;
+(
+    input logic                clk,
+    input logic                rst_n,
+    input logic                accepted,
+    input logic [   TRK_W-1:0] look_trk,
+    input logic [  LINE_W-1:0] look_line,
+    input logic                act_valid,
+    input logic [   TRK_W-1:0] act_trk,
+    input logic [SF_BANKS-1:0] bank_overflow,
+    input logic                hp4_valid,
+    input logic                proceed,
+    input logic                victim_alloc,
+    input logic                error_victim,
+    input logic                victim_own,
+    input logic [   WAY_W-1:0] target_way,
+    input logic [   WAY_W-1:0] error_way,
+    input logic [ SF_WAYS-1:0] busy_ways,
+    input logic [ SF_WAYS-1:0] way_mask,
+    input logic                vic_alloc,
+    input logic [  LINE_W-1:0] victim_line,
+    input logic                hp2_valid,
+    input logic [  LINE_W-1:0] hp2_line,
+    input logic                hp2_ahead,
+    input logic                hp3_valid,
+    input logic [  LINE_W-1:0] hp3_line,
+    input logic                hp3_ahead,
+    input logic                hp4_ahead
+);
+
+  // One action per lookup, three cycles after acceptance
+  assert property (@(posedge clk) disable iff (!rst_n) accepted |-> ##3 act_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) act_valid |-> $past(
+      accepted, 3
+  ) && act_trk == $past(
+      look_trk, 3
+  ));
+
+  // Write queues never overflow
+  assert property (@(posedge clk) disable iff (!rst_n) bank_overflow == '0);
+
+  // Victims come from idle ways in the mask
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hp4_valid && proceed && victim_alloc |-> !busy_ways[target_way] && way_mask[target_way]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hp4_valid && error_victim && !victim_own |-> !busy_ways[error_way]);
+
+  // Younger lookups of a victim's line are replayed behind it
+  assert property (@(posedge clk) disable iff (!rst_n)
+    vic_alloc && accepted && look_line == victim_line |=> hp2_ahead);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    vic_alloc && hp2_valid && hp2_line == victim_line |=> hp3_ahead);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    vic_alloc && hp3_valid && hp3_line == victim_line && !victim_own |=> hp4_ahead);
+
+endmodule
+
+bind shn_sf shn_sf_checker u_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .accepted     (hp1_valid),
+    .look_trk     (look.look.trk),
+    .look_line    (look.look.line),
+    .act_valid    (act.valid),
+    .act_trk      (act.act.trk),
+    .bank_overflow(bank_overflow),
+    .hp4_valid    (hp4_valid),
+    .proceed      (proceed),
+    .victim_alloc (victim_alloc),
+    .error_victim (error_victim),
+    .victim_own   (victim_own),
+    .target_way   (hp4_target_way),
+    .error_way    (hp4_error_way),
+    .busy_ways    (hp4_busy),
+    .way_mask     (cfg.way_mask[hp4.look.part]),
+    .vic_alloc    (vic.alloc),
+    .victim_line  (vic.victim.line),
+    .hp2_valid    (hp2_valid),
+    .hp2_line     (hp2.look.line),
+    .hp2_ahead    (hp2.ahead),
+    .hp3_valid    (hp3_valid),
+    .hp3_line     (hp3.look.line),
+    .hp3_ahead    (hp3.ahead),
+    .hp4_ahead    (hp4.ahead)
+);

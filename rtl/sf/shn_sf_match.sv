@@ -1,0 +1,120 @@
+// Filter HP3 tag compare and way choice
+
+module shn_sf_match
+  import shn_pkg::*;
+  import shn_sf_pkg::*;
+(
+    input sf_row_t                    row,
+    input logic    [SF_TAG_MAX_W-1:0] tag,
+    input req_op_e                    opcode,
+    input logic    [     SF_WAYS-1:0] way_mask,
+    input logic    [     SF_WAYS-1:0] busy_in,
+
+    // Lines of the younger lookups in the same set
+    input logic                    hp1_same_set,
+    input logic [SF_TAG_MAX_W-1:0] hp1_tag,
+    input logic                    hp2_same_set,
+    input logic [SF_TAG_MAX_W-1:0] hp2_tag,
+
+    output logic               hit,
+    output logic [  WAY_W-1:0] hit_way,
+    output logic               own_error,
+    output logic               any_poison,
+    output logic               error_valid,
+    output logic [  WAY_W-1:0] error_way,
+    output logic               need_alloc,
+    output logic               no_candidate,
+    output logic               evicts,
+    output logic               target_valid,
+    output logic [  WAY_W-1:0] target_way,
+    output logic [ PLRU_W-1:0] touched_plru,
+    output logic [SF_WAYS-1:0] busy
+);
+
+  logic [SF_WAYS-1:0] valid;
+  logic [SF_WAYS-1:0] poison;
+  logic [SF_WAYS-1:0] lost;
+  logic [SF_WAYS-1:0] match;
+  logic [SF_WAYS-1:0] errors;
+  logic [SF_WAYS-1:0] candidates;
+  logic [SF_WAYS-1:0] invalid_candidates;
+  logic               plru_valid;
+  logic [  WAY_W-1:0] plru_way;
+  logic [  WAY_W-1:0] invalid_way;
+  logic [  WAY_W-1:0] alloc_way;
+
+  // Classify the ways
+  always_comb begin
+    for (int unsigned way = 0; way < SF_WAYS; way++) begin
+      valid[way] = row.way[way].tag_word.valid;
+      poison[way] = valid[way] && !row.way[way].state_lost
+                 && row.way[way].state.mode == MODE_POISON;
+      lost[way] = valid[way] && !poison[way] && (row.way[way].tag_lost || row.way[way].state_lost);
+      match[way] = valid[way] && !poison[way] && row.way[way].tag_word.tag == tag;
+      busy[way] = busy_in[way]
+               || (valid[way] && hp1_same_set && row.way[way].tag_word.tag == hp1_tag)
+               || (valid[way] && hp2_same_set && row.way[way].tag_word.tag == hp2_tag);
+    end
+  end
+
+  // Find the hit way
+  always_comb begin
+    hit_way = '0;
+    for (int way = SF_WAYS - 1; way >= 0; way--) begin
+      if (match[way]) begin
+        hit_way = WAY_W'(way);
+      end
+    end
+  end
+
+  assign hit        = match != '0;
+  assign own_error  = hit && lost[hit_way];
+  assign any_poison = poison != '0;
+
+  // Pick an idle way with a lost word
+  assign errors     = lost & ~match & ~busy;
+
+  always_comb begin
+    error_way = '0;
+    for (int way = SF_WAYS - 1; way >= 0; way--) begin
+      if (errors[way]) begin
+        error_way = WAY_W'(way);
+      end
+    end
+  end
+
+  assign error_valid        = errors != '0;
+
+  // Choose the way for a new entry
+  // Invalid ways in the mask go first; lost and poisoned ways are never chosen.
+  assign candidates         = way_mask & ~busy & ~poison & ~lost;
+  assign invalid_candidates = candidates & ~valid;
+
+  always_comb begin
+    invalid_way = '0;
+    for (int way = SF_WAYS - 1; way >= 0; way--) begin
+      if (invalid_candidates[way]) begin
+        invalid_way = WAY_W'(way);
+      end
+    end
+  end
+
+  shn_plru16 u_plru (
+      .mask        (candidates),
+      .bits        (row.plru),
+      .choose_valid(plru_valid),
+      .choose_way  (plru_way),
+      .touch_way   (target_way),
+      .touched_bits(touched_plru)
+  );
+
+  assign need_alloc   = !hit
+                     && (opcode == REQ_RD_SHARED || opcode == REQ_RD_UNIQUE
+                         || opcode == REQ_UPGRADE);
+  assign no_candidate = !plru_valid;
+  assign evicts = invalid_candidates == '0;
+  assign alloc_way = evicts ? plru_way : invalid_way;
+  assign target_way = hit ? hit_way : alloc_way;
+  assign target_valid = hit || (need_alloc && plru_valid);
+
+endmodule
