@@ -1,0 +1,10 @@
+rtl/common/shn_fifo_checker.sv
+rtl/rx/shn_rx_checker.sv
+rtl/rty/shn_rty_checker.sv
+rtl/trk/shn_trk_checker.sv
+rtl/sf/shn_sf_checker.sv
+rtl/fmp/shn_fmp_checker.sv
+rtl/snp/shn_snp_checker.sv
+rtl/dbuf/shn_dbuf_checker.sv
+rtl/mem/shn_mem_checker.sv
+rtl/csr/shn_csr_checker.sv

@@ -1,0 +1,426 @@
+// Salween-HN home node
+
+module shn_top
+  import shn_pkg::*;
+#(
+  parameter int unsigned SETS = SF_SETS,
+  parameter int unsigned POOL_VECTORS = FMP_VECTORS,
+  parameter int unsigned TRACKERS = NUM_TRK,
+  parameter int unsigned VICTIMS = NUM_VIC,
+  parameter int unsigned READ_IDS = AXI_READ_IDS,
+  parameter int unsigned WRITE_IDS = AXI_WRITE_IDS,
+  parameter int unsigned STREAMS = NUM_STREAMS
+) (
+  input  logic                      clk,
+  input  logic                      rst_n,
+
+  // REQ channel
+  input  logic                      req_valid,
+  input  logic [REQ_FLIT_W-1:0]     req_flit,
+
+  // CRD channel, request credit return
+  output logic                      crd_valid,
+  output logic [AGENT_W-1:0]        crd_agent,
+
+  // RSP in channel
+  input  logic                      rsp_in_valid,
+  input  logic [RSP_IN_FLIT_W-1:0]  rsp_in_flit,
+  output logic                      rsp_in_crd_rtn,
+
+  // DAT in channel
+  input  logic                      dat_in_valid,
+  input  logic [DAT_IN_FLIT_W-1:0]  dat_in_flit,
+  output logic                      dat_in_crd_rtn,
+
+  // SNP channel
+  output logic                      snp_valid,
+  output logic [SNP_FLIT_W-1:0]     snp_flit,
+  input  logic                      snp_crd_rtn,
+
+  // RSP out channel
+  output logic                      rsp_out_valid,
+  output logic [RSP_OUT_FLIT_W-1:0] rsp_out_flit,
+  input  logic                      rsp_out_crd_rtn,
+
+  // DAT out channel
+  output logic                      dat_out_valid,
+  output logic [DAT_OUT_FLIT_W-1:0] dat_out_flit,
+  input  logic                      dat_out_crd_rtn,
+
+  // AXI4 write address
+  output logic                      axi_awvalid,
+  input  logic                      axi_awready,
+  output logic [AXI_ID_W-1:0]       axi_awid,
+  output logic [AXI_ADDR_W-1:0]     axi_awaddr,
+  output logic [7:0]                axi_awlen,
+  output logic [2:0]                axi_awsize,
+  output logic [1:0]                axi_awburst,
+  output logic [3:0]                axi_awcache,
+  output logic [2:0]                axi_awprot,
+
+  // AXI4 write data
+  output logic                      axi_wvalid,
+  input  logic                      axi_wready,
+  output logic [AXI_DATA_W-1:0]     axi_wdata,
+  output logic [AXI_STRB_W-1:0]     axi_wstrb,
+  output logic                      axi_wlast,
+
+  // AXI4 write response
+  input  logic                      axi_bvalid,
+  output logic                      axi_bready,
+  input  logic [AXI_ID_W-1:0]       axi_bid,
+  input  logic [1:0]                axi_bresp,
+
+  // AXI4 read address
+  output logic                      axi_arvalid,
+  input  logic                      axi_arready,
+  output logic [AXI_ID_W-1:0]       axi_arid,
+  output logic [AXI_ADDR_W-1:0]     axi_araddr,
+  output logic [7:0]                axi_arlen,
+  output logic [2:0]                axi_arsize,
+  output logic [1:0]                axi_arburst,
+  output logic [3:0]                axi_arcache,
+  output logic [2:0]                axi_arprot,
+
+  // AXI4 read data
+  input  logic                      axi_rvalid,
+  output logic                      axi_rready,
+  input  logic [AXI_ID_W-1:0]       axi_rid,
+  input  logic [AXI_DATA_W-1:0]     axi_rdata,
+  input  logic [1:0]                axi_rresp,
+  input  logic                      axi_rlast,
+
+  // APB4 slave
+  input  logic                      apb_psel,
+  input  logic                      apb_penable,
+  input  logic                      apb_pwrite,
+  input  logic [APB_ADDR_W-1:0]     apb_paddr,
+  input  logic [APB_DATA_W-1:0]     apb_pwdata,
+  input  logic [3:0]                apb_pstrb,
+  input  logic [2:0]                apb_pprot,
+  output logic                      apb_pready,
+  output logic [APB_DATA_W-1:0]     apb_prdata,
+  output logic                      apb_pslverr,
+
+  // Interrupt
+  output logic                      irq
+);
+
+  // Unit connections
+  shn_req_if     req_bus ();
+  shn_rspin_if   rspin_bus ();
+  shn_datin_if   datin_bus ();
+  shn_look_if    look_bus ();
+  shn_busy_if    busy_bus ();
+  shn_act_if     act_bus ();
+  shn_snpjob_if  snpjob_bus ();
+  shn_vic_if     vic_bus ();
+  shn_snpdone_if snpdone_bus ();
+  shn_mrd_if     mrd_bus ();
+  shn_mwr_if     trk_write_bus ();
+  shn_mwr_if     vic_write_bus ();
+  shn_dbw_if     fill_bus ();
+  shn_dbr_if     out_read_bus ();
+  shn_dbr_if     mem_read_bus ();
+  shn_dbctl_if   dbctl_bus ();
+  shn_fmp_if     fmp_bus ();
+  shn_rty_if     rty_bus ();
+  shn_amo_if     amo_bus ();
+
+  cfg_t    cfg;
+  maint_t  maint;
+  status_t status;
+  err_event_t [NUM_ERR_SOURCES-1:0] errors;
+
+  logic [5:0] rx_err_events;
+  logic [5:0] trk_err_events;
+  logic [0:0] rty_err_events;
+  logic [5:0] sf_err_events;
+  logic [1:0] fmp_err_events;
+  logic [4:0] snp_err_events;
+  logic [2:0] dbuf_err_events;
+  logic [3:0] mem_err_events;
+
+  rsp_out_flit_t rsp_out_flit_struct;
+  dat_out_flit_t dat_out_flit_struct;
+  snp_flit_t     snp_flit_struct;
+
+  assign rsp_out_flit = rsp_out_flit_struct;
+  assign dat_out_flit = dat_out_flit_struct;
+  assign snp_flit = snp_flit_struct;
+
+  // Ingress
+  shn_rx #(
+    .TRACKERS(TRACKERS),
+    .VICTIMS (VICTIMS)
+  ) u_rx (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cfg           (cfg),
+    .req_valid     (req_valid),
+    .req_flit      (req_flit),
+    .crd_valid     (crd_valid),
+    .crd_agent     (crd_agent),
+    .rsp_in_valid  (rsp_in_valid),
+    .rsp_in_flit   (rsp_in_flit),
+    .rsp_in_crd_rtn(rsp_in_crd_rtn),
+    .dat_in_valid  (dat_in_valid),
+    .dat_in_flit   (dat_in_flit),
+    .dat_in_crd_rtn(dat_in_crd_rtn),
+    .req           (req_bus),
+    .rspin         (rspin_bus),
+    .datin         (datin_bus),
+    .err_events    (rx_err_events)
+  );
+
+  // Trackers
+  shn_trk #(
+    .TRACKERS(TRACKERS)
+  ) u_trk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cfg            (cfg),
+    .req            (req_bus),
+    .look           (look_bus),
+    .busy           (busy_bus),
+    .act            (act_bus),
+    .vic            (vic_bus),
+    .snpdone        (snpdone_bus),
+    .mrd            (mrd_bus),
+    .mwr            (trk_write_bus),
+    .rspin          (rspin_bus),
+    .datin          (datin_bus),
+    .dbr            (out_read_bus),
+    .dbctl          (dbctl_bus),
+    .rty            (rty_bus),
+    .rsp_out_valid  (rsp_out_valid),
+    .rsp_out_flit   (rsp_out_flit_struct),
+    .rsp_out_crd_rtn(rsp_out_crd_rtn),
+    .dat_out_valid  (dat_out_valid),
+    .dat_out_flit   (dat_out_flit_struct),
+    .dat_out_crd_rtn(dat_out_crd_rtn),
+    .err_events     (trk_err_events)
+  );
+
+  // Retry and credit grant
+  shn_rty u_rty (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .cfg       (cfg),
+    .rty       (rty_bus),
+    .err_events(rty_err_events)
+  );
+
+  // Home pipeline and filter
+  shn_sf #(
+    .SETS(SETS)
+  ) u_sf (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .cfg       (cfg),
+    .look      (look_bus),
+    .busy      (busy_bus),
+    .act       (act_bus),
+    .snpjob    (snpjob_bus),
+    .vic       (vic_bus),
+    .mrd       (mrd_bus),
+    .fmp       (fmp_bus),
+    .err_events(sf_err_events)
+  );
+
+  // Full-map pool
+  shn_fmp #(
+    .VECTORS(POOL_VECTORS)
+  ) u_fmp (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .cfg       (cfg),
+    .fmp       (fmp_bus),
+    .err_events(fmp_err_events)
+  );
+
+  // Snoops and victims
+  shn_snp #(
+    .TRACKERS(TRACKERS),
+    .VICTIMS (VICTIMS)
+  ) u_snp (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .cfg        (cfg),
+    .snpjob     (snpjob_bus),
+    .vic        (vic_bus),
+    .snpdone    (snpdone_bus),
+    .rspin      (rspin_bus),
+    .datin      (datin_bus),
+    .mwr        (vic_write_bus),
+    .snp_valid  (snp_valid),
+    .snp_flit   (snp_flit_struct),
+    .snp_crd_rtn(snp_crd_rtn),
+    .err_events (snp_err_events)
+  );
+
+  // Hold the atomic port idle until the atomic unit is built
+  assign amo_bus.claim     = 1'b0;
+  assign amo_bus.rd_valid  = 1'b0;
+  assign amo_bus.rd_line   = '0;
+  assign amo_bus.rd_beat   = 1'b0;
+  assign amo_bus.wr_valid  = 1'b0;
+  assign amo_bus.wr_line   = '0;
+  assign amo_bus.wr_beat   = 1'b0;
+  assign amo_bus.wr_data   = '0;
+  assign amo_bus.wr_poison = '0;
+
+  // Data buffer
+  shn_dbuf u_dbuf (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .datin     (datin_bus),
+    .fill      (fill_bus),
+    .dbctl     (dbctl_bus),
+    .out_rd    (out_read_bus),
+    .mem_rd    (mem_read_bus),
+    .amo       (amo_bus),
+    .err_events(dbuf_err_events)
+  );
+
+  // Memory master
+  shn_mem #(
+    .TRACKERS (TRACKERS),
+    .VICTIMS  (VICTIMS),
+    .READ_IDS (READ_IDS),
+    .WRITE_IDS(WRITE_IDS)
+  ) u_mem (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .mrd        (mrd_bus),
+    .fill       (fill_bus),
+    .trk_wr     (trk_write_bus),
+    .vic_wr     (vic_write_bus),
+    .mem_rd     (mem_read_bus),
+    .datin      (datin_bus),
+    .axi_awvalid(axi_awvalid),
+    .axi_awready(axi_awready),
+    .axi_awid   (axi_awid),
+    .axi_awaddr (axi_awaddr),
+    .axi_awlen  (axi_awlen),
+    .axi_awsize (axi_awsize),
+    .axi_awburst(axi_awburst),
+    .axi_awcache(axi_awcache),
+    .axi_awprot (axi_awprot),
+    .axi_wvalid (axi_wvalid),
+    .axi_wready (axi_wready),
+    .axi_wdata  (axi_wdata),
+    .axi_wstrb  (axi_wstrb),
+    .axi_wlast  (axi_wlast),
+    .axi_bvalid (axi_bvalid),
+    .axi_bready (axi_bready),
+    .axi_bid    (axi_bid),
+    .axi_bresp  (axi_bresp),
+    .axi_arvalid(axi_arvalid),
+    .axi_arready(axi_arready),
+    .axi_arid   (axi_arid),
+    .axi_araddr (axi_araddr),
+    .axi_arlen  (axi_arlen),
+    .axi_arsize (axi_arsize),
+    .axi_arburst(axi_arburst),
+    .axi_arcache(axi_arcache),
+    .axi_arprot (axi_arprot),
+    .axi_rvalid (axi_rvalid),
+    .axi_rready (axi_rready),
+    .axi_rid    (axi_rid),
+    .axi_rdata  (axi_rdata),
+    .axi_rresp  (axi_rresp),
+    .axi_rlast  (axi_rlast),
+    .err_events (mem_err_events)
+  );
+
+  // Map unit events to error codes
+  shn_err_pick #(
+    .EVENTS(6),
+    .CODES ({4'd14, 4'd10, 4'd13, 4'd11, 4'd11, 4'd10})
+  ) u_rx_errors (
+    .events   (rx_err_events),
+    .event_out(errors[0])
+  );
+
+  shn_err_pick #(
+    .EVENTS(6),
+    .CODES ({4'd11, 4'd13, 4'd14, 4'd13, 4'd11, 4'd12})
+  ) u_trk_errors (
+    .events   (trk_err_events),
+    .event_out(errors[1])
+  );
+
+  shn_err_pick #(
+    .EVENTS(1),
+    .CODES (4'd11)
+  ) u_rty_errors (
+    .events   (rty_err_events),
+    .event_out(errors[2])
+  );
+
+  // The error victim that follows a lost state word is not counted twice
+  shn_err_pick #(
+    .EVENTS(4),
+    .CODES ({4'd4, 4'd3, 4'd2, 4'd1})
+  ) u_sf_errors (
+    .events   (sf_err_events[3:0]),
+    .event_out(errors[3])
+  );
+
+  // The pool has no code for a corrected vector
+  shn_err_pick #(
+    .EVENTS(1),
+    .CODES (4'd5)
+  ) u_fmp_errors (
+    .events   (fmp_err_events[1]),
+    .event_out(errors[4])
+  );
+
+  shn_err_pick #(
+    .EVENTS(5),
+    .CODES ({4'd9, 4'd8, 4'd13, 4'd14, 4'd13})
+  ) u_snp_errors (
+    .events   (snp_err_events),
+    .event_out(errors[5])
+  );
+
+  shn_err_pick #(
+    .EVENTS(3),
+    .CODES ({4'd6, 4'd6, 4'd15})
+  ) u_dbuf_errors (
+    .events   (dbuf_err_events),
+    .event_out(errors[6])
+  );
+
+  // A data buffer error on W data is already reported by the data buffer
+  shn_err_pick #(
+    .EVENTS(3),
+    .CODES ({4'd9, 4'd8, 4'd7})
+  ) u_mem_errors (
+    .events   ({mem_err_events[3], mem_err_events[1:0]}),
+    .event_out(errors[7])
+  );
+
+  // Registers
+  shn_csr u_csr (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .apb_psel   (apb_psel),
+    .apb_penable(apb_penable),
+    .apb_pwrite (apb_pwrite),
+    .apb_paddr  (apb_paddr),
+    .apb_pwdata (apb_pwdata),
+    .apb_pstrb  (apb_pstrb),
+    .apb_pprot  (apb_pprot),
+    .apb_pready (apb_pready),
+    .apb_prdata (apb_prdata),
+    .apb_pslverr(apb_pslverr),
+    .irq        (irq),
+    .cfg        (cfg),
+    .maint      (maint),
+    .status     (status),
+    .err        (errors)
+  );
+
+endmodule
