@@ -9,7 +9,10 @@ module shn_top
   parameter int unsigned VICTIMS = NUM_VIC,
   parameter int unsigned READ_IDS = AXI_READ_IDS,
   parameter int unsigned WRITE_IDS = AXI_WRITE_IDS,
+  // The I/O unit that takes the stream count is not built yet
+  /* verilator lint_off UNUSEDPARAM */
   parameter int unsigned STREAMS = NUM_STREAMS
+  /* verilator lint_on UNUSEDPARAM */
 ) (
   input  logic                      clk,
   input  logic                      rst_n,
@@ -128,18 +131,29 @@ module shn_top
   shn_amo_if     amo_bus ();
 
   cfg_t    cfg;
+
+  // Flush, scrub and the poisoned-way clear are not built, so nothing takes these commands
+  /* verilator lint_off UNUSEDSIGNAL */
   maint_t  maint;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The units do not report occupancy yet, so the status registers read zero
   status_t status;
+  assign status = '0;
   err_event_t [NUM_ERR_SOURCES-1:0] errors;
 
   logic [5:0] rx_err_events;
   logic [5:0] trk_err_events;
   logic [0:0] rty_err_events;
-  logic [5:0] sf_err_events;
-  logic [1:0] fmp_err_events;
   logic [4:0] snp_err_events;
   logic [2:0] dbuf_err_events;
+
+  // Events that repeat another unit's report are left out of the error log
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [5:0] sf_err_events;
+  logic [1:0] fmp_err_events;
   logic [3:0] mem_err_events;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   rsp_out_flit_t rsp_out_flit_struct;
   dat_out_flit_t dat_out_flit_struct;

@@ -1,0 +1,16 @@
+`verilator_config
+
+// Interface signals read only by units that are not built yet (I/O writes and atomics)
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/shn_snpdone_if.sv" -match "*'data'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/shn_snpdone_if.sv" -match "*'dirty'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/shn_req_if.sv" -match "*'flit'*"
+
+// The tracker's data buffer reads are scheduled by count, so the read-valid flag is unused
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/shn_dbr_if.sv" -match "*'rsp_valid'*"
+
+// Signals kept for the bound checkers
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sf/shn_sf.sv" -match "*'hp4_busy'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sf/shn_sf.sv" -match "*'bank_overflow'*"
+
+// The atomic unit is not built, so the top holds the data buffer's atomic port idle
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/shn_amo_if.sv"
