@@ -1,0 +1,308 @@
+Protocol models
+===============
+
+Two Murphi models check the coherence protocol and the home pipeline before
+their RTL is written. Both are checked with rumur. You run them with
+``make model``, which calls ``model/run.sh`` and builds into ``build/model``
+(or the folder given as its first argument). The target is not part of CI.
+
+The script translates each run with ``rumur --threads 2``, compiles the C with
+``gcc -O2 -mcx16`` and runs the checker under a 300-second limit. A run passes
+when the checker finishes without an error, or, for a run that keeps a known
+counterexample, when it stops on exactly that error. A missing tool, a build
+error, a time-out or a log without a verdict fails the target.
+
+Message model
+-------------
+
+``model/shn_msg.m`` models the agents, the fabric and the home at the level of
+flits. Message names are those of the specification (``REQ_RD_SHARED``,
+``SNP_FWD_UNIQUE``, ``RSPI_SNP_DATA``, ``RSPO_CREDIT_GRANT`` and so on), so a
+counterexample reads as a sequence of port transfers. A flit that the
+receiving state does not expect stops the checker with an error.
+
+.. list-table:: Sizes
+   :header-rows: 1
+
+   * - Item
+     - Size
+   * - Caching agents
+     - 3 (symmetric)
+   * - Lines
+     - 1 (2 did not complete, see below)
+   * - Trackers
+     - 2, so a third request is retried (3 in the victim and error runs)
+   * - Victim entries
+     - 1
+   * - Full-map pool
+     - 1 vector (0 in the counterexample run)
+   * - Requests in flight
+     - 1 per agent
+   * - Data values
+     - a version counter per line, modulo 2
+
+The home handles each line as a chain of transactions in arrival order. A
+lookup reads and writes the filter entry in one step, because the hazard chain
+keeps every other transaction off the line and the pipeline model covers the
+cycles in between. The filter entry has the pointer, full-map and broadcast
+modes with an exact owner field. Capacity victims, state-word double-bit
+errors (the entry is made broadcast and evicted) and the loss of two tag words
+(the way is poisoned) can strike any entry whose line has no transaction.
+A lookup that misses while the set is poisoned first sweeps its own line with
+a broadcast victim. Agents keep an eviction buffer that answers snoops until
+the home has answered the eviction.
+
+The properties are:
+
+* at most one agent holds a line in M or E, and then no other agent holds it,
+  and at most one holds it in O;
+* every valid copy, including a live eviction buffer, holds the latest value
+  written;
+* the filter lists every holder (pointer, vector, owner or broadcast), or a
+  snoop to that holder is still outstanding, or the set is poisoned and the
+  line has no entry;
+* no state is stuck (rumur's deadlock check).
+
+The model also states that from every reachable state a state with no
+transaction, request or flit in flight can be reached. This liveness property
+is off in every run (``CHECK_LIVENESS``), because rumur's liveness proof did
+not finish within five minutes even for the smallest configuration.
+
+Pipeline model
+--------------
+
+``model/shn_pipe.m`` steps the home pipeline one clock at a time from HP1 to
+HP4, as the architecture's home pipeline section describes it. Each rule is
+one clock, with a nondeterministic choice of input (a new lookup, a replayed
+one or none), of the victim way and of whether a miss takes the pool vector.
+Trackers and the victim entry end between clocks at any time.
+
+.. list-table:: Sizes
+   :header-rows: 1
+
+   * - Item
+     - Size
+   * - Banks
+     - 2, one set each
+   * - Ways
+     - 1 per set
+   * - Lines
+     - 3, two of them in set 0
+   * - Trackers
+     - 3
+   * - Write queue
+     - 2 entries per bank
+   * - Victim entries
+     - 1
+   * - Pool
+     - 1 vector, read at HP3, written at HP4, with the same-index bypass
+
+HP1 reads the row from its bank. HP3 merges the row with the same-set bypass
+(the HP4 result of the same clock, then the queued writes, newest first),
+compares tags, forms the busy-way mask from the tracker records, the HP4
+lookup and the tags of the HP1 and HP2 lookups, and picks the victim way.
+HP4 writes the whole row into the bank queue, moves an evicted line into the
+victim entry and records the tracker's set and way. A queued write drains in
+a clock when its bank is not read. A full queue holds the input.
+
+The model keeps an abstract copy of every set that HP4 updates in one step.
+The properties are:
+
+* the lookup at HP4 decides from a row equal to the abstract set;
+* the newest queued row, or the RAM when the queue is empty, equals the
+  abstract set;
+* HP4 uses a pool vector equal to the abstract one;
+* when a victim is created, no tracker is active on its line and no lookup of
+  its line is in HP1 to HP3;
+* no bank write queue overflows.
+
+Decisions
+---------
+
+These rules were needed to write the models. They hold for the RTL and the
+testbench as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Topic
+     - Decision
+   * - Holder count
+     - The owner is also named by a pointer or the vector, so a third holder
+       including the owner takes a vector.
+   * - Vector release
+     - A vector folds back into the two pointers when two holders or fewer
+       remain. A pointer-mode entry with no holder and no owner is invalidated.
+   * - Credit grant order
+     - ``RSPO_CREDIT_GRANT`` can arrive before the ``RSPO_RETRY`` it answers.
+       An agent keeps such a grant and resends at once, with allow-retry
+       clear, when the retry arrives.
+   * - Upgrade handled as a read unique
+     - When the home handles an upgrade as a read unique and the line has an
+       owner, the owner gets ``SNP_INV_HOME`` and the home sends the data on
+       ``DAT_OUT`` with state M after every response. No forwarding snoop is
+       used. An upgrade therefore ends either on ``RSPO_COMP`` alone, with
+       the agent still holding its copy, or on one ``DAT_OUT``.
+   * - Eviction buffer data
+     - An agent answers ``SNP_INV_HOME`` from the buffer of an Evict with the
+       dirty flag clear, because an Evict only leaves S or E.
+   * - Victim data
+     - A victim writes dirty snoop data to memory only from the owner that
+       the entry named. A sweep of a poisoned set, which has no owner to go
+       by, writes dirty data from any agent.
+   * - Eviction done
+     - Once the home has processed an Evict or WriteBack, the agent's buffer
+       is no longer a copy, although it still answers snoops until the
+       answer arrives.
+   * - Row bypass
+     - A queued row write does not drain while HP2 holds a lookup of that
+       bank, so every row written after a lookup's read is still queued when
+       the lookup reaches HP3.
+   * - Victim line
+     - Lookups in HP1 to HP3 whose line equals a victim created at HP4 are
+       replayed behind that victim. The hazard check at HP1 does not see a
+       victim created in the same clock.
+   * - Victim entry
+     - A miss that needs a victim while the victim entry is taken replays at
+       HP4 and writes nothing.
+   * - Queue push and drain
+     - A bank queue can drain its oldest row and take the HP4 row in the same
+       clock.
+
+Results
+-------
+
+The figures below were produced by ``make model`` (``model/run.sh``) with two
+checker threads on a shared machine. For a counterexample run, the states are
+those explored before the error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Settings
+     - States
+     - Time
+     - Verdict
+   * - msg
+     - defaults: retry and credit grant, no victims or errors
+     - 695,330
+     - 91 s
+     - pass
+   * - msg_victims
+     - capacity victims on, 3 trackers (no retry)
+     - 1,321,822
+     - 200 s
+     - pass
+   * - msg_errors
+     - state-word errors and poisoned way on, 3 trackers (no retry)
+     - 3,240,000 explored, no error
+     - 300 s limit
+     - fail: did not complete
+   * - msg_upgrade_forwarded
+     - upgrade as read unique by forwarding, no pool vector
+     - 140,362
+     - 10 s
+     - counterexample, as expected
+   * - pipe
+     - defaults
+     - 97,428
+     - 2 s
+     - pass
+   * - pipe_no_victim_replay
+     - without the victim-line replay
+     - 485
+     - under 1 s
+     - counterexample, as expected
+   * - pipe_drain_in_hp2
+     - queued writes drain while HP2 reads the bank
+     - 388
+     - under 1 s
+     - counterexample, as expected
+
+Counterexamples
+---------------
+
+Each counterexample below was found by the checker with the named setting.
+The fixed rule is in the models' defaults. The directed tests that should
+reproduce them at the top level are listed by name.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Short trace
+     - Fix
+     - Directed test
+   * - credit grant taken only after the retry (earlier model text, four
+       trackers, two requests per agent)
+     - Agent 1 holds two trackers, its Evict is refused with ``RSPO_RETRY``.
+       A CompAck frees a tracker and the home sends ``RSPO_CREDIT_GRANT``,
+       which reaches the agent before the retry: the agent has no retried
+       request.
+     - credit grant order
+     - ``grant_before_retry`` (not yet written)
+   * - ``UPGRADE_DATA_FROM_HOME=false``, ``POOL_VECTORS=0``
+     - Agent 1 gets E, agents 2 and 0 read through forwarding, so agent 1 is
+       owner in O and the entry turns broadcast. Agent 2 sends an upgrade
+       and, listed only by the broadcast entry, gets a read unique:
+       ``SNP_FWD_UNIQUE`` to agent 1 and ``SNP_INV`` to agent 0. The home's
+       ``RSPO_COMP`` reaches agent 2 before the forwarded data, agent 2 still
+       holds S, takes it as a completion without data and sends CompAck. The
+       forwarded data then arrives with no request.
+     - upgrade handled as a read unique
+     - ``upgrade_broadcast_owner`` (not yet written)
+   * - ``VICTIM_LINE_REPLAY=false``
+     - Line 0 is looked up and its tracker ends. A miss of line 1 in the same
+       set picks line 0's way at HP3 (idle). In the clock in which HP4
+       creates the victim of line 0, a new lookup of line 0 enters HP1 and
+       its hazard check does not see the victim.
+     - victim line
+     - ``victim_line_race`` (not yet written)
+   * - ``DRAIN_AFTER_HP2=false``
+     - Line 0 misses and HP4 queues its row. Line 1 of the same set reads the
+       RAM at HP1 before the row is written. One clock later the bank is
+       idle and the row drains. At HP3 line 1 finds neither the queued row
+       nor the new RAM contents, and HP4 would overwrite line 0's entry.
+     - row bypass
+     - ``bypass_drain_race`` (not yet written)
+
+What the models leave out
+-------------------------
+
+The message model leaves out I/O agents, read once, write unique and atomics,
+QoS classes, partitions, the tracker minimums and the reserve of one tracker
+per agent (it needs more trackers than agents, so the model admits a request
+whenever a tracker is free), the first-retry FIFO (one FIFO is kept), request
+credits and the CRD channel, and the beat structure of data (two beats travel
+as one flit). Each agent has one request in flight. Capacity victims are
+modelled as an eviction of any idle entry rather than through sets and ways.
+The error run (``msg_errors``) does not complete within five minutes, so
+``make model`` fails until it is cut down further. It found no error in the
+states it explored.
+
+Every run has one line. The two-line configuration, which is needed for the
+pool to run dry while another line holds the vector and for two lines to
+contend for trackers, the victim entry and the poisoned set, did not complete
+within five minutes, so pool exhaustion is reached only by the run with no
+pool vector. Retry is checked without victims and errors, and victims and
+errors without retry. Liveness is not checked.
+
+The pipeline model leaves out the PLRU bits (every idle way may be picked,
+which covers every PLRU state), partitions and way masks, SECDED,
+maintenance operations, the speculative memory read, chained successors (a
+tracker that ends later covers a successor that inherits its way) and the
+starvation reservation of a set. With one way per set, the busy-way mask has
+a single bit. Because lookups of one line are never back to back and a newly
+allocated vector is written without being read, the pool's same-index bypass
+is never used in the model, so the pool property is met without it.
+
+Known weakness
+--------------
+
+The eviction-buffer rule was found by reasoning, not by the checker: with
+four or more agents, an agent whose Evict (from E, then turned to O by
+``SNP_FWD_SHARED``) has been processed can answer a later broadcast
+``SNP_INV_HOME`` with stale data marked dirty while its completion is still
+in flight. The three-agent model cannot reach a broadcast entry without that
+agent, so the rule is modelled but not shown necessary by a counterexample.

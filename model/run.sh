@@ -1,0 +1,87 @@
+#!/bin/bash
+# Murphi model runs
+
+set -u
+
+build=${1:-./build/model}
+here=$(cd "$(dirname "$0")" && pwd)
+limit=300
+threads=2
+
+# Check the tools
+for tool in rumur gcc timeout; do
+  if ! command -v "$tool" > /dev/null; then
+    echo "FAIL: $tool not found"
+    exit 1
+  fi
+done
+mkdir -p "$build"
+
+# Name, model, constant settings, expected result (pass, or the error text)
+runs=(
+  "msg|shn_msg.m||pass"
+  "msg_victims|shn_msg.m|VICTIMS=true TRACKER_COUNT=3 CHAIN_DEPTH=4|pass"
+  "msg_errors|shn_msg.m|ERRORS=true TRACKER_COUNT=3 CHAIN_DEPTH=4|pass"
+  "msg_upgrade_forwarded|shn_msg.m|POOL_VECTORS=0 UPGRADE_DATA_FROM_HOME=false|data without a request"
+  "pipe|shn_pipe.m||pass"
+  "pipe_no_victim_replay|shn_pipe.m|VICTIM_LINE_REPLAY=false|victim of a line with a lookup in HP1 to HP3"
+  "pipe_drain_in_hp2|shn_pipe.m|DRAIN_AFTER_HP2=false|HP4 decides from a stale row"
+)
+
+failed=0
+for run in "${runs[@]}"; do
+  IFS='|' read -r name model settings expect <<< "$run"
+  echo "model $name: building"
+
+  # Apply the run's constants to a copy
+  cp "$here/$model" "$build/$name.m"
+  for setting in $settings; do
+    sed -i "s/^  ${setting%%=*}: .*;/  ${setting%%=*}: ${setting#*=};/" "$build/$name.m"
+  done
+
+  if ! rumur --threads "$threads" --output "$build/$name.c" "$build/$name.m" > "$build/$name.rumur.log" 2>&1 \
+     || ! gcc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread > "$build/$name.gcc.log" 2>&1; then
+    echo "model $name: FAIL (build error, see $build/$name.*.log)"
+    failed=1
+    continue
+  fi
+
+  echo "model $name: checking (limit ${limit}s)"
+  timeout "$limit" "$build/$name" > "$build/$name.log" 2>&1
+  status=$?
+  states=$(grep -E '^[[:space:]]+[0-9]+ states, ' "$build/$name.log" | tail -1 | sed 's/^[[:space:]]*//')
+  if [ -z "$states" ]; then
+    states=$(grep -o '[0-9]* states explored in [0-9]*s' "$build/$name.log" | tail -1)
+  fi
+  error=$(grep -A2 'error trace for the error' "$build/$name.log" | tail -1 | sed 's/^[[:space:]]*//')
+
+  # Classify the outcome
+  if [ "$status" -eq 124 ]; then
+    verdict="FAIL (did not complete in ${limit}s)"
+    failed=1
+  elif grep -q 'No error found' "$build/$name.log"; then
+    if [ "$expect" = pass ]; then
+      verdict="PASS"
+    else
+      verdict="FAIL (expected counterexample not found: $expect)"
+      failed=1
+    fi
+  elif grep -q 'error(s) found' "$build/$name.log"; then
+    if [ "$expect" != pass ] && [[ "$error" == *"$expect"* ]]; then
+      verdict="PASS (expected counterexample: $error)"
+    else
+      verdict="FAIL (counterexample: $error)"
+      failed=1
+    fi
+  else
+    verdict="FAIL (no verdict in the log, exit $status)"
+    failed=1
+  fi
+  echo "model $name: $verdict, $states"
+done
+
+if [ "$failed" -ne 0 ]; then
+  echo "model: FAIL"
+  exit 1
+fi
+echo "model: PASS"
