@@ -16,25 +16,29 @@ jobs=${MUTANT_JOBS:-$(nproc)}
 
 # Run one row: copy, apply, test
 run_row() {
-  local id=$1 file=$2 old=$3 new=$4 test=$5
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local work=$build/$id
   rm -rf "$work"
   mkdir -p "$work"
   cp -r "$root/rtl" "$root/dv" "$work/"
-  local count
-  count=$(grep -cxF -- "$old" "$work/$file")
-  if [ "$count" -ne 1 ]; then
-    echo "$id GONE ($file: the old line occurs $count times)"
-    return
-  fi
-  OLD="$old" NEW="$new" python3 - "$work/$file" <<'PY'
+  # Apply at the recorded line, or at the one place the old text has moved to
+  if ! LINE="$line" OLD="$old" NEW="$new" python3 - "$work/$file" <<'PY'; then
 import os, sys
 path = sys.argv[1]
 lines = open(path).read().split('\n')
-index = lines.index(os.environ['OLD'])
-lines[index] = os.environ['NEW']
+number = int(os.environ['LINE']) - 1
+old = os.environ['OLD']
+if not (0 <= number < len(lines) and lines[number] == old):
+    places = [index for index, text in enumerate(lines) if text == old]
+    if len(places) != 1:
+        sys.exit(1)
+    number = places[0]
+lines[number] = os.environ['NEW']
 open(path, 'w').write('\n'.join(lines))
 PY
+    echo "$id GONE ($file: the old line is no longer there)"
+    return
+  fi
   local log=$work/test.log
   case "$test" in
     unit:*) timeout 900 bash "$work/dv/unit/${test#unit:}/run.sh" "$work/build" >"$log" 2>&1 ;;
@@ -61,16 +65,16 @@ rows=$build/rows.tsv
 : >"$rows"
 grep -v -e "^#" -e "^id" "$table" | while IFS=$'\t' read -r id unit class file line old new test; do
   for wanted in "${units[@]}"; do
-    [ "$unit" = "$wanted" ] && printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$old" "$new" "$test" >>"$rows"
+    [ "$unit" = "$wanted" ] && printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$test" >>"$rows"
   done
 done
 echo "mutants: $(wc -l <"$rows") rows of ${units[*]} with $jobs jobs (deliberate test bugs, applied to copies)"
 
 # Run the rows in parallel
 run_index() {
-  local id file old new test
-  IFS=$'\t' read -r id file old new test < <(sed -n "${1}p" "$rows")
-  run_row "$id" "$file" "$old" "$new" "$test"
+  local id file line old new test
+  IFS=$'\t' read -r id file line old new test < <(sed -n "${1}p" "$rows")
+  run_row "$id" "$file" "$line" "$old" "$new" "$test"
 }
 export -f run_index
 export rows
