@@ -900,6 +900,15 @@ Upgrade that lost its copy
   entry went broadcast: an upgrade from a CA that only the broadcast covers
   always receives data.
 
+Upgrade covered only by a broadcast entry with an owner
+  The CA still holds S, so it cannot tell a dataless ``RSPO_COMP`` (M) from
+  the completion of a forwarded read unique if the forwarded beats are still
+  on their way. The home therefore never forwards to such an upgrade. It
+  sends ``SNP_INV_HOME`` to the owner and ``SNP_INV`` to every other CA, then
+  two DAT_OUT beats with state M from the home once every CA has answered.
+  The message model found this case (see Protocol Models, Counterexamples).
+  The current release still forwards here, which is listed as a known issue.
+
 Stale write-back
   A CA in M or O sends ``REQ_WRITE_BACK`` and, before it is looked up, an
   older transaction takes the line with ``SNP_FWD_UNIQUE``, ``SNP_INV`` or
@@ -1426,10 +1435,10 @@ AXI4 master
 Registers
 =========
 
-The register block is specified here but not yet built, so in the current
-release every APB access completes with PSLVERR and the reset configuration
-applies (every agent in partition 0, all ways and pool vectors open, minimums
-0, QoS weights 1, aging limit 128).
+In the current release the units do not yet report their status and
+occupancy, so ``STATUS``, ``POISON_COUNT`` and the ``OCC_*`` registers read
+zero, and ``FLUSH_CTRL``, ``SCRUB_CTRL`` and ``POISON_CLEAR`` are stored but
+start nothing.
 
 The APB4 slave has a 12-bit address and 32-bit registers. It completes every
 access in its access phase without wait states. A write must set all four
@@ -1765,9 +1774,27 @@ by ``make synth`` and ``make pnr``.
      - synthesis and layout timing
      - ``make synth``, ``make pnr``
 
+Testbench access
+================
+
+The filter RAM is not visible at the ports, but a testbench can force errors
+into its simulation model and read it back for the superset check. Set *s*
+lives in bank *s* mod 4 at row *s* / 4 of the array
+``u_sf.g_bank[b].u_bank.u_ram.g_flops.memory`` below ``shn_top``. Each row
+word holds, from bit 0 upwards, 16 ways of 66 bits, then 15 PLRU bits at bit
+1,056 and the 41-bit tag XOR codeword at bit 1,071. Way *w* occupies bits
+66 *w* to 66 *w* + 65: the 25-bit state codeword first, then the 41-bit tag
+codeword. Within a codeword, bit 0 is the overall parity and bit *p* is
+Hamming position *p*, so the data bits sit at the positions that are not
+powers of two, lowest data bit first. The data fields follow the filter entry
+layout of ``shn_pkg`` (``sf_tag_t`` and ``sf_state_t``, most significant
+field first). A flipped bit takes effect the next time a lookup reads the row.
+The layout above is for the default of 2,048 sets.
+
 Current release
 ===============
 
-I/O requests, atomics (including the early wake of their successors), the
-register block, flush and scrub, and the set reservation are specified here
-but not built in the current release.
+I/O writes, atomics (including the early wake of their successors), flush
+and scrub, the poisoned-way clear, the set reservation, the status and
+occupancy registers, and the answer to an upgrade covered only by a broadcast
+entry with an owner are specified here but not built in the current release.
