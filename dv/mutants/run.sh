@@ -46,12 +46,13 @@ PY
     *) echo "$id ERROR unknown test '$test'"; return ;;
   esac
   local status=$?
-  if grep -qE 'FAIL build|build, see|%Error' "$log"; then
+  # A Verilator or C++ build error is not a kill
+  if grep -qE 'Exiting due to|make: \*\*\*|FAIL build' "$log"; then
     echo "$id NOBUILD"
-  elif [ $status -ne 0 ] && grep -qE '(^|[^A-Za-z])FAIL' "$log"; then
-    echo "$id KILLED by $test"
   elif [ $status -eq 124 ]; then
     echo "$id TIMEOUT (wall clock, not a kill)"
+  elif [ $status -ne 0 ] && grep -qE '(^|[^A-Za-z])FAIL|Assertion failed|watchdog' "$log"; then
+    echo "$id KILLED by $test"
   else
     echo "$id SURVIVED $test"
   fi
