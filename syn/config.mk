@@ -1,0 +1,43 @@
+# Salween-HN OpenROAD flow configuration
+
+export PLATFORM = asap7
+
+# Locate the repository from this file
+SHN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# Select the design, whole block by default
+export DESIGN_NAME ?= shn_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+SHN_FILE_LIST ?= $(SHN_ROOT)/rtl/shn_top.f
+SHN_FILES := $(filter-out -% +%,$(shell sed -e 's:\(//\|\#\).*::' $(SHN_FILE_LIST)))
+export VERILOG_FILES = $(addprefix $(SHN_ROOT)/,$(SHN_FILES))
+export SDC_FILE = $(SHN_ROOT)/syn/constraint.sdc
+
+# Map RAM wrappers to the platform macros
+export VERILOG_DEFINES = -D SHN_ASAP7
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# Map adders with generic cells
+export ADDER_MAP_FILE =
+
+# List the RAM macros
+SHN_RAM_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 \
+                 fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 \
+                 fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(SHN_RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(SHN_RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Time the slow and the fast corner
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2
