@@ -9,7 +9,7 @@ passed=0
 failed=0
 
 # Run the unit tests
-for unit in common csr sf trk; do
+for unit in common csr sf trk ioamo; do
   echo "RUN unit $unit"
   if bash "$here/unit/$unit/run.sh" "$build/unit_$unit" >"$build/unit_$unit.log" 2>&1; then
     echo "PASS unit $unit"

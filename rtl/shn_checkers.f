@@ -8,3 +8,5 @@ rtl/snp/shn_snp_checker.sv
 rtl/dbuf/shn_dbuf_checker.sv
 rtl/mem/shn_mem_checker.sv
 rtl/csr/shn_csr_checker.sv
+rtl/io/shn_io_checker.sv
+rtl/amo/shn_amo_checker.sv

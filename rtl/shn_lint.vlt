@@ -11,6 +11,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/shn_dbr_if.sv" -match "*'rsp_valid'*"
 // Signals kept for the bound checkers
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sf/shn_sf.sv" -match "*'hp4_busy'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sf/shn_sf.sv" -match "*'bank_overflow'*"
-
-// The atomic unit is not built, so the top holds the data buffer's atomic port idle
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/shn_amo_if.sv"

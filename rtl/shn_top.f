@@ -17,6 +17,7 @@ rtl/if/shn_dbctl_if.sv
 rtl/if/shn_fmp_if.sv
 rtl/if/shn_rty_if.sv
 rtl/if/shn_amo_if.sv
+rtl/if/shn_io_if.sv
 rtl/common/shn_ram_1p.sv
 rtl/common/shn_ram_1r1w.sv
 rtl/common/shn_secded_enc.sv
@@ -48,6 +49,9 @@ rtl/snp/shn_snp_collect.sv
 rtl/snp/shn_snp_victim.sv
 rtl/snp/shn_snp.sv
 rtl/dbuf/shn_dbuf.sv
+rtl/io/shn_io.sv
+rtl/amo/shn_amo_alu.sv
+rtl/amo/shn_amo.sv
 rtl/mem/shn_mem_rd.sv
 rtl/mem/shn_mem_wr.sv
 rtl/mem/shn_wbb.sv

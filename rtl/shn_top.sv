@@ -9,10 +9,7 @@ module shn_top
   parameter int unsigned VICTIMS = NUM_VIC,
   parameter int unsigned READ_IDS = AXI_READ_IDS,
   parameter int unsigned WRITE_IDS = AXI_WRITE_IDS,
-  // The I/O unit that takes the stream count is not built yet
-  /* verilator lint_off UNUSEDPARAM */
   parameter int unsigned STREAMS = NUM_STREAMS
-  /* verilator lint_on UNUSEDPARAM */
 ) (
   input  logic                      clk,
   input  logic                      rst_n,
@@ -129,6 +126,7 @@ module shn_top
   shn_fmp_if     fmp_bus ();
   shn_rty_if     rty_bus ();
   shn_amo_if     amo_bus ();
+  shn_io_if      io_bus ();
 
   cfg_t    cfg;
 
@@ -153,6 +151,8 @@ module shn_top
   logic [5:0] sf_err_events;
   logic [1:0] fmp_err_events;
   logic [3:0] mem_err_events;
+  logic [0:0] io_err_events;
+  logic [0:0] amo_err_events;
   /* verilator lint_on UNUSEDSIGNAL */
 
   rsp_out_flit_t rsp_out_flit_struct;
@@ -207,6 +207,8 @@ module shn_top
     .dbr            (out_read_bus),
     .dbctl          (dbctl_bus),
     .rty            (rty_bus),
+    .io             (io_bus),
+    .amo            (amo_bus),
     .rsp_out_valid  (rsp_out_valid),
     .rsp_out_flit   (rsp_out_flit_struct),
     .rsp_out_crd_rtn(rsp_out_crd_rtn),
@@ -273,17 +275,6 @@ module shn_top
     .err_events (snp_err_events)
   );
 
-  // Hold the atomic port idle until the atomic unit is built
-  assign amo_bus.claim     = 1'b0;
-  assign amo_bus.rd_valid  = 1'b0;
-  assign amo_bus.rd_line   = '0;
-  assign amo_bus.rd_beat   = 1'b0;
-  assign amo_bus.wr_valid  = 1'b0;
-  assign amo_bus.wr_line   = '0;
-  assign amo_bus.wr_beat   = 1'b0;
-  assign amo_bus.wr_data   = '0;
-  assign amo_bus.wr_poison = '0;
-
   // Data buffer
   shn_dbuf u_dbuf (
     .clk       (clk),
@@ -295,6 +286,29 @@ module shn_top
     .mem_rd    (mem_read_bus),
     .amo       (amo_bus),
     .err_events(dbuf_err_events)
+  );
+
+  // I/O write streams
+  shn_io #(
+    .TRACKERS(TRACKERS),
+    .STREAMS (STREAMS)
+  ) u_io (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .io        (io_bus),
+    .datin     (datin_bus),
+    .err_events(io_err_events)
+  );
+
+  // Atomics
+  shn_amo #(
+    .TRACKERS(TRACKERS)
+  ) u_amo (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .datin     (datin_bus),
+    .amo       (amo_bus),
+    .err_events(amo_err_events)
   );
 
   // Memory master
@@ -361,7 +375,7 @@ module shn_top
     .EVENTS(6),
     .CODES ({4'd11, 4'd13, 4'd14, 4'd13, 4'd11, 4'd12})
   ) u_trk_errors (
-    .events   (trk_err_events),
+    .events   (trk_err_events | {2'b00, io_err_events[0] || amo_err_events[0], 3'b000}),
     .event_out(errors[1])
   );
 

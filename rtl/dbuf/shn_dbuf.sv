@@ -63,7 +63,7 @@ module shn_dbuf
   logic                                        out_blocked;
   logic                                        mem_blocked;
   logic                                        amo_blocked;
-  logic                                        amo_write    [BEATS_PER_LINE];
+  logic                                        amo_write        [BEATS_PER_LINE];
 
   // Merge stage per bank
   logic                                        merge_active     [BEATS_PER_LINE];
@@ -384,13 +384,13 @@ module shn_dbuf
 
   // Return read data
   assign out_rd.rsp_valid = out_pending;
-  assign out_rd.rsp_data  = bank_data[out_beat];
-  assign out_rd.rsp_err   = out_pending && bank_double[out_beat] != '0;
+  assign out_rd.rsp_data = bank_data[out_beat];
+  assign out_rd.rsp_err = out_pending && bank_double[out_beat] != '0;
   assign mem_rd.rsp_valid = mem_pending;
-  assign mem_rd.rsp_data  = bank_data[mem_beat];
-  assign mem_rd.rsp_err   = mem_pending && bank_double[mem_beat] != '0;
-  assign amo.rd_rsp_valid  = amo_pending;
-  assign amo.rd_rsp_data   = bank_data[amo_beat];
+  assign mem_rd.rsp_data = bank_data[mem_beat];
+  assign mem_rd.rsp_err = mem_pending && bank_double[mem_beat] != '0;
+  assign amo.rd_rsp_valid = amo_pending;
+  assign amo.rd_rsp_data = bank_data[amo_beat];
   assign amo.rd_rsp_double = amo_pending ? bank_double[amo_beat] : '0;
 
   // Report errors

@@ -37,6 +37,10 @@ module shn_trk
     // Retry engine
     shn_rty_if.trk rty,
 
+    // I/O write streams and atomics
+    shn_io_if.trk  io,
+    shn_amo_if.trk amo,
+
     // RSP out channel
     output logic          rsp_out_valid,
     output rsp_out_flit_t rsp_out_flit,
@@ -61,7 +65,6 @@ module shn_trk
   // Tracker fields
   logic          [   TRACKERS-1:0][AGENT_W-1:0] trk_agent;
   logic          [   TRACKERS-1:0][  TXN_W-1:0] trk_txn;
-  logic          [   TRACKERS-1:0]              trk_qos;
   logic          [   TRACKERS-1:0][ PART_W-1:0] trk_part;
   req_op_e       [   TRACKERS-1:0]              trk_opcode;
   logic          [   TRACKERS-1:0][ LINE_W-1:0] trk_line;
@@ -83,6 +86,12 @@ module shn_trk
   grant_e        [   TRACKERS-1:0]              dat_state;
   logic          [   TRACKERS-1:0]              dat_err;
   logic          [   TRACKERS-1:0]              mwr_request;
+  logic          [   TRACKERS-1:0]              rsp_err;
+  logic          [   TRACKERS-1:0]              dat_single;
+  logic                                         exec_valid;
+  logic          [TRK_INDEX_W-1:0]              exec_trk;
+  logic                                         old_read;
+  logic          [TRK_INDEX_W-1:0]              old_read_trk;
   logic                                         rsp_taken;
   logic          [TRK_INDEX_W-1:0]              rsp_taken_trk;
   logic                                         dat_taken;
@@ -221,13 +230,11 @@ module shn_trk
     if (!rst_n) begin
       trk_agent  <= '0;
       trk_txn    <= '0;
-      trk_qos    <= '0;
       trk_part   <= '0;
       trk_opcode <= '{default: REQ_RD_SHARED};
     end else if (admitted) begin
       trk_agent[alloc_trk]  <= req.flit.src;
       trk_txn[alloc_trk]    <= req.flit.txn;
-      trk_qos[alloc_trk]    <= req.flit.qos;
       trk_part[alloc_trk]   <= cfg.agent_part[req.flit.src];
       trk_opcode[alloc_trk] <= req.flit.opcode;
     end
@@ -253,6 +260,32 @@ module shn_trk
       look.look.txn    = req.flit.txn;
       look.look.part   = cfg.agent_part[req.flit.src];
     end
+  end
+
+  // Record I/O writes in their stream and atomics in the operand store
+  always_comb begin
+    io.admit                         = admitted
+                                       && ((req.flit.opcode == REQ_WR_FULL)
+                                           || (req.flit.opcode == REQ_WR_PARTIAL));
+    io.admit_full = req.flit.opcode == REQ_WR_FULL;
+    io.admit_trk = '0;
+    io.admit_trk[TRK_INDEX_W-1:0] = alloc_trk;
+    io.admit_stream = req.flit.stream;
+    io.release_valid = end_valid;
+    io.release_trk = '0;
+    io.release_trk[TRK_INDEX_W-1:0] = end_trk;
+    amo.admit = admitted;
+    amo.admit_atomic = req.flit.opcode == REQ_ATOMIC;
+    amo.admit_trk = '0;
+    amo.admit_trk[TRK_INDEX_W-1:0] = alloc_trk;
+    amo.admit_op = req.flit.amo;
+    amo.admit_offset = req.flit.addr[LINE_OFFSET_W-1:0];
+    amo.exec = exec_valid;
+    amo.exec_trk = '0;
+    amo.exec_trk[TRK_INDEX_W-1:0] = exec_trk;
+    amo.old_read = old_read;
+    amo.old_read_trk = '0;
+    amo.old_read_trk[TRK_INDEX_W-1:0] = old_read_trk;
   end
 
   // Clear the data buffer byte mask of a new tracker
@@ -320,6 +353,7 @@ module shn_trk
       .alloc           (admitted),
       .alloc_trk       (alloc_trk),
       .alloc_chained   (chained),
+      .alloc_opcode    (req.flit.opcode),
       .reenter         (take_old),
       .wake            (wake),
       .free            (free),
@@ -335,6 +369,7 @@ module shn_trk
       .fill_err        (mrd.done_err),
       .snoop_done      (snpdone.valid),
       .snoop_trk       (snpdone.tracker[TRK_INDEX_W-1:0]),
+      .snoop_data      (snpdone.data),
       .comp_ack        (ack_valid && ack_in_range),
       .comp_ack_trk    (ack_trk),
       .write_beat      (write_valid && write_in_range),
@@ -342,6 +377,14 @@ module shn_trk
       .write_beat_index(datin.flit.beat),
       .mwr_done        (mwr_done_valid),
       .mwr_done_trk    (mwr.done_htid[TRK_INDEX_W-1:0]),
+      .mwr_err         (mwr.done_err),
+      .ordered         (io.ordered[TRACKERS-1:0]),
+      .exec_valid      (exec_valid),
+      .exec_trk        (exec_trk),
+      .exec_ready      (amo.exec_ready),
+      .exec_done       (amo.done),
+      .exec_done_trk   (amo.done_trk[TRK_INDEX_W-1:0]),
+      .exec_err        (amo.done_err),
       .rsp_taken       (rsp_taken),
       .rsp_taken_trk   (rsp_taken_trk),
       .dat_taken       (dat_taken),
@@ -353,9 +396,11 @@ module shn_trk
       .rsp_request     (rsp_request),
       .rsp_opcode      (rsp_opcode),
       .rsp_state       (rsp_state),
+      .rsp_err         (rsp_err),
       .dat_request     (dat_request),
       .dat_state       (dat_state),
       .dat_err         (dat_err),
+      .dat_single      (dat_single),
       .mwr_request     (mwr_request),
       .swept           (swept),
       .end_valid       (end_valid),
@@ -379,16 +424,17 @@ module shn_trk
       .grant_space    (grant_space),
       .trk_agent      (trk_agent),
       .trk_txn        (trk_txn),
-      .trk_qos        (trk_qos),
       .trk_line       (trk_line),
       .rsp_request    (rsp_request),
       .rsp_opcode     (rsp_opcode),
       .rsp_state      (rsp_state),
+      .rsp_err        (rsp_err),
       .rsp_taken      (rsp_taken),
       .rsp_taken_trk  (rsp_taken_trk),
       .dat_request    (dat_request),
       .dat_state      (dat_state),
       .dat_err        (dat_err),
+      .dat_single     (dat_single),
       .dat_taken      (dat_taken),
       .dat_taken_trk  (dat_taken_trk),
       .dat_sent       (dat_sent),
@@ -397,6 +443,10 @@ module shn_trk
       .mwr_taken      (mwr_taken),
       .mwr_taken_trk  (mwr_taken_trk),
       .dbr            (dbr),
+      .old_read       (old_read),
+      .old_read_trk   (old_read_trk),
+      .old_data       (amo.old_data),
+      .old_beat       (amo.old_beat),
       .mwr_valid      (mwr.valid),
       .mwr_ready      (mwr.ready),
       .mwr_htid       (mwr.htid),

@@ -7,8 +7,9 @@ module shn_trk_entry
     input logic rst_n,
 
     // Admission and pipeline entry
-    input logic alloc,
-    input logic alloc_chained,
+    input logic    alloc,
+    input logic    alloc_chained,
+    input req_op_e alloc_opcode,
     input logic reenter,
     input logic wake,
 
@@ -31,10 +32,18 @@ module shn_trk_entry
     input logic fill,
     input logic fill_err,
     input logic snoop_done,
+    input logic snoop_data,
     input logic comp_ack,
     input logic write_beat,
     input logic write_beat_index,
     input logic mwr_done,
+    input logic mwr_err,
+
+    // Stream order and atomic execution
+    input logic ordered,
+    input logic exec_taken,
+    input logic exec_done,
+    input logic exec_err,
 
     // Scheduler feedback
     input logic rsp_taken,
@@ -51,10 +60,13 @@ module shn_trk_entry
     output logic        rsp_request,
     output rsp_out_op_e rsp_opcode,
     output grant_e      rsp_state,
+    output logic        rsp_err,
     output logic        dat_request,
     output grant_e      dat_state,
     output logic        dat_err,
+    output logic        dat_single,
     output logic        mwr_request,
+    output logic        exec_request,
 
     // Protocol and sequencing errors
     output logic ack_error,
@@ -92,6 +104,16 @@ module shn_trk_entry
   logic                              mwr_loaded;
   logic                              mwr_finished;
   logic                              swept_flag;
+  logic                              early;
+  logic                              merge_needed;
+  logic                              single_beat;
+  logic                              grant_sent;
+  logic                              final_sent;
+  logic                              snoop_data_seen;
+  logic                              mwr_err_flag;
+  logic                              exec_loaded;
+  logic                              exec_finished;
+  logic                              exec_err_flag;
 
   logic                              active;
   logic                              need_snoop;
@@ -103,8 +125,20 @@ module shn_trk_entry
   logic                              snoop_window;
   logic                              mwr_window;
   logic                              complete;
+  logic                              early_grant_due;
+  logic                              rsp_finished;
+  logic                              line_ready;
+  logic                              beats_complete;
+  logic                              exec_window;
 
   assign active = state == TS_ACTIVE;
+
+  // Grant I/O write data and atomic operands from admission on
+  assign early_grant_due = early && !grant_sent && (state != TS_FREE);
+
+  // Decide when the line is final in the data buffer
+  assign line_ready = (!need_snoop || snoop_seen) && (!merge_needed || fill_done || snoop_data_seen);
+  assign beats_complete = single_beat ? (|beats_seen) : (&beats_seen);
 
   // Decode what the action still needs
   assign need_snoop = snooped || (kind == ACT_READ_FWD);
@@ -135,10 +169,24 @@ module shn_trk_entry
         rsp_gate  = snoop_seen;
         rsp_state = ST_M;
       end
+      ACT_WRITE: begin
+        need_rsp = 1'b1;
+        if (!rsp_sent) begin
+          rsp_opcode = RSPO_ORDER_ACK;
+          rsp_gate   = !need_snoop || snoop_seen;
+        end else begin
+          rsp_opcode = RSPO_WRITE_COMP;
+          rsp_gate   = mwr_finished && ordered;
+        end
+      end
       default: begin
       end
     endcase
+    if (early_grant_due) begin
+      rsp_opcode = RSPO_DBUF_GRANT;
+    end
   end
+  assign rsp_finished = (kind == ACT_WRITE) ? final_sent : rsp_sent;
 
   // Open the windows for inbound events
   always_comb begin
@@ -149,11 +197,16 @@ module shn_trk_entry
       default:      ack_window = 1'b0;
     endcase
   end
-  assign write_window = active && (kind == ACT_WRITE_BACK) && rsp_sent
-                        && !beats_seen[write_beat_index];
-  assign fill_window = !fill_done && ((state == TS_PIPE) || (active && (kind == ACT_READ_MEM)));
+  assign write_window = (active && (kind == ACT_WRITE_BACK) && rsp_sent
+                         && !beats_seen[write_beat_index])
+                        || (early && grant_sent && (state != TS_FREE) && !beats_seen[write_beat_index]
+                            && !(single_beat && (|beats_seen)));
+  assign fill_window = !fill_done
+                       && ((state == TS_PIPE) || (active && ((kind == ACT_READ_MEM) || merge_needed)));
   assign snoop_window = active && need_snoop && !snoop_seen;
-  assign mwr_window = active && (kind == ACT_WRITE_BACK) && mwr_loaded && !mwr_finished;
+  assign mwr_window = active && ((kind == ACT_WRITE_BACK) || (kind == ACT_WRITE) || (kind == ACT_ATOMIC))
+                      && mwr_loaded && !mwr_finished;
+  assign exec_window = active && (kind == ACT_ATOMIC) && exec_loaded && !exec_finished;
 
   // Decide completion
   always_comb begin
@@ -164,6 +217,8 @@ module shn_trk_entry
       ACT_WRITE_BACK: complete = mwr_finished;
       ACT_STALE:      complete = rsp_sent;
       ACT_EVICT:      complete = rsp_sent;
+      ACT_WRITE:      complete = final_sent;
+      ACT_ATOMIC:     complete = mwr_finished && dat_done;
       default:        complete = 1'b1;
     endcase
   end
@@ -173,20 +228,28 @@ module shn_trk_entry
   assign ready = state == TS_READY;
   assign done = state == TS_DONE;
   assign swept = swept_flag;
-  assign rsp_request = active && need_rsp && rsp_gate && !rsp_sent;
-  assign dat_request = active && (kind == ACT_READ_MEM) && fill_done
-                       && (!need_snoop || snoop_seen) && !dat_loaded;
+  assign rsp_request = early_grant_due || (active && need_rsp && rsp_gate && !rsp_finished);
+  assign rsp_err = !early_grant_due && (kind == ACT_WRITE) && rsp_sent
+                   && (mwr_err_flag || fill_error_flag);
+  assign dat_request = active && !dat_loaded
+                       && (((kind == ACT_READ_MEM) && fill_done && (!need_snoop || snoop_seen))
+                           || ((kind == ACT_ATOMIC) && exec_finished));
   assign dat_state = grant;
-  assign dat_err = fill_error_flag;
-  assign mwr_request = active && (kind == ACT_WRITE_BACK) && (&beats_seen) && !mwr_loaded;
+  assign dat_err = fill_error_flag || exec_err_flag;
+  assign dat_single = single_beat;
+  assign mwr_request = active && !mwr_loaded
+                       && (((kind == ACT_WRITE_BACK) && (&beats_seen))
+                           || ((kind == ACT_WRITE) && beats_complete && line_ready)
+                           || ((kind == ACT_ATOMIC) && exec_finished));
+  assign exec_request = active && (kind == ACT_ATOMIC) && beats_complete && line_ready
+                        && !exec_loaded;
 
   // Flag events that arrive outside their window
   assign ack_error = comp_ack && !(active && ack_window && !ack_seen);
   assign write_error = write_beat && !write_window;
   assign event_error  = (fill && !fill_window) || (snoop_done && !snoop_window)
-                        || (mwr_done && !mwr_window);
-  assign action_error = act_valid
-                        && ((state != TS_PIPE) || (act.kind == ACT_WRITE) || (act.kind == ACT_ATOMIC));
+                        || (mwr_done && !mwr_window) || (exec_done && !exec_window);
+  assign action_error = act_valid && (state != TS_PIPE);
 
   // Advance the entry
   always_ff @(posedge clk) begin
@@ -208,6 +271,16 @@ module shn_trk_entry
       mwr_loaded      <= 1'b0;
       mwr_finished    <= 1'b0;
       swept_flag      <= 1'b0;
+      early           <= 1'b0;
+      merge_needed    <= 1'b0;
+      single_beat     <= 1'b0;
+      grant_sent      <= 1'b0;
+      final_sent      <= 1'b0;
+      snoop_data_seen <= 1'b0;
+      mwr_err_flag    <= 1'b0;
+      exec_loaded     <= 1'b0;
+      exec_finished   <= 1'b0;
+      exec_err_flag   <= 1'b0;
     end else begin
       // Record inbound events inside their windows
       if (fill && fill_window) begin
@@ -215,7 +288,8 @@ module shn_trk_entry
         fill_error_flag <= fill_err;
       end
       if (snoop_done && snoop_window) begin
-        snoop_seen <= 1'b1;
+        snoop_seen      <= 1'b1;
+        snoop_data_seen <= snoop_data;
       end
       if (comp_ack && !ack_error) begin
         ack_seen <= 1'b1;
@@ -225,11 +299,25 @@ module shn_trk_entry
       end
       if (mwr_done && mwr_window) begin
         mwr_finished <= 1'b1;
+        mwr_err_flag <= mwr_err;
+      end
+      if (exec_done && exec_window) begin
+        exec_finished <= 1'b1;
+        exec_err_flag <= exec_err;
       end
 
       // Record scheduler progress
       if (rsp_taken) begin
-        rsp_sent <= 1'b1;
+        if (early_grant_due) begin
+          grant_sent <= 1'b1;
+        end else if ((kind == ACT_WRITE) && rsp_sent) begin
+          final_sent <= 1'b1;
+        end else begin
+          rsp_sent <= 1'b1;
+        end
+      end
+      if (exec_taken) begin
+        exec_loaded <= 1'b1;
       end
       if (dat_taken) begin
         dat_loaded <= 1'b1;
@@ -244,9 +332,15 @@ module shn_trk_entry
       case (state)
         TS_FREE: begin
           if (alloc) begin
-            state      <= alloc_chained ? TS_CHAIN : TS_PIPE;
+            state <= alloc_chained ? TS_CHAIN : TS_PIPE;
             swept_flag <= 1'b0;
-            fill_done  <= 1'b0;
+            fill_done <= 1'b0;
+            beats_seen <= '0;
+            grant_sent <= 1'b0;
+            early        <= (alloc_opcode == REQ_WR_FULL) || (alloc_opcode == REQ_WR_PARTIAL)
+                            || (alloc_opcode == REQ_ATOMIC);
+            merge_needed <= (alloc_opcode == REQ_WR_PARTIAL) || (alloc_opcode == REQ_ATOMIC);
+            single_beat <= alloc_opcode == REQ_ATOMIC;
           end
         end
         TS_CHAIN: begin
@@ -262,18 +356,26 @@ module shn_trk_entry
         end
         TS_PIPE: begin
           if (act_valid) begin
-            kind         <= act.kind;
-            grant        <= act.grant;
-            snooped      <= act.snooped;
-            fwd_unique   <= act.fwd_unique;
-            snoop_seen   <= 1'b0;
-            ack_seen     <= 1'b0;
-            rsp_sent     <= 1'b0;
-            dat_loaded   <= 1'b0;
-            dat_done     <= 1'b0;
-            beats_seen   <= '0;
-            mwr_loaded   <= 1'b0;
-            mwr_finished <= 1'b0;
+            kind       <= act.kind;
+            grant      <= act.grant;
+            snooped    <= act.snooped;
+            fwd_unique <= act.fwd_unique;
+            snoop_seen <= 1'b0;
+            ack_seen   <= 1'b0;
+            rsp_sent   <= 1'b0;
+            dat_loaded <= 1'b0;
+            dat_done   <= 1'b0;
+            if (!early) begin
+              beats_seen <= '0;
+            end
+            mwr_loaded      <= 1'b0;
+            mwr_finished    <= 1'b0;
+            final_sent      <= 1'b0;
+            snoop_data_seen <= 1'b0;
+            mwr_err_flag    <= 1'b0;
+            exec_loaded     <= 1'b0;
+            exec_finished   <= 1'b0;
+            exec_err_flag   <= 1'b0;
             if (act.kind != ACT_REPLAY) begin
               state <= TS_ACTIVE;
             end else begin

@@ -22,13 +22,13 @@ module shn_trk_out
     // Tracker fields
     input logic [TRACKERS-1:0][AGENT_W-1:0] trk_agent,
     input logic [TRACKERS-1:0][  TXN_W-1:0] trk_txn,
-    input logic [TRACKERS-1:0]              trk_qos,
     input logic [TRACKERS-1:0][ LINE_W-1:0] trk_line,
 
     // Tracker responses
     input  logic        [   TRACKERS-1:0] rsp_request,
     input  rsp_out_op_e [   TRACKERS-1:0] rsp_opcode,
     input  grant_e      [   TRACKERS-1:0] rsp_state,
+    input  logic        [   TRACKERS-1:0] rsp_err,
     output logic                          rsp_taken,
     output logic        [TRK_INDEX_W-1:0] rsp_taken_trk,
 
@@ -36,6 +36,7 @@ module shn_trk_out
     input  logic   [   TRACKERS-1:0] dat_request,
     input  grant_e [   TRACKERS-1:0] dat_state,
     input  logic   [   TRACKERS-1:0] dat_err,
+    input  logic   [   TRACKERS-1:0] dat_single,
     output logic                     dat_taken,
     output logic   [TRK_INDEX_W-1:0] dat_taken_trk,
     output logic                     dat_sent,
@@ -48,6 +49,12 @@ module shn_trk_out
 
     // Data buffer read port
     shn_dbr_if.user dbr,
+
+    // Atomic old value, one cycle after the read
+    output logic                   old_read,
+    output logic [TRK_INDEX_W-1:0] old_read_trk,
+    input  logic [     BEAT_W-1:0] old_data,
+    input  logic                   old_beat,
 
     // Memory write request
     output logic              mwr_valid,
@@ -171,7 +178,7 @@ module shn_trk_out
     tracker_flit.txn    = trk_txn[rsp_trk];
     tracker_flit.htid   = HTID_W'(rsp_trk);
     tracker_flit.state  = rsp_state[rsp_trk];
-    tracker_flit.qos    = trk_qos[rsp_trk];
+    tracker_flit.err    = rsp_err[rsp_trk];
   end
 
   assign rsp_next = source_grant[SOURCE_QUEUE] ? queue[queue_head] : tracker_flit;
@@ -196,6 +203,9 @@ module shn_trk_out
   logic                            job_valid;
   logic          [TRK_INDEX_W-1:0] job_trk;
   logic                            job_beat;
+  logic                            job_single;
+  logic                            job_last;
+  logic                            read_single;
   logic          [   TRACKERS-1:0] dat_pick;
   logic                            dat_pick_valid;
   logic                            dat_issue;
@@ -221,25 +231,31 @@ module shn_trk_out
   assign dat_issue     = dbr.valid && dbr.ready;
 
   // Load the next line as the last beat issues
-  assign job_load      = dat_pick_valid && (!job_valid || (dat_issue && job_beat));
+  // An atomic answer is one beat, whose data and beat number come from the operand store.
+  assign job_last      = job_beat || job_single;
+  assign job_load      = dat_pick_valid && (!job_valid || (dat_issue && job_last));
   assign dat_taken     = job_load;
   assign dat_taken_trk = encode(dat_pick);
-  assign dat_sent      = dat_issue && job_beat;
+  assign dat_sent      = dat_issue && job_last;
   assign dat_sent_trk  = job_trk;
+  assign old_read      = dat_issue && job_single;
+  assign old_read_trk  = job_trk;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       job_valid   <= 1'b0;
       job_trk     <= '0;
       job_beat    <= 1'b0;
+      job_single  <= 1'b0;
       dat_credits <= DAT_CREDIT_W'(DAT_OUT_CREDITS);
     end else begin
       if (job_load) begin
-        job_valid <= 1'b1;
-        job_trk   <= dat_taken_trk;
-        job_beat  <= 1'b0;
+        job_valid  <= 1'b1;
+        job_trk    <= dat_taken_trk;
+        job_beat   <= 1'b0;
+        job_single <= dat_single[dat_taken_trk];
       end else if (dat_issue) begin
-        job_valid <= !job_beat;
+        job_valid <= !job_last;
         job_beat  <= 1'b1;
       end
       dat_credits <= dat_credits - DAT_CREDIT_W'(dat_issue) + DAT_CREDIT_W'(dat_out_crd_rtn);
@@ -249,10 +265,12 @@ module shn_trk_out
   // Carry the flit fields beside the buffer read
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_valid <= 1'b0;
-      read_flit  <= '0;
+      read_valid  <= 1'b0;
+      read_flit   <= '0;
+      read_single <= 1'b0;
     end else begin
-      read_valid <= dat_issue;
+      read_valid  <= dat_issue;
+      read_single <= dat_issue && job_single;
       if (dat_issue) begin
         read_flit       <= '0;
         read_flit.dst   <= trk_agent[job_trk];
@@ -272,7 +290,11 @@ module shn_trk_out
       dat_out_flit  <= '0;
     end else begin
       dat_out_valid <= read_valid;
-      if (read_valid) begin
+      if (read_valid && read_single) begin
+        dat_out_flit      <= read_flit;
+        dat_out_flit.beat <= old_beat;
+        dat_out_flit.data <= old_data;
+      end else if (read_valid) begin
         dat_out_flit      <= read_flit;
         dat_out_flit.err  <= read_flit.err || dbr.rsp_err;
         dat_out_flit.data <= dbr.rsp_data;

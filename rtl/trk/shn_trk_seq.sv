@@ -10,14 +10,15 @@ module shn_trk_seq
     input logic rst_n,
 
     // Admission and pipeline entry
-    input  logic                   alloc,
-    input  logic [TRK_INDEX_W-1:0] alloc_trk,
-    input  logic                   alloc_chained,
-    input  logic                   reenter,
-    input  logic [   TRACKERS-1:0] wake,
-    output logic [   TRACKERS-1:0] free,
-    output logic                   ready_valid,
-    output logic [TRK_INDEX_W-1:0] ready_trk,
+    input  logic                      alloc,
+    input  logic    [TRK_INDEX_W-1:0] alloc_trk,
+    input  logic                      alloc_chained,
+    input  req_op_e                   alloc_opcode,
+    input  logic                      reenter,
+    input  logic    [   TRACKERS-1:0] wake,
+    output logic    [   TRACKERS-1:0] free,
+    output logic                      ready_valid,
+    output logic    [TRK_INDEX_W-1:0] ready_trk,
 
     // Action record
     input logic act_valid,
@@ -34,6 +35,7 @@ module shn_trk_seq
     input logic                   fill_err,
     input logic                   snoop_done,
     input logic [TRK_INDEX_W-1:0] snoop_trk,
+    input logic                   snoop_data,
     input logic                   comp_ack,
     input logic [TRK_INDEX_W-1:0] comp_ack_trk,
     input logic                   write_beat,
@@ -41,6 +43,16 @@ module shn_trk_seq
     input logic                   write_beat_index,
     input logic                   mwr_done,
     input logic [TRK_INDEX_W-1:0] mwr_done_trk,
+    input logic                   mwr_err,
+
+    // Stream order and atomic execution
+    input  logic [   TRACKERS-1:0] ordered,
+    output logic                   exec_valid,
+    output logic [TRK_INDEX_W-1:0] exec_trk,
+    input  logic                   exec_ready,
+    input  logic                   exec_done,
+    input  logic [TRK_INDEX_W-1:0] exec_done_trk,
+    input  logic                   exec_err,
 
     // Scheduler feedback
     input logic                   rsp_taken,
@@ -56,9 +68,11 @@ module shn_trk_seq
     output logic        [TRACKERS-1:0] rsp_request,
     output rsp_out_op_e [TRACKERS-1:0] rsp_opcode,
     output grant_e      [TRACKERS-1:0] rsp_state,
+    output logic        [TRACKERS-1:0] rsp_err,
     output logic        [TRACKERS-1:0] dat_request,
     output grant_e      [TRACKERS-1:0] dat_state,
     output logic        [TRACKERS-1:0] dat_err,
+    output logic        [TRACKERS-1:0] dat_single,
     output logic        [TRACKERS-1:0] mwr_request,
     output logic        [TRACKERS-1:0] swept,
 
@@ -83,6 +97,8 @@ module shn_trk_seq
   logic [TRACKERS-1:0] entry_write_error;
   logic [TRACKERS-1:0] entry_event_error;
   logic [TRACKERS-1:0] entry_action_error;
+  logic [TRACKERS-1:0] exec_request;
+  logic [TRACKERS-1:0] exec_pick;
   logic [  RECENT-2:0] end_history;
   logic [  RECENT-2:0] vic_history;
   logic                end_recent;
@@ -126,6 +142,19 @@ module shn_trk_seq
   );
   assign end_trk = encode(end_pick);
 
+  // Pick the next atomic to execute
+  shn_rr_arb #(
+      .N(TRACKERS)
+  ) u_exec_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (exec_request),
+      .advance    (exec_valid && exec_ready),
+      .grant      (exec_pick),
+      .grant_valid(exec_valid)
+  );
+  assign exec_trk = encode(exec_pick);
+
   // Remember ends and victim releases that a replayed lookup may have missed
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -146,6 +175,7 @@ module shn_trk_seq
         .rst_n           (rst_n),
         .alloc           (alloc && (alloc_trk == TRK_INDEX_W'(trk))),
         .alloc_chained   (alloc_chained),
+        .alloc_opcode    (alloc_opcode),
         .reenter         (reenter && (ready_trk == TRK_INDEX_W'(trk))),
         .wake            (wake[trk]),
         .act_valid       (act_valid && (act.trk[TRK_INDEX_W-1:0] == TRK_INDEX_W'(trk))),
@@ -159,10 +189,16 @@ module shn_trk_seq
         .fill            (fill && (fill_trk == TRK_INDEX_W'(trk))),
         .fill_err        (fill_err),
         .snoop_done      (snoop_done && (snoop_trk == TRK_INDEX_W'(trk))),
+        .snoop_data      (snoop_data),
         .comp_ack        (comp_ack && (comp_ack_trk == TRK_INDEX_W'(trk))),
         .write_beat      (write_beat && (write_trk == TRK_INDEX_W'(trk))),
         .write_beat_index(write_beat_index),
         .mwr_done        (mwr_done && (mwr_done_trk == TRK_INDEX_W'(trk))),
+        .mwr_err         (mwr_err),
+        .ordered         (ordered[trk]),
+        .exec_taken      (exec_valid && exec_ready && (exec_trk == TRK_INDEX_W'(trk))),
+        .exec_done       (exec_done && (exec_done_trk == TRK_INDEX_W'(trk))),
+        .exec_err        (exec_err),
         .rsp_taken       (rsp_taken && (rsp_taken_trk == TRK_INDEX_W'(trk))),
         .dat_taken       (dat_taken && (dat_taken_trk == TRK_INDEX_W'(trk))),
         .dat_sent        (dat_sent && (dat_sent_trk == TRK_INDEX_W'(trk))),
@@ -175,10 +211,13 @@ module shn_trk_seq
         .rsp_request     (rsp_request[trk]),
         .rsp_opcode      (rsp_opcode[trk]),
         .rsp_state       (rsp_state[trk]),
+        .rsp_err         (rsp_err[trk]),
         .dat_request     (dat_request[trk]),
         .dat_state       (dat_state[trk]),
         .dat_err         (dat_err[trk]),
+        .dat_single      (dat_single[trk]),
         .mwr_request     (mwr_request[trk]),
+        .exec_request    (exec_request[trk]),
         .ack_error       (entry_ack_error[trk]),
         .write_error     (entry_write_error[trk]),
         .event_error     (entry_event_error[trk]),

@@ -60,6 +60,17 @@ module shn_trk_tb;
   shn_dbr_if dbr ();
   shn_dbctl_if dbctl ();
   shn_rty_if rty ();
+  shn_io_if io ();
+  shn_amo_if amo ();
+
+  // The unit test sends no I/O writes or atomics
+  assign io.ordered = '1;
+  assign amo.exec_ready = 1'b0;
+  assign amo.done = 1'b0;
+  assign amo.done_trk = '0;
+  assign amo.done_err = 1'b0;
+  assign amo.old_data = '0;
+  assign amo.old_beat = 1'b0;
 
   logic                rsp_out_valid;
   rsp_out_flit_t       rsp_out_flit;
@@ -89,6 +100,8 @@ module shn_trk_tb;
       .dbr            (dbr),
       .dbctl          (dbctl),
       .rty            (rty),
+      .io             (io),
+      .amo            (amo),
       .rsp_out_valid  (rsp_out_valid),
       .rsp_out_flit   (rsp_out_flit),
       .rsp_out_crd_rtn(rsp_out_crd_rtn),

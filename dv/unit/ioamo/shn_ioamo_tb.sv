@@ -1,0 +1,793 @@
+// I/O write and atomic unit testbench
+
+module shn_ioamo_tb;
+  import shn_pkg::*;
+
+  localparam int unsigned TRACKERS = NUM_TRK;
+  localparam int unsigned LINE_BITS = 512;
+  localparam int unsigned HP_DEPTH = 3;
+
+  logic clk;
+  logic rst_n;
+  cfg_t cfg;
+
+  shn_req_if req ();
+  shn_look_if look ();
+  shn_busy_if busy ();
+  shn_act_if act ();
+  shn_vic_if vic ();
+  shn_snpdone_if snpdone ();
+  shn_mrd_if mrd ();
+  shn_mwr_if mwr ();
+  shn_rspin_if rspin ();
+  shn_datin_if datin ();
+  shn_dbr_if out_rd ();
+  shn_dbr_if mem_rd ();
+  shn_dbw_if fill ();
+  shn_dbctl_if dbctl ();
+  shn_rty_if rty ();
+  shn_io_if io ();
+  shn_amo_if amo ();
+
+  logic rsp_out_valid;
+  rsp_out_flit_t rsp_out_flit;
+  logic rsp_out_crd_rtn;
+  logic dat_out_valid;
+  dat_out_flit_t dat_out_flit;
+  logic dat_out_crd_rtn;
+  logic [5:0] trk_err_events;
+  logic [2:0] dbuf_err_events;
+  logic [0:0] io_err_events;
+  logic [0:0] amo_err_events;
+
+  shn_trk #(
+      .TRACKERS(TRACKERS)
+  ) u_trk (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .req            (req),
+      .look           (look),
+      .busy           (busy),
+      .act            (act),
+      .vic            (vic),
+      .snpdone        (snpdone),
+      .mrd            (mrd),
+      .mwr            (mwr),
+      .rspin          (rspin),
+      .datin          (datin),
+      .dbr            (out_rd),
+      .dbctl          (dbctl),
+      .rty            (rty),
+      .io             (io),
+      .amo            (amo),
+      .rsp_out_valid  (rsp_out_valid),
+      .rsp_out_flit   (rsp_out_flit),
+      .rsp_out_crd_rtn(rsp_out_crd_rtn),
+      .dat_out_valid  (dat_out_valid),
+      .dat_out_flit   (dat_out_flit),
+      .dat_out_crd_rtn(dat_out_crd_rtn),
+      .err_events     (trk_err_events)
+  );
+
+  shn_dbuf u_dbuf (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .datin     (datin),
+      .fill      (fill),
+      .dbctl     (dbctl),
+      .out_rd    (out_rd),
+      .mem_rd    (mem_rd),
+      .amo       (amo),
+      .err_events(dbuf_err_events)
+  );
+
+  shn_io #(
+      .TRACKERS(TRACKERS)
+  ) u_io (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .io        (io),
+      .datin     (datin),
+      .err_events(io_err_events)
+  );
+
+  shn_amo #(
+      .TRACKERS(TRACKERS)
+  ) u_amo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .datin     (datin),
+      .amo       (amo),
+      .err_events(amo_err_events)
+  );
+
+  int unsigned errors;
+  longint cycle;
+
+  task automatic fail(input string text);
+    errors++;
+    $display("ERROR %0d %s", cycle, text);
+  endtask
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Unused channels
+  assign cfg = cfg_default();
+  assign busy.query_set = '0;
+  assign vic.alloc = 1'b0;
+  assign vic.victim = '0;
+  assign vic.done = 1'b0;
+  assign vic.done_vic = '0;
+  assign rty.grant = 1'b0;
+  assign rty.grant_agent = '0;
+  assign rty.grant_qos = 1'b0;
+  assign rspin.valid = 1'b0;
+  assign rspin.flit = '0;
+  assign look.ready = 1'b1;
+  assign out_rd.rsp_valid = 1'b0;
+
+  // Memory and the filter's view of each line
+  logic [LINE_BITS-1:0] memory[logic [LINE_W-1:0]];
+  logic [LINE_BITS-1:0] owner_line[logic [LINE_W-1:0]];
+  bit sharers[logic [LINE_W-1:0]];
+
+  function automatic logic [LINE_BITS-1:0] memory_of(input logic [LINE_W-1:0] line);
+    if (!memory.exists(line)) begin
+      memory[line] = {16{line[31:0] ^ 32'h5a5a_0000}};
+    end
+    return memory[line];
+  endfunction
+
+  // Request driver
+  req_flit_t req_queue[$];
+  logic req_valid = 1'b0;
+  req_flit_t req_head;
+  assign req.valid = req_valid;
+  assign req.flit  = req_head;
+  always @(posedge clk) begin
+    if (req_valid && req.ready) begin
+      void'(req_queue.pop_front());
+    end
+    req_valid <= req_queue.size() != 0;
+    req_head  <= req_queue.size() != 0 ? req_queue[0] : '0;
+  end
+
+  // Inbound data driver
+  dat_in_flit_t dat_queue[$];
+  logic dat_valid = 1'b0;
+  dat_in_flit_t dat_head;
+  assign datin.valid = dat_valid;
+  assign datin.flit = dat_head;
+  assign datin.ready_wbb = 1'b0;
+  always @(posedge clk) begin
+    if (dat_valid && datin.ready_dbuf) begin
+      void'(dat_queue.pop_front());
+    end
+    dat_valid <= dat_queue.size() != 0;
+    dat_head  <= dat_queue.size() != 0 ? dat_queue[0] : '0;
+  end
+
+  // Credits come back the cycle after each flit
+  always @(posedge clk) begin
+    rsp_out_crd_rtn <= rsp_out_valid;
+    dat_out_crd_rtn <= dat_out_valid;
+  end
+
+  // Home pipeline model: one action per lookup, three cycles later
+  typedef struct {
+    logic [TRK_W-1:0] trk;
+    logic [LINE_W-1:0] line;
+    bit owner;
+  } job_t;
+  job_t snoop_jobs[$];
+  job_t fill_jobs[$];
+  logic [HP_DEPTH-2:0] pipe_valid;
+  look_t pipe_look[HP_DEPTH-1];
+  logic act_valid = 1'b0;
+  bit snoop_pending[TRACKERS];
+  act_t act_record;
+  logic [LINE_BITS-1:0] owner_snapshot[TRACKERS];
+  assign act.valid = act_valid;
+  assign act.act = act_record;
+
+  // Decide snoops and memory reads at HP4, then invalidate the entry
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pipe_valid <= '0;
+      act_valid  <= 1'b0;
+    end else begin
+      pipe_valid   <= {pipe_valid[HP_DEPTH-3:0], look.valid};
+      pipe_look[0] <= look.look;
+      for (int stage = 1; stage < HP_DEPTH - 1; stage++) pipe_look[stage] <= pipe_look[stage-1];
+      act_valid <= pipe_valid[HP_DEPTH-2];
+      if (pipe_valid[HP_DEPTH-2]) begin
+        job_t job;
+        look_t hp4;
+        act_t record;
+        hp4 = pipe_look[HP_DEPTH-2];
+        record = '0;
+        record.trk = hp4.trk;
+        record.kind = (hp4.opcode == REQ_ATOMIC) ? ACT_ATOMIC : ACT_WRITE;
+        record.grant = ST_I;
+        record.snooped = owner_line.exists(hp4.line) || sharers.exists(hp4.line);
+        act_record <= record;
+        job.trk = hp4.trk;
+        job.line = hp4.line;
+        job.owner = owner_line.exists(hp4.line) && hp4.opcode != REQ_WR_FULL;
+        if (job.owner) owner_snapshot[hp4.trk] = owner_line[hp4.line];
+        if (record.snooped) begin
+          snoop_jobs.push_back(job);
+          snoop_pending[hp4.trk] = 1'b1;
+        end
+        if (hp4.opcode != REQ_WR_FULL && !owner_line.exists(hp4.line)) fill_jobs.push_back(job);
+        if (owner_line.exists(hp4.line)) owner_line.delete(hp4.line);
+        if (sharers.exists(hp4.line)) sharers.delete(hp4.line);
+      end
+    end
+  end
+
+  // Snoop model: owner data as two snoop beats, then the done
+  always begin
+    job_t job;
+    while (snoop_jobs.size() == 0) @(posedge clk);
+    job = snoop_jobs.pop_front();
+    repeat ($urandom_range(2, 30)) @(posedge clk);
+    if (job.owner) begin
+      for (int beat = 0; beat < 2; beat++) begin
+        dat_in_flit_t flit;
+        flit = '0;
+        flit.src = 5'd3;
+        flit.htid = HTID_W'(job.trk);
+        flit.beat = 1'(beat);
+        flit.kind = DATI_SNOOP;
+        flit.be = '1;
+        flit.data = owner_snapshot[job.trk][beat*BEAT_W+:BEAT_W];
+        dat_queue.push_back(flit);
+      end
+      while (snoop_beats_pending(job.trk)) @(posedge clk);
+      @(posedge clk);
+    end
+    @(negedge clk);
+    snpdone_tracker = job.trk;
+    snpdone_data = job.owner;
+    snpdone_pulse = 1'b1;
+    @(negedge clk);
+    snoop_pending[job.trk] = 1'b0;
+    snpdone_pulse = 1'b0;
+  end
+
+  logic snpdone_pulse = 1'b0;
+  logic [TRK_W-1:0] snpdone_tracker;
+  logic snpdone_data;
+  assign snpdone.valid = snpdone_pulse;
+  assign snpdone.tracker = snpdone_tracker;
+  assign snpdone.data = snpdone_data;
+  assign snpdone.dirty = snpdone_data;
+
+  function automatic bit snoop_beats_pending(input logic [TRK_W-1:0] trk);
+    foreach (dat_queue[index]) begin
+      if (dat_queue[index].kind == DATI_SNOOP && dat_queue[index].htid == HTID_W'(trk)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Memory read model
+  logic fill_valid = 1'b0;
+  logic [TRK_W-1:0] fill_line;
+  logic fill_beat;
+  logic [BEAT_W-1:0] fill_data;
+  logic mrd_done = 1'b0;
+  logic [TRK_W-1:0] mrd_done_trk;
+  assign fill.valid = fill_valid;
+  assign fill.line = fill_line;
+  assign fill.beat = fill_beat;
+  assign fill.data = fill_data;
+  assign mrd.done = mrd_done;
+  assign mrd.done_trk = mrd_done_trk;
+  assign mrd.done_err = 1'b0;
+  assign mrd.issue = 1'b0;
+  assign mrd.issue_trk = '0;
+  assign mrd.issue_line = '0;
+  assign mrd.cancel = 1'b0;
+  assign mrd.cancel_trk = '0;
+
+  always begin
+    job_t job;
+    logic [LINE_BITS-1:0] data;
+    int first;
+    while (fill_jobs.size() == 0) @(posedge clk);
+    job = fill_jobs.pop_front();
+    repeat ($urandom_range(1, 40)) @(posedge clk);
+    data = memory_of(job.line);
+    first = $urandom_range(0, 1);
+    for (int index = 0; index < 2; index++) begin
+      @(negedge clk);
+      fill_valid = 1'b1;
+      fill_line = job.trk;
+      fill_beat = 1'(index ^ first);
+      fill_data = data[(index^first)*BEAT_W+:BEAT_W];
+      @(posedge clk);
+      while (!fill.ready) @(posedge clk);
+    end
+    @(negedge clk);
+    fill_valid = 1'b0;
+    mrd_done = 1'b1;
+    mrd_done_trk = job.trk;
+    @(negedge clk);
+    mrd_done = 1'b0;
+  end
+
+  // Memory write model: read the line, answer B after a random delay
+  typedef struct {
+    logic [HTID_W-1:0] htid;
+    logic [LINE_W-1:0] line;
+    int delay;
+  } write_t;
+  write_t write_queue[$];
+  write_t b_queue[$];
+  logic mem_rd_valid = 1'b0;
+  logic [TRK_W-1:0] mem_rd_line;
+  logic mem_rd_beat;
+  logic mwr_done = 1'b0;
+  logic [HTID_W-1:0] mwr_done_htid;
+  assign mwr.ready = 1'b1;
+  assign mwr.done = mwr_done;
+  assign mwr.done_htid = mwr_done_htid;
+  assign mwr.done_err = 1'b0;
+  assign mem_rd.valid = mem_rd_valid;
+  assign mem_rd.line = mem_rd_line;
+  assign mem_rd.beat = mem_rd_beat;
+
+  always @(posedge clk) begin
+    if (rst_n && mwr.valid && mwr.ready) begin
+      write_t write;
+      write.htid = mwr.htid;
+      write.line = mwr.line;
+      write.delay = $urandom_range(1, 60);
+      write_queue.push_back(write);
+    end
+  end
+
+  always begin
+    write_t write;
+    logic [LINE_BITS-1:0] data;
+    while (write_queue.size() == 0) @(posedge clk);
+    write = write_queue.pop_front();
+    for (int beat = 0; beat < 2; beat++) begin
+      @(negedge clk);
+      mem_rd_valid = 1'b1;
+      mem_rd_line = TRK_W'(write.htid);
+      mem_rd_beat = 1'(beat);
+      @(posedge clk);
+      while (!mem_rd.ready) @(posedge clk);
+      @(negedge clk);
+      mem_rd_valid = 1'b0;
+      if (!mem_rd.rsp_valid) fail("memory read of the data buffer not answered");
+      if (mem_rd.rsp_err) fail("uncorrectable data buffer error on memory write data");
+      data[beat*BEAT_W+:BEAT_W] = mem_rd.rsp_data;
+    end
+    memory[write.line] = data;
+    fork
+      automatic write_t late = write;
+      begin
+        repeat (late.delay) @(posedge clk);
+        b_queue.push_back(late);
+      end
+    join_none
+  end
+
+  always @(posedge clk) begin
+    mwr_done <= 1'b0;
+    if (b_queue.size() != 0) begin
+      write_t write;
+      write = b_queue.pop_front();
+      mwr_done <= 1'b1;
+      mwr_done_htid <= write.htid;
+    end
+  end
+
+  // Outbound monitors
+  typedef struct {
+    logic [HTID_W-1:0] htid;
+    bit grant;
+    bit order;
+    bit comp;
+    longint order_cycle;
+    longint comp_cycle;
+    bit data;
+    logic [BEAT_W-1:0] old_beat;
+    logic beat;
+    logic err;
+  } answer_t;
+  answer_t answers[int];
+  int comp_log[$];
+
+  function automatic int key_of(input logic [AGENT_W-1:0] agent, input logic [TXN_W-1:0] txn);
+    return int'(agent) * 256 + int'(txn);
+  endfunction
+
+  bit verbose;
+  initial verbose = $test$plusargs("verbose");
+  always @(posedge clk) begin
+    if (verbose && req.valid && req.ready) $display("%0d REQ op %0d src %0d txn %0d", cycle, req.flit.opcode, req.flit.src, req.flit.txn);
+    if (verbose && look.valid) $display("%0d LOOK trk %0d", cycle, look.look.trk);
+    if (verbose && act.valid) $display("%0d ACT trk %0d kind %0d snooped %0d", cycle, act.act.trk, act.act.kind, act.act.snooped);
+    if (verbose && rsp_out_valid) $display("%0d RSP op %0d dst %0d txn %0d htid %0d", cycle, rsp_out_flit.opcode, rsp_out_flit.dst, rsp_out_flit.txn, rsp_out_flit.htid);
+    if (verbose && datin.valid) $display("%0d DATIN htid %0d beat %0d kind %0d ready %0d claim %0d", cycle, datin.flit.htid, datin.flit.beat, datin.flit.kind, datin.ready_dbuf, amo.claim);
+    if (verbose && mwr.valid) $display("%0d MWR htid %0d", cycle, mwr.htid);
+    if (verbose && mwr.done) $display("%0d B htid %0d", cycle, mwr.done_htid);
+    if (verbose && snpdone.valid) $display("%0d SNPDONE trk %0d", cycle, snpdone.tracker);
+    if (verbose && mrd.done) $display("%0d FILL trk %0d", cycle, mrd.done_trk);
+    if (verbose && fill.valid) $display("%0d FILLBEAT line %0d beat %0d ready %0d", cycle, fill.line, fill.beat, fill.ready);
+    if (verbose && u_trk.end_valid) $display("%0d END trk %0d", cycle, u_trk.end_trk);
+  end
+
+  always @(posedge clk) begin
+    if (rsp_out_valid) begin
+      int key;
+      key = key_of(rsp_out_flit.dst, rsp_out_flit.txn);
+      case (rsp_out_flit.opcode)
+        RSPO_DBUF_GRANT: begin
+          if (answers[key].grant) fail("second data-buffer grant");
+          answers[key].grant = 1'b1;
+          answers[key].htid = rsp_out_flit.htid;
+        end
+        RSPO_ORDER_ACK: begin
+          if (snoop_pending[rsp_out_flit.htid]) fail("ordering acknowledgment before every snoop answer");
+          if (!answers[key].grant || answers[key].order) fail("ordering acknowledgment out of place");
+          answers[key].order = 1'b1;
+          answers[key].order_cycle = cycle;
+          if (rsp_out_flit.err) fail("err set on an ordering acknowledgment");
+        end
+        RSPO_WRITE_COMP: begin
+          if (!answers[key].order || answers[key].comp) fail("write completion out of place");
+          answers[key].comp = 1'b1;
+          answers[key].comp_cycle = cycle;
+          comp_log.push_back(key);
+          if (rsp_out_flit.err) fail("err set on a clean write completion");
+        end
+        default: fail($sformatf("unexpected response opcode %0d", rsp_out_flit.opcode));
+      endcase
+    end
+    if (dat_out_valid) begin
+      int key;
+      key = key_of(dat_out_flit.dst, dat_out_flit.txn);
+      if (answers[key].data) fail("second data beat for an atomic");
+      if (snoop_pending[dat_out_flit.htid]) fail("atomic answered before every snoop answer");
+      answers[key].data = 1'b1;
+      answers[key].old_beat = dat_out_flit.data;
+      answers[key].beat = dat_out_flit.beat;
+      answers[key].err = dat_out_flit.err;
+      if (dat_out_flit.state != ST_I) fail("atomic answer not in state I");
+    end
+  end
+
+  // Error events never fire in these tests
+  always @(posedge clk) begin
+    if (rst_n && (trk_err_events != '0 || io_err_events != '0 || amo_err_events != '0
+                  || dbuf_err_events[1] || dbuf_err_events[2])) begin
+      fail($sformatf("error event trk %b io %b amo %b dbuf %b", trk_err_events, io_err_events,
+                     amo_err_events, dbuf_err_events));
+    end
+  end
+
+  // Agent tasks
+  logic [TXN_W-1:0] next_txn[NUM_AGENTS];
+
+  task automatic send_request(input req_op_e opcode, input int agent, input logic [PA_W-1:0] addr,
+                              input int stream, input amo_op_e op, output int key);
+    req_flit_t flit;
+    flit = '0;
+    flit.opcode = opcode;
+    flit.src = AGENT_W'(agent);
+    flit.txn = next_txn[agent];
+    flit.addr = addr;
+    flit.allow_retry = 1'b1;
+    flit.stream = STREAM_W'(stream);
+    flit.amo = op;
+    next_txn[agent]++;
+    key = key_of(flit.src, flit.txn);
+    answers[key] = '{default: '0};
+    req_queue.push_back(flit);
+  endtask
+
+  // Write a line; returns after the ordering acknowledgment
+  task automatic io_write(input int agent, input logic [LINE_W-1:0] line, input logic [LINE_BITS-1:0] data,
+                          input logic [LINE_BYTES-1:0] be, input int stream, output int key);
+    int first;
+    send_request((be == '1) ? REQ_WR_FULL : REQ_WR_PARTIAL, agent, {line, 6'd0}, stream, AMO_ADD, key);
+    while (!answers[key].grant) @(posedge clk);
+    repeat ($urandom_range(0, 20)) @(posedge clk);
+    first = $urandom_range(0, 1);
+    for (int index = 0; index < 2; index++) begin
+      dat_in_flit_t flit;
+      int beat;
+      beat = index ^ first;
+      flit = '0;
+      flit.src = AGENT_W'(agent);
+      flit.htid = answers[key].htid;
+      flit.beat = 1'(beat);
+      flit.kind = DATI_WRITE;
+      flit.be = be[beat*BEAT_BYTES+:BEAT_BYTES];
+      flit.data = data[beat*BEAT_W+:BEAT_W];
+      dat_queue.push_back(flit);
+    end
+    while (!answers[key].order) @(posedge clk);
+  endtask
+
+  task automatic wait_comp(input int key);
+    while (!answers[key].comp) @(posedge clk);
+  endtask
+
+  // Run one atomic and return the old doubleword
+  task automatic atomic(input int agent, input logic [PA_W-1:0] addr, input amo_op_e op,
+                        input logic [63:0] operand, input logic [63:0] swap, output logic [63:0] old_value);
+    int key;
+    dat_in_flit_t flit;
+    logic [4:0] offset;
+    send_request(REQ_ATOMIC, agent, addr, 0, op, key);
+    while (!answers[key].grant) @(posedge clk);
+    repeat ($urandom_range(0, 20)) @(posedge clk);
+    offset = addr[4:0];
+    flit = '0;
+    flit.src = AGENT_W'(agent);
+    flit.htid = answers[key].htid;
+    flit.beat = addr[5];
+    flit.kind = DATI_WRITE;
+    flit.data = $urandom();
+    flit.data[offset*8+:64] = operand;
+    flit.be[offset+:8] = 8'hff;
+    if (op == AMO_CAS) begin
+      flit.data[(offset+8)*8+:64] = swap;
+      flit.be[(offset+8)+:8] = 8'hff;
+    end
+    dat_queue.push_back(flit);
+    while (!answers[key].data) @(posedge clk);
+    if (answers[key].beat != addr[5]) fail("atomic answer on the wrong beat");
+    if (answers[key].err) fail("atomic answer flagged");
+    old_value = answers[key].old_beat[offset*8+:64];
+    for (int index = 0; index < BEAT_BYTES; index++) begin
+      if ((index < offset || index >= offset + 8) && answers[key].old_beat[index*8+:8] != 8'h00) begin
+        fail("atomic answer has a nonzero byte outside the doubleword");
+        break;
+      end
+    end
+  endtask
+
+  // Wait until every tracker is free
+  task automatic wait_idle();
+    int count;
+    count = 0;
+    while (count < 40) begin
+      @(posedge clk);
+      count = (&u_trk.free && req_queue.size() == 0 && dat_queue.size() == 0) ? count + 1 : 0;
+    end
+  endtask
+
+  function automatic logic [LINE_BITS-1:0] merge(input logic [LINE_BITS-1:0] base, input logic [LINE_BITS-1:0] data,
+                                                 input logic [LINE_BYTES-1:0] be);
+    logic [LINE_BITS-1:0] result;
+    for (int index = 0; index < LINE_BYTES; index++) begin
+      result[index*8+:8] = be[index] ? data[index*8+:8] : base[index*8+:8];
+    end
+    return result;
+  endfunction
+
+  function automatic logic [LINE_BITS-1:0] random_line();
+    logic [LINE_BITS-1:0] value;
+    for (int index = 0; index < LINE_BITS / 32; index++) value[index*32+:32] = $urandom();
+    return value;
+  endfunction
+
+  function automatic logic [63:0] reference(input amo_op_e op, input logic [63:0] old_value,
+                                            input logic [63:0] operand, input logic [63:0] swap);
+    case (op)
+      AMO_ADD: return old_value + operand;
+      AMO_SMIN: return ($signed(old_value) < $signed(operand)) ? old_value : operand;
+      AMO_SMAX: return ($signed(old_value) > $signed(operand)) ? old_value : operand;
+      AMO_UMIN: return (old_value < operand) ? old_value : operand;
+      AMO_UMAX: return (old_value > operand) ? old_value : operand;
+      AMO_SWAP: return operand;
+      default: return (old_value == operand) ? swap : old_value;
+    endcase
+  endfunction
+
+  // Tests
+  task automatic test_writes();
+    int key;
+    logic [LINE_BITS-1:0] data;
+    logic [LINE_BITS-1:0] expected;
+    logic [LINE_BYTES-1:0] be;
+    logic [LINE_W-1:0] line;
+    $display("test: full and partial writes");
+    for (int round = 0; round < 60; round++) begin
+      line = LINE_W'(32'h1000 + round);
+      data = random_line();
+      case (round % 4)
+        0: be = '1;
+        1: be = {$urandom(), $urandom()};
+        2: be = {32'h0, $urandom()};
+        default: be = {$urandom(), $urandom()} & {$urandom(), $urandom()};
+      endcase
+      if (be == '1 && round % 4 != 0) be[0] = 1'b0;
+      expected = memory_of(line);
+      if (round % 3 == 1) begin
+        owner_line[line] = random_line();
+      end else if (round % 3 == 2) begin
+        sharers[line] = 1'b1;
+      end
+      if (owner_line.exists(line) && be != '1) expected = owner_line[line];
+      expected = merge(expected, data, be);
+      io_write(16 + round % 4, line, data, be, round % 32, key);
+      wait_comp(key);
+      wait_idle();
+      if (memory[line] != expected) begin
+        fail($sformatf("write round %0d line %h: memory %h expected %h", round, line, memory[line], expected));
+      end
+    end
+  endtask
+
+  task automatic test_stream_order();
+    int keys[$];
+    int key;
+    int stream_keys[32][$];
+    logic [LINE_BITS-1:0] data[32];
+    $display("test: stream order over many lines");
+    comp_log.delete();
+    for (int index = 0; index < 32; index++) begin
+      fork
+        automatic int number = index;
+        begin
+          int stream;
+          int write_key;
+          stream = number % 3;
+          data[number] = random_line();
+          // The next write of a stream is sent only after the ordering acknowledgment
+          while (stream_keys[stream].size() != number / 3) @(posedge clk);
+          io_write(16 + number % 4, LINE_W'(32'h2000 + number), data[number], '1, stream, write_key);
+          stream_keys[stream].push_back(write_key);
+        end
+      join_none
+    end
+    wait fork;
+    wait_idle();
+    for (int stream = 0; stream < 3; stream++) begin
+      int last;
+      last = -1;
+      foreach (comp_log[index]) begin
+        for (int position = 0; position < stream_keys[stream].size(); position++) begin
+          if (stream_keys[stream][position] == comp_log[index]) begin
+            if (position != last + 1) fail($sformatf("stream %0d completion %0d out of order", stream, position));
+            last = position;
+          end
+        end
+      end
+      if (last != stream_keys[stream].size() - 1) fail($sformatf("stream %0d lost completions", stream));
+    end
+    for (int index = 0; index < 32; index++) begin
+      if (memory[LINE_W'(32'h2000 + index)] != data[index]) fail($sformatf("stream write %0d lost", index));
+    end
+  endtask
+
+  task automatic test_same_line();
+    int keys[4];
+    logic [LINE_BITS-1:0] data[4];
+    logic [LINE_BITS-1:0] expected;
+    logic [LINE_BYTES-1:0] be[4];
+    logic [LINE_W-1:0] line;
+    $display("test: writes of different streams chained on one line");
+    line = LINE_W'(32'h3000);
+    expected = memory_of(line);
+    for (int index = 0; index < 4; index++) begin
+      data[index] = random_line();
+      be[index] = (index % 2 == 0) ? '1 : {$urandom(), $urandom()};
+      expected = merge(expected, data[index], be[index]);
+    end
+    for (int index = 0; index < 4; index++) begin
+      fork
+        automatic int number = index;
+        begin
+          repeat (number) @(posedge clk);
+          io_write(16 + number, line, data[number], be[number], 8 + number, keys[number]);
+        end
+      join_none
+    end
+    wait fork;
+    wait_idle();
+    if (memory[line] != expected) fail("chained writes of one line lost data");
+  endtask
+
+  task automatic test_atomics();
+    logic [63:0] old_value;
+    logic [63:0] operand;
+    logic [63:0] swap;
+    logic [63:0] model;
+    logic [PA_W-1:0] addr;
+    logic [LINE_W-1:0] line;
+    amo_op_e op;
+    $display("test: atomic operations");
+    for (int round = 0; round < 80; round++) begin
+      line = LINE_W'(32'h4000 + round % 8);
+      op = amo_op_e'(round % 7);
+      addr = {line, 6'd0};
+      addr[5:3] = (op == AMO_CAS) ? 3'($urandom_range(0, 3) * 2) : 3'($urandom_range(0, 7));
+      if (round % 5 == 1) owner_line[line] = random_line();
+      if (round % 5 == 2) sharers[line] = 1'b1;
+      if (owner_line.exists(line)) memory[line] = owner_line[line];
+      model = memory_of(line)[addr[5:0]*8+:64];
+      operand = {$urandom(), $urandom()};
+      if (round % 3 == 0) operand[63] = !operand[63];
+      swap = {$urandom(), $urandom()};
+      if (op == AMO_CAS && round % 2 == 0) operand = model;
+      atomic(16 + round % 4, addr, op, operand, swap, old_value);
+      if (old_value != model) fail($sformatf("atomic op %0d old %h expected %h", op, old_value, model));
+      wait_idle();
+      if (memory[line][addr[5:0]*8+:64] != reference(op, model, operand, swap)) begin
+        fail($sformatf("atomic op %0d wrote %h expected %h", op, memory[line][addr[5:0]*8+:64],
+                       reference(op, model, operand, swap)));
+      end
+    end
+  endtask
+
+  task automatic test_counter();
+    logic [PA_W-1:0] addr;
+    logic [63:0] start;
+    logic [63:0] final_value;
+    $display("test: twenty agents increment one counter by compare-and-swap");
+    addr = {LINE_W'(32'h5000), 6'h10};
+    start = memory_of(LINE_W'(32'h5000))[16*8+:64];
+    for (int worker = 0; worker < NUM_AGENTS; worker++) begin
+      fork
+        automatic int agent = worker;
+        begin
+          logic [63:0] seen;
+          logic [63:0] value;
+          seen = start;
+          forever begin
+            atomic(agent, addr, AMO_CAS, seen, seen + 1, value);
+            if (value == seen) break;
+            seen = value;
+          end
+        end
+      join_none
+    end
+    wait fork;
+    wait_idle();
+    final_value = memory[LINE_W'(32'h5000)][16*8+:64];
+    if (final_value != start + NUM_AGENTS) fail($sformatf("counter %0d, expected %0d", final_value, start + NUM_AGENTS));
+  endtask
+
+  // Watchdog
+  initial begin
+    repeat (($test$plusargs("short")) ? 3000 : 400000) @(posedge clk);
+    $display("FAIL shn_ioamo unit test: watchdog expired");
+    $finish;
+  end
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    for (int agent = 0; agent < NUM_AGENTS; agent++) next_txn[agent] = '0;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+    test_writes();
+    test_stream_order();
+    test_same_line();
+    test_atomics();
+    test_counter();
+    $display("%0d cycles", cycle);
+    if (errors == 0) $display("PASS shn_ioamo unit test");
+    else $display("FAIL shn_ioamo unit test: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
