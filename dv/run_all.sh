@@ -1,17 +1,28 @@
 #!/usr/bin/env bash
-# Run the unit tests and the top-level tests, then print one summary line
+# Run the unit tests and the top-level tests side by side, then print one summary line
 set -u
 here=$(cd "$(dirname "$0")" && pwd)
 build=${1:?usage: run_all.sh BUILD_DIR}
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
+units=(common csr sf trk ioamo)
+
+# Start the unit tests
+for unit in "${units[@]}"; do
+  echo "RUN unit $unit"
+  (bash "$here/unit/$unit/run.sh" "$build/unit_$unit" >"$build/unit_$unit.log" 2>&1
+    echo $? >"$build/unit_$unit.status") &
+done
+
+# Run the top-level tests meanwhile
+bash "$here/run_tests.sh" "$build/top" | tee "$build/top.log"
+wait
+
+# Count unit results
 passed=0
 failed=0
-
-# Run the unit tests
-for unit in common csr sf trk ioamo; do
-  echo "RUN unit $unit"
-  if bash "$here/unit/$unit/run.sh" "$build/unit_$unit" >"$build/unit_$unit.log" 2>&1; then
+for unit in "${units[@]}"; do
+  if [ "$(cat "$build/unit_$unit.status" 2>/dev/null)" = "0" ]; then
     echo "PASS unit $unit"
     passed=$((passed + 1))
   else
@@ -21,8 +32,7 @@ for unit in common csr sf trk ioamo; do
   fi
 done
 
-# Run the top-level tests and take their counts
-bash "$here/run_tests.sh" "$build/top" | tee "$build/top.log"
+# Add the top-level counts
 summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$build/top.log" | tail -n 1)
 if [ -z "$summary" ]; then
   echo "FAIL top-level tests: no summary line"

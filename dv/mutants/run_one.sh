@@ -1,0 +1,41 @@
+#!/usr/bin/env bash
+# Apply row N of the selected rows to a copy of the tree and run its test
+# usage: run_one.sh ROOT BUILD N
+set -u
+root=$1
+build=$2
+IFS=$'\t' read -r id file line old new test < <(sed -n "${3}p" "$build/rows.tsv")
+work=$build/$id
+rm -rf "$work"
+mkdir -p "$work"
+cp -r "$root/rtl" "$root/dv" "$work/"
+
+# Apply the fault
+if ! python3 "$root/dv/mutants/apply.py" "$work/$file" "$line" "$old" "$new"; then
+  echo "$id GONE ($file: the old line is no longer there)"
+  exit 0
+fi
+
+# Run the test that should catch it
+log=$work/test.log
+case "$test" in
+  unit:*) timeout 900 bash "$work/dv/unit/${test#unit:}/run.sh" "$work/build" >"$log" 2>&1 ;;
+  top:*) timeout 1800 bash "$work/dv/run_tests.sh" "$work/build" "${test#top:}" >"$log" 2>&1 ;;
+  *)
+    echo "$id ERROR unknown test '$test'"
+    exit 0
+    ;;
+esac
+status=$?
+
+# Judge: a build error or a wall-clock time-out is not a kill
+if grep -qE 'Exiting due to|make: \*\*\*|FAIL build' "$log"; then
+  echo "$id NOBUILD"
+elif [ $status -eq 124 ]; then
+  echo "$id TIMEOUT (wall clock, not a kill)"
+elif [ $status -ne 0 ] && grep -qE '(^|[^A-Za-z])FAIL|Assertion failed|watchdog' "$log"; then
+  echo "$id KILLED by $test"
+else
+  echo "$id SURVIVED $test"
+fi
+rm -rf "$work/build/obj" "$work/build"/*/obj
