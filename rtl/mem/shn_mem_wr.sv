@@ -196,6 +196,11 @@ module shn_mem_wr
   end
 
   // Collect read data into the beat queue
+  localparam int unsigned AHEAD_W = $clog2(WRITE_IDS + 1);
+  logic               beat_valid;
+  logic               beat_take;
+  logic [AHEAD_W-1:0] aw_ahead;
+
   assign beat_push      = dbuf_pending || wbb_pending;
   assign beat_push_data = {pending_last, wbb_pending ? wbb_rd_data : mem_rd.rsp_data};
 
@@ -208,11 +213,25 @@ module shn_mem_wr
       .push_valid(beat_push),
       .push_ready(beat_room),
       .push_data(beat_push_data),
-      .pop_valid(axi_wvalid),
-      .pop_ready(axi_wready),
+      .pop_valid(beat_valid),
+      .pop_ready(beat_take),
       .pop_data(beat_pop_data),
       .count(beat_count)
   );
+
+  // Count address handshakes ahead of finished data bursts
+  // A W beat waits for its own AW, because the specification promises W never leads AW.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_ahead <= '0;
+    end else begin
+      aw_ahead <= aw_ahead + AHEAD_W'(axi_awvalid && axi_awready)
+                  - AHEAD_W'(axi_wvalid && axi_wready && axi_wlast);
+    end
+  end
+
+  assign axi_wvalid = beat_valid && (aw_ahead != '0);
+  assign beat_take  = axi_wvalid && axi_wready;
 
   assign axi_wdata   = beat_pop_data[BEAT_W-1:0];
   assign axi_wlast   = beat_pop_data[BEAT_W];
