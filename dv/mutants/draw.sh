@@ -53,7 +53,10 @@ candidates() {
 draw() {
   local class=$1 count=$2 list=$3
   local next
-  next=$(($(grep -v -e "^#" -e "^id" "$table" | wc -l) + 1))
+  if [ "$count" -eq 0 ]; then
+    return 0
+  fi
+  next=$(($(grep -v -e "^#" -e "^id" "$table" | cut -f1 | tr -d m | sort -n | tail -n 1) + 1))
   candidates "$list" | shuf -n "$count" --random-source=<(yes "$seed-$class") | sort -t: -k1,1 -k2,2n |
     while IFS=: read -r file number; do
       text=$(sed -n "${number}p" "$file")
