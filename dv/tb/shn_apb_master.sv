@@ -1,0 +1,96 @@
+// Salween-HN APB4 master
+
+module shn_apb_master
+  import shn_pkg::*;
+#(
+  parameter int unsigned TIMEOUT_CYCLES = 1000
+) (
+  input  logic                  clk,
+  input  logic                  rst_n,
+  output logic                  apb_psel,
+  output logic                  apb_penable,
+  output logic                  apb_pwrite,
+  output logic [APB_ADDR_W-1:0] apb_paddr,
+  output logic [APB_DATA_W-1:0] apb_pwdata,
+  output logic [           3:0] apb_pstrb,
+  output logic [           2:0] apb_pprot,
+  input  logic                  apb_pready,
+  input  logic [APB_DATA_W-1:0] apb_prdata,
+  input  logic                  apb_pslverr,
+  output logic [          31:0] error_count
+);
+
+  int unsigned timeouts;
+  int unsigned transfers;
+
+  assign error_count = timeouts;
+
+  // Drive idle
+  initial begin
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b0;
+    apb_paddr = '0;
+    apb_pwdata = '0;
+    apb_pstrb = '0;
+    apb_pprot = '0;
+  end
+
+  // Run one transfer
+  task automatic apb_transfer(input logic write, input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] wdata,
+                              input logic [3:0] strb, output logic [APB_DATA_W-1:0] rdata, output logic slverr);
+    int unsigned waited;
+
+    // Drive the setup phase
+    @(posedge clk);
+    apb_psel <= 1'b1;
+    apb_penable <= 1'b0;
+    apb_pwrite <= write;
+    apb_paddr <= addr;
+    apb_pwdata <= write ? wdata : '0;
+    apb_pstrb <= write ? strb : 4'b0000;
+    apb_pprot <= 3'b000;
+
+    // Enter the access phase
+    @(posedge clk);
+    apb_penable <= 1'b1;
+
+    // Wait for the completer
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!apb_pready && waited < TIMEOUT_CYCLES);
+    if (!apb_pready) begin
+      timeouts++;
+      $display("[%0t] APB TIMEOUT addr 0x%03h", $time, addr);
+    end
+    rdata  = apb_prdata;
+    slverr = apb_pready && apb_pslverr;
+    transfers++;
+
+    // Return to idle
+    apb_psel <= 1'b0;
+    apb_penable <= 1'b0;
+    apb_pwrite <= 1'b0;
+    apb_pstrb <= 4'b0000;
+  endtask
+
+  // Write a register
+  task automatic apb_write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data, input logic [3:0] strb,
+                           output logic slverr);
+    logic [APB_DATA_W-1:0] unused;
+    apb_transfer(1'b1, addr, data, strb, unused, slverr);
+  endtask
+
+  // Read a register
+  task automatic apb_read(input logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] data, output logic slverr);
+    apb_transfer(1'b0, addr, '0, 4'b0000, data, slverr);
+  endtask
+
+  // Return the number of transfers that never completed
+  function automatic int unsigned apb_errors();
+    return timeouts;
+  endfunction
+
+endmodule

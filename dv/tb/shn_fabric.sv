@@ -1,0 +1,445 @@
+// Fabric model between the agents and the home
+
+module shn_fabric
+  import shn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Home REQ and CRD
+    output logic                    req_valid,
+    output req_flit_t               req_flit,
+    input  logic                    crd_valid,
+    input  logic      [AGENT_W-1:0] crd_agent,
+
+    // Home RSP in
+    output logic         rsp_in_valid,
+    output rsp_in_flit_t rsp_in_flit,
+    input  logic         rsp_in_crd_rtn,
+
+    // Home DAT in
+    output logic         dat_in_valid,
+    output dat_in_flit_t dat_in_flit,
+    input  logic         dat_in_crd_rtn,
+
+    // Home SNP
+    input  logic      snp_valid,
+    input  snp_flit_t snp_flit,
+    output logic      snp_crd_rtn,
+
+    // Home RSP out
+    input  logic          rsp_out_valid,
+    input  rsp_out_flit_t rsp_out_flit,
+    output logic          rsp_out_crd_rtn,
+
+    // Home DAT out
+    input  logic          dat_out_valid,
+    input  dat_out_flit_t dat_out_flit,
+    output logic          dat_out_crd_rtn,
+
+    // Agent side, agent to home
+    input logic         [NUM_AGENTS-1:0] agent_req_valid,
+    input req_flit_t    [NUM_AGENTS-1:0] agent_req_flit,
+    input logic         [NUM_AGENTS-1:0] agent_rsp_valid,
+    input rsp_in_flit_t [NUM_AGENTS-1:0] agent_rsp_flit,
+    input logic         [NUM_AGENTS-1:0] agent_dat_valid,
+    input dat_in_flit_t [NUM_AGENTS-1:0] agent_dat_flit,
+
+    // Agent side, forwarded data from a CA
+    input logic          [NUM_AGENTS-1:0] agent_fwd_valid,
+    input dat_out_flit_t [NUM_AGENTS-1:0] agent_fwd_flit,
+
+    // Agent side, home to agent
+    output logic          [NUM_AGENTS-1:0] to_agent_snp_valid,
+    output snp_flit_t     [NUM_AGENTS-1:0] to_agent_snp_flit,
+    output logic          [NUM_AGENTS-1:0] to_agent_rsp_valid,
+    output rsp_out_flit_t [NUM_AGENTS-1:0] to_agent_rsp_flit,
+    output logic          [NUM_AGENTS-1:0] to_agent_dat_valid,
+    output logic          [NUM_AGENTS-1:0] to_agent_dat_forwarded,
+    output dat_out_flit_t [NUM_AGENTS-1:0] to_agent_dat_flit,
+
+    // Request sent in the first cycle after reset
+    input logic      post_reset_req_valid,
+    input req_flit_t post_reset_req_flit,
+    input logic      reset_ending,
+
+    // Random flits driven while reset is asserted
+    input logic poke_in_reset,
+
+    output logic [31:0] error_count
+);
+
+  typedef struct packed {
+    longint unsigned due;
+    req_flit_t       flit;
+  } req_item_t;
+
+  typedef struct packed {
+    longint unsigned due;
+    rsp_in_flit_t    flit;
+  } rsp_in_item_t;
+
+  typedef struct packed {
+    longint unsigned due;
+    dat_in_flit_t    flit;
+  } dat_in_item_t;
+
+  typedef struct packed {
+    longint unsigned due;
+    snp_flit_t       flit;
+  } snp_item_t;
+
+  typedef struct packed {
+    longint unsigned due;
+    rsp_out_flit_t   flit;
+  } rsp_out_item_t;
+
+  typedef struct packed {
+    longint unsigned due;
+    dat_out_flit_t   flit;
+  } dat_out_item_t;
+
+  // Latency settings
+  int unsigned latency_max;
+  int unsigned credit_delay_max;
+
+  initial begin
+    if (!$value$plusargs("fab_lat=%d", latency_max)) latency_max = 6;
+    if (!$value$plusargs("crd_lat=%d", credit_delay_max)) credit_delay_max = 4;
+  end
+
+  longint unsigned cycle;
+
+  // Inbound queues per source agent
+  req_item_t       req_queue           [NUM_AGENTS] [$];
+  rsp_in_item_t    rsp_in_queue        [NUM_AGENTS] [$];
+  dat_in_item_t    dat_in_queue        [NUM_AGENTS] [$];
+
+  // Outbound queues per destination agent
+  snp_item_t       snp_queue           [NUM_AGENTS] [$];
+  rsp_out_item_t   rsp_out_queue       [NUM_AGENTS] [$];
+  dat_out_item_t   dat_out_queue       [NUM_AGENTS] [$];
+  dat_out_item_t   fwd_queue           [NUM_AGENTS] [$];
+
+  // Credit returns waiting to be sent to the home
+  longint unsigned snp_return_queue    [         $];
+  longint unsigned rsp_out_return_queue[         $];
+  longint unsigned dat_out_return_queue[         $];
+
+  // Credits held by the agents and the fabric
+  int unsigned     req_credits         [NUM_AGENTS];
+  int unsigned     rsp_in_credits;
+  int unsigned     dat_in_credits;
+
+  // Home credits in use
+  int unsigned     snp_used;
+  int unsigned     rsp_out_used;
+  int unsigned     dat_out_used;
+
+  // Per-queue last due cycle keeps each queue in order
+  longint unsigned req_last            [NUM_AGENTS];
+  longint unsigned rsp_in_last         [NUM_AGENTS];
+  longint unsigned dat_in_last         [NUM_AGENTS];
+  longint unsigned snp_last            [NUM_AGENTS];
+  longint unsigned rsp_out_last        [NUM_AGENTS];
+  longint unsigned dat_out_last        [NUM_AGENTS];
+  longint unsigned fwd_last            [NUM_AGENTS];
+
+  int unsigned     req_pointer;
+  int unsigned     rsp_in_pointer;
+  int unsigned     dat_in_pointer;
+
+  int unsigned     errors;
+  assign error_count = errors;
+
+  function automatic longint unsigned due_after(input longint unsigned last);
+    longint unsigned due;
+    due = cycle + 1 + longint'($urandom_range(latency_max, 0));
+    return (due < last) ? last : due;
+  endfunction
+
+  function automatic longint unsigned return_due();
+    return cycle + 1 + longint'($urandom_range(credit_delay_max, 0));
+  endfunction
+
+  function automatic void fail(input string message);
+    errors++;
+    $display("ERROR %0t fabric: %s", $time, message);
+  endfunction
+
+  // Pick the next source with a ready head, round-robin from a pointer
+  function automatic int pick_req();
+    for (int step = 0; step < NUM_AGENTS; step++) begin
+      int agent;
+      agent = (req_pointer + step) % NUM_AGENTS;
+      if (req_queue[agent].size() != 0 && req_queue[agent][0].due <= cycle &&
+          req_credits[agent] != 0) begin
+        return agent;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int pick_rsp_in();
+    for (int step = 0; step < NUM_AGENTS; step++) begin
+      int agent;
+      agent = (rsp_in_pointer + step) % NUM_AGENTS;
+      if (rsp_in_queue[agent].size() != 0 && rsp_in_queue[agent][0].due <= cycle) begin
+        return agent;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int pick_dat_in();
+    for (int step = 0; step < NUM_AGENTS; step++) begin
+      int agent;
+      agent = (dat_in_pointer + step) % NUM_AGENTS;
+      if (dat_in_queue[agent].size() != 0 && dat_in_queue[agent][0].due <= cycle) begin
+        return agent;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic clear_all();
+    for (int agent = 0; agent < NUM_AGENTS; agent++) begin
+      req_queue[agent].delete();
+      rsp_in_queue[agent].delete();
+      dat_in_queue[agent].delete();
+      snp_queue[agent].delete();
+      rsp_out_queue[agent].delete();
+      dat_out_queue[agent].delete();
+      fwd_queue[agent].delete();
+      req_credits[agent] = REQ_CREDITS;
+      req_last[agent] = 0;
+      rsp_in_last[agent] = 0;
+      dat_in_last[agent] = 0;
+      snp_last[agent] = 0;
+      rsp_out_last[agent] = 0;
+      dat_out_last[agent] = 0;
+      fwd_last[agent] = 0;
+    end
+    snp_return_queue.delete();
+    rsp_out_return_queue.delete();
+    dat_out_return_queue.delete();
+    rsp_in_credits = RSP_IN_CREDITS;
+    dat_in_credits = DAT_IN_CREDITS;
+    snp_used = 0;
+    rsp_out_used = 0;
+    dat_out_used = 0;
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    req_pointer = 0;
+    rsp_in_pointer = 0;
+    dat_in_pointer = 0;
+    clear_all();
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    to_agent_snp_valid <= '0;
+    to_agent_rsp_valid <= '0;
+    to_agent_dat_valid <= '0;
+    snp_crd_rtn <= 1'b0;
+    rsp_out_crd_rtn <= 1'b0;
+    dat_out_crd_rtn <= 1'b0;
+    req_valid <= 1'b0;
+    rsp_in_valid <= 1'b0;
+    dat_in_valid <= 1'b0;
+
+    if (!rst_n) begin
+      clear_all();
+
+      // Send the armed request so that it is sampled with the first high rst_n
+      if (reset_ending && post_reset_req_valid) begin
+        req_valid <= 1'b1;
+        req_flit  <= post_reset_req_flit;
+        req_credits[post_reset_req_flit.src]--;
+      end else if (poke_in_reset) begin
+        // Drive junk that the home must ignore while in reset
+        req_valid <= 1'b1;
+        req_flit <= req_flit_t'({$urandom, $urandom, $urandom});
+        rsp_in_valid <= 1'b1;
+        rsp_in_flit <= rsp_in_flit_t'($urandom);
+        dat_in_valid <= 1'b1;
+        dat_in_flit <= dat_in_flit_t'({
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom
+        });
+      end
+    end else begin
+      // Take credit returns from the home
+      if (crd_valid) begin
+        if (crd_agent >= NUM_AGENTS) fail($sformatf("CRD for agent %0d", crd_agent));
+        else if (req_credits[crd_agent] >= REQ_CREDITS)
+          fail($sformatf("CRD overflow for agent %0d", crd_agent));
+        else req_credits[crd_agent]++;
+      end
+      if (rsp_in_crd_rtn) begin
+        if (rsp_in_credits >= RSP_IN_CREDITS) fail("RSP_IN credit overflow");
+        else rsp_in_credits++;
+      end
+      if (dat_in_crd_rtn) begin
+        if (dat_in_credits >= DAT_IN_CREDITS) fail("DAT_IN credit overflow");
+        else dat_in_credits++;
+      end
+
+      // Queue flits from the agents
+      for (int agent = 0; agent < NUM_AGENTS; agent++) begin
+        if (agent_req_valid[agent]) begin
+          req_last[agent] = due_after(req_last[agent]);
+          req_queue[agent].push_back('{due: req_last[agent], flit: agent_req_flit[agent]});
+        end
+        if (agent_rsp_valid[agent]) begin
+          rsp_in_last[agent] = due_after(rsp_in_last[agent]);
+          rsp_in_queue[agent].push_back('{due: rsp_in_last[agent], flit: agent_rsp_flit[agent]});
+        end
+        if (agent_dat_valid[agent]) begin
+          dat_in_last[agent] = due_after(dat_in_last[agent]);
+          dat_in_queue[agent].push_back('{due: dat_in_last[agent], flit: agent_dat_flit[agent]});
+        end
+        if (agent_fwd_valid[agent]) begin
+          int destination;
+          destination = int'(agent_fwd_flit[agent].dst);
+          if (destination >= NUM_AGENTS) begin
+            fail($sformatf("forwarded data from %0d to agent %0d", agent, destination));
+          end else begin
+            fwd_last[destination] = due_after(fwd_last[destination]);
+            fwd_queue[destination].push_back('{due: fwd_last[destination],
+                                             flit: agent_fwd_flit[agent]});
+          end
+        end
+      end
+
+      // Send one request to the home
+      begin
+        int agent;
+        agent = pick_req();
+        if (agent >= 0) begin
+          req_valid <= 1'b1;
+          req_flit  <= req_queue[agent][0].flit;
+          void'(req_queue[agent].pop_front());
+          req_credits[agent]--;
+          req_pointer <= (agent + 1 + $urandom_range(1, 0)) % NUM_AGENTS;
+        end
+      end
+
+      // Send one response and one data beat to the home
+      if (rsp_in_credits != 0) begin
+        int agent;
+        agent = pick_rsp_in();
+        if (agent >= 0) begin
+          rsp_in_valid <= 1'b1;
+          rsp_in_flit  <= rsp_in_queue[agent][0].flit;
+          void'(rsp_in_queue[agent].pop_front());
+          rsp_in_credits--;
+          rsp_in_pointer <= (agent + 1) % NUM_AGENTS;
+        end
+      end
+      if (dat_in_credits != 0) begin
+        int agent;
+        agent = pick_dat_in();
+        if (agent >= 0) begin
+          dat_in_valid <= 1'b1;
+          dat_in_flit  <= dat_in_queue[agent][0].flit;
+          void'(dat_in_queue[agent].pop_front());
+          dat_in_credits--;
+          dat_in_pointer <= (agent + 1) % NUM_AGENTS;
+        end
+      end
+
+      // Route outbound flits from the home
+      if (snp_valid) begin
+        snp_used++;
+        if (snp_used > SNP_CREDITS) fail("SNP sent without a credit");
+        if (snp_flit.dst >= NUM_CA) begin
+          fail($sformatf("SNP to agent %0d", snp_flit.dst));
+        end else begin
+          snp_last[snp_flit.dst] = due_after(snp_last[snp_flit.dst]);
+          snp_queue[snp_flit.dst].push_back('{due: snp_last[snp_flit.dst], flit: snp_flit});
+        end
+        snp_return_queue.push_back(return_due());
+      end
+      if (rsp_out_valid) begin
+        rsp_out_used++;
+        if (rsp_out_used > RSP_OUT_CREDITS) fail("RSP_OUT sent without a credit");
+        if (rsp_out_flit.dst >= NUM_AGENTS) begin
+          fail($sformatf("RSP_OUT to agent %0d", rsp_out_flit.dst));
+        end else begin
+          rsp_out_last[rsp_out_flit.dst] = due_after(rsp_out_last[rsp_out_flit.dst]);
+          rsp_out_queue[rsp_out_flit.dst].push_back('{due: rsp_out_last[rsp_out_flit.dst],
+                                                    flit: rsp_out_flit});
+        end
+        rsp_out_return_queue.push_back(return_due());
+      end
+      if (dat_out_valid) begin
+        dat_out_used++;
+        if (dat_out_used > DAT_OUT_CREDITS) fail("DAT_OUT sent without a credit");
+        if (dat_out_flit.dst >= NUM_AGENTS) begin
+          fail($sformatf("DAT_OUT to agent %0d", dat_out_flit.dst));
+        end else begin
+          dat_out_last[dat_out_flit.dst] = due_after(dat_out_last[dat_out_flit.dst]);
+          dat_out_queue[dat_out_flit.dst].push_back('{due: dat_out_last[dat_out_flit.dst],
+                                                    flit: dat_out_flit});
+        end
+        dat_out_return_queue.push_back(return_due());
+      end
+
+      // Return home credits, one pulse per channel per cycle
+      if (snp_return_queue.size() != 0 && snp_return_queue[0] <= cycle) begin
+        void'(snp_return_queue.pop_front());
+        snp_crd_rtn <= 1'b1;
+        snp_used--;
+      end
+      if (rsp_out_return_queue.size() != 0 && rsp_out_return_queue[0] <= cycle) begin
+        void'(rsp_out_return_queue.pop_front());
+        rsp_out_crd_rtn <= 1'b1;
+        rsp_out_used--;
+      end
+      if (dat_out_return_queue.size() != 0 && dat_out_return_queue[0] <= cycle) begin
+        void'(dat_out_return_queue.pop_front());
+        dat_out_crd_rtn <= 1'b1;
+        dat_out_used--;
+      end
+
+      // Deliver to the agents, one flit per channel per agent per cycle
+      for (int agent = 0; agent < NUM_AGENTS; agent++) begin
+        if (snp_queue[agent].size() != 0 && snp_queue[agent][0].due <= cycle) begin
+          to_agent_snp_valid[agent] <= 1'b1;
+          to_agent_snp_flit[agent]  <= snp_queue[agent][0].flit;
+          void'(snp_queue[agent].pop_front());
+        end
+        if (rsp_out_queue[agent].size() != 0 && rsp_out_queue[agent][0].due <= cycle) begin
+          to_agent_rsp_valid[agent] <= 1'b1;
+          to_agent_rsp_flit[agent]  <= rsp_out_queue[agent][0].flit;
+          void'(rsp_out_queue[agent].pop_front());
+        end
+        // Home data and forwarded data share the agent's data input
+        if (dat_out_queue[agent].size() != 0 && dat_out_queue[agent][0].due <= cycle) begin
+          to_agent_dat_valid[agent] <= 1'b1;
+          to_agent_dat_forwarded[agent] <= 1'b0;
+          to_agent_dat_flit[agent] <= dat_out_queue[agent][0].flit;
+          void'(dat_out_queue[agent].pop_front());
+        end else if (fwd_queue[agent].size() != 0 && fwd_queue[agent][0].due <= cycle) begin
+          to_agent_dat_valid[agent] <= 1'b1;
+          to_agent_dat_forwarded[agent] <= 1'b1;
+          to_agent_dat_flit[agent] <= fwd_queue[agent][0].flit;
+          void'(fwd_queue[agent].pop_front());
+        end
+      end
+    end
+  end
+
+endmodule

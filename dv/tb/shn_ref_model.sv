@@ -1,0 +1,1550 @@
+// Salween-HN home reference model
+
+module shn_ref_model
+  import shn_pkg::*;
+  import shn_sb_pkg::*;
+#(
+  parameter int unsigned POOL_VECTORS = FMP_VECTORS
+) (
+  input logic clk,
+  input logic rst_n,
+
+  // REQ and CRD
+  input logic                  req_valid,
+  input logic [REQ_FLIT_W-1:0] req_flit,
+  input logic                  crd_valid,
+  input logic [   AGENT_W-1:0] crd_agent,
+
+  // RSP in and DAT in
+  input logic                     rsp_in_valid,
+  input logic [RSP_IN_FLIT_W-1:0] rsp_in_flit,
+  input logic                     rsp_in_crd_rtn,
+  input logic                     dat_in_valid,
+  input logic [DAT_IN_FLIT_W-1:0] dat_in_flit,
+  input logic                     dat_in_crd_rtn,
+
+  // SNP, RSP out and DAT out
+  input logic                      snp_valid,
+  input logic [    SNP_FLIT_W-1:0] snp_flit,
+  input logic                      snp_crd_rtn,
+  input logic                      rsp_out_valid,
+  input logic [RSP_OUT_FLIT_W-1:0] rsp_out_flit,
+  input logic                      rsp_out_crd_rtn,
+  input logic                      dat_out_valid,
+  input logic [DAT_OUT_FLIT_W-1:0] dat_out_flit,
+  input logic                      dat_out_crd_rtn,
+
+  // AXI read
+  input logic                  axi_arvalid,
+  input logic                  axi_arready,
+  input logic [  AXI_ID_W-1:0] axi_arid,
+  input logic [AXI_ADDR_W-1:0] axi_araddr,
+  input logic                  axi_rvalid,
+  input logic                  axi_rready,
+  input logic [  AXI_ID_W-1:0] axi_rid,
+  input logic [           1:0] axi_rresp,
+  input logic                  axi_rlast,
+
+  // AXI write
+  input logic                  axi_awvalid,
+  input logic                  axi_awready,
+  input logic [  AXI_ID_W-1:0] axi_awid,
+  input logic [AXI_ADDR_W-1:0] axi_awaddr,
+  input logic                  axi_bvalid,
+  input logic                  axi_bready,
+  input logic [  AXI_ID_W-1:0] axi_bid,
+  input logic [           1:0] axi_bresp,
+
+  output logic [31:0] error_count
+);
+
+  localparam int unsigned VICTIM_HTID_BASE = NUM_TRK;
+  localparam int unsigned VICTIM_HTID_LAST = NUM_TRK + NUM_VIC - 1;
+  localparam ca_mask_t ALL_CA = '1;
+
+  // Directory entry of one line
+  typedef struct {
+    logic              owner_valid;
+    logic [CA_W-1:0]   owner;
+    ca_mask_t          sharers;
+    sf_mode_e          mode;
+    logic [PART_W-1:0] part;
+  } entry_t;
+
+  // Request and victim life cycle
+  typedef enum int {
+    TS_WAITING,
+    TS_RETRIED,
+    TS_ADMITTED,
+    TS_ACTIVE,
+    TS_RELEASED,
+    TS_DONE
+  } txn_state_e;
+
+  // Expected outcome classes
+  typedef enum int {
+    CASE_NONE,
+    CASE_SHARED_FWD,
+    CASE_SHARED_MEM,
+    CASE_UNIQUE_FWD,
+    CASE_UNIQUE_MEM,
+    CASE_UPGRADE,
+    CASE_WB_OWNER,
+    CASE_WB_STALE,
+    CASE_EVICT,
+    CASE_ONCE_FWD,
+    CASE_ONCE_MEM,
+    CASE_WRITE,
+    CASE_ATOMIC,
+    CASE_VICTIM
+  } case_e;
+
+  // Event buffered for a transaction not yet identified
+  typedef enum int {
+    EV_SNP,
+    EV_RSP_IN,
+    EV_DAT_IN
+  } event_kind_e;
+
+  typedef struct {
+    event_kind_e kind;
+    logic [DAT_IN_FLIT_W-1:0] bits;
+  } event_t;
+
+  // One transaction
+  class txn_c;
+    int unsigned                serial;
+    bit                         victim;
+    bit                         identified;
+    txn_state_e                 state;
+    req_flit_t                  req;
+    line_t                      line;
+    int                         htid;
+    longint unsigned            arrival;
+    longint unsigned            begun;
+    case_e                      kind;
+    bit                         dropped;
+    bit                         unknown;
+    bit                         chain_successor;
+
+    // Expectation
+    ca_mask_t                   expect_inv;
+    ca_mask_t                   expect_inv_home;
+    bit                         expect_fwd;
+    snp_op_e                    fwd_op;
+    logic            [CA_W-1:0] fwd_target;
+    bit                         sweep_allowed;
+    int unsigned                data_beats;
+    grant_e                     grant;
+    bit                         data_from_memory;
+    bit                         data_after_answers;
+    bit                         expect_comp;
+    grant_e                     comp_state;
+    bit                         expect_comp_ack;
+    bit                         expect_write;
+
+    // Observed
+    ca_mask_t                   sent_inv;
+    ca_mask_t                   sent_inv_home;
+    ca_mask_t                   sent_fwd;
+    ca_mask_t                   answered;
+    ca_mask_t                   data_answer;
+    ca_mask_t                   dirty_answer;
+    int unsigned                snoop_beats        [NUM_CA];
+    logic            [     1:0] out_beats;
+    logic            [     1:0] in_beats;
+    bit                         comp_seen;
+    bit                         comp_ack_seen;
+    bit                         dbuf_seen;
+    bit                         order_ack_seen;
+    bit                         write_comp_seen;
+    bit                         aw_seen;
+    bit                         b_seen;
+    bit                         b_error;
+    event_t                     pending            [     $];
+
+    function new();
+      serial = 0;
+      victim = 1'b0;
+      identified = 1'b0;
+      state = TS_WAITING;
+      htid = -1;
+      kind = CASE_NONE;
+      dropped = 1'b0;
+      unknown = 1'b0;
+      chain_successor = 1'b0;
+      expect_inv = '0;
+      expect_inv_home = '0;
+      expect_fwd = 1'b0;
+      sweep_allowed = 1'b0;
+      data_beats = 0;
+      grant = ST_I;
+      data_from_memory = 1'b0;
+      data_after_answers = 1'b0;
+      expect_comp = 1'b0;
+      comp_state = ST_I;
+      expect_comp_ack = 1'b0;
+      expect_write = 1'b0;
+      sent_inv = '0;
+      sent_inv_home = '0;
+      sent_fwd = '0;
+      answered = '0;
+      data_answer = '0;
+      dirty_answer = '0;
+      foreach (snoop_beats[agent]) snoop_beats[agent] = 0;
+      out_beats = '0;
+      in_beats = '0;
+      comp_seen = 1'b0;
+      comp_ack_seen = 1'b0;
+      dbuf_seen = 1'b0;
+      order_ack_seen = 1'b0;
+      write_comp_seen = 1'b0;
+      aw_seen = 1'b0;
+      b_seen = 1'b0;
+      b_error = 1'b0;
+    endfunction
+
+    // Return every CA snooped so far
+    function ca_mask_t sent();
+      return sent_inv | sent_inv_home | sent_fwd;
+    endfunction
+
+    // Return every CA that must be snooped
+    function ca_mask_t expected();
+      ca_mask_t mask;
+      mask = expect_inv | expect_inv_home;
+      if (expect_fwd) mask[fwd_target] = 1'b1;
+      return mask;
+    endfunction
+
+    // Tell whether every snoop was sent and answered
+    function bit snoops_done();
+      return sent() == expected() && answered == expected() && beats_done();
+    endfunction
+
+    // Tell whether every snoop data beat arrived
+    function bit beats_done();
+      for (int agent = 0; agent < NUM_CA; agent++) begin
+        if (data_answer[agent] && snoop_beats[agent] != BEATS_PER_LINE) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+  endclass
+
+  // Configuration copy
+  logic [NUM_AGENTS-1:0][PART_W-1:0] agent_part;
+  int unsigned pool_limit[NUM_PARTS];
+  bit sweep_victims;
+
+  // Directory and pool
+  entry_t directory[line_t];
+  ca_mask_t pending_inv[line_t];
+  int unsigned pool_used[NUM_PARTS];
+  int unsigned pool_total;
+
+  // Transactions
+  txn_c requests[int unsigned];
+  txn_c by_htid[int];
+  txn_c line_owner[line_t];
+  txn_c writers[line_t][$];
+  txn_c aw_txn[logic [AXI_ID_W-1:0]];
+  txn_c open_victims[int];
+  txn_c stream_acked[int][$];
+  txn_c orphan_writes[line_t][$];
+  bit partial_last[line_t];
+  int unsigned serial_next;
+
+  // Memory reads
+  longint unsigned last_read[line_t];
+  line_t read_line_of_id[logic [AXI_ID_W-1:0]];
+  bit read_error[line_t];
+
+  // Credits
+  int req_held[NUM_AGENTS];
+  int rsp_in_taken;
+  int dat_in_taken;
+  int snp_credits;
+  int rsp_out_credits;
+  int dat_out_credits;
+  int retried[NUM_AGENTS][NUM_QOS];
+  int granted[NUM_AGENTS][NUM_QOS];
+
+  // Statistics
+  longint unsigned cycle;
+  int unsigned reset_cycles;
+  bit trace;
+  int unsigned errors;
+  int unsigned agent_errors;
+  int unsigned transactions_checked;
+  int unsigned victims_checked;
+  int unsigned case_count[int];
+
+  assign error_count = errors;
+
+  // Flag a home fault
+  function automatic void fail(line_t line, string expected, string seen);
+    errors++;
+    $display("[%0t] REF MISMATCH line 0x%0h expected %s seen %s", $time, line, expected, seen);
+  endfunction
+
+  // Flag a testbench agent fault
+  function automatic void agent_fail(string message);
+    errors++;
+    agent_errors++;
+    $display("[%0t] REF AGENT RULE %s", $time, message);
+  endfunction
+
+  // Name a transaction
+  function automatic string name_of(txn_c txn);
+    if (txn.victim) return $sformatf("victim htid %0d", txn.htid);
+    return $sformatf("%s agent %0d txn %0d htid %0d", txn.req.opcode.name(), txn.req.src, txn.req.txn, txn.htid);
+  endfunction
+
+  // Return the request key
+  function automatic int unsigned key_of(logic [AGENT_W-1:0] agent, logic [TXN_W-1:0] txn);
+    return {agent, txn};
+  endfunction
+
+  // Set the partition of an agent
+  function automatic void ref_set_agent_part(int agent, int part);
+    agent_part[agent] = PART_W'(part);
+  endfunction
+
+  // Set the pool limit of a partition
+  function automatic void ref_set_pool_limit(int part, int unsigned limit);
+    pool_limit[part] = limit;
+  endfunction
+
+  // Accept broadcast sweep victims on any line
+  function automatic void ref_allow_sweep_victims(bit allow);
+    sweep_victims = allow;
+  endfunction
+
+  // Return the error count
+  function automatic int unsigned ref_errors();
+    return errors;
+  endfunction
+
+  // Count the ones of a mask
+  function automatic int unsigned ones(ca_mask_t mask);
+    return $countones(mask);
+  endfunction
+
+  // Return a one-hot CA mask
+  function automatic ca_mask_t bit_of(int agent);
+    ca_mask_t mask;
+    mask = '0;
+    if (agent >= 0 && agent < NUM_CA) mask[agent] = 1'b1;
+    return mask;
+  endfunction
+
+  // Keep every CA to be invalidated covered until it answers
+  function automatic void cover_snooped(txn_c txn);
+    ca_mask_t snooped;
+    snooped = txn.expect_inv | txn.expect_inv_home;
+    if (txn.expect_fwd && txn.fwd_op == SNP_FWD_UNIQUE) snooped[txn.fwd_target] = 1'b1;
+    if (snooped == '0) return;
+    pending_inv[txn.line] = (pending_inv.exists(txn.line) ? pending_inv[txn.line] : '0) | snooped;
+  endfunction
+
+  // Publish the cover of a line and its possible owners to the filter monitor
+  function automatic void publish(line_t line);
+    ca_mask_t covered;
+    ca_mask_t may_own;
+    covered = pending_inv.exists(line) ? pending_inv[line] : '0;
+    may_own = covered;
+    if (directory.exists(line)) begin
+      covered |= directory[line].sharers;
+      if (directory[line].owner_valid) begin
+        covered[directory[line].owner] = 1'b1;
+        may_own[directory[line].owner] = 1'b1;
+      end
+      if (directory[line].mode == MODE_BCAST) covered = ALL_CA;
+    end
+    sb_dir_cover(line, covered, may_own);
+  endfunction
+
+  // Give back the pool vector of an entry
+  function automatic void release_vector(line_t line);
+    if (directory[line].mode == MODE_MAP) begin
+      pool_used[directory[line].part]--;
+      pool_total--;
+      directory[line].mode = MODE_PTR;
+    end
+  endfunction
+
+  // Drop an entry
+  function automatic void invalidate_entry(line_t line);
+    if (!directory.exists(line)) return;
+    release_vector(line);
+    directory.delete(line);
+  endfunction
+
+  // Make a CA the sole owner
+  function automatic void make_sole_owner(line_t line, int agent, int part);
+    if (directory.exists(line)) release_vector(line);
+    else directory[line].part = PART_W'(part);
+    directory[line].mode = MODE_PTR;
+    directory[line].owner_valid = 1'b1;
+    directory[line].owner = CA_W'(agent);
+    directory[line].sharers = '0;
+  endfunction
+
+  // Add a sharer, taking a vector for the third
+  function automatic void add_sharer(line_t line, int agent);
+    entry_t entry;
+    entry = directory[line];
+    if (entry.mode == MODE_BCAST) return;
+    entry.sharers[agent] = 1'b1;
+    if (entry.mode == MODE_PTR && ones(entry.sharers) > 2) begin
+      if (pool_total < POOL_VECTORS && pool_used[entry.part] < pool_limit[entry.part]) begin
+        entry.mode = MODE_MAP;
+        pool_used[entry.part]++;
+        pool_total++;
+      end else begin
+        entry.mode = MODE_BCAST;
+      end
+    end
+    directory[line] = entry;
+  endfunction
+
+  // Remove a holder after an evict or write-back
+  function automatic void remove_holder(line_t line, int agent);
+    if (!directory.exists(line)) return;
+    if (directory[line].owner_valid && directory[line].owner == CA_W'(agent)) begin
+      directory[line].owner_valid = 1'b0;
+    end else if (directory[line].mode != MODE_BCAST) begin
+      directory[line].sharers[agent] = 1'b0;
+    end
+    if (directory[line].mode == MODE_MAP && ones(directory[line].sharers) <= 2) release_vector(line);
+
+    // Drop an entry with no holder left, a broadcast entry keeps its unknown sharers
+    if (!directory[line].owner_valid && directory[line].sharers == '0 && directory[line].mode != MODE_BCAST) begin
+      invalidate_entry(line);
+    end
+  endfunction
+
+  // Tell whether a CA is listed
+  function automatic bit listed(line_t line, int agent);
+    if (!directory.exists(line)) return 1'b0;
+    if (directory[line].owner_valid && directory[line].owner == CA_W'(agent)) return 1'b1;
+    if (directory[line].mode == MODE_BCAST) return 1'b0;
+    return directory[line].sharers[agent];
+  endfunction
+
+  // Return the CAs that may hold the line besides the owner
+  function automatic ca_mask_t others(line_t line);
+    if (!directory.exists(line)) return '0;
+    if (directory[line].mode == MODE_BCAST) return ALL_CA;
+    return directory[line].sharers;
+  endfunction
+
+  // Decide a read unique outcome
+  function automatic void expect_unique(txn_c txn, int requester);
+    entry_t entry;
+    line_t  line;
+    line = txn.line;
+    if (!directory.exists(line)) begin
+      txn.kind = CASE_UNIQUE_MEM;
+      txn.data_beats = BEATS_PER_LINE;
+      txn.grant = ST_E;
+      txn.data_from_memory = 1'b1;
+      txn.expect_comp_ack = 1'b1;
+      make_sole_owner(line, requester, agent_part[requester]);
+      return;
+    end
+    entry = directory[line];
+    if (entry.owner_valid && entry.owner != CA_W'(requester)) begin
+      txn.kind = CASE_UNIQUE_FWD;
+      txn.expect_fwd = 1'b1;
+      txn.fwd_op = SNP_FWD_UNIQUE;
+      txn.fwd_target = entry.owner;
+      txn.expect_inv = others(line) & ~bit_of(requester) & ~bit_of(entry.owner);
+      txn.expect_comp = 1'b1;
+      txn.comp_state = ST_M;
+    end else begin
+      txn.kind = CASE_UNIQUE_MEM;
+      txn.expect_inv = others(line) & ~bit_of(requester);
+      if (entry.owner_valid) txn.expect_inv |= bit_of(entry.owner) & ~bit_of(requester);
+      txn.data_beats = BEATS_PER_LINE;
+      txn.grant = ST_E;
+      txn.data_from_memory = 1'b1;
+      txn.data_after_answers = 1'b1;
+    end
+    txn.expect_comp_ack = 1'b1;
+    make_sole_owner(line, requester, entry.part);
+  endfunction
+
+  // Decide the outcome of a request from the directory and apply its update
+  function automatic void decide(txn_c txn);
+    entry_t entry;
+    line_t line;
+    int requester;
+    bit hit;
+    line = txn.line;
+    requester = int'(txn.req.src);
+    hit = directory.exists(line);
+    if (hit) entry = directory[line];
+    case (txn.req.opcode)
+      REQ_RD_SHARED: begin
+        txn.expect_comp_ack = 1'b1;
+        if (hit && entry.owner_valid) begin
+          txn.kind = CASE_SHARED_FWD;
+          txn.expect_fwd = 1'b1;
+          txn.fwd_op = SNP_FWD_SHARED;
+          txn.fwd_target = entry.owner;
+          if (entry.owner == CA_W'(requester)) fail(line, "no read shared from the owner", name_of(txn));
+          add_sharer(line, requester);
+        end else if (hit) begin
+          txn.kind = CASE_SHARED_MEM;
+          txn.data_beats = BEATS_PER_LINE;
+          txn.grant = ST_S;
+          txn.data_from_memory = 1'b1;
+          add_sharer(line, requester);
+        end else begin
+          txn.kind = CASE_SHARED_MEM;
+          txn.data_beats = BEATS_PER_LINE;
+          txn.grant = ST_E;
+          txn.data_from_memory = 1'b1;
+          make_sole_owner(line, requester, agent_part[requester]);
+        end
+      end
+      REQ_RD_UNIQUE: expect_unique(txn, requester);
+      REQ_UPGRADE: begin
+        if (listed(line, requester)) begin
+          txn.kind = CASE_UPGRADE;
+          txn.expect_inv = others(line) & ~bit_of(requester);
+          if (entry.owner_valid && entry.owner != CA_W'(requester)) txn.expect_inv |= bit_of(entry.owner);
+          txn.expect_comp = 1'b1;
+          txn.comp_state = entry.owner_valid ? ST_M : ST_E;
+          txn.expect_comp_ack = 1'b1;
+          make_sole_owner(line, requester, entry.part);
+        end else begin
+          expect_unique(txn, requester);
+        end
+      end
+      REQ_WRITE_BACK: begin
+        if (hit && entry.owner_valid && entry.owner == CA_W'(requester)) begin
+          txn.kind = CASE_WB_OWNER;
+          txn.expect_write = 1'b1;
+          remove_holder(line, requester);
+        end else begin
+          txn.kind = CASE_WB_STALE;
+        end
+      end
+      REQ_EVICT: begin
+        txn.kind = CASE_EVICT;
+        txn.expect_comp = 1'b1;
+        txn.comp_state = ST_I;
+        remove_holder(line, requester);
+      end
+      REQ_RD_ONCE: begin
+        txn.expect_comp_ack = 1'b1;
+        if (hit && entry.owner_valid) begin
+          txn.kind = CASE_ONCE_FWD;
+          txn.expect_fwd = 1'b1;
+          txn.fwd_op = SNP_FWD_ONCE;
+          txn.fwd_target = entry.owner;
+        end else begin
+          txn.kind = CASE_ONCE_MEM;
+          txn.data_beats = BEATS_PER_LINE;
+          txn.grant = ST_I;
+          txn.data_from_memory = 1'b1;
+        end
+      end
+      REQ_WR_FULL: begin
+        txn.kind = CASE_WRITE;
+        txn.expect_write = 1'b1;
+        txn.expect_inv = others(line);
+        if (hit && entry.owner_valid) txn.expect_inv[entry.owner] = 1'b1;
+        invalidate_entry(line);
+      end
+      REQ_WR_PARTIAL, REQ_ATOMIC: begin
+        txn.kind = (txn.req.opcode == REQ_ATOMIC) ? CASE_ATOMIC : CASE_WRITE;
+        txn.expect_write = 1'b1;
+        txn.expect_inv = others(line);
+        if (hit && entry.owner_valid) begin
+          txn.expect_inv_home = bit_of(entry.owner);
+          txn.expect_inv &= ~bit_of(entry.owner);
+        end
+        if (txn.req.opcode == REQ_ATOMIC) begin
+          txn.data_beats = 1;
+          txn.grant = ST_I;
+          txn.data_after_answers = 1'b1;
+        end
+        invalidate_entry(line);
+      end
+      default: fail(line, "a legal request", name_of(txn));
+    endcase
+    case_count[int'(txn.kind)]++;
+  endfunction
+
+  // Decide a victim's snoops from its entry
+  function automatic void decide_victim(txn_c txn);
+    line_t line;
+    line = txn.line;
+    txn.kind = CASE_VICTIM;
+    txn.sweep_allowed = sweep_victims;
+    if (!directory.exists(line)) begin
+      if (!sweep_victims) fail(line, "a victim of a listed line", name_of(txn));
+      txn.expect_inv_home = ALL_CA;
+      return;
+    end
+    if (directory[line].mode == MODE_BCAST) begin
+      txn.expect_inv_home = ALL_CA;
+    end else begin
+      txn.expect_inv = directory[line].sharers;
+      if (directory[line].owner_valid) txn.expect_inv_home = bit_of(directory[line].owner);
+    end
+    invalidate_entry(line);
+    case_count[int'(CASE_VICTIM)]++;
+  endfunction
+
+  // Check that a line is free for a new transaction
+  function automatic void claim_line(txn_c txn);
+    txn_c previous;
+    txn_c closing  [$];
+    foreach (open_victims[htid]) begin
+      if (open_victims[htid].line == txn.line && open_victims[htid] != txn) closing.push_back(open_victims[htid]);
+    end
+    foreach (closing[index]) close_victim(closing[index], "a later transaction on the line began");
+    if (line_owner.exists(txn.line)) begin
+      previous = line_owner[txn.line];
+      fail(txn.line, $sformatf("%s to wait for %s", name_of(txn), name_of(previous)),
+           "two transactions active on one line");
+    end
+    line_owner[txn.line] = txn;
+  endfunction
+
+  // Take a memory write that was seen before its transaction's first message
+  function automatic void adopt_orphan_write(txn_c txn);
+    txn_c orphan;
+    if (!orphan_writes.exists(txn.line)) return;
+    orphan = orphan_writes[txn.line].pop_front();
+    if (orphan_writes[txn.line].size() == 0) orphan_writes.delete(txn.line);
+    txn.aw_seen = 1'b1;
+    txn.b_seen  = orphan.b_seen;
+    txn.b_error = orphan.b_error;
+    if (aw_txn.exists(orphan.htid) && aw_txn[orphan.htid] == orphan) aw_txn[orphan.htid] = txn;
+    if (txn.b_seen) remove_writer(txn);
+  endfunction
+
+  // Stop expecting a memory write from a transaction
+  function automatic void remove_writer(txn_c txn);
+    if (!writers.exists(txn.line)) return;
+    foreach (writers[txn.line][index]) begin
+      if (writers[txn.line][index] == txn) begin
+        writers[txn.line].delete(index);
+        break;
+      end
+    end
+    if (writers[txn.line].size() == 0) writers.delete(txn.line);
+  endfunction
+
+  // Check that a finished transaction got everything it was owed
+  function automatic void check_complete(txn_c txn);
+    logic [1:0] beats_owed;
+    beats_owed = (txn.data_beats == BEATS_PER_LINE) ? 2'b11 : (txn.data_beats == 1) ? 2'b01 : 2'b00;
+    if (!txn.snoops_done()) begin
+      fail(txn.line, $sformatf("snoops 0x%04h all answered for %s", txn.expected(), name_of(txn)), $sformatf(
+           "sent 0x%04h answered 0x%04h", txn.sent(), txn.answered));
+    end
+    if ($countones(txn.out_beats) != $countones(beats_owed)) begin
+      fail(txn.line, $sformatf("%0d DAT_OUT beats for %s", txn.data_beats, name_of(txn)), $sformatf(
+           "beats 0x%0h", txn.out_beats));
+    end
+    if (txn.expect_comp && !txn.comp_seen) fail(txn.line, $sformatf("RSPO_COMP for %s", name_of(txn)), "none");
+    if (txn.kind == CASE_WB_OWNER && !txn.dbuf_seen) fail(txn.line, "RSPO_DBUF_GRANT", "none");
+    if (txn.kind == CASE_WRITE && !txn.order_ack_seen) fail(txn.line, "RSPO_ORDER_ACK", "none");
+  endfunction
+
+  // Start a transaction at its first lookup message
+  function automatic void begin_txn(txn_c txn);
+    event_t replay[$];
+    claim_line(txn);
+    txn.state = TS_ACTIVE;
+    txn.begun = cycle;
+    txn.identified = 1'b1;
+    txn.chain_successor = partial_last.exists(txn.line);
+    decide(txn);
+    if (trace) begin
+      $display("[%0t] REF TRACE begin %s as %s inv 0x%04h inv_home 0x%04h fwd %0d", $time, name_of(txn),
+               txn.kind.name(), txn.expect_inv, txn.expect_inv_home, txn.expect_fwd ? int'(txn.fwd_target) : -1);
+    end
+    cover_snooped(txn);
+    if (txn.kind inside {CASE_ATOMIC} || txn.req.opcode == REQ_WR_PARTIAL) partial_last[txn.line] = 1'b1;
+    else if (partial_last.exists(txn.line)) partial_last.delete(txn.line);
+    if (txn.expect_write) begin
+      writers[txn.line].push_back(txn);
+      adopt_orphan_write(txn);
+    end
+    publish(txn.line);
+
+    // Replay what arrived before the requester was known
+    replay = txn.pending;
+    txn.pending.delete();
+    foreach (replay[index]) begin
+      case (replay[index].kind)
+        EV_SNP: on_snoop(txn, snp_flit_t'(replay[index].bits[SNP_FLIT_W-1:0]));
+        EV_RSP_IN: on_rsp_in(txn, rsp_in_flit_t'(replay[index].bits[RSP_IN_FLIT_W-1:0]));
+        default: on_dat_in(txn, dat_in_flit_t'(replay[index].bits));
+      endcase
+    end
+  endfunction
+
+  // Free the line once no later transaction has to wait
+  function automatic void release_line(txn_c txn);
+    if (line_owner.exists(txn.line) && line_owner[txn.line] == txn) line_owner.delete(txn.line);
+    if (txn.state == TS_ACTIVE) txn.state = TS_RELEASED;
+  endfunction
+
+  // Let the agent reuse the txn once it has nothing more to send or receive
+  function automatic void retire_key(txn_c txn);
+    int unsigned key;
+    if (txn.victim) return;
+    key = key_of(txn.req.src, txn.req.txn);
+    if (requests.exists(key) && requests[key] == txn) requests.delete(key);
+  endfunction
+
+  // Finish a transaction
+  function automatic void finish(txn_c txn);
+    if (trace) $display("[%0t] REF TRACE end %s", $time, name_of(txn));
+    check_complete(txn);
+    release_line(txn);
+    txn.state = TS_DONE;
+    if (txn.htid >= 0 && by_htid.exists(txn.htid) && by_htid[txn.htid] == txn) by_htid.delete(txn.htid);
+    retire_key(txn);
+    transactions_checked++;
+  endfunction
+
+  // Check everything owed and end a transaction when its tracker would end
+  function automatic void try_end(txn_c txn);
+    bit done;
+    if (txn.victim || !txn.identified || txn.state == TS_DONE) return;
+    case (txn.kind)
+      CASE_SHARED_FWD, CASE_ONCE_FWD: done = txn.snoops_done() && txn.comp_ack_seen;
+      CASE_SHARED_MEM, CASE_ONCE_MEM, CASE_UNIQUE_MEM: done = txn.comp_ack_seen;
+      CASE_UNIQUE_FWD, CASE_UPGRADE: done = txn.snoops_done() && txn.comp_seen && txn.comp_ack_seen;
+      CASE_WB_OWNER: done = txn.in_beats == 2'b11 && txn.b_seen;
+      CASE_WB_STALE, CASE_EVICT: done = 1'b1;
+      CASE_WRITE: begin
+        if (txn.req.opcode == REQ_WR_PARTIAL && txn.snoops_done() && txn.in_beats == 2'b11 && txn.order_ack_seen) begin
+          release_line(txn);
+        end
+        done = txn.b_seen && txn.write_comp_seen;
+      end
+      CASE_ATOMIC: begin
+        if (txn.snoops_done() && txn.in_beats != 2'b00) release_line(txn);
+        done = txn.b_seen && txn.out_beats != 2'b00;
+      end
+      default: done = 1'b0;
+    endcase
+    if (done) finish(txn);
+  endfunction
+
+  // Close a victim and check its snoops
+  function automatic void close_victim(txn_c txn, string cause);
+    bit sweep;
+    sweep = txn.sweep_allowed && txn.sent_inv_home == ALL_CA && txn.sent_inv == '0;
+    if (!sweep && (txn.sent_inv != txn.expect_inv || txn.sent_inv_home != txn.expect_inv_home)) begin
+      fail(txn.line, $sformatf("victim snoops inv 0x%04h inv_home 0x%04h", txn.expect_inv, txn.expect_inv_home),
+           $sformatf("inv 0x%04h inv_home 0x%04h (%s)", txn.sent_inv, txn.sent_inv_home, cause));
+    end
+    if (txn.answered != txn.sent() || !txn.beats_done()) begin
+      fail(txn.line, "every victim snoop answered", $sformatf(
+           "answered 0x%04h of 0x%04h (%s)", txn.answered, txn.sent(), cause));
+    end
+    if (txn.dirty_answer != '0 && !txn.b_seen) begin
+      fail(txn.line, "the victim's dirty data written before the line is used", cause);
+    end
+    if (txn.dirty_answer == '0 && txn.aw_seen) fail(txn.line, "no memory write for a clean victim", cause);
+    remove_writer(txn);
+    if (open_victims.exists(txn.htid) && open_victims[txn.htid] == txn) open_victims.delete(txn.htid);
+    if (by_htid.exists(txn.htid) && by_htid[txn.htid] == txn) by_htid.delete(txn.htid);
+    if (line_owner.exists(txn.line) && line_owner[txn.line] == txn) line_owner.delete(txn.line);
+    txn.state = TS_DONE;
+    victims_checked++;
+  endfunction
+
+  // Check one snoop of a transaction
+  function automatic void on_snoop(txn_c txn, snp_flit_t flit);
+    ca_mask_t target;
+    target = bit_of(flit.dst);
+    if (flit.line != txn.line)
+      fail(txn.line, $sformatf("snoop of %s", name_of(txn)), $sformatf("snoop for line 0x%0h", flit.line));
+    if ((txn.sent() & target) != '0) fail(txn.line, "one snoop per CA", $sformatf("second snoop to %0d", flit.dst));
+    case (flit.opcode)
+      SNP_INV: begin
+        txn.sent_inv |= target;
+        if ((txn.expect_inv & target) == '0) begin
+          fail(txn.line, $sformatf("no SNP_INV to %0d for %s", flit.dst, name_of(txn)), "SNP_INV");
+        end
+      end
+      SNP_INV_HOME: begin
+        txn.sent_inv_home |= target;
+        if ((txn.expect_inv_home & target) == '0 && !txn.sweep_allowed) begin
+          fail(txn.line, $sformatf("no SNP_INV_HOME to %0d for %s", flit.dst, name_of(txn)), "SNP_INV_HOME");
+        end
+      end
+      default: begin
+        txn.sent_fwd |= target;
+        if (!txn.expect_fwd || txn.fwd_op != flit.opcode || txn.fwd_target != flit.dst[CA_W-1:0]) begin
+          fail(txn.line, txn.expect_fwd ? $sformatf("%s to %0d", txn.fwd_op.name(), txn.fwd_target
+               ) : "no forwarding snoop", $sformatf("%s to %0d", flit.opcode.name(), flit.dst));
+        end
+        if (!txn.victim && (flit.fwd_agent != txn.req.src || flit.fwd_txn != txn.req.txn)) begin
+          fail(txn.line, $sformatf("forward to agent %0d txn %0d", txn.req.src, txn.req.txn), $sformatf(
+               "forward to agent %0d txn %0d", flit.fwd_agent, flit.fwd_txn));
+        end
+      end
+    endcase
+
+    // Keep an invalidated CA covered until it answers
+    if (flit.opcode inside {SNP_INV, SNP_INV_HOME, SNP_FWD_UNIQUE} && flit.dst < NUM_CA) begin
+      pending_inv[txn.line] = (pending_inv.exists(txn.line) ? pending_inv[txn.line] : '0) | target;
+      publish(txn.line);
+    end
+  endfunction
+
+  // Check one inbound response of a transaction
+  function automatic void on_rsp_in(txn_c txn, rsp_in_flit_t flit);
+    ca_mask_t source;
+    source = bit_of(flit.src);
+    if (flit.opcode == RSPI_COMP_ACK) begin
+      if (txn.victim || !txn.expect_comp_ack || flit.src != txn.req.src) begin
+        agent_fail($sformatf("RSPI_COMP_ACK from %0d for %s", flit.src, name_of(txn)));
+        return;
+      end
+      if (txn.comp_ack_seen) agent_fail($sformatf("second RSPI_COMP_ACK for %s", name_of(txn)));
+      if (txn.data_beats != 0 && txn.out_beats != 2'b11)
+        agent_fail($sformatf("RSPI_COMP_ACK before data for %s", name_of(txn)));
+      if (txn.expect_comp && !txn.comp_seen)
+        agent_fail($sformatf("RSPI_COMP_ACK before RSPO_COMP for %s", name_of(txn)));
+      txn.comp_ack_seen = 1'b1;
+      retire_key(txn);
+      try_end(txn);
+      return;
+    end
+
+    // Match a snoop answer
+    if ((txn.sent() & source) == '0 || (txn.answered & source) != '0) begin
+      agent_fail($sformatf("%s from %0d without a snoop for %s", flit.opcode.name(), flit.src, name_of(txn)));
+      return;
+    end
+    txn.answered |= source;
+    if ((txn.sent_fwd & source) != '0 && flit.opcode != RSPI_SNP_FWD) begin
+      fail(txn.line, $sformatf("owner %0d able to forward for %s", flit.src, name_of(txn)), flit.opcode.name());
+    end
+    if ((txn.sent_inv & source) != '0 && flit.opcode != RSPI_SNP_ACK) begin
+      agent_fail($sformatf("%s to SNP_INV from %0d", flit.opcode.name(), flit.src));
+    end
+    if ((txn.sent_inv_home & source) != '0 && !(flit.opcode inside {RSPI_SNP_ACK, RSPI_SNP_DATA})) begin
+      agent_fail($sformatf("%s to SNP_INV_HOME from %0d", flit.opcode.name(), flit.src));
+    end
+    if (flit.opcode == RSPI_SNP_DATA) begin
+      txn.data_answer |= source;
+      if (flit.dirty) txn.dirty_answer |= source;
+    end
+
+    // Uncover a CA once it has answered an invalidation
+    if (pending_inv.exists(txn.line) && (pending_inv[txn.line] & source) != '0) begin
+      pending_inv[txn.line] &= ~source;
+      if (pending_inv[txn.line] == '0) pending_inv.delete(txn.line);
+      publish(txn.line);
+    end
+    try_end(txn);
+  endfunction
+
+  // Check one inbound data beat of a transaction
+  function automatic void on_dat_in(txn_c txn, dat_in_flit_t flit);
+    int agent;
+    agent = int'(flit.src);
+    if (flit.kind == DATI_SNOOP) begin
+      if (agent >= NUM_CA || (txn.sent_inv_home & bit_of(agent)) == '0) begin
+        agent_fail($sformatf("snoop data from %0d without SNP_INV_HOME for %s", agent, name_of(txn)));
+        return;
+      end
+      txn.snoop_beats[agent]++;
+      if (txn.snoop_beats[agent] > BEATS_PER_LINE) agent_fail($sformatf("third snoop beat from %0d", agent));
+    end else begin
+      if (txn.victim || flit.src != txn.req.src || !txn.dbuf_seen) begin
+        agent_fail($sformatf("write beat from %0d without a grant for %s", agent, name_of(txn)));
+        return;
+      end
+      if (txn.in_beats[flit.beat]) agent_fail($sformatf("write beat %0d sent twice for %s", flit.beat, name_of(txn)));
+      txn.in_beats[flit.beat] = 1'b1;
+      if (txn.kind == CASE_WB_OWNER && txn.in_beats == 2'b11) retire_key(txn);
+      if (txn.req.opcode == REQ_ATOMIC && flit.beat != txn.req.addr[5]) begin
+        agent_fail($sformatf("atomic operand in beat %0d for %s", flit.beat, name_of(txn)));
+      end
+      if ((txn.req.opcode inside {REQ_WRITE_BACK, REQ_WR_FULL}) && flit.be != '1) begin
+        agent_fail($sformatf("partial byte enables on a full write for %s", name_of(txn)));
+      end
+    end
+    if (!txn.victim) try_end(txn);
+  endfunction
+
+  // Accept a request
+  function automatic void on_request(req_flit_t flit);
+    txn_c txn;
+    int unsigned key;
+    bit is_ca;
+    line_t line;
+    is_ca = flit.src < NUM_CA;
+    line  = flit.addr[PA_W-1:LINE_OFFSET_W];
+    key   = key_of(flit.src, flit.txn);
+    if (flit.src >= NUM_AGENTS) begin
+      agent_fail($sformatf("request from agent %0d", flit.src));
+      return;
+    end
+    req_held[flit.src]++;
+    if (req_held[flit.src] > REQ_CREDITS) agent_fail($sformatf("agent %0d sent a request without a credit", flit.src));
+
+    // Resend of a retried request
+    if (!flit.allow_retry) begin
+      if (!requests.exists(key) || requests[key].state != TS_RETRIED) begin
+        agent_fail($sformatf("agent %0d txn %0d resent without a retry", flit.src, flit.txn));
+        return;
+      end
+      if (granted[flit.src][flit.qos] == 0) begin
+        agent_fail($sformatf("agent %0d resent class %0d without a grant", flit.src, flit.qos));
+        requests[key].dropped = 1'b1;
+        return;
+      end
+      granted[flit.src][flit.qos]--;
+      retried[flit.src][flit.qos]--;
+      requests[key].state = TS_WAITING;
+      requests[key].req   = flit;
+      return;
+    end
+
+    // New request
+    if (requests.exists(key)) begin
+      agent_fail($sformatf(
+                 "agent %0d reused txn %0d of %s in state %s (%s)",
+                 flit.src,
+                 flit.txn,
+                 name_of(
+                     requests[key]
+                 ),
+                 requests[key].state.name(),
+                 requests[key].kind.name()
+                 ));
+      requests.delete(key);
+    end
+    txn = new();
+    txn.serial = serial_next++;
+    txn.req = flit;
+    txn.line = line;
+    txn.arrival = cycle;
+    requests[key] = txn;
+
+    // Mark a request the home must drop
+    if (!(flit.opcode inside {REQ_RD_SHARED, REQ_RD_UNIQUE, REQ_UPGRADE, REQ_WRITE_BACK, REQ_EVICT, REQ_RD_ONCE,
+                              REQ_WR_FULL, REQ_WR_PARTIAL, REQ_ATOMIC}))
+      txn.dropped = 1'b1;
+    if (is_ca && (flit.opcode inside {REQ_RD_ONCE, REQ_WR_FULL, REQ_WR_PARTIAL})) txn.dropped = 1'b1;
+    if (!is_ca && (flit.opcode inside {REQ_RD_SHARED, REQ_RD_UNIQUE, REQ_UPGRADE, REQ_WRITE_BACK, REQ_EVICT})) begin
+      txn.dropped = 1'b1;
+    end
+    if (flit.opcode == REQ_ATOMIC) begin
+      if (flit.amo == 3'd7 || flit.addr[2:0] != '0 || (flit.amo == AMO_CAS && flit.addr[3] != 1'b0)) begin
+        txn.dropped = 1'b1;
+      end
+    end else if (flit.addr[LINE_OFFSET_W-1:0] != '0) begin
+      txn.dropped = 1'b1;
+    end
+    if (txn.dropped) $display("[%0t] REF request %s is malformed and must be dropped", $time, name_of(txn));
+  endfunction
+
+  // Find the request a home message answers
+  function automatic txn_c request_of(logic [AGENT_W-1:0] agent, logic [TXN_W-1:0] txn_id, string what);
+    int unsigned key;
+    key = key_of(agent, txn_id);
+    if (!requests.exists(key)) begin
+      fail('0, $sformatf("a request of agent %0d txn %0d", agent, txn_id), what);
+      return null;
+    end
+    if (requests[key].dropped) fail(requests[key].line, "no answer to a dropped request", what);
+    return requests[key];
+  endfunction
+
+  // Bind a home transaction ID to a request, merging what was seen for it
+  function automatic bit bind_htid(txn_c txn, int htid, string what);
+    txn_c early;
+    if (htid >= int'(VICTIM_HTID_BASE)) begin
+      fail(txn.line, "a tracker htid", $sformatf("htid %0d in %s", htid, what));
+      return 1'b0;
+    end
+    if (txn.htid >= 0) begin
+      if (txn.htid != htid)
+        fail(txn.line, $sformatf("htid %0d for %s", txn.htid, name_of(txn)), $sformatf("htid %0d in %s", htid, what));
+      return 1'b1;
+    end
+    if (txn.state == TS_RETRIED) fail(txn.line, "no answer before the resend", what);
+    if (by_htid.exists(htid)) begin
+      early = by_htid[htid];
+      if (!early.unknown) begin
+        fail(txn.line, $sformatf("htid %0d free", htid), $sformatf("in use by %s, then %s", name_of(early), what));
+        return 1'b0;
+      end
+      if (early.line != txn.line)
+        fail(txn.line, "snoops of the request's line", $sformatf("htid %0d snooped line 0x%0h", htid, early.line));
+      txn.pending = early.pending;
+      txn.sent_inv = early.sent_inv;
+      txn.sent_inv_home = early.sent_inv_home;
+      txn.sent_fwd = early.sent_fwd;
+      if (line_owner.exists(early.line) && line_owner[early.line] == early) line_owner.delete(early.line);
+    end
+    txn.htid = htid;
+    by_htid[htid] = txn;
+    return 1'b1;
+  endfunction
+
+  // Start a request at a lookup message unless it is already running
+  function automatic void ensure_begun(txn_c txn);
+    if (txn.state inside {TS_WAITING, TS_ADMITTED}) begin
+      txn.sent_inv = '0;
+      txn.sent_inv_home = '0;
+      txn.sent_fwd = '0;
+      begin_txn(txn);
+    end
+  endfunction
+
+  // Handle a snoop
+  function automatic void on_snoop_flit(snp_flit_t flit);
+    txn_c txn;
+    event_t buffered;
+    int htid;
+    htid = int'(flit.htid);
+    if (flit.dst >= NUM_CA) fail(flit.line, "a snoop to a CA", $sformatf("snoop to agent %0d", flit.dst));
+    if (!(flit.opcode inside {SNP_FWD_SHARED, SNP_FWD_UNIQUE, SNP_FWD_ONCE, SNP_INV, SNP_INV_HOME})) begin
+      fail(flit.line, "a defined snoop opcode", $sformatf("opcode %0d", flit.opcode));
+      return;
+    end
+    if (!(flit.opcode inside {SNP_FWD_SHARED, SNP_FWD_UNIQUE, SNP_FWD_ONCE}) &&
+        (flit.fwd_agent != '0 || flit.fwd_txn != '0)) begin
+      fail(flit.line, "zero forwarding fields", $sformatf(
+           "%s with fwd %0d/%0d", flit.opcode.name(), flit.fwd_agent, flit.fwd_txn));
+    end
+
+    // Victim snoops
+    if (htid >= int'(VICTIM_HTID_BASE)) begin
+      if (htid > int'(VICTIM_HTID_LAST)) fail(flit.line, "victim htid 128 to 143", $sformatf("htid %0d", htid));
+      if (flit.opcode inside {SNP_FWD_SHARED, SNP_FWD_UNIQUE, SNP_FWD_ONCE}) begin
+        fail(flit.line, "no forwarding snoop from a victim", flit.opcode.name());
+      end
+      if (open_victims.exists(htid) && open_victims[htid].line != flit.line) begin
+        close_victim(open_victims[htid], "its htid was reused");
+      end
+      if (!open_victims.exists(htid)) begin
+        txn = new();
+        txn.victim = 1'b1;
+        txn.identified = 1'b1;
+        txn.line = flit.line;
+        txn.htid = htid;
+        txn.begun = cycle;
+        claim_line(txn);
+        txn.state = TS_ACTIVE;
+        decide_victim(txn);
+        cover_snooped(txn);
+        open_victims[htid] = txn;
+        by_htid[htid] = txn;
+        writers[txn.line].push_back(txn);
+        publish(txn.line);
+      end
+      txn = open_victims[htid];
+      on_snoop(txn, flit);
+      if (line_owner.exists(txn.line) && line_owner[txn.line] == txn) line_owner.delete(txn.line);
+      return;
+    end
+
+    // Forwarding snoops name the requester
+    if (flit.opcode inside {SNP_FWD_SHARED, SNP_FWD_UNIQUE, SNP_FWD_ONCE}) begin
+      txn = request_of(flit.fwd_agent, flit.fwd_txn, flit.opcode.name());
+      if (txn == null) return;
+      if (!bind_htid(txn, htid, flit.opcode.name())) return;
+      ensure_begun(txn);
+      on_snoop(txn, flit);
+      return;
+    end
+
+    // Other snoops belong to a known transaction or wait for it to be named
+    if (by_htid.exists(htid)) begin
+      txn = by_htid[htid];
+      if (!txn.unknown) begin
+        ensure_begun(txn);
+        on_snoop(txn, flit);
+        return;
+      end
+    end else begin
+      txn = new();
+      txn.unknown = 1'b1;
+      txn.line = flit.line;
+      txn.htid = htid;
+      txn.begun = cycle;
+      txn.state = TS_ACTIVE;
+      claim_line(txn);
+      by_htid[htid] = txn;
+    end
+    txn.sent_inv |= (flit.opcode == SNP_INV) ? bit_of(flit.dst) : '0;
+    txn.sent_inv_home |= (flit.opcode == SNP_INV_HOME) ? bit_of(flit.dst) : '0;
+    buffered.kind = EV_SNP;
+    buffered.bits = DAT_IN_FLIT_W'(flit);
+    txn.pending.push_back(buffered);
+    pending_inv[flit.line] = (pending_inv.exists(flit.line) ? pending_inv[flit.line] : '0) | bit_of(flit.dst);
+    publish(flit.line);
+  endfunction
+
+  // Handle an outbound response
+  function automatic void on_rsp_out(rsp_out_flit_t flit);
+    txn_c  txn;
+    string what;
+    what = flit.opcode.name();
+    if (!(flit.opcode inside {RSPO_COMP, RSPO_COMP_STALE, RSPO_DBUF_GRANT, RSPO_ORDER_ACK, RSPO_WRITE_COMP,
+                              RSPO_RETRY, RSPO_CREDIT_GRANT})) begin
+      fail('0, "a defined response opcode", $sformatf("opcode %0d", flit.opcode));
+      return;
+    end
+    if (flit.opcode != RSPO_COMP && flit.state != ST_I)
+      fail('0, "state zero", $sformatf("%s state %0d", what, flit.state));
+    if (!(flit.opcode inside {RSPO_RETRY, RSPO_CREDIT_GRANT}) && flit.qos) fail('0, "qos zero", what);
+    if (flit.opcode != RSPO_WRITE_COMP && flit.err) fail('0, "err zero", what);
+
+    // Credit grant
+    if (flit.opcode == RSPO_CREDIT_GRANT) begin
+      if (flit.txn != '0 || flit.htid != '0) fail('0, "txn and htid zero", "RSPO_CREDIT_GRANT");
+      if (flit.dst >= NUM_AGENTS || retried[flit.dst][flit.qos] <= granted[flit.dst][flit.qos]) begin
+        fail('0, "a grant only to an agent with a retried request of the class", $sformatf(
+             "grant to %0d class %0d", flit.dst, flit.qos));
+        return;
+      end
+      granted[flit.dst][flit.qos]++;
+      return;
+    end
+    txn = request_of(flit.dst, flit.txn, what);
+    if (txn == null) return;
+
+    // Retry
+    if (flit.opcode == RSPO_RETRY) begin
+      if (flit.htid != '0) fail(txn.line, "htid zero", "RSPO_RETRY");
+      if (txn.state != TS_WAITING) fail(txn.line, $sformatf("no retry of %s after admission", name_of(txn)), what);
+      if (!txn.req.allow_retry) fail(txn.line, $sformatf("%s admitted after its grant", name_of(txn)), what);
+      if (flit.qos != txn.req.qos)
+        fail(txn.line, $sformatf("retry class %0d", txn.req.qos), $sformatf("class %0d", flit.qos));
+      txn.state = TS_RETRIED;
+      retried[txn.req.src][txn.req.qos]++;
+      return;
+    end
+
+    // Admission grant of a write or an atomic
+    if (flit.opcode == RSPO_DBUF_GRANT && txn.req.opcode inside {REQ_WR_FULL, REQ_WR_PARTIAL, REQ_ATOMIC}) begin
+      if (txn.dbuf_seen) fail(txn.line, "one data-buffer grant", $sformatf("second grant for %s", name_of(txn)));
+      if (txn.state != TS_WAITING) fail(txn.line, "a grant at admission", name_of(txn));
+      void'(bind_htid(txn, int'(flit.htid), what));
+      txn.dbuf_seen = 1'b1;
+      txn.state = TS_ADMITTED;
+      return;
+    end
+
+    if (!bind_htid(txn, int'(flit.htid), what)) return;
+    if (flit.opcode inside {RSPO_COMP, RSPO_COMP_STALE, RSPO_DBUF_GRANT, RSPO_ORDER_ACK}) ensure_begun(txn);
+    if (txn.state inside {TS_WAITING, TS_ADMITTED, TS_RETRIED}) begin
+      fail(txn.line, $sformatf("%s after the lookup of %s", what, name_of(txn)), "before any lookup message");
+      return;
+    end
+    case (flit.opcode)
+      RSPO_COMP: begin
+        if (!txn.expect_comp || txn.comp_seen) begin
+          fail(txn.line, $sformatf("no RSPO_COMP for %s (%s)", name_of(txn), txn.kind.name()), what);
+        end else begin
+          if (flit.state != txn.comp_state)
+            fail(txn.line, $sformatf("RSPO_COMP state %s", txn.comp_state.name()), $sformatf(
+                 "state %s", flit.state.name()));
+          if (txn.kind != CASE_EVICT && !txn.snoops_done()) begin
+            fail(txn.line, "RSPO_COMP after every snoop answer", $sformatf(
+                 "sent 0x%04h answered 0x%04h of 0x%04h", txn.sent(), txn.answered, txn.expected()));
+          end
+        end
+        txn.comp_seen = 1'b1;
+      end
+      RSPO_COMP_STALE: begin
+        if (txn.kind != CASE_WB_STALE)
+          fail(txn.line, $sformatf("%s answer for %s", txn.kind.name(), name_of(txn)), what);
+      end
+      RSPO_DBUF_GRANT: begin
+        if (txn.kind != CASE_WB_OWNER)
+          fail(txn.line, $sformatf("%s answer for %s", txn.kind.name(), name_of(txn)), what);
+        if (txn.dbuf_seen) fail(txn.line, "one data-buffer grant", what);
+        txn.dbuf_seen = 1'b1;
+      end
+      RSPO_ORDER_ACK: begin
+        if (txn.kind != CASE_WRITE || txn.order_ack_seen)
+          fail(txn.line, $sformatf("no ORDER_ACK for %s", name_of(txn)), what);
+        if (!txn.snoops_done())
+          fail(txn.line, "RSPO_ORDER_ACK after every invalidation answer", $sformatf(
+               "answered 0x%04h of 0x%04h", txn.answered, txn.expected()));
+        txn.order_ack_seen = 1'b1;
+        stream_acked[txn.req.stream].push_back(txn);
+      end
+      default: begin
+        if (txn.kind != CASE_WRITE || txn.write_comp_seen)
+          fail(txn.line, $sformatf("no WRITE_COMP for %s", name_of(txn)), what);
+        if (!txn.order_ack_seen || !txn.b_seen)
+          fail(txn.line, "RSPO_WRITE_COMP after ORDER_ACK and the AXI B", name_of(txn));
+        if (flit.err != txn.b_error)
+          fail(txn.line, $sformatf("WRITE_COMP err %0d", txn.b_error), $sformatf("err %0d", flit.err));
+        if (stream_acked[txn.req.stream].size() == 0 || stream_acked[txn.req.stream][0] != txn) begin
+          fail(txn.line, $sformatf("WRITE_COMP in stream %0d order", txn.req.stream), name_of(txn));
+          foreach (stream_acked[txn.req.stream][index]) begin
+            if (stream_acked[txn.req.stream][index] == txn) stream_acked[txn.req.stream].delete(index);
+          end
+        end else begin
+          void'(stream_acked[txn.req.stream].pop_front());
+        end
+        txn.write_comp_seen = 1'b1;
+      end
+    endcase
+    try_end(txn);
+  endfunction
+
+  // Handle an outbound data beat
+  function automatic void on_dat_out(dat_out_flit_t flit);
+    txn_c txn;
+    txn = request_of(flit.dst, flit.txn, "DAT_OUT");
+    if (txn == null) return;
+    if (!bind_htid(txn, int'(flit.htid), "DAT_OUT")) return;
+    ensure_begun(txn);
+    if (txn.data_beats == 0) begin
+      fail(txn.line, $sformatf("no data from home for %s (%s)", name_of(txn), txn.kind.name()), "DAT_OUT");
+      return;
+    end
+    if (txn.out_beats[flit.beat]) fail(txn.line, "each beat once", $sformatf("beat %0d twice", flit.beat));
+    txn.out_beats[flit.beat] = 1'b1;
+    if (flit.state != txn.grant)
+      fail(txn.line, $sformatf("state %s for %s", txn.grant.name(), name_of(txn)), $sformatf(
+           "state %s", flit.state.name()));
+    if (txn.data_after_answers && !txn.snoops_done()) begin
+      fail(txn.line, $sformatf("data after every snoop answer for %s", name_of(txn)), $sformatf(
+           "answered 0x%04h of 0x%04h", txn.answered, txn.expected()));
+    end
+
+    // Check the atomic's beat layout
+    if (txn.kind == CASE_ATOMIC) begin
+      retire_key(txn);
+      if (flit.beat != txn.req.addr[5])
+        fail(txn.line, $sformatf("atomic beat %0d", txn.req.addr[5]), $sformatf("beat %0d", flit.beat));
+      for (int byte_index = 0; byte_index < BEAT_BYTES; byte_index++) begin
+        if ((byte_index < txn.req.addr[4:0] || byte_index >= txn.req.addr[4:0] + 8) &&
+            flit.data[byte_index*8+:8] != 8'h00) begin
+          fail(txn.line, "zero outside the atomic's doubleword", $sformatf("byte %0d nonzero", byte_index));
+          break;
+        end
+      end
+    end
+
+    // Check that memory data was read from memory, with its error
+    if (txn.data_from_memory && !txn.chain_successor) begin
+      if (!last_read.exists(txn.line) || last_read[txn.line] < txn.arrival) begin
+        fail(txn.line, $sformatf("an AXI read of the line for %s", name_of(txn)), "DAT_OUT without one");
+      end else if (flit.err != (read_error.exists(txn.line) && read_error[txn.line])) begin
+        fail(txn.line, "DAT_OUT err equal to the AXI read error", $sformatf("err %0d", flit.err));
+      end
+    end
+    try_end(txn);
+  endfunction
+
+  // Handle an AXI write address
+  function automatic void on_write_address(logic [AXI_ID_W-1:0] id, line_t line);
+    txn_c txn;
+    txn = null;
+    if (writers.exists(line)) begin
+      foreach (writers[line][index]) begin
+        if (!writers[line][index].aw_seen && !(writers[line][index].victim &&
+                                               writers[line][index].dirty_answer == '0)) begin
+          txn = writers[line][index];
+          break;
+        end
+      end
+    end
+    if (txn == null) begin
+      txn = new();
+      txn.unknown = 1'b1;
+      txn.line = line;
+      txn.htid = int'(id);
+      txn.aw_seen = 1'b1;
+      orphan_writes[line].push_back(txn);
+      aw_txn[id] = txn;
+      return;
+    end
+    txn.aw_seen = 1'b1;
+    aw_txn[id]  = txn;
+  endfunction
+
+  // Handle an AXI write response
+  function automatic void on_write_response(logic [AXI_ID_W-1:0] id, logic [1:0] resp);
+    txn_c txn;
+    if (!aw_txn.exists(id)) return;
+    txn = aw_txn[id];
+    aw_txn.delete(id);
+    txn.b_seen  = 1'b1;
+    txn.b_error = resp[1];
+    if (txn.unknown) return;
+    remove_writer(txn);
+    try_end(txn);
+  endfunction
+
+  // Route an inbound response
+  function automatic void on_rsp_in_flit(rsp_in_flit_t flit);
+    event_t buffered;
+    if (!by_htid.exists(int'(flit.htid))) begin
+      agent_fail($sformatf("%s from %0d for idle htid %0d", flit.opcode.name(), flit.src, flit.htid));
+      return;
+    end
+    if (by_htid[int'(flit.htid)].unknown) begin
+      buffered.kind = EV_RSP_IN;
+      buffered.bits = DAT_IN_FLIT_W'(flit);
+      by_htid[int'(flit.htid)].pending.push_back(buffered);
+      if (pending_inv.exists(by_htid[int'(flit.htid)].line)) begin
+        pending_inv[by_htid[int'(flit.htid)].line] &= ~bit_of(flit.src);
+        publish(by_htid[int'(flit.htid)].line);
+      end
+      return;
+    end
+    on_rsp_in(by_htid[int'(flit.htid)], flit);
+  endfunction
+
+  // Route an inbound data beat
+  function automatic void on_dat_in_flit(dat_in_flit_t flit);
+    event_t buffered;
+    if (!by_htid.exists(int'(flit.htid))) begin
+      agent_fail($sformatf("DAT_IN from %0d for idle htid %0d", flit.src, flit.htid));
+      return;
+    end
+    if (by_htid[int'(flit.htid)].unknown) begin
+      buffered.kind = EV_DAT_IN;
+      buffered.bits = flit;
+      by_htid[int'(flit.htid)].pending.push_back(buffered);
+      return;
+    end
+    on_dat_in(by_htid[int'(flit.htid)], flit);
+  endfunction
+
+  // Print this cycle's flits
+  function automatic void show_flits();
+    req_flit_t req;
+    snp_flit_t snp;
+    rsp_in_flit_t rsp_in;
+    dat_in_flit_t dat_in;
+    rsp_out_flit_t rsp_out;
+    dat_out_flit_t dat_out;
+    req = req_flit_t'(req_flit);
+    snp = snp_flit_t'(snp_flit);
+    rsp_in = rsp_in_flit_t'(rsp_in_flit);
+    dat_in = dat_in_flit_t'(dat_in_flit);
+    rsp_out = rsp_out_flit_t'(rsp_out_flit);
+    dat_out = dat_out_flit_t'(dat_out_flit);
+    if (req_valid) begin
+      $display("[%0t] REF TRACE REQ %s src %0d txn %0d line 0x%0h qos %0d retry %0d", $time, req.opcode.name(),
+               req.src, req.txn, req.addr[PA_W-1:LINE_OFFSET_W], req.qos, req.allow_retry);
+    end
+    if (rsp_in_valid) begin
+      $display("[%0t] REF TRACE RSP_IN %s src %0d htid %0d dirty %0d", $time, rsp_in.opcode.name(), rsp_in.src,
+               rsp_in.htid, rsp_in.dirty);
+    end
+    if (dat_in_valid) begin
+      $display("[%0t] REF TRACE DAT_IN src %0d htid %0d beat %0d kind %0d", $time, dat_in.src, dat_in.htid,
+               dat_in.beat, dat_in.kind);
+    end
+    if (snp_valid) begin
+      $display("[%0t] REF TRACE SNP %s dst %0d htid %0d line 0x%0h fwd %0d/%0d", $time, snp.opcode.name(), snp.dst,
+               snp.htid, snp.line, snp.fwd_agent, snp.fwd_txn);
+    end
+    if (rsp_out_valid) begin
+      $display("[%0t] REF TRACE RSP_OUT %s dst %0d txn %0d htid %0d state %0d qos %0d", $time, rsp_out.opcode.name(),
+               rsp_out.dst, rsp_out.txn, rsp_out.htid, rsp_out.state, rsp_out.qos);
+    end
+    if (dat_out_valid) begin
+      $display("[%0t] REF TRACE DAT_OUT dst %0d txn %0d htid %0d beat %0d state %0d", $time, dat_out.dst, dat_out.txn,
+               dat_out.htid, dat_out.beat, dat_out.state);
+    end
+    if (axi_arvalid && axi_arready)
+      $display("[%0t] REF TRACE AR id %0d line 0x%0h", $time, axi_arid, axi_araddr[PA_W-1:6]);
+    if (axi_awvalid && axi_awready)
+      $display("[%0t] REF TRACE AW id %0d line 0x%0h", $time, axi_awid, axi_awaddr[PA_W-1:6]);
+    if (axi_bvalid && axi_bready) $display("[%0t] REF TRACE B id %0d", $time, axi_bid);
+  endfunction
+
+  // Check every open transaction once traffic has drained
+  function automatic void ref_check_idle();
+    txn_c closing[$];
+    foreach (open_victims[htid]) closing.push_back(open_victims[htid]);
+    foreach (closing[index]) close_victim(closing[index], "end of test");
+    foreach (orphan_writes[line]) fail(line, "every memory write owned by a transaction", "an orphan AXI write");
+    foreach (requests[key]) begin
+      if (requests[key].dropped) continue;
+      fail(requests[key].line, "every transaction ended", $sformatf(
+           "%s open in state %s (%s)", name_of(requests[key]), requests[key].state.name(), requests[key].kind.name()));
+    end
+    foreach (by_htid[htid]) begin
+      if (by_htid[htid].unknown) begin
+        fail(by_htid[htid].line, "every snoop named by its request", $sformatf("htid %0d never named", htid));
+      end else if (!by_htid[htid].victim && by_htid[htid].state != TS_DONE && !requests.exists(
+              key_of(by_htid[htid].req.src, by_htid[htid].req.txn)
+          )) begin
+        fail(by_htid[htid].line, "every transaction ended", $sformatf(
+             "%s waits for %s",
+             name_of(
+                 by_htid[htid]
+             ),
+             by_htid[htid].b_seen ? "its last message" : "its AXI write response"
+             ));
+      end
+    end
+  endfunction
+
+  // Print the totals
+  function automatic void ref_report();
+    $display("REF transactions %0d victims %0d errors %0d (agent rule %0d) open %0d", transactions_checked,
+             victims_checked, errors, agent_errors, requests.size());
+    foreach (case_count[kind]) begin
+      case_e named;
+      named = case_e'(kind);
+      $display("REF   %s %0d", named.name(), case_count[kind]);
+    end
+  endfunction
+
+  // Forget everything at reset
+  function automatic void clear_state();
+    agent_part = '0;
+    foreach (pool_limit[part]) pool_limit[part] = POOL_VECTORS;
+    foreach (pool_used[part]) pool_used[part] = 0;
+    pool_total = 0;
+    foreach (directory[line]) sb_dir_cover(line, '0);
+    foreach (pending_inv[line]) sb_dir_cover(line, '0);
+    directory.delete();
+    pending_inv.delete();
+    requests.delete();
+    by_htid.delete();
+    line_owner.delete();
+    writers.delete();
+    aw_txn.delete();
+    open_victims.delete();
+    stream_acked.delete();
+    orphan_writes.delete();
+    partial_last.delete();
+    last_read.delete();
+    read_line_of_id.delete();
+    read_error.delete();
+    foreach (req_held[agent]) req_held[agent] = 0;
+    foreach (retried[agent, qos]) retried[agent][qos] = 0;
+    foreach (granted[agent, qos]) granted[agent][qos] = 0;
+    rsp_in_taken = 0;
+    dat_in_taken = 0;
+    snp_credits = SNP_CREDITS;
+    rsp_out_credits = RSP_OUT_CREDITS;
+    dat_out_credits = DAT_OUT_CREDITS;
+  endfunction
+
+  initial begin
+    sweep_victims = 1'b0;
+    reset_cycles = 0;
+    trace = $test$plusargs("ref_trace");
+    clear_state();
+  end
+
+  // Step the model once per cycle
+  always @(posedge clk) begin
+    snp_flit_t snp;
+    cycle++;
+    if (!rst_n) begin
+
+      // Check the outputs once a reset edge has passed, since the first edge only starts the reset
+      if (reset_cycles > 0 && (snp_valid || rsp_out_valid || dat_out_valid || crd_valid || rsp_in_crd_rtn ||
+                               dat_in_crd_rtn)) begin
+        fail('0, "no flit and no credit return in reset", "an output asserted");
+      end
+      reset_cycles++;
+      clear_state();
+    end else begin
+      reset_cycles = 0;
+
+      // Print the flits when tracing
+      if (trace) show_flits();
+
+      // Take inbound answers before requests, since an agent may reuse a txn in the cycle it sends the last answer
+      if (rsp_in_valid) begin
+        rsp_in_taken++;
+        if (rsp_in_taken > int'(RSP_IN_CREDITS)) agent_fail("RSP_IN flit without a credit");
+        on_rsp_in_flit(rsp_in_flit_t'(rsp_in_flit));
+      end
+      if (dat_in_valid) begin
+        dat_in_taken++;
+        if (dat_in_taken > int'(DAT_IN_CREDITS)) agent_fail("DAT_IN flit without a credit");
+        on_dat_in_flit(dat_in_flit_t'(dat_in_flit));
+      end
+      if (req_valid) on_request(req_flit_t'(req_flit));
+
+      // Follow memory
+      if (axi_rvalid && axi_rready && axi_rresp[1] && read_line_of_id.exists(axi_rid)) begin
+        read_error[read_line_of_id[axi_rid]] = 1'b1;
+      end
+      if (axi_bvalid && axi_bready) on_write_response(axi_bid, axi_bresp);
+      if (axi_arvalid && axi_arready) begin
+        last_read[axi_araddr[PA_W-1:LINE_OFFSET_W]] = cycle;
+        read_error[axi_araddr[PA_W-1:LINE_OFFSET_W]] = 1'b0;
+        read_line_of_id[axi_arid] = axi_araddr[PA_W-1:LINE_OFFSET_W];
+      end
+      if (axi_awvalid && axi_awready) on_write_address(axi_awid, axi_awaddr[PA_W-1:LINE_OFFSET_W]);
+
+      // Check outbound flits against the home's credits
+      if (snp_valid) begin
+        snp = snp_flit_t'(snp_flit);
+        snp_credits--;
+        if (snp_credits < 0) fail(snp.line, "an SNP credit", "snoop sent without one");
+        if (snp_credits < 1 && !(snp.opcode inside {SNP_FWD_SHARED, SNP_FWD_UNIQUE, SNP_FWD_ONCE})) begin
+          fail(snp.line, "the last SNP credit kept for forwarding snoops", snp.opcode.name());
+        end
+        on_snoop_flit(snp);
+      end
+      if (rsp_out_valid) begin
+        rsp_out_credits--;
+        if (rsp_out_credits < 0) fail('0, "an RSP_OUT credit", "response sent without one");
+        on_rsp_out(rsp_out_flit_t'(rsp_out_flit));
+      end
+      if (dat_out_valid) begin
+        dat_out_credits--;
+        if (dat_out_credits < 0) fail('0, "a DAT_OUT credit", "data sent without one");
+        on_dat_out(dat_out_flit_t'(dat_out_flit));
+      end
+
+      // Count credit returns
+      if (snp_crd_rtn) snp_credits++;
+      if (rsp_out_crd_rtn) rsp_out_credits++;
+      if (dat_out_crd_rtn) dat_out_credits++;
+      if (snp_credits > int'(SNP_CREDITS) || rsp_out_credits > int'(RSP_OUT_CREDITS) ||
+          dat_out_credits > int'(DAT_OUT_CREDITS)) begin
+        agent_fail("the fabric returned more outbound credits than were used");
+        snp_credits = (snp_credits > int'(SNP_CREDITS)) ? SNP_CREDITS : snp_credits;
+        rsp_out_credits = (rsp_out_credits > int'(RSP_OUT_CREDITS)) ? RSP_OUT_CREDITS : rsp_out_credits;
+        dat_out_credits = (dat_out_credits > int'(DAT_OUT_CREDITS)) ? DAT_OUT_CREDITS : dat_out_credits;
+      end
+      if (rsp_in_crd_rtn) begin
+        rsp_in_taken--;
+        if (rsp_in_taken < 0) fail('0, "RSP_IN credits returned only for taken flits", "an extra return");
+      end
+      if (dat_in_crd_rtn) begin
+        dat_in_taken--;
+        if (dat_in_taken < 0) fail('0, "DAT_IN credits returned only for taken beats", "an extra return");
+      end
+      if (crd_valid) begin
+        if (crd_agent >= NUM_AGENTS || req_held[crd_agent] == 0) begin
+          fail('0, "a request credit only for a request taken", $sformatf("CRD to agent %0d", crd_agent));
+        end else begin
+          req_held[crd_agent]--;
+        end
+      end
+    end
+  end
+
+endmodule

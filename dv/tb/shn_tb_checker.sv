@@ -1,0 +1,157 @@
+// Testbench invariant checker
+
+module shn_tb_checker
+  import shn_pkg::*;
+#(
+    parameter int unsigned COPIES = 12,
+    parameter int unsigned SLOTS = 8,
+    parameter int unsigned LATENCY_LIMIT = 2000
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Copies held by the caching agents
+    input logic [NUM_CA-1:0][COPIES-1:0]             copy_valid,
+    input logic [NUM_CA-1:0][COPIES-1:0][LINE_W-1:0] copy_line,
+    input logic [NUM_CA-1:0][COPIES-1:0][       2:0] copy_state,
+
+    // Outstanding requests of every agent
+    input logic [NUM_AGENTS-1:0][SLOTS-1:0]       slot_busy,
+    input logic [NUM_AGENTS-1:0][SLOTS-1:0][31:0] slot_sequence,
+
+    // Home outputs that must stay low in reset
+    input logic crd_valid,
+    input logic rsp_in_crd_rtn,
+    input logic dat_in_crd_rtn,
+    input logic snp_valid,
+    input logic rsp_out_valid,
+    input logic dat_out_valid,
+    input logic axi_arvalid,
+    input logic axi_awvalid,
+    input logic axi_wvalid,
+    input logic axi_rready,
+    input logic axi_bready,
+    input logic apb_pready,
+    input logic strict_reset,
+
+    output logic [31:0] error_count,
+    output logic [31:0] worst_latency
+);
+
+  // Cache states as exported by the agents
+  localparam logic [2:0] CS_S = 3'd1;
+  localparam logic [2:0] CS_E = 3'd2;
+  localparam logic [2:0] CS_M = 3'd3;
+  localparam logic [2:0] CS_O = 3'd4;
+
+  int unsigned        errors;
+  int unsigned        worst;
+  int unsigned        age     [NUM_AGENTS][SLOTS];
+  logic        [31:0] last_seq[NUM_AGENTS][SLOTS];
+  logic               reported[NUM_AGENTS][SLOTS];
+
+  assign error_count   = errors;
+  assign worst_latency = worst;
+
+  initial begin
+    errors = 0;
+    worst  = 0;
+    for (int agent = 0; agent < NUM_AGENTS; agent++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        age[agent][slot] = 0;
+        last_seq[agent][slot] = '0;
+        reported[agent][slot] = 1'b0;
+      end
+    end
+  end
+
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= 20) $display("ERROR %0t checker: %s", $time, message);
+  endfunction
+
+  // Check single writer and single owner on every line, every cycle
+  always @(negedge clk) begin
+    int unsigned exclusive[logic [LINE_W-1:0]];
+    int unsigned owned    [logic [LINE_W-1:0]];
+    int unsigned holders  [logic [LINE_W-1:0]];
+    exclusive.delete();
+    owned.delete();
+    holders.delete();
+    if (rst_n) begin
+      for (int ca = 0; ca < NUM_CA; ca++) begin
+        for (int copy = 0; copy < COPIES; copy++) begin
+          if (copy_valid[ca][copy]) begin
+            logic [LINE_W-1:0] line;
+            line = copy_line[ca][copy];
+            if (!holders.exists(line)) begin
+              holders[line] = 0;
+              exclusive[line] = 0;
+              owned[line] = 0;
+            end
+            holders[line]++;
+            if (copy_state[ca][copy] == CS_M || copy_state[ca][copy] == CS_E) exclusive[line]++;
+            if (copy_state[ca][copy] == CS_O) owned[line]++;
+          end
+        end
+      end
+      foreach (holders[line]) begin
+        if (exclusive[line] > 1)
+          fail($sformatf("line %h held in M or E by %0d CAs", line, exclusive[line]));
+        else if (exclusive[line] == 1 && holders[line] > 1)
+          fail($sformatf("line %h held in M or E with %0d other copies", line, holders[line] - 1));
+        if (owned[line] > 1) fail($sformatf("line %h held in O by %0d CAs", line, owned[line]));
+      end
+    end
+  end
+
+  // Bound every request's latency
+  always @(posedge clk) begin
+    for (int agent = 0; agent < NUM_AGENTS; agent++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (!rst_n || !slot_busy[agent][slot] || slot_sequence[agent][slot] != last_seq[agent][slot]) begin
+          age[agent][slot] = 0;
+          reported[agent][slot] = 1'b0;
+          last_seq[agent][slot] = slot_sequence[agent][slot];
+        end else begin
+          age[agent][slot]++;
+          if (age[agent][slot] > worst) worst = age[agent][slot];
+          if (age[agent][slot] > LATENCY_LIMIT && !reported[agent][slot]) begin
+            reported[agent][slot] = 1'b1;
+            fail(
+                $sformatf(
+                "agent %0d txn %0d outstanding for more than %0d cycles", agent, slot, LATENCY_LIMIT
+                ));
+          end
+        end
+      end
+    end
+  end
+
+  // Home silent while in reset, the first reset cycle reported on its own
+  logic home_active;
+  logic reset_seen;
+
+  assign home_active = crd_valid || rsp_in_crd_rtn || dat_in_crd_rtn || snp_valid || rsp_out_valid ||
+      dat_out_valid || axi_arvalid || axi_awvalid || axi_wvalid || axi_rready || axi_bready || apb_pready;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) reset_seen <= !rst_n;
+
+  property silent_in_reset;
+    @(posedge clk) !rst_n |-> !home_active;
+  endproperty
+
+  // The first cycle of reset counts only where the test asks; reset_mid_traffic does
+  assert_silent_in_reset :
+  assert property (silent_in_reset)
+  else if (reset_seen || strict_reset) begin
+    fail(
+        reset_seen ? "home output active while rst_n is low (reset held)" :
+             "home output active while rst_n is low (first cycle of reset)");
+  end else begin
+    $display("WARNING %0t checker: home output active in the first cycle of reset", $time);
+  end
+
+endmodule
