@@ -26,6 +26,27 @@ tests=(
   "perf_fwd_latency 33"
   "io_read_write 41"
   "io_atomic_cas 42"
+  "dir_busy_way_fill 51"
+  "dir_replay_spec_read 52"
+  "dir_pool_exhaust_upgrade 53"
+  "rand_cfg_rewrite 54"
+  "perf_fullmap_hits 55"
+  "perf_retry_fairness 56"
+  "dir_admit_first_tracker 57"
+  "dir_stream_slow_snoop 58"
+  "dir_stream_cross_slice 59"
+  "dir_tag_dbe_dirty 60"
+  "dir_tag_dbe_busy 61"
+  "dir_flush_full_set 62"
+  "dir_busy_way_starve 63"
+  "dir_amo_chain_latency 64"
+  "uc_isolation 65"
+  "uc_cas_counter 66"
+  "cc_wb_cross_inv 67"
+  "cc_backinv_race 68"
+  "cc_upgrade_lost 69"
+  "cc_pool_exhaust 70"
+  "cc_partial_dirty 71"
 )
 if [ $# -gt 0 ]; then
   selected=()
@@ -83,14 +104,26 @@ elif ! verilator --binary --timing --assert -j "${JOBS:-$(nproc)}" -Wno-fatal -W
   exit 1
 fi
 
-# Run each test with its seed
+# Run the tests side by side, at most one per core
+jobs=${JOBS:-$(nproc)}
+for entry in "${tests[@]}"; do
+  read -r name seed extra <<<"$entry"
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  echo "RUN $name seed $seed"
+  (timeout "$timeout_seconds" "$build/obj/shn_tb" "+test=$name" "+seed=$seed" \
+      "+verilator+seed+$seed" "+verilator+rand+reset+2" ${extra:-} >"$build/${name}_${seed}.log" 2>&1
+    echo $? >"$build/${name}_${seed}.status") &
+done
+wait
+
+# Judge each test in list order
 for entry in "${tests[@]}"; do
   read -r name seed extra <<<"$entry"
   log="$build/${name}_${seed}.log"
-  echo "RUN $name seed $seed"
-  timeout "$timeout_seconds" "$build/obj/shn_tb" "+test=$name" "+seed=$seed" \
-      "+verilator+seed+$seed" "+verilator+rand+reset+2" ${extra:-} >"$log" 2>&1
-  status=$?
+  status=$(cat "$build/${name}_${seed}.status" 2>/dev/null || echo 1)
+  echo "TEST $name seed $seed"
   grep -E '^(FIGURE|INFO target)' "$log"
   if [ $status -eq 0 ] && grep -q "^PASS $name\$" "$log"; then
     verdict="pass"

@@ -808,6 +808,27 @@ task automatic run_test(input string name);
       watchdog_cycles = 200000;
       test_io_atomic_cas();
     end
+    "dir_busy_way_fill": run_dir_busy_way_fill();
+    "dir_replay_spec_read": run_dir_replay_spec_read();
+    "dir_pool_exhaust_upgrade": run_dir_pool_exhaust_upgrade();
+    "rand_cfg_rewrite": run_rand_cfg_rewrite();
+    "perf_fullmap_hits": run_perf_fullmap_hits();
+    "perf_retry_fairness": run_perf_retry_fairness();
+    "dir_admit_first_tracker": run_dir_admit_first_tracker();
+    "dir_stream_slow_snoop": run_dir_stream_slow_snoop();
+    "dir_stream_cross_slice": run_dir_stream_cross_slice();
+    "dir_tag_dbe_dirty": run_dir_tag_dbe_dirty();
+    "dir_tag_dbe_busy": run_dir_tag_dbe_busy();
+    "dir_flush_full_set": run_dir_flush_full_set();
+    "dir_busy_way_starve": run_dir_busy_way_starve();
+    "dir_amo_chain_latency": run_dir_amo_chain_latency();
+    "uc_isolation": run_uc_isolation();
+    "uc_cas_counter": run_uc_cas_counter();
+    "cc_wb_cross_inv": run_cc_wb_cross_inv();
+    "cc_backinv_race": run_cc_backinv_race();
+    "cc_upgrade_lost": run_cc_upgrade_lost();
+    "cc_pool_exhaust": run_cc_pool_exhaust();
+    "cc_partial_dirty": run_cc_partial_dirty();
     default: test_error($sformatf("unknown test %s", name));
   endcase
 endtask
