@@ -26,8 +26,13 @@ lint:
 	$(SLANG) -f $(DESIGN_F) -f $(CHECKERS_F) --top shn_top
 
 # Read the whole design in Yosys and refuse latches, loops, undriven and multiply driven nets
+# Yosys's slang front end drives an unassigned variable with its default value, so slang's own
+# analysis finds undriven variables and ports first.
 elab:
 	@mkdir -p $(BUILD)/elab
+	@echo "elab: slang analysis for unassigned variables and undriven ports"
+	$(SLANG) -f $(DESIGN_F) --top shn_top -Wunassigned-variable -Wundriven-port -Werror
+	@echo "elab: yosys read_slang, proc, flatten, latch and net checks"
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 
 # Unit tests, then the top-level tests

@@ -1794,7 +1794,7 @@ The layout above is for the default of 2,048 sets.
 Current release
 ===============
 
-I/O writes, atomics (including the early wake of their successors), flush
+The early wake of same-line successors of atomics and partial writes, flush
 and scrub, the poisoned-way clear, the set reservation, the status and
 occupancy registers, and the answer to an upgrade covered only by a broadcast
 entry with an owner are specified here but not built in the current release.

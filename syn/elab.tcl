@@ -21,6 +21,6 @@ yosys opt_clean
 # Refuse latches
 yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$_DLATCH_* t:\$_DLATCHSR_*
 
-# Refuse loops, undriven and multiply driven nets
+# Refuse loops, multiply driven nets and the undriven nets Yosys can see
 yosys check -assert
 puts "elab: no latch, loop, undriven or multiply driven net in shn_top"
