@@ -564,6 +564,10 @@ a checker in the testbench should flag any breach.
    a ``RSPO_CREDIT_GRANT`` of the same class. For each credit grant it sends
    exactly one retried request of that class, with ``allow_retry`` clear,
    and it may choose which. Every retried request is resent in the end.
+   The home sends a retry ahead of any grant that answers it, but the fabric
+   may deliver the two in either order. An agent that receives a grant while
+   it holds no retried request of that class keeps the grant and uses it for
+   its next retry of that class.
 
 .. list-table:: Snoop answers of a CA
    :header-rows: 1

@@ -129,7 +129,10 @@ testbench as well.
      - Decision
    * - Holder count
      - The owner is also named by a pointer or the vector, so a third holder
-       including the owner takes a vector.
+       including the owner takes a vector. The specification keeps the owner
+       out of the sharer set, so the RTL takes a vector one holder later. The
+       model's pool is empty in the run that reaches broadcast, so the
+       difference does not change what that run checks.
    * - Vector release
      - A vector folds back into the two pointers when two holders or fewer
        remain. A pointer-mode entry with no holder and no owner is invalidated.
