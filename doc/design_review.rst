@@ -4,8 +4,10 @@ Design Review
 
 The architecture was reviewed twice by working concrete cases through it, and
 every case that held is listed below with its fix and the test or run that
-covers it. Rows 1 to 10 come from the first review and rows 11 to 15 from
-the second. Tests marked "not yet written" do not exist yet.
+covers it. Rows 1 to 10 come from the first review, rows 11 to 15 from the
+second, and row 16 from the message model. A test marked "known issue" exists
+and is run by ``make test``, but has not yet passed and is listed in
+``dv/known_issues.txt`` with its reason.
 
 .. list-table::
    :header-rows: 1
@@ -27,8 +29,9 @@ the second. Tests marked "not yet written" do not exist yet.
        inherit the way record) or a lookup in the first three pipeline
        stages. A busy way is never a victim, flushed or evicted for an
        error. When every masked way is busy the lookup is replayed.
-     - dir_busy_way_fill (not yet written), ``make model`` (pipeline
-       model, not yet written)
+     - dir_busy_way_fill (known issue), the filter unit testbench
+       (narrow and one-way masks with pending fills), ``make model``
+       (pipeline model, run ``pipe``)
    * - 2
      - A speculative memory read leaves early, then the lookup is replayed
        behind a victim whose dirty data reaches memory later. The lookup
@@ -36,7 +39,8 @@ the second. Tests marked "not yet written" do not exist yet.
      - critical
      - A replay cancels the speculative read and its data is discarded. The
        lookup reads again when it re-enters.
-     - dir_replay_spec_read (not yet written)
+     - dir_replay_spec_read (known issue), the filter unit testbench
+       (cancellation on every replay)
    * - 3
      - Two CAs share a line and the pool is empty. One sharer's upgrade is
        retried, another CA takes the line unique, and two readers turn the
@@ -46,8 +50,9 @@ the second. Tests marked "not yet written" do not exist yet.
      - A CA is listed only by a pointer, the vector or the owner field. An
        upgrade from a CA not listed that way is served as a read unique with
        data.
-     - dir_pool_exhaust_upgrade (not yet written), ``make model`` (message
-       model)
+     - dir_pool_exhaust_upgrade (known issue), ``make model`` (message
+       model, run ``msg_upgrade_forwarded``, which found the related hole of
+       row 16)
    * - 4
      - Lowering a partition's tracker minimum in mid-traffic made per-kind
        counts promise more trackers than were free, so another partition
@@ -57,7 +62,8 @@ the second. Tests marked "not yet written" do not exist yet.
      - Admission counts physical trackers: free trackers, holdings per
        partition and per agent, and what is owed to other partitions'
        minimums and to idle agents. A grant reserves one physical tracker.
-     - rand_cfg_rewrite (not yet written)
+     - rand_cfg_rewrite (known issue), the tracker unit testbench
+       (admission model with minimums rewritten in mid-traffic)
    * - 5
      - Two bits flip in the tag word of a line held in M. Invalidating the
        way lost the line's holder, so a later reader got stale memory and
@@ -67,7 +73,9 @@ the second. Tests marked "not yet written" do not exist yet.
        own line everywhere through a broadcast victim, collecting dirty
        data, and then proceeds as a true miss. Software clears poisoned ways
        after flushing the caches.
-     - dir_tag_dbe_dirty (not yet written), ``make model`` (message model)
+     - dir_tag_dbe_dirty (known issue), the filter unit testbench (forced
+       tag and state errors, poisoned sweep), ``make model`` (message model,
+       run ``msg_errors``)
    * - 6
      - An upgrade got E while another sharer's invalidation still waited
        behind a broadcast, so a writer and a stale reader coexisted. A
@@ -76,8 +84,9 @@ the second. Tests marked "not yet written" do not exist yet.
      - critical
      - No unique grant completes, no write unique ends and no atomic
        executes before every invalidated holder has acknowledged.
-     - rand_sharing with the SWMR checker and dir_stream_slow_snoop (both
-       not yet written), ``make model`` (message model)
+     - rand_sharing with the SWMR checker, dir_stream_slow_snoop (known
+       issue), the I/O and atomic unit testbench, ``make model`` (message
+       model)
    * - 7
      - A forwarding snoop waited behind other partitions' snoops and behind
        invalidation acknowledgments, and missed the 8-cycle budget from
@@ -87,14 +96,14 @@ the second. Tests marked "not yet written" do not exist yet.
        lane with a kept credit, alternating with the multicast queues. The
        home completes a forwarded unique grant after the acknowledgments.
        Acceptance is admission.
-     - perf_fwd_latency (not yet written)
+     - perf_fwd_latency
    * - 8
      - Shared reads of full-map entries needed a read and a write of a
        one-port pool RAM in every cycle and ran at half rate.
      - high
      - The pool and its free list use one-read one-write RAM, read in the
        third stage and written in the fourth, with a same-index bypass.
-     - perf_fullmap_hits (not yet written)
+     - perf_fullmap_hits (known issue)
    * - 9
      - Fifteen agents saturate memory reads and a victim agent requests at
        5%. Round-robin gives the victim one grant in sixteen, below its
@@ -102,14 +111,14 @@ the second. Tests marked "not yet written" do not exist yet.
      - high
      - Each class has a first-retry FIFO that is served before the
        round-robin FIFO.
-     - perf_retry_fairness (not yet written)
+     - perf_retry_fairness (known issue)
    * - 10
      - A flush of a set with 16 in-range ways needed 16 victim entries in one
        operation and replayed forever.
      - high
      - A flush operation evicts at most one way, and the walker repeats the
        set until no in-range way is left.
-     - dir_flush_full_set (not yet written)
+     - dir_flush_full_set (known issue, flush not built)
    * - 11
      - A stream writes line D in one home slice and then flag F in another.
        The first slice sent the ordering acknowledgment at admission while
@@ -119,9 +128,9 @@ the second. Tests marked "not yet written" do not exist yet.
      - critical
      - The ordering acknowledgment is sent only when the write is the
        active transaction on its line and every cached copy has acknowledged
-       invalidation. The data-buffer grant stays at admission. Not built in
-       the current release.
-     - dir_stream_cross_slice (not yet written)
+       invalidation. The data-buffer grant stays at admission.
+     - dir_stream_cross_slice (known issue), the I/O and atomic unit
+       testbench (acknowledgment never before every snoop answer)
    * - 12
      - Four hot lines, each with a chain of read uniques, keep every way of a
        four-way mask busy. A miss in that set is replayed each time a
@@ -132,7 +141,7 @@ the second. Tests marked "not yet written" do not exist yet.
        Requests for the reserved way's line admitted later wait behind its
        eviction instead of joining the chain. Not built in the current
        release.
-     - dir_busy_way_starve (not yet written)
+     - dir_busy_way_starve (known issue, not built)
    * - 13
      - A tag word of a line held in M by one CA loses two bits while the
        line's way is busy with a chained read. The way is not yet poisoned,
@@ -144,7 +153,8 @@ the second. Tests marked "not yet written" do not exist yet.
        rebuilt before the tag compare, and the entry is then evicted as for
        a state-word error. A way is poisoned only when the rebuild is
        impossible.
-     - dir_tag_dbe_busy (not yet written)
+     - dir_tag_dbe_busy (known issue), the filter unit testbench (tag
+       rebuild from the XOR word)
    * - 14
      - Four partitions of five agents with minimums of 10. One partition
        fills while the agents of the other three hold one tracker each, and
@@ -154,7 +164,8 @@ the second. Tests marked "not yet written" do not exist yet.
      - high
      - An agent's first tracker does not count towards its partition's
        minimum, so a release adds at most one to what is owed.
-     - dir_admit_first_tracker (not yet written)
+     - dir_admit_first_tracker (known issue), the tracker unit testbench
+       (admission model)
    * - 15
      - Chained atomics or partial writes on one line each waited for the
        predecessor's memory write response and then read memory again.
@@ -164,4 +175,16 @@ the second. Tests marked "not yet written" do not exist yet.
      - A successor is woken when the line is final in the data buffer and
        takes its data from there. The chain's memory writes are issued in
        order. Not built in the current release.
-     - dir_amo_chain_latency (not yet written)
+     - dir_amo_chain_latency (known issue, not built)
+   * - 16
+     - Found by the message model. Two readers make the owner O and the entry
+       broadcast. A third CA, still in S but listed only by the broadcast,
+       upgrades. The home forwards as for a read unique, its completion (M)
+       overtakes the forwarded beats, and the CA takes it for a dataless
+       upgrade.
+     - critical
+     - Such an upgrade gets ``SNP_INV_HOME`` to the owner and data with
+       state M from the home, never a forwarding snoop. Not built in the
+       current release.
+     - ``make model`` (run ``msg_upgrade_forwarded``), dir_pool_exhaust_upgrade
+       (known issue)

@@ -919,6 +919,14 @@ module shn_ref_model
     end
 
     // New request
+    // The agent may reuse a txn once it has sent RSPI_COMP_ACK or its write-back data, and the new
+    // request can reach the home first, so a transaction that only waits for those lets go of the txn.
+    if (requests.exists(key) && requests[key].state == TS_ACTIVE && !requests[key].comp_ack_seen
+        && requests[key].kind inside {CASE_SHARED_FWD, CASE_SHARED_MEM, CASE_UNIQUE_FWD,
+                                      CASE_UNIQUE_MEM, CASE_UPGRADE, CASE_ONCE_FWD, CASE_ONCE_MEM,
+                                      CASE_WB_OWNER}) begin
+      requests.delete(key);
+    end
     if (requests.exists(key)) begin
       agent_fail($sformatf(
                  "agent %0d reused txn %0d of %s in state %s (%s)",

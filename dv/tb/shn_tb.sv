@@ -675,7 +675,8 @@ module shn_tb
         return;
       end
     end
-    repeat (20) @(posedge clk);
+    // Let the home finish its memory writes, which the agents no longer wait for
+    repeat (600) @(posedge clk);
     u_ref.ref_check_idle();
   endtask
 

@@ -177,7 +177,7 @@ module shn_trk_out
     tracker_flit.dst    = trk_agent[rsp_trk];
     tracker_flit.txn    = trk_txn[rsp_trk];
     tracker_flit.htid   = HTID_W'(rsp_trk);
-    tracker_flit.state  = rsp_state[rsp_trk];
+    tracker_flit.state  = (rsp_opcode[rsp_trk] == RSPO_COMP) ? rsp_state[rsp_trk] : ST_I;
     tracker_flit.err    = rsp_err[rsp_trk];
   end
 
