@@ -39,7 +39,7 @@ and is run by ``make test``, but has not yet passed and is listed in
      - critical
      - A replay cancels the speculative read and its data is discarded. The
        lookup reads again when it re-enters.
-     - dir_replay_spec_read (known issue), the filter unit testbench
+     - dir_replay_spec_read (passes), the filter unit testbench
        (cancellation on every replay)
    * - 3
      - Two CAs share a line and the pool is empty. One sharer's upgrade is
@@ -50,7 +50,7 @@ and is run by ``make test``, but has not yet passed and is listed in
      - A CA is listed only by a pointer, the vector or the owner field. An
        upgrade from a CA not listed that way is served as a read unique with
        data.
-     - dir_pool_exhaust_upgrade (known issue), ``make model`` (message
+     - dir_pool_exhaust_upgrade (passes), ``make model`` (message
        model, run ``msg_upgrade_forwarded``, which found the related hole of
        row 16)
    * - 4
@@ -62,7 +62,7 @@ and is run by ``make test``, but has not yet passed and is listed in
      - Admission counts physical trackers: free trackers, holdings per
        partition and per agent, and what is owed to other partitions'
        minimums and to idle agents. A grant reserves one physical tracker.
-     - rand_cfg_rewrite (known issue), the tracker unit testbench
+     - rand_cfg_rewrite (passes), the tracker unit testbench
        (admission model with minimums rewritten in mid-traffic)
    * - 5
      - Two bits flip in the tag word of a line held in M. Invalidating the
@@ -84,8 +84,8 @@ and is run by ``make test``, but has not yet passed and is listed in
      - critical
      - No unique grant completes, no write unique ends and no atomic
        executes before every invalidated holder has acknowledged.
-     - rand_sharing with the SWMR checker, dir_stream_slow_snoop (known
-       issue), the I/O and atomic unit testbench, ``make model`` (message
+     - rand_sharing with the SWMR checker (passes), dir_stream_slow_snoop
+       (passes), the I/O and atomic unit testbench, ``make model`` (message
        model)
    * - 7
      - A forwarding snoop waited behind other partitions' snoops and behind
@@ -96,14 +96,14 @@ and is run by ``make test``, but has not yet passed and is listed in
        lane with a kept credit, alternating with the multicast queues. The
        home completes a forwarded unique grant after the acknowledgments.
        Acceptance is admission.
-     - perf_fwd_latency
+     - perf_fwd_latency (passes)
    * - 8
      - Shared reads of full-map entries needed a read and a write of a
        one-port pool RAM in every cycle and ran at half rate.
      - high
      - The pool and its free list use one-read one-write RAM, read in the
        third stage and written in the fourth, with a same-index bypass.
-     - perf_fullmap_hits (known issue)
+     - perf_fullmap_hits (passes)
    * - 9
      - Fifteen agents saturate memory reads and a victim agent requests at
        5%. Round-robin gives the victim one grant in sixteen, below its
@@ -129,7 +129,7 @@ and is run by ``make test``, but has not yet passed and is listed in
      - The ordering acknowledgment is sent only when the write is the
        active transaction on its line and every cached copy has acknowledged
        invalidation. The data-buffer grant stays at admission.
-     - dir_stream_cross_slice (known issue), the I/O and atomic unit
+     - dir_stream_cross_slice (passes), the I/O and atomic unit
        testbench (acknowledgment never before every snoop answer)
    * - 12
      - Four hot lines, each with a chain of read uniques, keep every way of a
@@ -141,7 +141,8 @@ and is run by ``make test``, but has not yet passed and is listed in
        Requests for the reserved way's line admitted later wait behind its
        eviction instead of joining the chain. Not built in the current
        release.
-     - dir_busy_way_starve (known issue, not built)
+     - dir_busy_way_starve (passes in its scenario with a worst miss of 426
+       cycles, although the reservation is not built)
    * - 13
      - A tag word of a line held in M by one CA loses two bits while the
        line's way is busy with a chained read. The way is not yet poisoned,
@@ -164,7 +165,7 @@ and is run by ``make test``, but has not yet passed and is listed in
      - high
      - An agent's first tracker does not count towards its partition's
        minimum, so a release adds at most one to what is owed.
-     - dir_admit_first_tracker (known issue), the tracker unit testbench
+     - dir_admit_first_tracker (passes), the tracker unit testbench
        (admission model)
    * - 15
      - Chained atomics or partial writes on one line each waited for the
@@ -186,5 +187,5 @@ and is run by ``make test``, but has not yet passed and is listed in
      - Such an upgrade gets ``SNP_INV_HOME`` to the owner and data with
        state M from the home, never a forwarding snoop. Not built in the
        current release.
-     - ``make model`` (run ``msg_upgrade_forwarded``), dir_pool_exhaust_upgrade
+     - ``make model`` (run ``msg_upgrade_forwarded``), cc_pool_exhaust
        (known issue)

@@ -98,13 +98,15 @@ requirements' targets. The full-size clock target has not been checked:
 | Forwarding snoop after acceptance, under snoop load | at most 8 cycles | 8 cycles | perf_fwd_latency |
 | Random memory reads returned per cycle | at least 0.45 lines | 0.396 lines (missed) | perf_mem_rate |
 | Worst same-line atomic chain latency | at most 2,000 cycles | 3,270 cycles (missed) | dir_amo_chain_latency |
-| Data mismatches in random sharing, 2 seeds of 30,000 transactions | 0 over 200,000 | 0 over about 48,000 checked loads | rand_sharing |
+| Data mismatches in random sharing, 2 seeds of 30,000 transactions | 0 over 200,000 transactions | 0 in 48,047 checked loads | rand_sharing |
+| Worst request latency in random sharing | at most 2,000 cycles | 1,226 cycles | rand_sharing |
 | Victim p99 retry-to-grant wait, stream share | 256 cycles, 10% | not measured | perf_retry_fairness |
 
-The random sharing runs report no data mismatch, no single-writer violation
-and no filter-superset violation, but the scale of 200,000 transactions has
-not been run, and the test's last verdict was a failure on reference-model
-reports (see the known issues).
+The random sharing runs pass with no data mismatch, no single-writer
+violation, no filter-superset violation and no reference-model report, but
+the scale of 200,000 transactions has not been run. Of the 36 top-level runs
+(35 tests, `rand_sharing` on two seeds), 23 pass and 13 are listed known
+issues, and all five unit tests pass.
 
 The protocol models (`make model`) finish with their expected verdicts in six
 of seven runs; the run with filter errors does not finish within five minutes
@@ -129,12 +131,10 @@ fail CI; each line there gives the reason. In short:
   poisoned-way clear and the set reservation are not built, so the tests that
   need them fail (`reset_mid_traffic`, `uc_isolation`, `dir_admit_first_tracker`,
   `dir_flush_full_set`, `dir_busy_way_starve`).
-- Several tests failed only on faults since fixed in the design or the
-  testbench and have not been rerun; they stay listed until a run shows them
-  passing (`rand_sharing` among them).
 - The filter error tests lack their injection helper, `retry_storm` never
-  retries at the reset configuration, and `dir_busy_way_fill` and
-  `perf_retry_fairness` are not yet analysed.
+  retries at the reset configuration, `perf_retry_fairness` retries its
+  victim too rarely to measure the wait, and `dir_busy_way_fill` is not yet
+  analysed.
 - A `make model` run (`msg_errors`) does not finish within five minutes, and
   the message model covers one line instead of two.
 - `make synth` and `make pnr` have not produced results, so 360 MHz on ASAP7
