@@ -37,7 +37,8 @@ candidates() {
       case "$trimmed" in
         //* | localparam* | parameter* | input* | output* | logic* | typedef* | module* | import* | .* | assert* | cover* | for*) continue ;;
       esac
-      if [[ "$text" == *"<="*"<="* ]]; then
+      # Skip widths in replications, whose faults do not build
+      if [[ "$text" == *"<="*"<="* || "$text" == *"{{("* ]]; then
         continue
       fi
       if [ -n "$(fault_of "$text" "$1")" ]; then
@@ -56,7 +57,7 @@ draw() {
   if [ "$count" -eq 0 ]; then
     return 0
   fi
-  next=$(($(grep -v -e "^#" -e "^id" "$table" | cut -f1 | tr -d m | sort -n | tail -n 1) + 1))
+  next=$(($(grep -o -E '\bm[0-9]+' "$table" | tr -d m | sort -n | tail -n 1) + 1))
   candidates "$list" | shuf -n "$count" --random-source=<(yes "$seed-$class") | sort -t: -k1,1 -k2,2n |
     while IFS=: read -r file number; do
       text=$(sed -n "${number}p" "$file")
