@@ -31,13 +31,13 @@ echo "mutants: $count rows of ${units[*]} with $jobs jobs (deliberate test bugs,
 results=$build/results.txt
 seq 1 "$count" | xargs -P "$jobs" -I{} bash "$root/dv/mutants/run_one.sh" "$root" "$build" {} | tee "$results"
 
-# Judge: every row killed, or waived in waivers.txt (at most two)
-waived=$(grep -v '^\s*#' "$root/dv/mutants/waivers.txt" | awk 'NF {print $1}')
+# Judge: every row killed, waived in waivers.txt (at most two) or proved equivalent in equivalent.txt
+waived=$(grep -v '^\s*#' "$root/dv/mutants/waivers.txt" "$root/dv/mutants/equivalent.txt" | cut -d: -f2- | awk 'NF {print $1}')
 bad=0
 while read -r id verdict rest; do
   if [ "$verdict" != "KILLED" ]; then
     if grep -qx "$id" <<<"$waived"; then
-      echo "mutants: $id $verdict is waived"
+      echo "mutants: $id $verdict is waived or proved equivalent"
     else
       bad=$((bad + 1))
     fi
