@@ -141,5 +141,15 @@ fail CI; each line there gives the reason. In short:
   is not shown.
 - The error log carries only the error code, and two events of one unit in the
   same cycle are counted once.
-- CI takes about 30 minutes, well over its ten-minute aim, mostly building the
-  top-level testbench.
+- CI took 20 minutes on an 8-core machine, twice its ten-minute aim, mostly
+  building the top-level testbench and running the mutants.
+- Mutants: 30 rows in `dv/mutants/mutants.tsv` (two more were removed because
+  they do not build). The tracker, register and common-cell rows run in CI;
+  two tracker survivors are waived as reset-value faults that cannot be
+  observed, and one register survivor (m18) is proved equivalent by eqy. The
+  filter's rows are held out of CI because m32, a fault in the PLRU update,
+  survives the filter unit test, which checks victim legality but not PLRU
+  order. The eight rows of the ingress, snoop, memory and data-buffer units,
+  whose test is `rand_sharing`, are held out of CI and have not been run,
+  because each needs its own build of the top-level testbench (about 13
+  minutes).
