@@ -141,7 +141,7 @@ fail CI; each line there gives the reason. In short:
   is not shown.
 - The error log carries only the error code, and two events of one unit in the
   same cycle are counted once.
-- CI took 20 minutes on an 8-core machine, twice its ten-minute aim, mostly
+- CI took 17 to 21 minutes on an 8-core machine, well over its ten-minute aim, mostly
   building the top-level testbench and running the mutants.
 - Mutants: 30 rows in `dv/mutants/mutants.tsv` (two more were removed because
   they do not build). The tracker, register and common-cell rows run in CI;
