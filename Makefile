@@ -12,6 +12,10 @@ TB_F := dv/shn_tb.f
 
 .PHONY: all lint elab test model mutants clean
 
+# Share one compiler cache between the testbench builds of test, mutants and scale
+TB_CCACHE_DIR ?= $(if $(shell command -v ccache),$(abspath $(BUILD))/ccache)
+export TB_CCACHE_DIR
+
 all: lint elab test
 
 # Lint the shipped build and the build with its checkers

@@ -58,6 +58,16 @@ if [ $# -gt 0 ]; then
   tests=("${selected[@]}")
 fi
 
+# A list file replaces the tests above, one "name seed [plusargs]" a line
+if [ -n "${TEST_LIST:-}" ]; then
+  if [ ! -f "$TEST_LIST" ]; then
+    echo "FAIL: test list $TEST_LIST not found"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+  mapfile -t tests < <(grep -v -e '^\s*#' -e '^\s*$' "$TEST_LIST")
+fi
+
 passed=0
 failed=0
 expected=0
@@ -70,6 +80,9 @@ if ! command -v verilator >/dev/null; then
 fi
 
 # Build once
+# Modules stay classes of their own (-fno-inline), which cuts the C++ by a fifth, and sources are named
+# relative to the tree. A copy of the tree with one changed module (a mutant) then generates the same
+# C++ for every other module, and a compiler cache shared between builds reuses those objects.
 mkdir -p "$build"
 build="$(cd "$build" && pwd)"
 echo "Building testbench in $build"
@@ -77,31 +90,46 @@ checkers=()
 if [ -n "${CHECKERS_FILELIST:-}" ]; then
   checkers=(-f "$CHECKERS_FILELIST")
 elif [ -f "$root/rtl/shn_checkers.f" ]; then
-  checkers=(-f "$root/rtl/shn_checkers.f")
+  checkers=(-f rtl/shn_checkers.f)
+fi
+objcache=()
+if [ -n "${TB_CCACHE_DIR:-}" ]; then
+  if ! command -v ccache >/dev/null; then
+    echo "FAIL build: TB_CCACHE_DIR is set but ccache is not on PATH"
+    echo "0 passed, ${#tests[@]} failed"
+    exit 1
+  fi
+  mkdir -p "$TB_CCACHE_DIR"
+  export CCACHE_DIR="$TB_CCACHE_DIR"
+  unset CCACHE_DISABLE
+  objcache=(-MAKEFLAGS "OBJCACHE=ccache")
 fi
 cd "$root" || exit 1
+build_start=$(date +%s)
 if [ "${REUSE_BUILD:-0}" = 1 ] && [ -x "$build/obj/shn_tb" ]; then
   echo "Reusing $build/obj/shn_tb"
 elif ! verilator --binary --timing --assert -j "${JOBS:-$(nproc)}" -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique -MAKEFLAGS "OPT_FAST=-O1" --unroll-count 1 \
-    --output-split 20000 --output-split-cfuncs 2000 --output-groups 8 \
-    -f "${TOP_FILELIST:-$root/rtl/shn_top.f}" "${checkers[@]}" \
-    "$root/dv/tb/shn_sb_pkg.sv" \
-    "$root/dv/tb/shn_fabric.sv" \
-    "$root/dv/tb/shn_ca_agent.sv" \
-    "$root/dv/tb/shn_io_agent.sv" \
-    "$root/dv/tb/shn_tb_checker.sv" \
-    "$root/dv/tb/shn_axi_mem.sv" \
-    "$root/dv/tb/shn_apb_master.sv" \
-    "$root/dv/tb/shn_ref_model.sv" \
-    "$root/dv/tb/shn_filter_monitor.sv" \
-    "$root/dv/tb/shn_tb.sv" \
-    -I"$root/dv/tests" -I"$root/rtl" \
+    --x-assign unique --x-initial unique -MAKEFLAGS "OPT_FAST=-O1" "${objcache[@]}" --unroll-count 1 \
+    -fno-inline --output-split 20000 --output-split-cfuncs 2000 --output-groups 24 \
+    -f "${TOP_FILELIST:-rtl/shn_top.f}" "${checkers[@]}" \
+    dv/tb/shn_sb_pkg.sv \
+    dv/tb/shn_fabric.sv \
+    dv/tb/shn_ca_agent.sv \
+    dv/tb/shn_io_agent.sv \
+    dv/tb/shn_tb_checker.sv \
+    dv/tb/shn_axi_mem.sv \
+    dv/tb/shn_apb_master.sv \
+    dv/tb/shn_ref_model.sv \
+    dv/tb/shn_filter_monitor.sv \
+    dv/tb/shn_tb.sv \
+    -Idv/tests -Irtl \
     --top-module shn_tb -Mdir "$build/obj" -o shn_tb >"$build/build.log" 2>&1; then
   tail -20 "$build/build.log"
   echo "FAIL build: see $build/build.log"
   echo "0 passed, ${#tests[@]} failed"
   exit 1
+else
+  echo "Built in $(($(date +%s) - build_start)) s with ${JOBS:-$(nproc)} jobs"
 fi
 
 # Run the tests side by side, at most one per core

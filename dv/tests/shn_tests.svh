@@ -748,87 +748,159 @@ task automatic report_figure(input string name, input real value, input real tar
 endtask
 
 // Select a test by name
+// Each test runs in a fork of its own, so that Verilator makes it a function of its own. Called
+// inline, every test would land in one coroutine whose C++ takes many minutes to compile.
 task automatic run_test(input string name);
   aborts_expected = 1'b0;
   random_stop = 1'b0;
   case (name)
     "dir_read": begin
       watchdog_cycles = 100000;
-      test_dir_read();
+      fork
+        test_dir_read();
+      join
     end
     "dir_upgrade": begin
       watchdog_cycles = 100000;
-      test_dir_upgrade();
+      fork
+        test_dir_upgrade();
+      join
     end
     "dir_writeback": begin
       watchdog_cycles = 100000;
-      test_dir_writeback();
+      fork
+        test_dir_writeback();
+      join
     end
     "dir_evict": begin
       watchdog_cycles = 100000;
-      test_dir_evict();
+      fork
+        test_dir_evict();
+      join
     end
     "dir_fwd": begin
       watchdog_cycles = 100000;
-      test_dir_fwd();
+      fork
+        test_dir_fwd();
+      join
     end
     "dir_wb_race": begin
       watchdog_cycles = 100000;
-      test_dir_wb_race();
+      fork
+        test_dir_wb_race();
+      join
     end
     "retry_storm": begin
       watchdog_cycles = 200000;
-      test_retry_storm();
+      fork
+        test_retry_storm();
+      join
     end
     "rand_sharing": begin
       watchdog_cycles = 3000000;
-      test_rand_sharing();
+      fork
+        test_rand_sharing();
+      join
     end
     "reset_mid_traffic": begin
       watchdog_cycles = 1000000;
-      test_reset_mid_traffic();
+      fork
+        test_reset_mid_traffic();
+      join
     end
     "perf_hit_rate": begin
       watchdog_cycles = 300000;
-      test_perf_hit_rate();
+      fork
+        test_perf_hit_rate();
+      join
     end
     "perf_mem_rate": begin
       watchdog_cycles = 300000;
-      test_perf_mem_rate();
+      fork
+        test_perf_mem_rate();
+      join
     end
     "perf_fwd_latency": begin
       watchdog_cycles = 300000;
-      test_perf_fwd_latency();
+      fork
+        test_perf_fwd_latency();
+      join
     end
     "io_read_write": begin
       watchdog_cycles = 200000;
-      test_io_read_write();
+      fork
+        test_io_read_write();
+      join
     end
     "io_atomic_cas": begin
       watchdog_cycles = 200000;
-      test_io_atomic_cas();
+      fork
+        test_io_atomic_cas();
+      join
     end
-    "dir_busy_way_fill": run_dir_busy_way_fill();
-    "dir_replay_spec_read": run_dir_replay_spec_read();
-    "dir_pool_exhaust_upgrade": run_dir_pool_exhaust_upgrade();
-    "rand_cfg_rewrite": run_rand_cfg_rewrite();
-    "perf_fullmap_hits": run_perf_fullmap_hits();
-    "perf_retry_fairness": run_perf_retry_fairness();
-    "dir_admit_first_tracker": run_dir_admit_first_tracker();
-    "dir_stream_slow_snoop": run_dir_stream_slow_snoop();
-    "dir_stream_cross_slice": run_dir_stream_cross_slice();
-    "dir_tag_dbe_dirty": run_dir_tag_dbe_dirty();
-    "dir_tag_dbe_busy": run_dir_tag_dbe_busy();
-    "dir_flush_full_set": run_dir_flush_full_set();
-    "dir_busy_way_starve": run_dir_busy_way_starve();
-    "dir_amo_chain_latency": run_dir_amo_chain_latency();
-    "uc_isolation": run_uc_isolation();
-    "uc_cas_counter": run_uc_cas_counter();
-    "cc_wb_cross_inv": run_cc_wb_cross_inv();
-    "cc_backinv_race": run_cc_backinv_race();
-    "cc_upgrade_lost": run_cc_upgrade_lost();
-    "cc_pool_exhaust": run_cc_pool_exhaust();
-    "cc_partial_dirty": run_cc_partial_dirty();
+    "dir_busy_way_fill": fork
+      run_dir_busy_way_fill();
+    join
+    "dir_replay_spec_read": fork
+      run_dir_replay_spec_read();
+    join
+    "dir_pool_exhaust_upgrade": fork
+      run_dir_pool_exhaust_upgrade();
+    join
+    "rand_cfg_rewrite": fork
+      run_rand_cfg_rewrite();
+    join
+    "perf_fullmap_hits": fork
+      run_perf_fullmap_hits();
+    join
+    "perf_retry_fairness": fork
+      run_perf_retry_fairness();
+    join
+    "dir_admit_first_tracker": fork
+      run_dir_admit_first_tracker();
+    join
+    "dir_stream_slow_snoop": fork
+      run_dir_stream_slow_snoop();
+    join
+    "dir_stream_cross_slice": fork
+      run_dir_stream_cross_slice();
+    join
+    "dir_tag_dbe_dirty": fork
+      run_dir_tag_dbe_dirty();
+    join
+    "dir_tag_dbe_busy": fork
+      run_dir_tag_dbe_busy();
+    join
+    "dir_flush_full_set": fork
+      run_dir_flush_full_set();
+    join
+    "dir_busy_way_starve": fork
+      run_dir_busy_way_starve();
+    join
+    "dir_amo_chain_latency": fork
+      run_dir_amo_chain_latency();
+    join
+    "uc_isolation": fork
+      run_uc_isolation();
+    join
+    "uc_cas_counter": fork
+      run_uc_cas_counter();
+    join
+    "cc_wb_cross_inv": fork
+      run_cc_wb_cross_inv();
+    join
+    "cc_backinv_race": fork
+      run_cc_backinv_race();
+    join
+    "cc_upgrade_lost": fork
+      run_cc_upgrade_lost();
+    join
+    "cc_pool_exhaust": fork
+      run_cc_pool_exhaust();
+    join
+    "cc_partial_dirty": fork
+      run_cc_partial_dirty();
+    join
     default: test_error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -82,6 +82,23 @@ make lint elab test mutants
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, and for the
 models the Debian package `rumur`.
 
+### Adding a top-level test
+
+The top-level tests are tasks in the files of `dv/tests/`, which
+`dv/tb/shn_tb.sv` includes inside the testbench module. To add a test:
+
+1. Write the task `test_NAME` in a file of `dv/tests/`. A new file also needs
+   an `` `include `` line next to the others in `dv/tb/shn_tb.sv`.
+2. Add an entry for it to `run_test` in `dv/tests/shn_tests.svh` that sets the
+   cycle watchdog and calls the task inside a `fork` ... `join` of its own, as
+   the other entries do. A file that keeps its own dispatch task wraps each
+   of its entries in the same way.
+3. Add `NAME SEED` (and any plusargs) to the list in `dv/run_tests.sh`.
+
+The `fork` keeps the build fast. Verilator turns each forked test into a C++
+function of its own, whereas tests called inline all end up in one coroutine
+that takes many minutes to compile.
+
 ## Measured results
 
 All figures below were printed by `make test` on fixed seeds, against the
