@@ -735,6 +735,29 @@ The filter follows these rules:
   three pipeline stages. A busy way is never chosen as a victim, flushed or
   evicted for an error.
 
+Filter replacement
+------------------
+
+Each set keeps a tree of 15 age bits over its 16 ways. Node 0 is the root,
+node *n* has the children 2 *n* + 1 and 2 *n* + 2, and the 16 leaves are the
+ways in order, so node 0 splits ways 0 to 7 from ways 8 to 15, and the nodes
+below split each half again in the same way. A node's bit is 1 when the half
+with the higher way numbers is the older one, and 0 when the lower half is.
+Every age bit is 0 after the initialization that follows reset.
+
+A lookup of ``REQ_RD_SHARED``, ``REQ_RD_UNIQUE`` or ``REQ_UPGRADE`` that
+proceeds and leaves the line in the filter touches the way it used, whether it
+hit or took a new way. A touch sets every node on the path from the root to
+that way so that it points at the half the path did not take. No other
+lookup, and no replay, error eviction, sweep or flush, changes the age bits.
+
+A miss that must evict chooses its victim among the candidate ways, which are
+the ways of the partition's mask that are neither busy nor poisoned nor
+holding a lost word. It starts at the root and, at every node, enters the half
+that the bit names as older when that half holds a candidate, and the other
+half otherwise. The leaf it reaches is the victim. An invalid candidate way is
+always taken before this walk, lowest way number first.
+
 Every request on a line waits behind the older transactions on that line (see
 Ordering). The state found is the state that all older transactions left.
 

@@ -89,6 +89,10 @@ module tb_sf;
   bit tag_lost[LINES];
   int way_line[SETS][SF_WAYS];
 
+  // Age bits of every set, as the filter replacement rules give them
+  bit age[SETS][PLRU_W];
+  int plru_victims;
+
   // Pool reference
   int pool_free;
   int part_count[NUM_PARTS];
@@ -207,6 +211,54 @@ module tb_sf;
     count = 0;
     for (int bit_index = 0; bit_index < NUM_CA; bit_index++) count += int'(mask[bit_index]);
     return count;
+  endfunction
+
+  // Point every node on the path to a way at the half not taken
+  function automatic void age_touch(input int set, input int way);
+    int node;
+    int first;
+    int size;
+    node  = 0;
+    first = 0;
+    size  = SF_WAYS;
+    while (size > 1) begin
+      size = size / 2;
+      if (way >= first + size) begin
+        age[set][node] = 1'b0;
+        first = first + size;
+        node = 2 * node + 2;
+      end else begin
+        age[set][node] = 1'b1;
+        node = 2 * node + 1;
+      end
+    end
+  endfunction
+
+  // Walk to the older half that holds a candidate
+  function automatic int age_victim(input int set, input logic [SF_WAYS-1:0] candidates);
+    int node;
+    int first;
+    int size;
+    bit lower_has;
+    bit upper_has;
+    node  = 0;
+    first = 0;
+    size  = SF_WAYS;
+    if (candidates == '0) return -1;
+    while (size > 1) begin
+      size = size / 2;
+      lower_has = 1'b0;
+      upper_has = 1'b0;
+      for (int way = first; way < first + size; way++) lower_has |= candidates[way];
+      for (int way = first + size; way < first + 2 * size; way++) upper_has |= candidates[way];
+      if ((age[set][node] && upper_has) || (!age[set][node] && !lower_has)) begin
+        first = first + size;
+        node = 2 * node + 2;
+      end else begin
+        node = 2 * node + 1;
+      end
+    end
+    return first;
   endfunction
 
   // A line is busy for a lookup whose act is at cycle now
@@ -555,6 +607,11 @@ module tb_sf;
         if (!valid_free[act.act.way]) begin
           fail($sformatf("victim way %0d busy or outside the mask", act.act.way));
         end else begin
+          if (int'(act.act.way) != age_victim(set, valid_free)) begin
+            fail($sformatf("victim way %0d, pseudo-LRU order gives way %0d", act.act.way,
+                           age_victim(set, valid_free)));
+          end
+          plru_victims++;
           check_victim(victim_line, 1'b0, int'(lk.part));
           if (vcorrupt[victim_line]) begin
             pool_errors++;
@@ -721,6 +778,11 @@ module tb_sf;
       end
     end
     if (act.act.record_valid != in_f[line]) fail("act record flag");
+
+    // Age the way a read or upgrade used
+    if (in_f[line] && lk.opcode inside {REQ_RD_SHARED, REQ_RD_UNIQUE, REQ_UPGRADE}) begin
+      age_touch(set, way_of[line]);
+    end
 
     // Keep the tracker busy for a while
     if (act.act.record_valid) pend_rec.push_back(line);
@@ -989,6 +1051,7 @@ module tb_sf;
     end
     for (int set = 0; set < SETS; set++) begin
       for (int way = 0; way < SF_WAYS; way++) way_line[set][way] = NO_LINE;
+      for (int node = 0; node < PLRU_W; node++) age[set][node] = 1'b0;
     end
     for (int index = 0; index < NUM_VIC; index++) vic_used[index] = 1'b0;
     for (int part = 0; part < NUM_PARTS; part++) part_count[part] = 0;
@@ -1197,6 +1260,8 @@ module tb_sf;
       end_at[line] = FOREVER;
     end
     foreach (way_line[set, way]) way_line[set][way] = NO_LINE;
+    foreach (age[set, node]) age[set][node] = 1'b0;
+    plru_victims = 0;
     pool_free = VECTORS;
     look.valid = 1'b0;
     look.look = '0;
@@ -1284,6 +1349,10 @@ module tb_sf;
         "totals: %0d acts, %0d replays, %0d victims, %0d error victims, %0d sweeps, %0d forwards, %0d broadcast invalidations, %0d pool vectors, %0d fallbacks",
         acts, replays, victims, error_victims, sweeps, forwards, broadcasts_seen, pool_allocs,
         pool_fails);
+
+    // Require enough evictions for the age check to mean something
+    $display("pseudo-LRU order checked on %0d victims", plru_victims);
+    if (plru_victims < 50) fail("fewer than 50 victims checked against the pseudo-LRU order");
     if (errors == 0 && acts > 1000) begin
       $display("PASS");
     end else begin
