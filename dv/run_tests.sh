@@ -141,7 +141,8 @@ for entry in "${tests[@]}"; do
   done
   echo "RUN $name seed $seed"
   (timeout "$timeout_seconds" "$build/obj/shn_tb" "+test=$name" "+seed=$seed" \
-      "+verilator+seed+$seed" "+verilator+rand+reset+2" ${extra:-} >"$build/${name}_${seed}.log" 2>&1
+      "+verilator+seed+$seed" "+verilator+rand+reset+2" ${extra:-} ${TEST_PLUSARGS:-} \
+      >"$build/${name}_${seed}.log" 2>&1
     echo $? >"$build/${name}_${seed}.status") &
 done
 wait

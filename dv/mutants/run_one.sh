@@ -20,7 +20,10 @@ fi
 log=$work/test.log
 case "$test" in
   unit:*) timeout 900 bash "$work/dv/unit/${test#unit:}/run.sh" "$work/build" >"$log" 2>&1 ;;
-  top:*) timeout 1800 bash "$work/dv/run_tests.sh" "$work/build" "${test#top:}" >"$log" 2>&1 ;;
+  top:*)
+    TEST_PLUSARGS=+stop_on_error TEST_TIMEOUT=${MUTANT_TEST_TIMEOUT:-900} timeout 2400 \
+      bash "$work/dv/run_tests.sh" "$work/build" "${test#top:}" >"$log" 2>&1
+    ;;
   *)
     echo "$id ERROR unknown test '$test'"
     exit 0
@@ -31,7 +34,9 @@ status=$?
 # Judge: a build error or a wall-clock time-out is not a kill
 if grep -qE 'Exiting due to|make: \*\*\*|FAIL build' "$log"; then
   echo "$id NOBUILD"
-elif [ $status -eq 124 ]; then
+elif [ "${test%%:*}" = top ] && grep -qE '^FAIL |Assertion failed' "$work"/build/*_[0-9]*.log; then
+  echo "$id KILLED by $test"
+elif [ $status -eq 124 ] || grep -q 'timed out after' "$log"; then
   echo "$id TIMEOUT (wall clock, not a kill)"
 elif [ $status -ne 0 ] && grep -qE '(^|[^A-Za-z])FAIL|Assertion failed|watchdog' "$log"; then
   echo "$id KILLED by $test"

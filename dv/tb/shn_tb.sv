@@ -709,6 +709,15 @@ module shn_tb
     $finish;
   endtask
 
+  // End at the first error when asked (+stop_on_error), so that a hung design fails at the
+  // 2,000-cycle completion check instead of running on to the watchdog
+  initial begin
+    if ($test$plusargs("stop_on_error")) begin
+      while (total_errors() == 0) @(posedge clk);
+      finish_test("");
+    end
+  end
+
   // Cycle watchdog: a time-out is a failure
   initial begin
     while (watchdog_cycles == 0) @(posedge clk);
