@@ -266,6 +266,7 @@ package shn_pkg;
     logic [TXN_W-1:0]   txn;
     logic [PART_W-1:0]  part;
     logic               swept;
+    logic               buffered;
   } look_t;
 
   // Replay causes

@@ -90,9 +90,10 @@ module shn_amo
   end
 
   // Claim operand beats from the data buffer
+  // A beat that the tracker does not expect is stray and leaves the stored operand alone.
   assign beat_trk = datin.flit.htid[TRK_INDEX_W-1:0];
   assign amo.claim = datin.valid && (datin.flit.kind == DATI_WRITE)
-                     && (datin.flit.htid < HTID_W'(TRACKERS)) && live[beat_trk];
+                     && (datin.flit.htid < HTID_W'(TRACKERS)) && live[beat_trk] && !datin.stray;
 
   // Extract the operand and the compare-and-swap value
   assign beat_offset = trk_offset[beat_trk];

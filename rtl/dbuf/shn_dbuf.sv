@@ -21,116 +21,162 @@ module shn_dbuf
   localparam int unsigned WORDS = BEAT_W / DBUF_WORD_W;
   localparam int unsigned WORD_BYTES = DBUF_WORD_W / 8;
   localparam int unsigned ROW_W = WORDS * DBUF_CODE_W;
-  localparam int unsigned READERS = 4;
+  localparam int unsigned READERS = 5;
+  localparam int unsigned SOURCES = 3;
+  localparam int unsigned SOURCE_W = $clog2(SOURCES);
 
   // Read port users, arbiter bit order
   localparam int unsigned USER_MERGE = 0;
   localparam int unsigned USER_OUT = 1;
   localparam int unsigned USER_MEM = 2;
   localparam int unsigned USER_AMO = 3;
+  localparam int unsigned USER_COPY = 4;
+
+  // Write sources
+  localparam int unsigned SOURCE_DATIN = 0;
+  localparam int unsigned SOURCE_FILL = 1;
+  localparam int unsigned SOURCE_COPY = 2;
 
   // Event bits
   localparam int unsigned EVENT_CORRECTED = 0;
   localparam int unsigned EVENT_READ_UNCORRECTABLE = 1;
   localparam int unsigned EVENT_MERGE_POISONED = 2;
 
+  // Line copy states
+  typedef enum logic [1:0] {
+    COPY_IDLE,
+    COPY_READ,
+    COPY_CAPTURE,
+    COPY_WRITE
+  } copy_state_e;
+
   // Byte mask and filled flags per line
-  logic [       LINES-1:0][    LINE_BYTES-1:0] mask;
-  logic [       LINES-1:0][BEATS_PER_LINE-1:0] filled;
+  logic        [       LINES-1:0][    LINE_BYTES-1:0] mask;
+  logic        [       LINES-1:0][BEATS_PER_LINE-1:0] filled;
 
   // Write sources
-  logic                                        write_valid      [             2];
-  logic [LINE_INDEX_W-1:0]                     write_line       [             2];
-  logic                                        write_beat       [             2];
-  logic [      BEAT_W-1:0]                     write_data       [             2];
-  logic [  BEAT_BYTES-1:0]                     write_enable     [             2];
-  logic [  BEAT_BYTES-1:0]                     write_old_mask   [             2];
-  logic                                        write_old_filled [             2];
-  logic [  BEAT_BYTES-1:0]                     write_sets_mask  [             2];
-  logic                                        write_sets_filled[             2];
-  logic                                        write_needs_merge[             2];
-  logic                                        write_candidate  [             2];
-  logic                                        write_accept     [             2];
-  logic                                        prefer_fill;
+  logic                                               write_valid      [       SOURCES];
+  logic        [LINE_INDEX_W-1:0]                     write_line       [       SOURCES];
+  logic                                               write_beat       [       SOURCES];
+  logic        [      BEAT_W-1:0]                     write_data       [       SOURCES];
+  logic        [       WORDS-1:0]                     write_poison     [       SOURCES];
+  logic        [  BEAT_BYTES-1:0]                     write_enable     [       SOURCES];
+  logic        [  BEAT_BYTES-1:0]                     write_old_mask   [       SOURCES];
+  logic                                               write_old_filled [       SOURCES];
+  logic        [  BEAT_BYTES-1:0]                     write_sets_mask  [       SOURCES];
+  logic                                               write_sets_filled[       SOURCES];
+  logic                                               write_needs_merge[       SOURCES];
+  logic                                               write_open       [       SOURCES];
+  logic                                               write_candidate  [       SOURCES];
+  logic                                               write_accept     [       SOURCES];
+  logic                                               prefer_fill;
+
+  // Line copy engine
+  copy_state_e                                        copy_state;
+  logic        [LINE_INDEX_W-1:0]                     copy_source;
+  logic        [LINE_INDEX_W-1:0]                     copy_target;
+  logic                                               copy_beat;
+  logic        [      BEAT_W-1:0]                     copy_data;
+  logic        [       WORDS-1:0]                     copy_poison;
+  logic                                               copy_blocked;
+  logic                                               copy_accept;
 
   // Bank-side wires
-  logic                                        merge_request    [BEATS_PER_LINE];
-  logic                                        merge_source     [BEATS_PER_LINE];
-  logic [     READERS-1:0]                     read_grant       [BEATS_PER_LINE];
-  logic                                        out_accept;
-  logic                                        mem_accept;
-  logic                                        amo_accept;
-  logic                                        out_blocked;
-  logic                                        mem_blocked;
-  logic                                        amo_blocked;
-  logic                                        amo_write        [BEATS_PER_LINE];
+  logic                                               merge_request    [BEATS_PER_LINE];
+  logic        [    SOURCE_W-1:0]                     merge_source     [BEATS_PER_LINE];
+  logic        [     READERS-1:0]                     read_grant       [BEATS_PER_LINE];
+  logic                                               out_accept;
+  logic                                               mem_accept;
+  logic                                               amo_accept;
+  logic                                               out_blocked;
+  logic                                               mem_blocked;
+  logic                                               amo_blocked;
+  logic                                               amo_write        [BEATS_PER_LINE];
 
   // Merge stage per bank
-  logic                                        merge_active     [BEATS_PER_LINE];
-  logic [LINE_INDEX_W-1:0]                     merge_line       [BEATS_PER_LINE];
-  logic [      BEAT_W-1:0]                     merge_data       [BEATS_PER_LINE];
-  logic [  BEAT_BYTES-1:0]                     merge_enable     [BEATS_PER_LINE];
-  logic [  BEAT_BYTES-1:0]                     merge_keeps_valid[BEATS_PER_LINE];
+  logic                                               merge_active     [BEATS_PER_LINE];
+  logic        [LINE_INDEX_W-1:0]                     merge_line       [BEATS_PER_LINE];
+  logic        [      BEAT_W-1:0]                     merge_data       [BEATS_PER_LINE];
+  logic        [  BEAT_BYTES-1:0]                     merge_enable     [BEATS_PER_LINE];
+  logic        [  BEAT_BYTES-1:0]                     merge_keeps_valid[BEATS_PER_LINE];
+  logic        [       WORDS-1:0]                     merge_poison     [BEATS_PER_LINE];
 
   // Decoded bank read data
-  logic [      BEAT_W-1:0]                     bank_data        [BEATS_PER_LINE];
-  logic [       WORDS-1:0]                     bank_single      [BEATS_PER_LINE];
-  logic [       WORDS-1:0]                     bank_double      [BEATS_PER_LINE];
-  logic                                        bank_read_used   [BEATS_PER_LINE];
+  logic        [      BEAT_W-1:0]                     bank_data        [BEATS_PER_LINE];
+  logic        [       WORDS-1:0]                     bank_single      [BEATS_PER_LINE];
+  logic        [       WORDS-1:0]                     bank_double      [BEATS_PER_LINE];
+  logic                                               bank_read_used   [BEATS_PER_LINE];
 
   // Read responses
-  logic                                        out_pending;
-  logic                                        out_beat;
-  logic                                        mem_pending;
-  logic                                        mem_beat;
-  logic                                        amo_pending;
-  logic                                        amo_beat;
+  logic                                               out_pending;
+  logic                                               out_beat;
+  logic                                               mem_pending;
+  logic                                               mem_beat;
+  logic                                               amo_pending;
+  logic                                               amo_beat;
 
-  // Describe the two write sources
+  // Describe the write sources
+  // A stray agent beat is taken off the channel and dropped without touching the line.
   always_comb begin
-    write_valid[0] = datin.valid && !datin.flit.htid[HTID_W-1] && !amo.claim;
-    write_line[0]  = LINE_INDEX_W'(datin.flit.htid);
-    write_beat[0]  = datin.flit.beat;
-    write_data[0]  = datin.flit.data;
-    write_valid[1] = fill.valid;
-    write_line[1]  = fill.line[LINE_INDEX_W-1:0];
-    write_beat[1]  = fill.beat;
-    write_data[1]  = fill.data;
+    write_valid[SOURCE_DATIN]  = datin.valid && !datin.flit.htid[HTID_W-1] && !amo.claim && !datin.stray;
+    write_line[SOURCE_DATIN] = LINE_INDEX_W'(datin.flit.htid);
+    write_beat[SOURCE_DATIN] = datin.flit.beat;
+    write_data[SOURCE_DATIN] = datin.flit.data;
+    write_poison[SOURCE_DATIN] = '0;
+    write_valid[SOURCE_FILL] = fill.valid;
+    write_line[SOURCE_FILL] = fill.line[LINE_INDEX_W-1:0];
+    write_beat[SOURCE_FILL] = fill.beat;
+    write_data[SOURCE_FILL] = fill.data;
+    write_poison[SOURCE_FILL] = '0;
+    write_valid[SOURCE_COPY] = copy_state == COPY_WRITE;
+    write_line[SOURCE_COPY] = copy_target;
+    write_beat[SOURCE_COPY] = copy_beat;
+    write_data[SOURCE_COPY] = copy_data;
+    write_poison[SOURCE_COPY] = copy_poison;
 
-    for (int source = 0; source < 2; source++) begin
+    for (int source = 0; source < SOURCES; source++) begin
       write_old_mask[source] = mask[write_line[source]][write_beat[source]*BEAT_BYTES+:BEAT_BYTES];
       write_old_filled[source] = filled[write_line[source]][write_beat[source]];
     end
 
-    // Agent bytes go in with their enables, snoop and fill bytes only where unmasked
+    // Agent bytes go in with their enables; snoop, fill and copied bytes only where unmasked
     if (datin.flit.kind == DATI_WRITE) begin
-      write_enable[0]      = datin.flit.be;
-      write_sets_mask[0]   = datin.flit.be;
-      write_sets_filled[0] = 1'b0;
+      write_enable[SOURCE_DATIN]      = datin.flit.be;
+      write_sets_mask[SOURCE_DATIN]   = datin.flit.be;
+      write_sets_filled[SOURCE_DATIN] = 1'b0;
     end else begin
-      write_enable[0]      = ~write_old_mask[0];
-      write_sets_mask[0]   = '0;
-      write_sets_filled[0] = 1'b1;
+      write_enable[SOURCE_DATIN]      = ~write_old_mask[SOURCE_DATIN];
+      write_sets_mask[SOURCE_DATIN]   = '0;
+      write_sets_filled[SOURCE_DATIN] = 1'b1;
     end
-    write_enable[1]      = ~write_old_mask[1];
-    write_sets_mask[1]   = '0;
-    write_sets_filled[1] = 1'b1;
+    for (int source = SOURCE_FILL; source < SOURCES; source++) begin
+      write_enable[source]      = ~write_old_mask[source];
+      write_sets_mask[source]   = '0;
+      write_sets_filled[source] = 1'b1;
+    end
 
-    for (int source = 0; source < 2; source++) begin
+    for (int source = 0; source < SOURCES; source++) begin
       write_needs_merge[source] = write_enable[source] != '0 && write_enable[source] != '1;
     end
   end
 
   // Pick one source per bank
-  // Two sources aimed at one bank alternate, so neither fabric data nor memory fill starves.
+  // A copy goes first, because it is rare and its successor waits for it. Fabric data and
+  // memory fill aimed at one bank alternate, so neither starves.
   always_comb begin
-    write_candidate[0] = write_valid[0] && !merge_active[write_beat[0]]
-                         && !(amo.wr_valid && amo.wr_beat == write_beat[0]);
-    write_candidate[1] = write_valid[1] && !merge_active[write_beat[1]]
-                         && !(amo.wr_valid && amo.wr_beat == write_beat[1]);
-    if (write_candidate[0] && write_candidate[1] && write_beat[0] == write_beat[1]) begin
-      write_candidate[0] = !prefer_fill;
-      write_candidate[1] = prefer_fill;
+    for (int source = 0; source < SOURCES; source++) begin
+      write_open[source] = write_valid[source] && !merge_active[write_beat[source]]
+                           && !(amo.wr_valid && amo.wr_beat == write_beat[source]);
+    end
+    write_candidate[SOURCE_COPY] = write_open[SOURCE_COPY];
+    for (int source = SOURCE_DATIN; source < SOURCE_COPY; source++) begin
+      write_candidate[source] = write_open[source]
+          && !(write_open[SOURCE_COPY] && write_beat[SOURCE_COPY] == write_beat[source]);
+    end
+    if (write_candidate[SOURCE_DATIN] && write_candidate[SOURCE_FILL]
+        && write_beat[SOURCE_DATIN] == write_beat[SOURCE_FILL]) begin
+      write_candidate[SOURCE_DATIN] = !prefer_fill;
+      write_candidate[SOURCE_FILL]  = prefer_fill;
     end
   end
 
@@ -138,11 +184,11 @@ module shn_dbuf
   always_comb begin
     for (int bank = 0; bank < BEATS_PER_LINE; bank++) begin
       merge_request[bank] = 1'b0;
-      merge_source[bank]  = 1'b0;
-      for (int source = 0; source < 2; source++) begin
+      merge_source[bank]  = '0;
+      for (int source = 0; source < SOURCES; source++) begin
         if (write_candidate[source] && write_needs_merge[source] && write_beat[source] == 1'(bank)) begin
           merge_request[bank] = 1'b1;
-          merge_source[bank]  = 1'(source);
+          merge_source[bank]  = SOURCE_W'(source);
         end
       end
     end
@@ -152,6 +198,7 @@ module shn_dbuf
   assign out_blocked = merge_active[out_rd.beat] && merge_line[out_rd.beat] == LINE_INDEX_W'(out_rd.line);
   assign mem_blocked = merge_active[mem_rd.beat] && merge_line[mem_rd.beat] == LINE_INDEX_W'(mem_rd.line);
   assign amo_blocked = merge_active[amo.rd_beat] && merge_line[amo.rd_beat] == LINE_INDEX_W'(amo.rd_line);
+  assign copy_blocked = merge_active[copy_beat] && merge_line[copy_beat] == copy_source;
 
   for (genvar bank = 0; bank < BEATS_PER_LINE; bank++) begin : g_bank
     logic [     READERS-1:0] read_request;
@@ -165,13 +212,14 @@ module shn_dbuf
     logic [       ROW_W-1:0] write_row;
     logic [      BEAT_W-1:0] merged;
     logic                    direct_valid;
-    logic                    direct_source;
+    logic [    SOURCE_W-1:0] direct_source;
 
     // Arbitrate the read port
     assign read_request[USER_MERGE] = merge_request[bank];
-    assign read_request[USER_OUT]   = out_rd.valid && out_rd.beat == 1'(bank) && !out_blocked;
-    assign read_request[USER_MEM]   = mem_rd.valid && mem_rd.beat == 1'(bank) && !mem_blocked;
-    assign read_request[USER_AMO]   = amo.rd_valid && amo.rd_beat == 1'(bank) && !amo_blocked;
+    assign read_request[USER_OUT] = out_rd.valid && out_rd.beat == 1'(bank) && !out_blocked;
+    assign read_request[USER_MEM] = mem_rd.valid && mem_rd.beat == 1'(bank) && !mem_blocked;
+    assign read_request[USER_AMO] = amo.rd_valid && amo.rd_beat == 1'(bank) && !amo_blocked;
+    assign read_request[USER_COPY]  = copy_state == COPY_READ && copy_beat == 1'(bank) && !copy_blocked;
 
     shn_rr_arb #(
         .N(READERS)
@@ -195,18 +243,20 @@ module shn_dbuf
         read_line = LINE_INDEX_W'(mem_rd.line);
       end else if (read_grant[bank][USER_AMO]) begin
         read_line = LINE_INDEX_W'(amo.rd_line);
+      end else if (read_grant[bank][USER_COPY]) begin
+        read_line = copy_source;
       end
     end
 
     // Find a full-beat write for this bank
     always_comb begin
       direct_valid  = 1'b0;
-      direct_source = 1'b0;
-      for (int source = 0; source < 2; source++) begin
+      direct_source = '0;
+      for (int source = 0; source < SOURCES; source++) begin
         if (write_candidate[source] && !write_needs_merge[source] && write_enable[source] == '1
             && write_beat[source] == 1'(bank)) begin
           direct_valid  = 1'b1;
-          direct_source = 1'(source);
+          direct_source = SOURCE_W'(source);
         end
       end
     end
@@ -262,10 +312,11 @@ module shn_dbuf
 
       // Poison a merged word that kept bytes it could not read
       // Flipping two check bits makes every later read report a double-bit error.
-      // An atomic result keeps the poison of every word that read back uncorrectable.
-      assign poison = (merge_active[bank] && bank_double[bank][word]
-          && merge_keeps_valid[bank][word*WORD_BYTES+:WORD_BYTES] != '0)
-          || (amo_write[bank] && amo.wr_poison[word]);
+      // An atomic result and a copied word keep the poison of a word that read back uncorrectable.
+      assign poison = (merge_active[bank] && ((bank_double[bank][word]
+          && merge_keeps_valid[bank][word*WORD_BYTES+:WORD_BYTES] != '0) || merge_poison[bank][word]))
+          || (amo_write[bank] && amo.wr_poison[word])
+          || (!merge_active[bank] && !amo_write[bank] && direct_valid && write_poison[direct_source][word]);
       assign write_row[word*DBUF_CODE_W+:DBUF_CODE_W] = code ^ {{(DBUF_CODE_W - 3) {1'b0}}, poison, poison, 1'b0};
     end
 
@@ -300,30 +351,35 @@ module shn_dbuf
         merge_enable[bank] <= write_enable[merge_source[bank]];
         merge_keeps_valid[bank] <= ~write_enable[merge_source[bank]]
             & (write_old_mask[merge_source[bank]] | {BEAT_BYTES{write_old_filled[merge_source[bank]]}});
+        for (int word = 0; word < WORDS; word++) begin
+          merge_poison[bank][word] <= write_poison[merge_source[bank]][word]
+              && write_enable[merge_source[bank]][word*WORD_BYTES+:WORD_BYTES] != '0;
+        end
       end
     end
   end
 
   // Accept writes
   always_comb begin
-    for (int source = 0; source < 2; source++) begin
+    for (int source = 0; source < SOURCES; source++) begin
       write_accept[source] = write_candidate[source]
           && (!write_needs_merge[source] || (read_grant[write_beat[source]][USER_MERGE]
-                                             && merge_source[write_beat[source]] == 1'(source)));
+                                             && merge_source[write_beat[source]] == SOURCE_W'(source)));
     end
   end
 
-  assign datin.ready_dbuf = write_accept[0] || (datin.valid && amo.claim);
-  assign fill.ready       = write_accept[1];
+  assign datin.ready_dbuf = write_accept[SOURCE_DATIN] || (datin.valid && (amo.claim || datin.stray));
+  assign fill.ready = write_accept[SOURCE_FILL];
+  assign copy_accept = write_accept[SOURCE_COPY];
 
   // Accept reads
-  assign out_accept       = read_grant[out_rd.beat][USER_OUT];
-  assign mem_accept       = read_grant[mem_rd.beat][USER_MEM];
-  assign amo_accept       = read_grant[amo.rd_beat][USER_AMO];
-  assign out_rd.ready     = out_accept;
-  assign mem_rd.ready     = mem_accept;
-  assign amo.rd_ready     = amo_accept;
-  assign amo.wr_ready     = amo.wr_valid && !merge_active[amo.wr_beat];
+  assign out_accept = read_grant[out_rd.beat][USER_OUT];
+  assign mem_accept = read_grant[mem_rd.beat][USER_MEM];
+  assign amo_accept = read_grant[amo.rd_beat][USER_AMO];
+  assign out_rd.ready = out_accept;
+  assign mem_rd.ready = mem_accept;
+  assign amo.rd_ready = amo_accept;
+  assign amo.wr_ready = amo.wr_valid && !merge_active[amo.wr_beat];
 
   // Update masks and filled flags
   // A clear at admission wins over a beat of the line's previous transaction in the same cycle.
@@ -332,7 +388,7 @@ module shn_dbuf
       mask   <= '0;
       filled <= '0;
     end else begin
-      for (int source = 0; source < 2; source++) begin
+      for (int source = 0; source < SOURCES; source++) begin
         if (write_accept[source]) begin
           mask[write_line[source]][write_beat[source]*BEAT_BYTES+:BEAT_BYTES] <=
               write_old_mask[source] | write_sets_mask[source];
@@ -352,8 +408,66 @@ module shn_dbuf
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       prefer_fill <= 1'b0;
-    end else if (write_valid[0] && write_valid[1] && write_beat[0] == write_beat[1]) begin
+    end else if (write_valid[SOURCE_DATIN] && write_valid[SOURCE_FILL]
+                 && write_beat[SOURCE_DATIN] == write_beat[SOURCE_FILL]) begin
       prefer_fill <= !prefer_fill;
+    end
+  end
+
+  // Copy a final line, beat by beat, to the successor woken early
+  // The copy reads the source through its own read port user and writes like a fill, so
+  // bytes that the successor's agent has already written are kept.
+  assign dbctl.copy_ready = copy_state == COPY_IDLE;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy_state      <= COPY_IDLE;
+      copy_beat       <= 1'b0;
+      dbctl.copy_done <= 1'b0;
+    end else begin
+      dbctl.copy_done <= 1'b0;
+      case (copy_state)
+        COPY_IDLE: begin
+          if (dbctl.copy_valid) begin
+            copy_state <= COPY_READ;
+            copy_beat  <= 1'b0;
+          end
+        end
+        COPY_READ: begin
+          if (read_grant[copy_beat][USER_COPY]) begin
+            copy_state <= COPY_CAPTURE;
+          end
+        end
+        COPY_CAPTURE: begin
+          copy_state <= COPY_WRITE;
+        end
+        COPY_WRITE: begin
+          if (copy_accept) begin
+            copy_beat <= !copy_beat;
+            if (copy_beat) begin
+              copy_state      <= COPY_IDLE;
+              dbctl.copy_done <= 1'b1;
+            end else begin
+              copy_state <= COPY_READ;
+            end
+          end
+        end
+        default: begin
+          copy_state <= COPY_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (copy_state == COPY_IDLE && dbctl.copy_valid) begin
+      copy_source          <= LINE_INDEX_W'(dbctl.copy_source);
+      copy_target          <= LINE_INDEX_W'(dbctl.copy_target);
+      dbctl.copy_done_line <= dbctl.copy_target;
+    end
+    if (copy_state == COPY_CAPTURE) begin
+      copy_data   <= bank_data[copy_beat];
+      copy_poison <= bank_double[copy_beat];
     end
   end
 

@@ -15,6 +15,10 @@ module shn_dbuf_checker
     input logic datin_beat,
     input logic fill_accept,
     input logic fill_beat,
+    input logic copy_accept,
+    input logic copy_beat,
+    input logic stray,
+    input logic datin_write,
     input logic out_beat,
     input logic mem_beat
 );
@@ -47,12 +51,24 @@ module shn_dbuf_checker
 
   // Keep one writer per bank
   property one_writer_p;
-    @(posedge clk) disable iff (!rst_n) !(datin_accept && fill_accept && datin_beat == fill_beat);
+    @(posedge clk) disable iff (!rst_n)
+    !(datin_accept && fill_accept && datin_beat == fill_beat)
+    && !(datin_accept && copy_accept && datin_beat == copy_beat)
+    && !(fill_accept && copy_accept && fill_beat == copy_beat);
   endproperty
 
   a_one_writer :
   assert property (one_writer_p)
   else $error("shn_dbuf two writes accepted into one bank");
+
+  // Drop stray agent beats
+  property stray_dropped_p;
+    @(posedge clk) disable iff (!rst_n) stray |-> !datin_write;
+  endproperty
+
+  a_stray_dropped :
+  assert property (stray_dropped_p)
+  else $error("shn_dbuf wrote a stray agent beat into a line");
 
   // Keep one reader per bank
   property one_reader_p;
@@ -79,6 +95,10 @@ bind shn_dbuf shn_dbuf_checker u_shn_dbuf_checker (
     .datin_beat(write_beat[0]),
     .fill_accept(write_accept[1]),
     .fill_beat(write_beat[1]),
+    .copy_accept(write_accept[2]),
+    .copy_beat(write_beat[2]),
+    .stray(datin.valid && datin.stray),
+    .datin_write(write_accept[0]),
     .out_beat(out_rd.beat),
     .mem_beat(mem_rd.beat)
 );

@@ -7,9 +7,11 @@ interface shn_datin_if;
   dat_in_flit_t flit;
   logic         ready_dbuf;
   logic         ready_wbb;
+  logic         stray;
 
   modport rx(output valid, output flit, input ready_dbuf, input ready_wbb);
-  modport dbuf(input valid, input flit, output ready_dbuf, input ready_wbb);
+  modport dbuf(input valid, input flit, output ready_dbuf, input ready_wbb, input stray);
   modport wbb(input valid, input flit, input ready_dbuf, output ready_wbb);
-  modport sink(input valid, input flit, input ready_dbuf, input ready_wbb);
+  modport trk(input valid, input flit, input ready_dbuf, input ready_wbb, output stray);
+  modport sink(input valid, input flit, input ready_dbuf, input ready_wbb, input stray);
 endinterface

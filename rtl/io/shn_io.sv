@@ -103,7 +103,7 @@ module shn_io
 
   // Check that a full write sets every byte enable
   assign beat_trk = datin.flit.htid[TRK_INDEX_W-1:0];
-  assign full_bytes_error = datin.valid && datin.ready_dbuf && (datin.flit.kind == DATI_WRITE)
+  assign full_bytes_error = datin.valid && datin.ready_dbuf && !datin.stray && (datin.flit.kind == DATI_WRITE)
                             && (datin.flit.htid < HTID_W'(TRACKERS)) && live[beat_trk]
                             && full[beat_trk] && (datin.flit.be != '1);
 

@@ -253,8 +253,8 @@ module shn_sf
     end
   end
 
-  // Issue the speculative read
-  assign mrd.issue      = hp2_valid && speculates(hp2.look.opcode);
+  // Issue the speculative read unless the line waits in the data buffer
+  assign mrd.issue      = hp2_valid && speculates(hp2.look.opcode) && !hp2.look.buffered;
   assign mrd.issue_trk  = hp2.look.trk;
   assign mrd.issue_line = hp2.look.line;
 

@@ -28,7 +28,7 @@ module shn_trk
 
     // Inbound responses and data
     shn_rspin_if.sink rspin,
-    shn_datin_if.sink datin,
+    shn_datin_if.trk  datin,
 
     // Data buffer
     shn_dbr_if.user  dbr,
@@ -74,6 +74,16 @@ module shn_trk
   logic                                         ready_valid;
   logic          [TRK_INDEX_W-1:0]              ready_trk;
   logic          [   TRACKERS-1:0]              wake;
+  logic          [   TRACKERS-1:0]              early_wake;
+  logic          [   TRACKERS-1:0]              buffered;
+  logic          [   TRACKERS-1:0]              passes;
+  logic          [   TRACKERS-1:0]              line_err;
+  logic                                         handoff_valid;
+  logic          [TRK_INDEX_W-1:0]              handoff_source;
+  logic          [TRK_INDEX_W-1:0]              handoff_target;
+  logic                                         handoff;
+  logic                                         handoff_writer;
+  logic          [   TRACKERS-1:0]              copy_reading;
   logic          [   TRACKERS-1:0]              swept;
   logic                                         end_valid;
   logic          [TRK_INDEX_W-1:0]              end_trk;
@@ -129,6 +139,7 @@ module shn_trk
   logic          [TRK_INDEX_W-1:0]              ack_trk;
   logic                                         write_valid;
   logic                                         write_in_range;
+  logic          [   TRACKERS-1:0]              write_window;
   logic          [TRK_INDEX_W-1:0]              write_trk;
   logic                                         mwr_done_valid;
   logic          [    NUM_VIC-1:0]              vic_live_now;
@@ -252,6 +263,7 @@ module shn_trk
       look.look.txn    = trk_txn[ready_trk];
       look.look.part   = trk_part[ready_trk];
       look.look.swept  = swept[ready_trk];
+      look.look.buffered = buffered[ready_trk];
     end else begin
       look.look.trk[TRK_INDEX_W-1:0] = alloc_trk;
       look.look.opcode = req.flit.opcode;
@@ -295,6 +307,34 @@ module shn_trk
     dbctl.clear_line[TRK_INDEX_W-1:0] = alloc_trk;
   end
 
+  // Copy a final line to the successor that is woken early
+  // A successor that writes the line carries the predecessor's data to memory with its own.
+  assign dbctl.copy_valid = handoff_valid;
+  assign handoff = handoff_valid && dbctl.copy_ready;
+  assign handoff_writer = (trk_opcode[handoff_target] == REQ_ATOMIC)
+                          || (trk_opcode[handoff_target] == REQ_WR_PARTIAL)
+                          || (trk_opcode[handoff_target] == REQ_WR_FULL);
+
+  // Mark the line that the copy reads until the copy is done
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy_reading <= '0;
+    end else begin
+      if (dbctl.copy_done) begin
+        copy_reading <= '0;
+      end
+      if (handoff) begin
+        copy_reading[handoff_source] <= 1'b1;
+      end
+    end
+  end
+  always_comb begin
+    dbctl.copy_source                  = '0;
+    dbctl.copy_source[TRK_INDEX_W-1:0] = handoff_source;
+    dbctl.copy_target                  = '0;
+    dbctl.copy_target[TRK_INDEX_W-1:0] = handoff_target;
+  end
+
   // Victim entries live now, as a replayed lookup sees them
   always_comb begin
     vic_live_now = vic_live;
@@ -326,6 +366,12 @@ module shn_trk
       .end_valid       (end_valid),
       .end_trk         (end_trk),
       .wake            (wake),
+      .passes          (passes),
+      .handoff_valid   (handoff_valid),
+      .handoff_ready   (dbctl.copy_ready),
+      .handoff_source  (handoff_source),
+      .handoff_target  (handoff_target),
+      .early_wake      (early_wake),
       .act_valid       (act.valid),
       .act             (act.act),
       .query_set       (busy.query_set),
@@ -343,6 +389,11 @@ module shn_trk
   assign write_in_range = (datin.flit.htid < HTID_W'(TRACKERS))
                           && (trk_agent[write_trk] == datin.flit.src);
   assign write_trk = datin.flit.htid[TRK_INDEX_W-1:0];
+
+  // Keep a write beat that its tracker does not expect out of the data buffer
+  assign datin.stray    = datin.valid && (datin.flit.kind == DATI_WRITE)
+                          && (datin.flit.htid < HTID_W'(NUM_TRK))
+                          && !(write_in_range && write_window[write_trk]);
   assign mwr_done_valid = mwr.done && (mwr.done_htid < HTID_W'(NUM_TRK));
 
   shn_trk_seq #(
@@ -356,6 +407,18 @@ module shn_trk
       .alloc_opcode    (req.flit.opcode),
       .reenter         (take_old),
       .wake            (wake),
+      .early_wake      (early_wake),
+      .early_wake_err  (line_err[handoff_source]),
+      .copy_done       (dbctl.copy_done),
+      .copy_done_trk   (dbctl.copy_done_line[TRK_INDEX_W-1:0]),
+      .handoff         (handoff),
+      .handoff_source  (handoff_source),
+      .handoff_writer  (handoff_writer),
+      .copy_reading    (copy_reading),
+      .buffered        (buffered),
+      .passes          (passes),
+      .line_err        (line_err),
+      .write_window    (write_window),
       .free            (free),
       .ready_valid     (ready_valid),
       .ready_trk       (ready_trk),

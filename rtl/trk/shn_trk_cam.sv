@@ -34,6 +34,14 @@ module shn_trk_cam
     input  logic [TRK_INDEX_W-1:0] end_trk,
     output logic [   TRACKERS-1:0] wake,
 
+    // Early wake of a successor with the predecessor's final line
+    input  logic [   TRACKERS-1:0] passes,
+    output logic                   handoff_valid,
+    input  logic                   handoff_ready,
+    output logic [TRK_INDEX_W-1:0] handoff_source,
+    output logic [TRK_INDEX_W-1:0] handoff_target,
+    output logic [   TRACKERS-1:0] early_wake,
+
     // Way records
     input  logic               act_valid,
     // Only the tracker ID, kind and way record of an action are used here.
@@ -55,6 +63,9 @@ module shn_trk_cam
   logic [   TRACKERS-1:0]                  record_valid;
   logic [   TRACKERS-1:0][      SET_W-1:0] record_set;
   logic [   TRACKERS-1:0][      WAY_W-1:0] record_way;
+  logic [   TRACKERS-1:0]                  handed;
+  logic [   TRACKERS-1:0]                  handoff_candidate;
+  logic                                    handoff;
 
   logic [    ENTRIES-1:0]                  ending;
   logic [    ENTRIES-1:0]                  hit;
@@ -118,6 +129,35 @@ module shn_trk_cam
     end
   end
 
+  // Pick a predecessor whose final line can go to its successor
+  // The link stays until the predecessor ends, and that end releases the successor's memory
+  // write and its own end.
+  always_comb begin
+    for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
+      handoff_candidate[trk] = passes[trk] && valid[trk] && succ_valid[trk] && !handed[trk];
+    end
+  end
+
+  always_comb begin
+    handoff_valid  = 1'b0;
+    handoff_source = '0;
+    for (int trk = TRACKERS - 1; trk >= 0; trk--) begin
+      if (handoff_candidate[trk]) begin
+        handoff_valid  = 1'b1;
+        handoff_source = TRK_INDEX_W'(trk);
+      end
+    end
+  end
+  assign handoff_target = succ[handoff_source];
+  assign handoff        = handoff_valid && handoff_ready;
+
+  always_comb begin
+    early_wake = '0;
+    if (handoff) begin
+      early_wake[handoff_target] = 1'b1;
+    end
+  end
+
   // Update entries
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -129,6 +169,7 @@ module shn_trk_cam
       record_valid <= '0;
       record_set   <= '0;
       record_way   <= '0;
+      handed       <= '0;
     end else begin
       // Release ended entries
       if (end_valid) begin
@@ -144,10 +185,17 @@ module shn_trk_cam
       end
 
       // Hand the way record to the woken successor
-      if (end_wake) begin
+      if (end_wake && !handed[end_trk]) begin
         record_valid[end_wake_trk] <= record_valid[end_trk];
         record_set[end_wake_trk]   <= record_set[end_trk];
         record_way[end_wake_trk]   <= record_way[end_trk];
+      end
+      if (handoff) begin
+        handed[handoff_source]       <= 1'b1;
+        record_valid[handoff_source] <= 1'b0;
+        record_valid[handoff_target] <= record_valid[handoff_source];
+        record_set[handoff_target]   <= record_set[handoff_source];
+        record_way[handoff_target]   <= record_way[handoff_source];
       end
       if (vic_wake) begin
         record_valid[vic_wake_trk] <= 1'b0;
@@ -167,6 +215,7 @@ module shn_trk_cam
         succ_valid[alloc_entry] <= 1'b0;
         line[alloc_entry]       <= search_line;
         record_valid[alloc_trk] <= 1'b0;
+        handed[alloc_trk]       <= 1'b0;
         if (chained) begin
           tail[pred]       <= 1'b0;
           succ_valid[pred] <= 1'b1;

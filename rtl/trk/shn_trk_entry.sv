@@ -13,6 +13,18 @@ module shn_trk_entry
     input logic reenter,
     input logic wake,
 
+    // Early wake with the predecessor's line
+    input  logic early_wake,
+    input  logic early_wake_err,
+    input  logic copy_done,
+    input  logic handed_on,
+    input  logic handed_writer,
+    input  logic copy_reading,
+    output logic buffered,
+    output logic passes,
+    output logic line_err,
+    output logic write_open,
+
     // Action record
     input logic act_valid,
     // The tracker ID and the way record are decoded outside the entry.
@@ -114,6 +126,9 @@ module shn_trk_entry
   logic                              exec_loaded;
   logic                              exec_finished;
   logic                              exec_err_flag;
+  logic                              buffered_flag;
+  logic                              behind;
+  logic                              superseded;
 
   logic                              active;
   logic                              need_snoop;
@@ -130,6 +145,7 @@ module shn_trk_entry
   logic                              line_ready;
   logic                              beats_complete;
   logic                              exec_window;
+  logic                              copy_window;
 
   assign active = state == TS_ACTIVE;
 
@@ -139,6 +155,13 @@ module shn_trk_entry
   // Decide when the line is final in the data buffer
   assign line_ready = (!need_snoop || snoop_seen) && (!merge_needed || fill_done || snoop_data_seen);
   assign beats_complete = single_beat ? (|beats_seen) : (&beats_seen);
+
+  // Offer the final line to a successor
+  // Only atomics and partial writes hand their line on, once it is final in the buffer.
+  assign passes = active && (((kind == ACT_ATOMIC) && exec_finished)
+                             || ((kind == ACT_WRITE) && merge_needed && beats_complete && line_ready));
+  assign buffered = buffered_flag;
+  assign line_err = fill_error_flag;
 
   // Decode what the action still needs
   assign need_snoop = snooped || (kind == ACT_READ_FWD);
@@ -201,12 +224,14 @@ module shn_trk_entry
                          && !beats_seen[write_beat_index])
                         || (early && grant_sent && (state != TS_FREE) && !beats_seen[write_beat_index]
                             && !(single_beat && (|beats_seen)));
+  assign write_open = write_window;
   assign fill_window = !fill_done
                        && ((state == TS_PIPE) || (active && ((kind == ACT_READ_MEM) || merge_needed)));
   assign snoop_window = active && need_snoop && !snoop_seen;
   assign mwr_window = active && ((kind == ACT_WRITE_BACK) || (kind == ACT_WRITE) || (kind == ACT_ATOMIC))
                       && mwr_loaded && !mwr_finished;
   assign exec_window = active && (kind == ACT_ATOMIC) && exec_loaded && !exec_finished;
+  assign copy_window = buffered_flag && !fill_done && (state != TS_FREE);
 
   // Decide completion
   always_comb begin
@@ -218,7 +243,7 @@ module shn_trk_entry
       ACT_STALE:      complete = rsp_sent;
       ACT_EVICT:      complete = rsp_sent;
       ACT_WRITE:      complete = final_sent;
-      ACT_ATOMIC:     complete = mwr_finished && dat_done;
+      ACT_ATOMIC:     complete = (mwr_finished || (superseded && !mwr_loaded)) && dat_done;
       default:        complete = 1'b1;
     endcase
   end
@@ -226,7 +251,9 @@ module shn_trk_entry
   // Drive status
   assign free = state == TS_FREE;
   assign ready = state == TS_READY;
-  assign done = state == TS_DONE;
+  // Hold the end of an early-woken tracker until its predecessor has ended and its copy landed,
+  // and the end of a predecessor until the copy has read its line
+  assign done = (state == TS_DONE) && !behind && !copy_window && !copy_reading;
   assign swept = swept_flag;
   assign rsp_request = early_grant_due || (active && need_rsp && rsp_gate && !rsp_finished);
   assign rsp_err = !early_grant_due && (kind == ACT_WRITE) && rsp_sent
@@ -237,10 +264,10 @@ module shn_trk_entry
   assign dat_state = grant;
   assign dat_err = fill_error_flag || exec_err_flag;
   assign dat_single = single_beat;
-  assign mwr_request = active && !mwr_loaded
+  assign mwr_request = active && !mwr_loaded && !behind
                        && (((kind == ACT_WRITE_BACK) && (&beats_seen))
                            || ((kind == ACT_WRITE) && beats_complete && line_ready)
-                           || ((kind == ACT_ATOMIC) && exec_finished));
+                           || ((kind == ACT_ATOMIC) && exec_finished && !superseded));
   assign exec_request = active && (kind == ACT_ATOMIC) && beats_complete && line_ready
                         && !exec_loaded;
 
@@ -248,7 +275,8 @@ module shn_trk_entry
   assign ack_error = comp_ack && !(active && ack_window && !ack_seen);
   assign write_error = write_beat && !write_window;
   assign event_error  = (fill && !fill_window) || (snoop_done && !snoop_window)
-                        || (mwr_done && !mwr_window) || (exec_done && !exec_window);
+                        || (mwr_done && !mwr_window) || (exec_done && !exec_window)
+                        || (copy_done && !copy_window);
   assign action_error = act_valid && (state != TS_PIPE);
 
   // Advance the entry
@@ -281,6 +309,9 @@ module shn_trk_entry
       exec_loaded     <= 1'b0;
       exec_finished   <= 1'b0;
       exec_err_flag   <= 1'b0;
+      buffered_flag   <= 1'b0;
+      behind          <= 1'b0;
+      superseded      <= 1'b0;
     end else begin
       // Record inbound events inside their windows
       if (fill && fill_window) begin
@@ -304,6 +335,19 @@ module shn_trk_entry
       if (exec_done && exec_window) begin
         exec_finished <= 1'b1;
         exec_err_flag <= exec_err;
+      end
+      if (copy_done && copy_window) begin
+        fill_done <= 1'b1;
+      end
+
+      // Leave the memory write to a successor that writes the line itself
+      if (handed_on) begin
+        superseded <= handed_writer;
+      end
+
+      // Release the memory write and the end once the predecessor has ended
+      if (wake && (state != TS_CHAIN)) begin
+        behind <= 1'b0;
       end
 
       // Record scheduler progress
@@ -335,23 +379,34 @@ module shn_trk_entry
             state <= alloc_chained ? TS_CHAIN : TS_PIPE;
             swept_flag <= 1'b0;
             fill_done <= 1'b0;
+            fill_error_flag <= 1'b0;
             beats_seen <= '0;
             grant_sent <= 1'b0;
             early        <= (alloc_opcode == REQ_WR_FULL) || (alloc_opcode == REQ_WR_PARTIAL)
                             || (alloc_opcode == REQ_ATOMIC);
             merge_needed <= (alloc_opcode == REQ_WR_PARTIAL) || (alloc_opcode == REQ_ATOMIC);
             single_beat <= alloc_opcode == REQ_ATOMIC;
+            buffered_flag <= 1'b0;
+            behind <= 1'b0;
+            superseded <= 1'b0;
           end
         end
         TS_CHAIN: begin
           if (wake) begin
             state <= TS_READY;
+          end else if (early_wake) begin
+            state           <= TS_READY;
+            buffered_flag   <= 1'b1;
+            behind          <= 1'b1;
+            fill_error_flag <= early_wake_err;
           end
         end
         TS_READY: begin
           if (reenter) begin
-            state     <= TS_PIPE;
-            fill_done <= 1'b0;
+            state <= TS_PIPE;
+            if (!buffered_flag) begin
+              fill_done <= 1'b0;
+            end
           end
         end
         TS_PIPE: begin

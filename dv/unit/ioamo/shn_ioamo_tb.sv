@@ -225,7 +225,12 @@ module shn_ioamo_tb;
           snoop_jobs.push_back(job);
           snoop_pending[hp4.trk] = 1'b1;
         end
-        if (hp4.opcode != REQ_WR_FULL && !owner_line.exists(hp4.line)) fill_jobs.push_back(job);
+        // A lookup whose line waits in the data buffer reads no memory
+        if (hp4.opcode != REQ_WR_FULL && !owner_line.exists(hp4.line) && !hp4.buffered) begin
+          if (writes_open.exists(hp4.line)) fail($sformatf("memory read of line %h with a write outstanding", hp4.line));
+          fill_jobs.push_back(job);
+        end
+        if (hp4.buffered) buffered_lookups++;
         if (owner_line.exists(hp4.line)) owner_line.delete(hp4.line);
         if (sharers.exists(hp4.line)) sharers.delete(hp4.line);
       end
@@ -344,6 +349,9 @@ module shn_ioamo_tb;
   assign mem_rd.line = mem_rd_line;
   assign mem_rd.beat = mem_rd_beat;
 
+  // Memory writes of one line never overlap
+  int writes_open[logic [LINE_W-1:0]];
+  logic [LINE_W-1:0] write_line_of[TRACKERS];
   always @(posedge clk) begin
     if (rst_n && mwr.valid && mwr.ready) begin
       write_t write;
@@ -351,7 +359,11 @@ module shn_ioamo_tb;
       write.line = mwr.line;
       write.delay = $urandom_range(1, 60);
       write_queue.push_back(write);
+      if (writes_open.exists(mwr.line)) fail($sformatf("second memory write of line %h before the first answered", mwr.line));
+      writes_open[mwr.line] = 1;
+      write_line_of[mwr.htid[TRK_W-1:0]] = mwr.line;
     end
+    if (rst_n && mwr_done) writes_open.delete(write_line_of[mwr_done_htid[TRK_W-1:0]]);
   end
 
   always begin
@@ -468,9 +480,15 @@ module shn_ioamo_tb;
     end
   end
 
-  // Error events never fire in these tests
+  // Error events fire only for the stray beats that a test sends
+  localparam int unsigned ERR_WRITE_DATA = 3;
+  int unsigned stray_sent;
+  int unsigned stray_reported;
+  int unsigned buffered_lookups;
   always @(posedge clk) begin
-    if (rst_n && (trk_err_events != '0 || io_err_events != '0 || amo_err_events != '0
+    if (rst_n && trk_err_events[ERR_WRITE_DATA]) stray_reported++;
+    if (rst_n && (trk_err_events[ERR_WRITE_DATA] && stray_sent == 0)) fail("write data error without a stray beat");
+    if (rst_n && ((trk_err_events & ~6'(1 << ERR_WRITE_DATA)) != '0 || io_err_events != '0 || amo_err_events != '0
                   || dbuf_err_events[1] || dbuf_err_events[2])) begin
       fail($sformatf("error event trk %b io %b amo %b dbuf %b", trk_err_events, io_err_events,
                      amo_err_events, dbuf_err_events));
@@ -518,6 +536,20 @@ module shn_ioamo_tb;
       flit.data = data[beat*BEAT_W+:BEAT_W];
       dat_queue.push_back(flit);
     end
+
+    // Follow with a stray copy of the first beat that would overwrite every byte
+    if (send_stray) begin
+      dat_in_flit_t flit;
+      flit = '0;
+      flit.src = AGENT_W'(agent);
+      flit.htid = answers[key].htid;
+      flit.beat = 1'(first);
+      flit.kind = DATI_WRITE;
+      flit.be = '1;
+      flit.data = random_line();
+      dat_queue.push_back(flit);
+      stray_sent++;
+    end
     while (!answers[key].order) @(posedge clk);
   endtask
 
@@ -548,6 +580,13 @@ module shn_ioamo_tb;
       flit.be[(offset+8)+:8] = 8'hff;
     end
     dat_queue.push_back(flit);
+
+    // Follow with a stray operand beat that carries another operand
+    if (send_stray) begin
+      flit.data = ~flit.data;
+      dat_queue.push_back(flit);
+      stray_sent++;
+    end
     while (!answers[key].data) @(posedge clk);
     if (answers[key].beat != addr[5]) fail("atomic answer on the wrong beat");
     if (answers[key].err) fail("atomic answer flagged");
@@ -559,6 +598,8 @@ module shn_ioamo_tb;
       end
     end
   endtask
+
+  bit send_stray;
 
   // Wait until every tracker is free
   task automatic wait_idle();
@@ -763,6 +804,105 @@ module shn_ioamo_tb;
     if (final_value != start + NUM_AGENTS) fail($sformatf("counter %0d, expected %0d", final_value, start + NUM_AGENTS));
   endtask
 
+  // Atomics and partial writes chained on one line, each seeing the one before
+  task automatic test_mixed_chain();
+    localparam int unsigned OPS = 12;
+    logic [LINE_W-1:0] line;
+    logic [LINE_BITS-1:0] expected;
+    logic [LINE_BITS-1:0] data[OPS];
+    logic [LINE_BYTES-1:0] be[OPS];
+    logic [63:0] operand[OPS];
+    logic [63:0] old_expected[OPS];
+    logic [63:0] old_seen[OPS];
+    bit is_write[OPS];
+    $display("test: atomics and partial writes chained on one line");
+    for (int round = 0; round < 4; round++) begin
+      line = LINE_W'(32'h7000 + round);
+      expected = memory_of(line);
+
+      // Fold the operations in admission order
+      for (int index = 0; index < OPS; index++) begin
+        is_write[index] = $urandom_range(0, 2) == 0;
+        data[index] = random_line();
+        be[index] = {$urandom(), $urandom()};
+        if (be[index] == '1) be[index][1] = 1'b0;
+        operand[index] = {$urandom(), $urandom()};
+        if (is_write[index]) begin
+          expected = merge(expected, data[index], be[index]);
+        end else begin
+          old_expected[index] = expected[63:0];
+          expected[63:0] = expected[63:0] + operand[index];
+        end
+      end
+      for (int index = 0; index < OPS; index++) begin
+        fork
+          automatic int number = index;
+          begin
+            int key;
+            if (is_write[number]) begin
+              io_write(16 + number % 4, line, data[number], be[number], 12 + number, key);
+              wait_comp(key);
+            end else begin
+              atomic(number, {line, 6'd0}, AMO_ADD, operand[number], 64'd0, old_seen[number]);
+            end
+          end
+        join_none
+      end
+      wait fork;
+      wait_idle();
+      for (int index = 0; index < OPS; index++) begin
+        if (!is_write[index] && old_seen[index] != old_expected[index]) begin
+          fail($sformatf("chain round %0d atomic %0d old %h expected %h", round, index, old_seen[index],
+                         old_expected[index]));
+        end
+      end
+      if (memory[line] != expected) fail($sformatf("chain round %0d: memory lacks the last value", round));
+    end
+  endtask
+
+  // Stray beats after an atomic operand or a partial write are dropped and reported
+  task automatic test_stray_beats();
+    logic [63:0] old_value;
+    logic [63:0] operand;
+    logic [63:0] model;
+    logic [PA_W-1:0] addr;
+    logic [LINE_W-1:0] line;
+    logic [LINE_BITS-1:0] data;
+    logic [LINE_BITS-1:0] expected;
+    logic [LINE_BYTES-1:0] be;
+    int key;
+    $display("test: stray write beats leave the line alone");
+    send_stray = 1'b1;
+    for (int round = 0; round < 16; round++) begin
+      line = LINE_W'(32'h6000 + round);
+      if (round % 2 == 0) begin
+        addr = {line, 6'd0};
+        addr[5:3] = 3'($urandom_range(0, 7));
+        model = memory_of(line)[addr[5:0]*8+:64];
+        operand = {$urandom(), $urandom()};
+        atomic(16 + round % 4, addr, AMO_ADD, operand, 64'd0, old_value);
+        if (old_value != model) fail($sformatf("stray round %0d old %h expected %h", round, old_value, model));
+        wait_idle();
+        if (memory[line][addr[5:0]*8+:64] != model + operand) begin
+          fail($sformatf("stray round %0d atomic wrote %h expected %h", round, memory[line][addr[5:0]*8+:64],
+                         model + operand));
+        end
+      end else begin
+        data = random_line();
+        be = {$urandom(), $urandom()};
+        expected = merge(memory_of(line), data, be);
+        io_write(16 + round % 4, line, data, be, round % 32, key);
+        wait_comp(key);
+        wait_idle();
+        if (memory[line] != expected) fail($sformatf("stray round %0d changed the written line", round));
+      end
+    end
+    send_stray = 1'b0;
+    if (stray_reported != stray_sent) begin
+      fail($sformatf("%0d stray beats sent, %0d reported", stray_sent, stray_reported));
+    end
+  endtask
+
   // Watchdog
   initial begin
     repeat (($test$plusargs("short")) ? 3000 : 400000) @(posedge clk);
@@ -784,6 +924,10 @@ module shn_ioamo_tb;
     test_same_line();
     test_atomics();
     test_counter();
+    test_mixed_chain();
+    test_stray_beats();
+    $display("%0d lookups took their line from the data buffer", buffered_lookups);
+    if (buffered_lookups == 0) fail("no successor was woken early");
     $display("%0d cycles", cycle);
     if (errors == 0) $display("PASS shn_ioamo unit test");
     else $display("FAIL shn_ioamo unit test: %0d errors", errors);

@@ -72,6 +72,11 @@ module shn_trk_tb;
   assign amo.old_data = '0;
   assign amo.old_beat = 1'b0;
 
+  // Without atomics or partial writes no line is handed on early
+  assign dbctl.copy_ready = 1'b0;
+  assign dbctl.copy_done = 1'b0;
+  assign dbctl.copy_done_line = '0;
+
   logic                rsp_out_valid;
   rsp_out_flit_t       rsp_out_flit;
   logic                rsp_out_crd_rtn;
@@ -768,6 +773,15 @@ module shn_trk_tb;
       void'(beat_due.pop_front());
       if (entry >= 0) begin
         txns[entry].write_beats++;
+      end
+
+      // Keep an unexpected beat out of the data buffer, and pass an expected one
+      if ((entry < 0) && !datin.stray) begin
+        fail($sformatf(
+             "unexpected write beat for tracker %0d not marked stray", int'(datin.flit.htid)));
+      end
+      if ((entry >= 0) && datin.stray) begin
+        fail($sformatf("expected write beat for tracker %0d marked stray", int'(datin.flit.htid)));
       end
     end
   endtask
