@@ -1043,7 +1043,8 @@ single operand beat. The home invalidates every cached copy, collects the
 owner's line or reads memory, and executes when every snoop is answered and
 the operand has arrived. It writes the result into the line with a byte
 merge, returns the old value and writes the whole line to memory. The
-tracker ends at the AXI write response.
+tracker ends at the AXI write response, or without a memory write when a
+successor on the line carries its result (see Requests on one line).
 
 The old value comes back in one DAT_OUT beat with ``beat`` equal to
 ``addr[5]``, ``state`` I, the old doubleword in bytes ``addr[4:0]`` to
@@ -1074,9 +1075,21 @@ decided by arbitration and is free.
 
 A successor of an atomic or of a partial write does not wait for the memory
 write. It is woken as soon as the line is final in the data buffer and takes
-its data from there, without a memory read. The memory writes of such a chain
-are issued in chain order, each one after the AXI write response of the one
-before, so the memory never holds two writes of one line.
+a copy of the line from there, without a memory read. Bytes of a partial
+write that the successor's agent has already sent are kept over the copy. A
+copied word with an uncorrectable data-buffer error stays uncorrectable, and
+a memory read error of the predecessor's line is flagged to the successor as
+well. The memory writes of such a chain are issued in chain order, each one
+after the AXI write response of the one before, so the memory never holds two
+writes of one line. An atomic whose successor has taken its line and writes
+the line itself (an atomic or an I/O write) issues no memory write of its
+own, because the successor's write carries its result. Memory therefore ends
+with the chain's last value.
+
+A successor woken early ends only after its predecessor has ended. Only an
+atomic or a partial write hands its line on, so a request behind any other
+successor waits for that successor's end and then finds every memory write of
+the chain answered.
 
 .. list-table:: Operations that meet on one line
    :header-rows: 1
@@ -1119,7 +1132,8 @@ before, so the memory never holds two writes of one line.
      - admission order, the second sees the first's result
    * - an atomic or partial write and its successor
      - the successor takes the final line from the data buffer, memory
-       writes stay in chain order
+       writes stay in chain order, and an atomic followed by a writing
+       successor leaves its memory write to that successor
    * - a memory read and a memory write of one line
      - a read whose data is used is never outstanding together with a write
        of that line. A cancelled speculative read may be, and its data is
@@ -1343,8 +1357,10 @@ The log keeps the first error after it was last cleared.
    * - unexpected DAT_IN (no grant or ``RSPI_SNP_DATA`` for it, a beat sent
        twice, wrong ``kind``), byte enables that break the rules of a full
        write or an atomic
-     - an unexpected beat is dropped and its credit returned. A beat with
-       wrong byte enables is used as described in I/O requests and Atomics.
+     - an unexpected beat is dropped and its credit returned. It changes
+       no line and no atomic operand, also when its tracker is active. A
+       beat with wrong byte enables is used as described in I/O requests
+       and Atomics.
      - 14
      - ``PROTOCOL``
 
@@ -1798,7 +1814,6 @@ The layout above is for the default of 2,048 sets.
 Current release
 ===============
 
-The early wake of same-line successors of atomics and partial writes, flush
-and scrub, the poisoned-way clear, the set reservation, the status and
+Flush and scrub, the poisoned-way clear, the set reservation, the status and
 occupancy registers, and the answer to an upgrade covered only by a broadcast
 entry with an owner are specified here but not built in the current release.
