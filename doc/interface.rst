@@ -647,7 +647,10 @@ granted state, depend on the filter state found (see Transactions).
        ``RSPO_COMP`` (M if there was an owner, else E) after every
        acknowledgment. Requester ``RSPI_COMP_ACK``.
    * - ``REQ_UPGRADE``, requester not listed
-     - as ``REQ_RD_UNIQUE``, with data
+     - as ``REQ_RD_UNIQUE``, with data. Under a broadcast entry with an
+       owner X, home to X ``SNP_INV_HOME`` and to every other CA
+       ``SNP_INV``. Home to requester two DAT_OUT beats (M) after every
+       answer. Requester ``RSPI_COMP_ACK``.
    * - ``REQ_WRITE_BACK`` from the owner
      - home to requester ``RSPO_DBUF_GRANT``. Requester to home two DAT_IN
        beats (``DATI_WRITE``, all byte enables set). The requester's part
@@ -813,8 +816,14 @@ decided at lookup.
      - R sole owner
      - ``RSPI_COMP_ACK``
    * - ``REQ_UPGRADE``
-     - R not listed (lost its copy, broadcast entry without R as owner, or
-       miss)
+     - R not listed, broadcast entry with owner X
+     - ``SNP_INV_HOME`` to X, ``SNP_INV`` to every other CA
+     - M, X's line from home, sent after every answer
+     - R sole owner, pointer mode
+     - ``RSPI_COMP_ACK``
+   * - ``REQ_UPGRADE``
+     - R not listed otherwise (lost its copy, broadcast entry without an
+       owner, or miss)
      - as ``REQ_RD_UNIQUE``
      - as ``REQ_RD_UNIQUE``, with data
      - as ``REQ_RD_UNIQUE``
@@ -910,8 +919,8 @@ Upgrade covered only by a broadcast entry with an owner
   on their way. The home therefore never forwards to such an upgrade. It
   sends ``SNP_INV_HOME`` to the owner and ``SNP_INV`` to every other CA, then
   two DAT_OUT beats with state M from the home once every CA has answered.
-  The message model found this case (see Protocol Models, Counterexamples).
-  The current release still forwards here, which is listed as a known issue.
+  The data is the owner's line, and memory is not read. The message model
+  found this case (see Protocol Models, Counterexamples).
 
 Stale write-back
   A CA in M or O sends ``REQ_WRITE_BACK`` and, before it is looked up, an

@@ -454,7 +454,16 @@ module shn_ref_model
       return;
     end
     entry = directory[line];
-    if (entry.owner_valid && entry.owner != CA_W'(requester)) begin
+    if (txn.req.opcode == REQ_UPGRADE && entry.mode == MODE_BCAST && entry.owner_valid
+        && entry.owner != CA_W'(requester)) begin
+      // An upgrade covered only by a broadcast entry with an owner gets the owner's line from home
+      txn.kind = CASE_UNIQUE_MEM;
+      txn.expect_inv = ALL_CA & ~bit_of(requester) & ~bit_of(entry.owner);
+      txn.expect_inv_home = bit_of(entry.owner);
+      txn.data_beats = BEATS_PER_LINE;
+      txn.grant = ST_M;
+      txn.data_after_answers = 1'b1;
+    end else if (entry.owner_valid && entry.owner != CA_W'(requester)) begin
       txn.kind = CASE_UNIQUE_FWD;
       txn.expect_fwd = 1'b1;
       txn.fwd_op = SNP_FWD_UNIQUE;

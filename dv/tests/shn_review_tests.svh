@@ -581,6 +581,37 @@ task automatic test_dir_pool_exhaust_upgrade();
   for (int agent = 0; agent < NUM_CA; agent++) with_data -= upgrades_seen[agent];
   $display("INFO dir_pool_exhaust_upgrade: %0d upgrades lost their copy and got data", -with_data);
   if (with_data == 0) test_error("no upgrade lost its copy in flight");
+
+  // A sharer covered only by a broadcast entry with an owner upgrades
+  for (int round = 0; round < 4; round++) begin
+    logic [LINE_W-1:0] line;
+    int owner;
+    int upgrader;
+    int unsigned home_data;
+    owner    = round;
+    upgrader = 4 + round;
+    line     = line_in_set(1040 + round, 0);
+    ca_write(owner, addr_of(line, 0), 64'h3100 + 64'(round));
+    ca_read(upgrader, addr_of(line, 0), data);
+    ca_read(8 + round, addr_of(line, 0), data);
+    ca_read(12 + round, addr_of(line, 0), data);
+    expect_state(owner, line, 3'd4);
+    clear_review_logs();
+    home_data = upgrades_seen[upgrader];
+    ca_write(upgrader, addr_of(line, 1), 64'h3200 + 64'(round));
+    if (count_snoops_review(SNP_FWD_UNIQUE, owner, line) != 0) begin
+      test_error($sformatf("round %0d forwarded the line to an upgrade covered only by the broadcast", round));
+    end
+    if (count_snoops_review(SNP_INV_HOME, owner, line) != 1) begin
+      test_error($sformatf("round %0d sent the owner no SNP_INV_HOME", round));
+    end
+    if (upgrades_seen[upgrader] == home_data) test_error($sformatf("round %0d upgrade got no data", round));
+    ca_read(13 - round, addr_of(line, 0), data);
+    if (data[0+:64] != 64'h3100 + 64'(round)) test_error($sformatf("round %0d lost the owner's dirty word", round));
+    if (data[64+:64] != 64'h3200 + 64'(round)) test_error($sformatf("round %0d lost the upgrade's store", round));
+    drop_list.push_back(line);
+    drop_lines();
+  end
   review_finish(20000);
 endtask
 

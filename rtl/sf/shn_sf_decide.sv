@@ -138,6 +138,13 @@ module shn_sf_decide
             grant       = ST_E;
             memory_data = 1'b1;
             allocate    = 1'b1;
+          end else if (state.owner.valid && !is_owner && opcode == REQ_UPGRADE && broadcast) begin
+            // Answer with home data, never a forward
+            // The requester may still hold S, and a completion could overtake forwarded beats.
+            kind      = ACT_READ_MEM;
+            grant     = ST_M;
+            inv_mask  = ~requester_bit & ~owner_bit;
+            home_mask = owner_bit;
           end else if (state.owner.valid && !is_owner) begin
             kind       = ACT_READ_FWD;
             grant      = ST_M;

@@ -232,7 +232,8 @@ module shn_trk_entry
   assign rsp_err = !early_grant_due && (kind == ACT_WRITE) && rsp_sent
                    && (mwr_err_flag || fill_error_flag);
   assign dat_request = active && !dat_loaded
-                       && (((kind == ACT_READ_MEM) && fill_done && (!need_snoop || snoop_seen))
+                       && (((kind == ACT_READ_MEM) && (fill_done || snoop_data_seen)
+                            && (!need_snoop || snoop_seen))
                            || ((kind == ACT_ATOMIC) && exec_finished));
   assign dat_state = grant;
   assign dat_err = fill_error_flag || exec_err_flag;

@@ -608,7 +608,11 @@ module tb_sf;
       REQ_RD_UNIQUE, REQ_UPGRADE: begin
         if (unique_op) begin
           inv = (is_bcast ? all : holders) & ~requester_bit & ~owner_bit;
-          if (hit && owner >= 0 && owner != requester) begin
+          if (hit && owner >= 0 && owner != requester && lk.opcode == REQ_UPGRADE && is_bcast) begin
+            kind = ACT_READ_MEM;
+            grant = ST_M;
+            home = owner_bit;
+          end else if (hit && owner >= 0 && owner != requester) begin
             kind = ACT_READ_FWD;
             grant = ST_M;
             fwd = 1'b1;
