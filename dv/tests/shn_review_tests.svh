@@ -419,6 +419,17 @@ task automatic test_dir_busy_way_fill();
     end
     wait fork;
 
+    // Let the last acknowledgments cross the fabric
+    // A CA finishes its access when it sends RSPI_COMP_ACK, and the home port sees the flit later.
+    for (int index = 0; index <= ways; index++) begin
+      int unsigned waited;
+      waited = 0;
+      while (comp_ack_cycle(index, issued[index]) < 0 && waited < 200) begin
+        @(posedge clk);
+        waited++;
+      end
+    end
+
     // Check the victims and the data
     for (int index = 0; index <= ways; index++) check_no_early_victim(index, lines[index], issued[index]);
     for (int index = 0; index <= ways; index++) begin
