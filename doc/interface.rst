@@ -1288,7 +1288,8 @@ The log keeps the first error after it was last cleared.
    * - filter double-bit error in a state word
      - the entry is made broadcast and moved to the victim buffer once the
        way is idle: ``SNP_INV_HOME`` to all 16 CAs, dirty data written to
-       memory
+       memory. The state word is rebuilt from the state XOR word only to
+       release a full-map entry's pool vector.
      - 2
      - ``SF_DBE``
    * - filter double-bit error in one tag word of a row, or in the row's tag
@@ -1373,6 +1374,13 @@ and dirty data is written back. Only when the rebuild is impossible does the
 way become poisoned. A poisoned line can stay in a cache until a miss in that
 set sweeps it, so software must flush the caches before it clears poisoned
 ways with the ``POISON_CLEAR`` command.
+
+A second XOR word covers the 16 state words of the row in the same way. When
+exactly one state word of a row is lost, the pool index of a full-map entry
+is rebuilt from it, and the vector is released when the entry is evicted.
+With two lost state words in one row the index cannot be rebuilt, so that
+vector stays allocated until reset, and the state XOR word is written
+uncorrectable until the row holds no such word.
 
 Reset and initialization
 ========================

@@ -247,7 +247,7 @@ package shn_pkg;
   localparam int unsigned SF_TAG_CODE_W = SF_TAG_DATA_W + 7;
   localparam int unsigned SF_STATE_CODE_W = SF_STATE_DATA_W + 6;
   localparam int unsigned SF_WAY_CODE_W = SF_TAG_CODE_W + SF_STATE_CODE_W;
-  localparam int unsigned SF_ROW_W = SF_WAYS * SF_WAY_CODE_W + PLRU_W + SF_TAG_CODE_W;
+  localparam int unsigned SF_ROW_W = SF_WAYS * SF_WAY_CODE_W + PLRU_W + SF_TAG_CODE_W + SF_STATE_CODE_W;
 
   // Pool vector codeword
   localparam int unsigned FMP_DATA_W = NUM_CA;

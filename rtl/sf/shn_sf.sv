@@ -28,7 +28,7 @@ module shn_sf
   localparam int unsigned TAG_DATA_W = 1 + PART_W + LINE_W - SET_BITS;
   localparam int unsigned TAG_CODE_W = secded_code_w(TAG_DATA_W);
   localparam int unsigned WAY_CODE_W = TAG_CODE_W + SF_STATE_CODE_W;
-  localparam int unsigned ROW_CODE_W = SF_WAYS * WAY_CODE_W + PLRU_W + TAG_CODE_W;
+  localparam int unsigned ROW_CODE_W = SF_WAYS * WAY_CODE_W + PLRU_W + TAG_CODE_W + SF_STATE_CODE_W;
 
   // Stage registers
   logic                                          hp2_valid;
@@ -110,11 +110,13 @@ module shn_sf
   // HP4
   sf_state_t                                     hit_state;
   logic                                          hit_state_lost;
+  logic                                          hit_state_known;
   logic       [      PART_W-1:0]                 hit_part;
   sf_state_t                                     target_state;
   logic       [SF_TAG_MAX_W-1:0]                 target_tag;
   sf_state_t                                     error_state;
   logic                                          error_state_lost;
+  logic                                          error_state_known;
   logic       [SF_TAG_MAX_W-1:0]                 error_tag;
   logic       [      PART_W-1:0]                 error_part;
   logic                                          pool_err;
@@ -369,11 +371,13 @@ module shn_sf
   // Select the entries HP4 works on
   assign hit_state        = hp4_row.way[hp4_hit_way].state;
   assign hit_state_lost   = hp4_row.way[hp4_hit_way].state_lost;
+  assign hit_state_known  = !hit_state_lost || hp4_row.way[hp4_hit_way].state_rebuilt;
   assign hit_part         = hp4_row.way[hp4_hit_way].tag_word.part;
   assign target_state     = hp4_row.way[hp4_target_way].state;
   assign target_tag       = hp4_row.way[hp4_target_way].tag_word.tag;
   assign error_state      = hp4_row.way[hp4_error_way].state;
   assign error_state_lost = hp4_row.way[hp4_error_way].state_lost;
+  assign error_state_known = !error_state_lost || hp4_row.way[hp4_error_way].state_rebuilt;
   assign error_tag        = hp4_row.way[hp4_error_way].tag_word.tag;
   assign error_part       = hp4_row.way[hp4_error_way].tag_word.part;
   assign pool_err         = hp4_pool_read && fmp.read_err;
@@ -467,7 +471,7 @@ module shn_sf
         error_victim               = 1'b1;
         write_row                  = 1'b1;
         early_row.way[hp4_hit_way] = '0;
-        release_valid              = !hit_state_lost && hit_state.mode == MODE_MAP;
+        release_valid              = hit_state_known && hit_state.mode == MODE_MAP;
         release_index              = hit_state.payload[FMP_INDEX_W-1:0];
         release_part               = hit_state.part;
       end
@@ -492,7 +496,7 @@ module shn_sf
         error_victim                 = 1'b1;
         write_row                    = 1'b1;
         early_row.way[hp4_error_way] = '0;
-        release_valid                = !error_state_lost && error_state.mode == MODE_MAP;
+        release_valid                = error_state_known && error_state.mode == MODE_MAP;
         release_index                = error_state.payload[FMP_INDEX_W-1:0];
         release_part                 = error_state.part;
       end
@@ -521,6 +525,7 @@ module shn_sf
           early_row.way[hp4_target_way].tag_word.tag   = hp4.tag;
           early_row.way[hp4_target_way].tag_lost       = 1'b0;
           early_row.way[hp4_target_way].state_lost     = 1'b0;
+          early_row.way[hp4_target_way].state_rebuilt  = 1'b0;
         end else begin
           early_row.way[hp4_target_way] = '0;
         end

@@ -11,7 +11,7 @@ module shn_sf_bank
     localparam int unsigned TAG_DATA_W = 1 + PART_W + LINE_W - SET_BITS,
     localparam int unsigned TAG_CODE_W = secded_code_w(TAG_DATA_W),
     localparam int unsigned WAY_CODE_W = TAG_CODE_W + SF_STATE_CODE_W,
-    localparam int unsigned ROW_CODE_W = SF_WAYS * WAY_CODE_W + PLRU_W + TAG_CODE_W
+    localparam int unsigned ROW_CODE_W = SF_WAYS * WAY_CODE_W + PLRU_W + TAG_CODE_W + SF_STATE_CODE_W
 ) (
     input logic clk,
     input logic rst_n,

@@ -16,8 +16,10 @@ package shn_sf_pkg;
   } sf_tag_word_t;
 
   // Way in data form with the lost-word flags
+  // A lost state word keeps its state field when the row's state XOR word rebuilt it.
   typedef struct packed {
     logic         state_lost;
+    logic         state_rebuilt;
     logic         tag_lost;
     sf_state_t    state;
     sf_tag_word_t tag_word;

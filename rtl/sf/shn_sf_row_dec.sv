@@ -9,7 +9,7 @@ module shn_sf_row_dec
     localparam int unsigned TAG_DATA_W = 1 + PART_W + LINE_W - SET_BITS,
     localparam int unsigned TAG_CODE_W = secded_code_w(TAG_DATA_W),
     localparam int unsigned WAY_CODE_W = TAG_CODE_W + SF_STATE_CODE_W,
-    localparam int unsigned ROW_CODE_W = SF_WAYS * WAY_CODE_W + PLRU_W + TAG_CODE_W
+    localparam int unsigned ROW_CODE_W = SF_WAYS * WAY_CODE_W + PLRU_W + TAG_CODE_W + SF_STATE_CODE_W
 ) (
     input  logic    [ROW_CODE_W-1:0] code,
     output sf_row_t                  row,
@@ -22,6 +22,7 @@ module shn_sf_row_dec
   localparam int unsigned TAG_LINE_W = LINE_W - SET_BITS;
   localparam int unsigned PLRU_LSB = SF_WAYS * WAY_CODE_W;
   localparam int unsigned XOR_LSB = PLRU_LSB + PLRU_W;
+  localparam int unsigned STATE_XOR_LSB = XOR_LSB + TAG_CODE_W;
 
   logic [   SF_WAYS-1:0][     TAG_DATA_W-1:0] tag_data;
   logic [   SF_WAYS-1:0][SF_STATE_DATA_W-1:0] state_data;
@@ -36,6 +37,12 @@ module shn_sf_row_dec
   logic [TAG_DATA_W-1:0]                      rebuilt;
   logic                                       many_lost;
   logic                                       can_rebuild;
+  logic [SF_STATE_DATA_W-1:0]                 state_xor_data;
+  logic                                       state_xor_single;
+  logic                                       state_xor_double;
+  logic [SF_STATE_DATA_W-1:0]                 state_others_xor;
+  logic [SF_STATE_DATA_W-1:0]                 state_rebuilt_data;
+  logic                                       state_can_rebuild;
 
   // Decode every way
   for (genvar way = 0; way < SF_WAYS; way++) begin : g_way
@@ -82,6 +89,29 @@ module shn_sf_row_dec
   assign many_lost   = (tag_double & (tag_double - 1'b1)) != '0;
   assign can_rebuild = !many_lost && !xor_double;
 
+  // Rebuild one lost state word from the others
+  // Only the pool index of a full-map entry is taken from it, so the vector can be released.
+  shn_secded_dec #(
+      .DATA_W(SF_STATE_DATA_W)
+  ) u_state_xor_dec (
+      .code      (code[STATE_XOR_LSB+:SF_STATE_CODE_W]),
+      .data      (state_xor_data),
+      .single_err(state_xor_single),
+      .double_err(state_xor_double)
+  );
+
+  always_comb begin
+    state_others_xor = '0;
+    for (int unsigned way = 0; way < SF_WAYS; way++) begin
+      if (!state_double[way]) begin
+        state_others_xor ^= state_data[way];
+      end
+    end
+    state_rebuilt_data = state_xor_data ^ state_others_xor;
+  end
+
+  assign state_can_rebuild = ((state_double & (state_double - 1'b1)) == '0) && !state_xor_double;
+
   // Assemble the data-form row
   // A way whose tag cannot be rebuilt stays valid in poisoned mode, keeping the partition from
   // its state word when that word is readable.
@@ -96,6 +126,10 @@ module shn_sf_row_dec
       state                   = sf_state_t'(state_data[way]);
       row.way[way].tag_lost   = 1'b0;
       row.way[way].state_lost = state_double[way];
+      row.way[way].state_rebuilt = state_double[way] && state_can_rebuild;
+      if (state_double[way] && state_can_rebuild) begin
+        state = sf_state_t'(state_rebuilt_data);
+      end
 
       // Use the rebuilt tag
       if (tag_double[way] && can_rebuild) begin
@@ -114,12 +148,14 @@ module shn_sf_row_dec
         state.mode              = MODE_POISON;
         state.part              = tag_word.part;
         row.way[way].state_lost = 1'b0;
+        row.way[way].state_rebuilt = 1'b0;
       end
 
       // Clean an invalid way
       if (!tag_word.valid) begin
         state                   = '0;
         row.way[way].state_lost = 1'b0;
+        row.way[way].state_rebuilt = 1'b0;
       end
 
       row.way[way].tag_word = tag_word;
@@ -128,7 +164,7 @@ module shn_sf_row_dec
   end
 
   // Report
-  assign corrected    = (tag_single != '0) || (state_single != '0) || xor_single;
+  assign corrected    = (tag_single != '0) || (state_single != '0) || xor_single || state_xor_single;
   assign state_lost   = state_double != '0;
   assign tag_rebuilt  = (tag_double != '0) && can_rebuild;
   assign tag_poisoned = (tag_double != '0) && !can_rebuild;

@@ -9,7 +9,7 @@ module shn_sf_row_enc
     localparam int unsigned TAG_DATA_W = 1 + PART_W + LINE_W - SET_BITS,
     localparam int unsigned TAG_CODE_W = secded_code_w(TAG_DATA_W),
     localparam int unsigned WAY_CODE_W = TAG_CODE_W + SF_STATE_CODE_W,
-    localparam int unsigned ROW_CODE_W = SF_WAYS * WAY_CODE_W + PLRU_W + TAG_CODE_W
+    localparam int unsigned ROW_CODE_W = SF_WAYS * WAY_CODE_W + PLRU_W + TAG_CODE_W + SF_STATE_CODE_W
 ) (
     input  sf_row_t                  row,
     output logic    [ROW_CODE_W-1:0] code
@@ -18,12 +18,16 @@ module shn_sf_row_enc
   localparam int unsigned TAG_LINE_W = LINE_W - SET_BITS;
   localparam int unsigned PLRU_LSB = SF_WAYS * WAY_CODE_W;
   localparam int unsigned XOR_LSB = PLRU_LSB + PLRU_W;
+  localparam int unsigned STATE_XOR_LSB = XOR_LSB + TAG_CODE_W;
 
   logic [   SF_WAYS-1:0][     TAG_DATA_W-1:0] tag_data;
   logic [   SF_WAYS-1:0][     TAG_CODE_W-1:0] tag_code;
   logic [   SF_WAYS-1:0][SF_STATE_CODE_W-1:0] state_code;
   logic [TAG_DATA_W-1:0]                      xor_data;
   logic [TAG_CODE_W-1:0]                      xor_code;
+  logic [SF_STATE_DATA_W-1:0]                 state_xor_data;
+  logic [SF_STATE_CODE_W-1:0]                 state_xor_code;
+  logic                                       state_unknown;
 
   for (genvar way = 0; way < SF_WAYS; way++) begin : g_way
     assign tag_data[way] = {
@@ -70,7 +74,28 @@ module shn_sf_row_enc
       .code(xor_code)
   );
 
+  // Fold the states into their XOR word
+  // A lost state word that was not rebuilt holds no real state, so the XOR word is written
+  // uncorrectable to keep a later read from rebuilding that word.
+  always_comb begin
+    state_xor_data = '0;
+    state_unknown  = 1'b0;
+    for (int unsigned way = 0; way < SF_WAYS; way++) begin
+      state_xor_data ^= row.way[way].state;
+      state_unknown |= row.way[way].state_lost && !row.way[way].state_rebuilt;
+    end
+  end
+
+  shn_secded_enc #(
+      .DATA_W(SF_STATE_DATA_W)
+  ) u_state_xor_enc (
+      .data(state_xor_data),
+      .code(state_xor_code)
+  );
+
   assign code[PLRU_LSB+:PLRU_W]    = row.plru;
   assign code[XOR_LSB+:TAG_CODE_W] = xor_code;
+  assign code[STATE_XOR_LSB+:SF_STATE_CODE_W] =
+      state_xor_code ^ {{(SF_STATE_CODE_W - 2) {1'b0}}, {2{state_unknown}}};
 
 endmodule

@@ -23,7 +23,7 @@ module tb_sf;
   localparam int TAG_CODE_W = 48;
   localparam int STATE_CODE_W = 25;
   localparam int WAY_CODE_W = TAG_CODE_W + STATE_CODE_W;
-  localparam int ROW_CODE_W = SF_WAYS * WAY_CODE_W + PLRU_W + TAG_CODE_W;
+  localparam int ROW_CODE_W = SF_WAYS * WAY_CODE_W + PLRU_W + TAG_CODE_W + STATE_CODE_W;
 
   int unsigned seed;
   int trace_line;
@@ -135,6 +135,7 @@ module tb_sf;
   int replays;
   int victims;
   int error_victims;
+  int lost_state_releases;
   int sweeps;
   int forwards;
   int broadcasts_seen;
@@ -221,6 +222,7 @@ module tb_sf;
     if (!mapped[line]) return;
     mapped[line] = 1'b0;
     if (expect_port) begin
+      if (state_lost[line]) lost_state_releases++;
       pool_free++;
       part_count[part_of[line]]--;
       if (!fmp.release_valid || int'(fmp.release_index) != vidx[line]) begin
@@ -428,7 +430,7 @@ module tb_sf;
         end
         if (!vic.victim.behind_lookup) fail("own-line error victim not behind the lookup");
         check_victim(line, 1'b1, part_of[line]);
-        ref_remove(line, !state_lost[line]);
+        ref_remove(line, 1'b1);
         error_victims++;
         take_replay(line, lk, 1, int'(vic.victim.vic));
       end else begin
@@ -479,7 +481,7 @@ module tb_sf;
               && vic.alloc && vic.victim.line == line_addr[candidate]) begin
             matched = 1'b1;
             check_victim(candidate, 1'b1, part_of[candidate]);
-            ref_remove(candidate, !state_lost[candidate]);
+            ref_remove(candidate, 1'b1);
             error_victims++;
           end
         end
@@ -1030,10 +1032,21 @@ module tb_sf;
     int base;
     int first;
     quiesce();
-    line = idle_line(kind == 4);
+    line = idle_line(kind == 4 || kind == 2);
+    if (line == NO_LINE && kind == 2) line = idle_line(1'b0);
     if (line == NO_LINE) begin
       traffic_on = 1'b1;
       return;
+    end
+
+    // Keep one lost state word per row, so its pool vector can be rebuilt and released
+    if (kind == 2) begin
+      for (int other = 0; other < LINES; other++) begin
+        if (other != line && in_f[other] && state_lost[other] && line_set[other] == line_set[line]) begin
+          traffic_on = 1'b1;
+          return;
+        end
+      end
     end
     base  = way_of[line] * WAY_CODE_W;
     first = int'($urandom_range(STATE_CODE_W - 2));
@@ -1050,7 +1063,6 @@ module tb_sf;
       2: begin
         flip_row_bits(line_set[line], base + first, base + first + 1);
         state_lost[line] = 1'b1;
-        if (mapped[line]) mapped[line] = 1'b0;
       end
       3: begin
         first = int'($urandom_range(TAG_CODE_W - 2));
@@ -1248,6 +1260,8 @@ module tb_sf;
     $display("pool errors: %0d handled, %0d events", pool_errors, event_pool_errors);
     if (event_pool_errors != pool_errors) fail("pool error events do not match");
     if (injected_single > 0 && event_corrected == 0) fail("no corrected-error event");
+    $display("lost state words of full-map entries: %0d vectors released", lost_state_releases);
+    if (lost_state_releases == 0) fail("no full-map entry lost its state word");
 
     // Reset in mid-traffic, then present a lookup in the first cycle after reset
     repeat (300) @(negedge clk);
