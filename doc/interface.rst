@@ -1207,6 +1207,13 @@ waiting requests then miss and proceed in their own order. Other misses in
 the set never take the reserved way, and a younger lookup that replays for the
 same cause waits until the reservation has ended.
 
+The home holds one reservation at a time. A lookup of another set that replays
+for the same cause while it is held is replayed as before, but does not
+reserve. If the reserved way has become invalid by the time the reserving
+lookup takes it (an older write on the line invalidated the entry), no
+eviction is needed. The waiting requests are then released once the line's
+chain from before the reservation has ended.
+
 Admission, retry and credit grant
 =================================
 
@@ -1809,13 +1816,13 @@ codeword. Within a codeword, bit 0 is the overall parity and bit *p* is
 Hamming position *p*, so the data bits sit at the positions that are not
 powers of two, lowest data bit first. The data fields follow the filter entry
 layout of ``shn_pkg`` (``sf_tag_t`` and ``sf_state_t``, most significant
-field first). A flipped bit takes effect the next time a lookup reads the row.
-The layout above is for the default of 2,048 sets.
+field first). The 25-bit state XOR codeword follows at bit 1,112. A flipped bit
+takes effect the next time a lookup reads the row. The layout above is for the
+default of 2,048 sets.
 
 Current release
 ===============
 
 The early wake of same-line successors of atomics and partial writes, flush
-and scrub, the poisoned-way clear, the set reservation, the status and
-occupancy registers, and the answer to an upgrade covered only by a broadcast
-entry with an owner are specified here but not built in the current release.
+and scrub, the poisoned-way clear, and the status and occupancy registers are
+specified here but not built in the current release.

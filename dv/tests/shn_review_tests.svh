@@ -1192,46 +1192,96 @@ task automatic test_dir_flush_full_set();
 endtask
 
 // A miss in a set whose masked ways are all kept busy by chains
+// Count the trackers the hazard CAM holds on a line
+function automatic int unsigned line_trackers(input logic [LINE_W-1:0] line);
+  int unsigned count;
+  count = 0;
+  for (int index = 0; index < NUM_TRK; index++) begin
+    if (u_dut.u_trk.u_cam.valid[index] && u_dut.u_trk.u_cam.line[index] == line) count++;
+  end
+  return count;
+endfunction
+
 task automatic test_dir_busy_way_starve();
-  logic [LINE_BITS-1:0] data;
   logic [LINE_W-1:0] hot[4];
   int unsigned worst;
+  int unsigned sampled;
+  int unsigned held;
+  logic missed;
   review_settle();
-  for (int agent = 0; agent < 12; agent++) set_partition(agent, 1);
+
+  // Give partition 1 every CA and four ways
+  for (int agent = 0; agent < NUM_CA; agent++) set_partition(agent, 1);
   reg_write(REG_WAY_MASK0 + 12'h4, 32'h000F);
+
+  // Put the four hot lines in the four ways
   for (int index = 0; index < 4; index++) begin
     hot[index] = line_in_set(1700, index);
-    ca_write(index, addr_of(hot[index], 0), 64'(index));
+    ca_write(3 * index, addr_of(hot[index], 0), 64'(index));
     drop_list.push_back(hot[index]);
   end
 
-  // Eight CAs keep read-unique chains on the four hot lines
+  // Three CAs per hot line keep one unique request active and others chained
   stream_stop = 1'b0;
-  for (int agent = 0; agent < 8; agent++) begin
+  for (int agent = 0; agent < 12; agent++) begin
     fork
       automatic int worker = agent;
       begin
         int unsigned count;
         count = 0;
         while (!stream_stop) begin
-          ca_write(worker, addr_of(hot[(worker+count)%4], worker % 8), 64'(count));
+          ca_write(worker, addr_of(hot[worker/3], worker % 3), {16'(worker), 48'(count)});
           count++;
         end
       end
     join_none
   end
-  repeat (500) @(posedge clk);
+  repeat (300) @(posedge clk);
 
-  // Misses in that set must finish within the completion limit
-  worst = 0;
-  for (int index = 0; index < 8; index++) begin
-    longint unsigned started;
+  // Check that every hot line holds an active and a chained tracker
+  sampled = 0;
+  held = 0;
+  repeat (1000) begin
+    logic all_held;
+    @(posedge clk);
+    all_held = 1'b1;
+    for (int index = 0; index < 4; index++) begin
+      if (line_trackers(hot[index]) < 2) all_held = 1'b0;
+    end
+    sampled++;
+    if (all_held) held++;
+  end
+  $display("INFO dir_busy_way_starve: all four hot lines had two or more trackers in %0d of %0d cycles", held,
+           sampled);
+  if (held * 100 < sampled * 95) test_error("the hot lines did not keep an active and a chained request");
+
+  // Each miss in that set must finish within 2,000 cycles
+  worst  = 0;
+  missed = 1'b0;
+  for (int index = 0; index < 6 && !missed; index++) begin
     logic [LINE_W-1:0] line;
+    longint unsigned started;
+    logic done;
     line = line_in_set(1700, 4 + index);
     drop_list.push_back(line);
     started = cycle;
-    ca_read(8 + index % 4, addr_of(line, 0), data);
-    if (cycle - started > worst) worst = int'(cycle - started);
+    done = 1'b0;
+    fork
+      begin
+        logic [LINE_BITS-1:0] data;
+        ca_read(12 + index % 4, addr_of(line, 0), data);
+        done = 1'b1;
+      end
+    join_none
+    while (!done && cycle - started < 2000) @(posedge clk);
+    if (!done) begin
+      test_error($sformatf("the miss of line %h did not finish within 2,000 cycles", line));
+      missed = 1'b1;
+      worst  = 2000;
+    end else if (cycle - started > worst) begin
+      worst = int'(cycle - started);
+    end
+    $display("INFO dir_busy_way_starve: miss %0d of line %h took %0d cycles", index, line, cycle - started);
   end
   stream_stop = 1'b1;
   wait fork;

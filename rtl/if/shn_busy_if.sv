@@ -1,4 +1,4 @@
-// Busy-way query over the tracker set and way records
+// Busy-way query and set reservation between the filter and the trackers
 
 interface shn_busy_if;
   import shn_pkg::*;
@@ -6,6 +6,11 @@ interface shn_busy_if;
   logic [SET_W-1:0]   query_set;
   logic [SF_WAYS-1:0] busy;
 
-  modport sf(output query_set, input busy);
-  modport trk(input query_set, output busy);
+  // Reserved way's line and the end of the reservation
+  logic               resv_valid;
+  logic [LINE_W-1:0]  resv_line;
+  logic               resv_release;
+
+  modport sf(output query_set, input busy, output resv_valid, output resv_line, output resv_release);
+  modport trk(input query_set, output busy, input resv_valid, input resv_line, input resv_release);
 endinterface

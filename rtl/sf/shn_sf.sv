@@ -56,6 +56,23 @@ module shn_sf
   logic       [      PLRU_W-1:0]                 hp4_touched_plru;
   logic                                          hp4_pool_read;
   logic       [     SF_WAYS-1:0]                 hp4_busy;
+  logic                                          hp4_reserve_valid;
+  logic                                          hp4_resv_seen;
+  logic       [       WAY_W-1:0]                 hp4_reserve_way;
+
+  // Set reservation
+  logic                                          resv_valid;
+  logic       [       TRK_W-1:0]                 resv_trk;
+  logic       [       SET_W-1:0]                 resv_set;
+  logic       [       WAY_W-1:0]                 resv_way;
+  logic                                          resv_line_valid;
+  logic       [      LINE_W-1:0]                 resv_line;
+  logic                                          resv_take;
+  logic                                          resv_end;
+  logic                                          match_reserve_valid;
+  logic       [       WAY_W-1:0]                 match_reserve_way;
+  logic                                          reserve_line_valid;
+  logic       [SF_TAG_MAX_W-1:0]                 reserve_tag;
 
   // Way records of the last two HP4 lookups
   logic                                          record_now;
@@ -305,6 +322,9 @@ module shn_sf
       .opcode      (hp3.look.opcode),
       .way_mask    (cfg.way_mask[hp3.look.part]),
       .busy_in     (record_busy),
+      .reserved_here(resv_valid && resv_set == hp3.set),
+      .reserver    (resv_valid && resv_trk == hp3.look.trk),
+      .reserved_way(resv_way),
       .hp1_same_set(hp1_valid && hp1_set == hp3.set),
       .hp1_tag     (hp1_tag),
       .hp2_same_set(hp2_valid && hp2.set == hp3.set),
@@ -321,7 +341,9 @@ module shn_sf
       .target_valid(match_target_valid),
       .target_way  (match_target_way),
       .touched_plru(match_touched_plru),
-      .busy        (match_busy)
+      .busy        (match_busy),
+      .reserve_valid(match_reserve_valid),
+      .reserve_way (match_reserve_way)
   );
 
   // Read the pool vector of the hit way or the victim
@@ -361,6 +383,9 @@ module shn_sf
     hp4_touched_plru <= match_touched_plru;
     hp4_pool_read    <= fmp.read;
     hp4_busy         <= match_busy;
+    hp4_reserve_valid <= match_reserve_valid;
+    hp4_resv_seen    <= resv_valid;
+    hp4_reserve_way  <= match_reserve_way;
     record_prev_set  <= hp4.set;
     record_prev_way  <= hp4_target_way;
     if (!hp3.ahead) begin
@@ -550,6 +575,38 @@ module shn_sf
       new_row.way[hp4_target_way].state = decide_entry_state;
     end
   end
+
+  // Reserve the set for the first lookup that finds every masked way busy
+  // One reservation is held for the whole home. A younger lookup of any set that replays for
+  // the same cause waits behind it and cannot take the reserved way.
+  assign reserve_line_valid = hp4_row.way[hp4_reserve_way].tag_word.valid;
+  assign reserve_tag = hp4_row.way[hp4_reserve_way].tag_word.tag;
+  assign resv_take = hp4_valid && !resv_valid && replay && replay_cause == RPL_ALL_BUSY
+                  && hp4_reserve_valid;
+  assign resv_end = hp4_valid && resv_valid && resv_trk == hp4.look.trk && !replay;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      resv_valid   <= 1'b0;
+      busy.resv_release <= 1'b0;
+    end else begin
+      resv_valid   <= resv_take || (resv_valid && !resv_end);
+      busy.resv_release <= resv_end;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (resv_take) begin
+      resv_trk        <= hp4.look.trk;
+      resv_set        <= hp4.set;
+      resv_way        <= hp4_reserve_way;
+      resv_line_valid <= reserve_line_valid;
+      resv_line       <= line_of(reserve_tag, hp4.set, SET_BITS);
+    end
+  end
+
+  assign busy.resv_valid = resv_valid && resv_line_valid;
+  assign busy.resv_line  = resv_line;
 
   assign speculative = speculates(hp4.look.opcode);
   assign record_now  = hp4_valid && proceed && hp4_target_valid && decide_entry_valid;

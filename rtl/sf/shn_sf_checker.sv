@@ -28,7 +28,14 @@ module shn_sf_checker
     input logic                hp3_valid,
     input logic [  LINE_W-1:0] hp3_line,
     input logic                hp3_ahead,
-    input logic                hp4_ahead
+    input logic                hp4_ahead,
+    input logic                need_alloc,
+    input logic [   TRK_W-1:0] hp4_trk,
+    input logic [   SET_W-1:0] hp4_set,
+    input logic                resv_seen,
+    input logic [   TRK_W-1:0] resv_trk,
+    input logic [   SET_W-1:0] resv_set,
+    input logic [   WAY_W-1:0] resv_way
 );
 
   // One action per lookup, three cycles after acceptance
@@ -47,6 +54,12 @@ module shn_sf_checker
     hp4_valid && proceed && victim_alloc |-> !busy_ways[target_way] && way_mask[target_way]);
   assert property (@(posedge clk) disable iff (!rst_n)
     hp4_valid && error_victim && !victim_own |-> !busy_ways[error_way]);
+
+  // Only the reserving lookup allocates the reserved way
+  // A lookup that was in HP3 when the reservation was taken did not see it.
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hp4_valid && proceed && need_alloc && resv_seen && hp4_set == resv_set
+        && target_way == resv_way |-> hp4_trk == resv_trk);
 
   // Younger lookups of a victim's line are replayed behind it
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -84,5 +97,12 @@ bind shn_sf shn_sf_checker u_checker (
     .hp3_valid    (hp3_valid),
     .hp3_line     (hp3.look.line),
     .hp3_ahead    (hp3.ahead),
-    .hp4_ahead    (hp4.ahead)
+    .hp4_ahead    (hp4.ahead),
+    .need_alloc   (hp4_need_alloc),
+    .hp4_trk      (hp4.look.trk),
+    .hp4_set      (hp4.set),
+    .resv_seen    (hp4_resv_seen && resv_valid),
+    .resv_trk     (resv_trk),
+    .resv_set     (resv_set),
+    .resv_way     (resv_way)
 );

@@ -10,6 +10,11 @@ module shn_sf_match
     input logic    [     SF_WAYS-1:0] way_mask,
     input logic    [     SF_WAYS-1:0] busy_in,
 
+    // Set reservation
+    input logic               reserved_here,
+    input logic               reserver,
+    input logic [WAY_W-1:0]   reserved_way,
+
     // Lines of the younger lookups in the same set
     input logic                    hp1_same_set,
     input logic [SF_TAG_MAX_W-1:0] hp1_tag,
@@ -28,7 +33,9 @@ module shn_sf_match
     output logic               target_valid,
     output logic [  WAY_W-1:0] target_way,
     output logic [ PLRU_W-1:0] touched_plru,
-    output logic [SF_WAYS-1:0] busy
+    output logic [SF_WAYS-1:0] busy,
+    output logic               reserve_valid,
+    output logic [  WAY_W-1:0] reserve_way
 );
 
   logic [SF_WAYS-1:0] valid;
@@ -37,6 +44,12 @@ module shn_sf_match
   logic [SF_WAYS-1:0] match;
   logic [SF_WAYS-1:0] errors;
   logic [SF_WAYS-1:0] candidates;
+  logic [SF_WAYS-1:0] reserved_bit;
+  logic [SF_WAYS-1:0] open_ways;
+  // The reservation only reads the choice, never the updated age bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ PLRU_W-1:0] reserve_touched;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [SF_WAYS-1:0] invalid_candidates;
   logic               plru_valid;
   logic [  WAY_W-1:0] plru_way;
@@ -86,8 +99,20 @@ module shn_sf_match
   assign error_valid        = errors != '0;
 
   // Choose the way for a new entry
-  // Invalid ways in the mask go first; lost and poisoned ways are never chosen.
-  assign candidates         = way_mask & ~busy & ~poison & ~lost;
+  // Invalid ways in the mask go first; lost and poisoned ways are never chosen. Only the
+  // reserving lookup may take a reserved way, and it takes no other unless that way is poisoned.
+  assign reserved_bit       = reserved_here ? (SF_WAYS'(1) << reserved_way) : '0;
+  assign open_ways          = way_mask & ~busy & ~poison & ~lost;
+
+  always_comb begin
+    if (reserver && (reserved_bit & ~poison) != '0) begin
+      candidates = open_ways & reserved_bit;
+    end else if (reserver) begin
+      candidates = open_ways;
+    end else begin
+      candidates = open_ways & ~reserved_bit;
+    end
+  end
   assign invalid_candidates = candidates & ~valid;
 
   always_comb begin
@@ -106,6 +131,16 @@ module shn_sf_match
       .choose_way  (plru_way),
       .touch_way   (target_way),
       .touched_bits(touched_plru)
+  );
+
+  // Pick the way a new reservation marks
+  shn_plru16 u_reserve_plru (
+      .mask        (way_mask & ~poison),
+      .bits        (row.plru),
+      .choose_valid(reserve_valid),
+      .choose_way  (reserve_way),
+      .touch_way   (reserve_way),
+      .touched_bits(reserve_touched)
   );
 
   assign need_alloc   = !hit

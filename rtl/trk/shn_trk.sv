@@ -328,6 +328,9 @@ module shn_trk
       .wake            (wake),
       .act_valid       (act.valid),
       .act             (act.act),
+      .resv_valid      (busy.resv_valid),
+      .resv_line       (busy.resv_line),
+      .resv_release    (busy.resv_release),
       .query_set       (busy.query_set),
       .busy            (busy.busy),
       .trk_line        (trk_line)

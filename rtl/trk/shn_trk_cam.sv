@@ -34,6 +34,11 @@ module shn_trk_cam
     input  logic [TRK_INDEX_W-1:0] end_trk,
     output logic [   TRACKERS-1:0] wake,
 
+    // Set reservation
+    input logic              resv_valid,
+    input logic [LINE_W-1:0] resv_line,
+    input logic              resv_release,
+
     // Way records
     input  logic               act_valid,
     // Only the tracker ID, kind and way record of an action are used here.
@@ -67,6 +72,16 @@ module shn_trk_cam
   logic [    ENTRY_W-1:0]                  vic_alloc_entry;
   logic [    ENTRY_W-1:0]                  end_entry;
   logic [    ENTRY_W-1:0]                  alloc_entry;
+  logic                                    line_hit;
+  logic                                    park;
+  logic                                    parked_valid;
+  logic [TRK_INDEX_W-1:0]                  parked_trk;
+  logic                                    parked_free;
+  logic                                    parked_now;
+  logic [TRK_INDEX_W-1:0]                  parked_now_trk;
+  logic                                    hold_wake;
+  logic                                    park_behind_vic;
+  logic                                    release_wake;
 
   assign vic_done_entry  = ENTRY_W'(TRACKERS) + ENTRY_W'(vic_done_index);
   assign vic_alloc_entry = ENTRY_W'(TRACKERS) + ENTRY_W'(vic_alloc_index);
@@ -90,7 +105,19 @@ module shn_trk_cam
       hit[entry] = valid[entry] && tail[entry] && !ending[entry] && (line[entry] == search_line);
     end
   end
-  assign chained = |hit;
+  assign line_hit = |hit;
+
+  // Park the first request for a reserved line
+  // It does not join the line's chain and waits for the line's eviction instead, so the chain
+  // ends and the reserving lookup can take the way.
+  assign park = alloc && resv_valid && !parked_valid && (search_line == resv_line);
+  assign chained = line_hit || park;
+
+  assign parked_now = parked_valid || park;
+  assign parked_now_trk = parked_valid ? parked_trk : alloc_trk;
+  assign hold_wake = end_wake && parked_valid && resv_valid && (end_wake_trk == parked_trk);
+  assign park_behind_vic = vic_alloc && parked_now && resv_valid && (vic_alloc_line == resv_line);
+  assign release_wake = resv_release && parked_valid && parked_free;
 
   // Encode the predecessor
   always_comb begin
@@ -110,8 +137,11 @@ module shn_trk_cam
 
   always_comb begin
     wake = '0;
-    if (end_wake) begin
+    if (end_wake && !hold_wake) begin
       wake[end_wake_trk] = 1'b1;
+    end
+    if (release_wake) begin
+      wake[parked_trk] = 1'b1;
     end
     if (vic_wake) begin
       wake[vic_wake_trk] = 1'b1;
@@ -144,7 +174,7 @@ module shn_trk_cam
       end
 
       // Hand the way record to the woken successor
-      if (end_wake) begin
+      if (end_wake && !hold_wake) begin
         record_valid[end_wake_trk] <= record_valid[end_trk];
         record_set[end_wake_trk]   <= record_set[end_trk];
         record_way[end_wake_trk]   <= record_way[end_trk];
@@ -167,7 +197,7 @@ module shn_trk_cam
         succ_valid[alloc_entry] <= 1'b0;
         line[alloc_entry]       <= search_line;
         record_valid[alloc_trk] <= 1'b0;
-        if (chained) begin
+        if (line_hit) begin
           tail[pred]       <= 1'b0;
           succ_valid[pred] <= 1'b1;
           succ[pred]       <= alloc_trk;
@@ -177,9 +207,32 @@ module shn_trk_cam
       // Enter a victim; one created for a lookup's own line stays ahead of that lookup
       if (vic_alloc) begin
         valid[vic_alloc_entry]      <= 1'b1;
-        tail[vic_alloc_entry]       <= !vic_alloc_behind;
-        succ_valid[vic_alloc_entry] <= 1'b0;
+        tail[vic_alloc_entry]       <= !vic_alloc_behind && !park_behind_vic;
+        succ_valid[vic_alloc_entry] <= park_behind_vic;
+        succ[vic_alloc_entry]       <= parked_now_trk;
         line[vic_alloc_entry]       <= vic_alloc_line;
+      end
+    end
+  end
+
+  // Track the parked request
+  // Its predecessor's end leaves it waiting, and the reserved line's eviction takes it as
+  // successor. A reservation that ends without that eviction wakes it once its predecessor
+  // has ended.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      parked_valid <= 1'b0;
+      parked_trk   <= '0;
+      parked_free  <= 1'b0;
+    end else begin
+      if (park_behind_vic || resv_release) begin
+        parked_valid <= 1'b0;
+      end else if (park) begin
+        parked_valid <= 1'b1;
+        parked_trk   <= alloc_trk;
+        parked_free  <= !line_hit;
+      end else if (hold_wake) begin
+        parked_free <= 1'b1;
       end
     end
   end

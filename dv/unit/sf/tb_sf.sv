@@ -125,6 +125,19 @@ module tb_sf;
   int vic_done_at[NUM_VIC];
   int avail_hold;
 
+  // Set reservations, the one held and the one before it
+  // A reservation binds lookups whose HP3 stage came after it was taken and before it ended.
+  typedef struct {
+    bit valid;
+    int trk;
+    int set;
+    int way;
+    bit known;
+    int take_at;
+    int end_at;
+  } resv_t;
+  resv_t resv[2];
+
   // Presentation
   bit presenting;
   look_t present;
@@ -379,6 +392,16 @@ module tb_sf;
 
     lk   = entry.look;
     line = int'(lk.trk);
+
+    // Learn the reserved way from the line the filter reports
+    if (resv[0].valid && !resv[0].known && busy.resv_valid) begin
+      for (int other = 0; other < LINES; other++) begin
+        if (line_addr[other] == busy.resv_line && in_f[other]) begin
+          resv[0].way   = way_of[other];
+          resv[0].known = 1'b1;
+        end
+      end
+    end
     if (line == trace_line) begin
       $display(
           "trace %0d: %s agent %0d swept %0d: act %s %s way %0d; in_f %0d bcast %0d mapped %0d vidx %0d holders %h owner %0d; release %0d/%0d alloc %0d/%0d",
@@ -529,9 +552,38 @@ module tb_sf;
           valid_free[way] = 1'b1;
         end
       end
+
+      // Keep the reserved way for its reserving lookup
+      for (int index = 0; index < 2; index++) begin
+        logic [SF_WAYS-1:0] reserved;
+        if (resv[index].valid && resv[index].known && resv[index].set == set
+            && cycle >= resv[index].take_at + 2
+            && (resv[index].end_at < 0 || cycle <= resv[index].end_at + 1)) begin
+          reserved = SF_WAYS'(1) << resv[index].way;
+          if (resv[index].trk != line) begin
+            invalid_free &= ~reserved;
+            valid_free &= ~reserved;
+          end else if (way_line[set][resv[index].way] != POISONED) begin
+            invalid_free &= reserved;
+            valid_free &= reserved;
+          end
+        end
+      end
+
       if (invalid_free == '0 && valid_free == '0) begin
+        bit open;
         if (act.act.kind != ACT_REPLAY || act.act.replay != RPL_ALL_BUSY) begin
           fail($sformatf("line %0d: all-busy replay expected, got %s", line, act.act.kind.name()));
+        end
+
+        // Take the reservation when none is held
+        open = 1'b0;
+        for (int way = 0; way < SF_WAYS; way++) begin
+          if (mask[way] && way_line[set][way] != POISONED) open = 1'b1;
+        end
+        if (open && !(resv[0].valid && resv[0].end_at < 0)) begin
+          resv[1] = resv[0];
+          resv[0] = '{valid: 1'b1, trk: line, set: set, way: 0, known: 1'b0, take_at: cycle, end_at: -1};
         end
         take_replay(line, lk, 40 + int'($urandom_range(20)), -1);
         return;
@@ -580,6 +632,9 @@ module tb_sf;
       if (vic.alloc) fail("unexpected victim");
       if (hit && int'(act.act.way) != way_of[line]) fail("hit in the wrong way");
     end
+
+    // End the reservation once its lookup proceeds
+    if (resv[0].valid && resv[0].end_at < 0 && resv[0].trk == line) resv[0].end_at = cycle;
 
     // Expected action
     kind = ACT_STALE;
@@ -977,6 +1032,8 @@ module tb_sf;
 
   // Return the reference to its reset state
   task automatic reset_reference();
+    resv[0].valid = 1'b0;
+    resv[1].valid = 1'b0;
     for (int line = 0; line < LINES; line++) begin
       for (int ca = 0; ca < NUM_CA; ca++) st[line][ca] = I;
       in_f[line] = 1'b0;
