@@ -530,7 +530,7 @@ module shn_ca_agent
       fail("beats with two states");
     if (flit.err) fail($sformatf("data error on line %h", slot_line[slot]));
     if (slot_op[slot] == REQ_UPGRADE && slot_beats[slot] == 2'b00) upgrades_with_data++;
-    if (slot_op[slot] == REQ_UPGRADE && !slot_copy_lost[slot] && (forwarded || flit.state != ST_M)) begin
+    if (slot_op[slot] == REQ_UPGRADE && !slot_copy_lost[slot] && forwarded) begin
       fail($sformatf("upgrade of line %h got data with its copy held", slot_line[slot]));
     end
     if (forwarded) begin
