@@ -647,7 +647,10 @@ granted state, depend on the filter state found (see Transactions).
        ``RSPO_COMP`` (M if there was an owner, else E) after every
        acknowledgment. Requester ``RSPI_COMP_ACK``.
    * - ``REQ_UPGRADE``, requester not listed
-     - as ``REQ_RD_UNIQUE``, with data
+     - as ``REQ_RD_UNIQUE``, with data. Under a broadcast entry with an
+       owner X, home to X ``SNP_INV_HOME`` and to every other CA
+       ``SNP_INV``. Home to requester two DAT_OUT beats (M) after every
+       answer. Requester ``RSPI_COMP_ACK``.
    * - ``REQ_WRITE_BACK`` from the owner
      - home to requester ``RSPO_DBUF_GRANT``. Requester to home two DAT_IN
        beats (``DATI_WRITE``, all byte enables set). The requester's part
@@ -836,8 +839,14 @@ decided at lookup.
      - R sole owner
      - ``RSPI_COMP_ACK``
    * - ``REQ_UPGRADE``
-     - R not listed (lost its copy, broadcast entry without R as owner, or
-       miss)
+     - R not listed, broadcast entry with owner X
+     - ``SNP_INV_HOME`` to X, ``SNP_INV`` to every other CA
+     - M, X's line from home, sent after every answer
+     - R sole owner, pointer mode
+     - ``RSPI_COMP_ACK``
+   * - ``REQ_UPGRADE``
+     - R not listed otherwise (lost its copy, broadcast entry without an
+       owner, or miss)
      - as ``REQ_RD_UNIQUE``
      - as ``REQ_RD_UNIQUE``, with data
      - as ``REQ_RD_UNIQUE``
@@ -933,8 +942,8 @@ Upgrade covered only by a broadcast entry with an owner
   on their way. The home therefore never forwards to such an upgrade. It
   sends ``SNP_INV_HOME`` to the owner and ``SNP_INV`` to every other CA, then
   two DAT_OUT beats with state M from the home once every CA has answered.
-  The message model found this case (see Protocol Models, Counterexamples).
-  The current release still forwards here, which is listed as a known issue.
+  The data is the owner's line, and memory is not read. The message model
+  found this case (see Protocol Models, Counterexamples).
 
 Stale write-back
   A CA in M or O sends ``REQ_WRITE_BACK`` and, before it is looked up, an
@@ -1235,6 +1244,13 @@ waiting requests then miss and proceed in their own order. Other misses in
 the set never take the reserved way, and a younger lookup that replays for the
 same cause waits until the reservation has ended.
 
+The home holds one reservation at a time. A lookup of another set that replays
+for the same cause while it is held is replayed as before, but does not
+reserve. If the reserved way has become invalid by the time the reserving
+lookup takes it (an older write on the line invalidated the entry), no
+eviction is needed. The waiting requests are then released once the line's
+chain from before the reservation has ended.
+
 Admission, retry and credit grant
 =================================
 
@@ -1316,7 +1332,8 @@ The log keeps the first error after it was last cleared.
    * - filter double-bit error in a state word
      - the entry is made broadcast and moved to the victim buffer once the
        way is idle: ``SNP_INV_HOME`` to all 16 CAs, dirty data written to
-       memory
+       memory. The state word is rebuilt from the state XOR word only to
+       release a full-map entry's pool vector.
      - 2
      - ``SF_DBE``
    * - filter double-bit error in one tag word of a row, or in the row's tag
@@ -1403,6 +1420,13 @@ and dirty data is written back. Only when the rebuild is impossible does the
 way become poisoned. A poisoned line can stay in a cache until a miss in that
 set sweeps it, so software must flush the caches before it clears poisoned
 ways with the ``POISON_CLEAR`` command.
+
+A second XOR word covers the 16 state words of the row in the same way. When
+exactly one state word of a row is lost, the pool index of a full-map entry
+is rebuilt from it, and the vector is released when the entry is evicted.
+With two lost state words in one row the index cannot be rebuilt, so that
+vector stays allocated until reset, and the state XOR word is written
+uncorrectable until the row holds no such word.
 
 Reset and initialization
 ========================
@@ -1831,12 +1855,12 @@ codeword. Within a codeword, bit 0 is the overall parity and bit *p* is
 Hamming position *p*, so the data bits sit at the positions that are not
 powers of two, lowest data bit first. The data fields follow the filter entry
 layout of ``shn_pkg`` (``sf_tag_t`` and ``sf_state_t``, most significant
-field first). A flipped bit takes effect the next time a lookup reads the row.
-The layout above is for the default of 2,048 sets.
+field first). The 25-bit state XOR codeword follows at bit 1,112. A flipped bit
+takes effect the next time a lookup reads the row. The layout above is for the
+default of 2,048 sets.
 
 Current release
 ===============
 
-Flush and scrub, the poisoned-way clear, the set reservation, the status and
-occupancy registers, and the answer to an upgrade covered only by a broadcast
-entry with an owner are specified here but not built in the current release.
+Flush and scrub, the poisoned-way clear, and the status and occupancy
+registers are specified here but not built in the current release.

@@ -419,6 +419,17 @@ task automatic test_dir_busy_way_fill();
     end
     wait fork;
 
+    // Let the last acknowledgments cross the fabric
+    // A CA finishes its access when it sends RSPI_COMP_ACK, and the home port sees the flit later.
+    for (int index = 0; index <= ways; index++) begin
+      int unsigned waited;
+      waited = 0;
+      while (comp_ack_cycle(index, issued[index]) < 0 && waited < 200) begin
+        @(posedge clk);
+        waited++;
+      end
+    end
+
     // Check the victims and the data
     for (int index = 0; index <= ways; index++) check_no_early_victim(index, lines[index], issued[index]);
     for (int index = 0; index <= ways; index++) begin
@@ -581,6 +592,37 @@ task automatic test_dir_pool_exhaust_upgrade();
   for (int agent = 0; agent < NUM_CA; agent++) with_data -= upgrades_seen[agent];
   $display("INFO dir_pool_exhaust_upgrade: %0d upgrades lost their copy and got data", -with_data);
   if (with_data == 0) test_error("no upgrade lost its copy in flight");
+
+  // A sharer covered only by a broadcast entry with an owner upgrades
+  for (int round = 0; round < 4; round++) begin
+    logic [LINE_W-1:0] line;
+    int owner;
+    int upgrader;
+    int unsigned home_data;
+    owner    = round;
+    upgrader = 4 + round;
+    line     = line_in_set(1040 + round, 0);
+    ca_write(owner, addr_of(line, 0), 64'h3100 + 64'(round));
+    ca_read(upgrader, addr_of(line, 0), data);
+    ca_read(8 + round, addr_of(line, 0), data);
+    ca_read(12 + round, addr_of(line, 0), data);
+    expect_state(owner, line, 3'd4);
+    clear_review_logs();
+    home_data = upgrades_seen[upgrader];
+    ca_write(upgrader, addr_of(line, 1), 64'h3200 + 64'(round));
+    if (count_snoops_review(SNP_FWD_UNIQUE, owner, line) != 0) begin
+      test_error($sformatf("round %0d forwarded the line to an upgrade covered only by the broadcast", round));
+    end
+    if (count_snoops_review(SNP_INV_HOME, owner, line) != 1) begin
+      test_error($sformatf("round %0d sent the owner no SNP_INV_HOME", round));
+    end
+    if (upgrades_seen[upgrader] == home_data) test_error($sformatf("round %0d upgrade got no data", round));
+    ca_read(13 - round, addr_of(line, 0), data);
+    if (data[0+:64] != 64'h3100 + 64'(round)) test_error($sformatf("round %0d lost the owner's dirty word", round));
+    if (data[64+:64] != 64'h3200 + 64'(round)) test_error($sformatf("round %0d lost the upgrade's store", round));
+    drop_list.push_back(line);
+    drop_lines();
+  end
   review_finish(20000);
 endtask
 
@@ -1150,46 +1192,96 @@ task automatic test_dir_flush_full_set();
 endtask
 
 // A miss in a set whose masked ways are all kept busy by chains
+// Count the trackers the hazard CAM holds on a line
+function automatic int unsigned line_trackers(input logic [LINE_W-1:0] line);
+  int unsigned count;
+  count = 0;
+  for (int index = 0; index < NUM_TRK; index++) begin
+    if (u_dut.u_trk.u_cam.valid[index] && u_dut.u_trk.u_cam.line[index] == line) count++;
+  end
+  return count;
+endfunction
+
 task automatic test_dir_busy_way_starve();
-  logic [LINE_BITS-1:0] data;
   logic [LINE_W-1:0] hot[4];
   int unsigned worst;
+  int unsigned sampled;
+  int unsigned held;
+  logic missed;
   review_settle();
-  for (int agent = 0; agent < 12; agent++) set_partition(agent, 1);
+
+  // Give partition 1 every CA and four ways
+  for (int agent = 0; agent < NUM_CA; agent++) set_partition(agent, 1);
   reg_write(REG_WAY_MASK0 + 12'h4, 32'h000F);
+
+  // Put the four hot lines in the four ways
   for (int index = 0; index < 4; index++) begin
     hot[index] = line_in_set(1700, index);
-    ca_write(index, addr_of(hot[index], 0), 64'(index));
+    ca_write(3 * index, addr_of(hot[index], 0), 64'(index));
     drop_list.push_back(hot[index]);
   end
 
-  // Eight CAs keep read-unique chains on the four hot lines
+  // Three CAs per hot line keep one unique request active and others chained
   stream_stop = 1'b0;
-  for (int agent = 0; agent < 8; agent++) begin
+  for (int agent = 0; agent < 12; agent++) begin
     fork
       automatic int worker = agent;
       begin
         int unsigned count;
         count = 0;
         while (!stream_stop) begin
-          ca_write(worker, addr_of(hot[(worker+count)%4], worker % 8), 64'(count));
+          ca_write(worker, addr_of(hot[worker/3], worker % 3), {16'(worker), 48'(count)});
           count++;
         end
       end
     join_none
   end
-  repeat (500) @(posedge clk);
+  repeat (300) @(posedge clk);
 
-  // Misses in that set must finish within the completion limit
-  worst = 0;
-  for (int index = 0; index < 8; index++) begin
-    longint unsigned started;
+  // Check that every hot line holds an active and a chained tracker
+  sampled = 0;
+  held = 0;
+  repeat (1000) begin
+    logic all_held;
+    @(posedge clk);
+    all_held = 1'b1;
+    for (int index = 0; index < 4; index++) begin
+      if (line_trackers(hot[index]) < 2) all_held = 1'b0;
+    end
+    sampled++;
+    if (all_held) held++;
+  end
+  $display("INFO dir_busy_way_starve: all four hot lines had two or more trackers in %0d of %0d cycles", held,
+           sampled);
+  if (held * 100 < sampled * 95) test_error("the hot lines did not keep an active and a chained request");
+
+  // Each miss in that set must finish within 2,000 cycles
+  worst  = 0;
+  missed = 1'b0;
+  for (int index = 0; index < 6 && !missed; index++) begin
     logic [LINE_W-1:0] line;
+    longint unsigned started;
+    logic done;
     line = line_in_set(1700, 4 + index);
     drop_list.push_back(line);
     started = cycle;
-    ca_read(8 + index % 4, addr_of(line, 0), data);
-    if (cycle - started > worst) worst = int'(cycle - started);
+    done = 1'b0;
+    fork
+      begin
+        logic [LINE_BITS-1:0] data;
+        ca_read(12 + index % 4, addr_of(line, 0), data);
+        done = 1'b1;
+      end
+    join_none
+    while (!done && cycle - started < 2000) @(posedge clk);
+    if (!done) begin
+      test_error($sformatf("the miss of line %h did not finish within 2,000 cycles", line));
+      missed = 1'b1;
+      worst  = 2000;
+    end else if (cycle - started > worst) begin
+      worst = int'(cycle - started);
+    end
+    $display("INFO dir_busy_way_starve: miss %0d of line %h took %0d cycles", index, line, cycle - started);
   end
   stream_stop = 1'b1;
   wait fork;

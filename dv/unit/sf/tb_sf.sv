@@ -23,7 +23,7 @@ module tb_sf;
   localparam int TAG_CODE_W = 48;
   localparam int STATE_CODE_W = 25;
   localparam int WAY_CODE_W = TAG_CODE_W + STATE_CODE_W;
-  localparam int ROW_CODE_W = SF_WAYS * WAY_CODE_W + PLRU_W + TAG_CODE_W;
+  localparam int ROW_CODE_W = SF_WAYS * WAY_CODE_W + PLRU_W + TAG_CODE_W + STATE_CODE_W;
 
   int unsigned seed;
   int trace_line;
@@ -129,6 +129,19 @@ module tb_sf;
   int vic_done_at[NUM_VIC];
   int avail_hold;
 
+  // Set reservations, the one held and the one before it
+  // A reservation binds lookups whose HP3 stage came after it was taken and before it ended.
+  typedef struct {
+    bit valid;
+    int trk;
+    int set;
+    int way;
+    bit known;
+    int take_at;
+    int end_at;
+  } resv_t;
+  resv_t resv[2];
+
   // Presentation
   bit presenting;
   look_t present;
@@ -139,6 +152,7 @@ module tb_sf;
   int replays;
   int victims;
   int error_victims;
+  int lost_state_releases;
   int sweeps;
   int forwards;
   int broadcasts_seen;
@@ -273,6 +287,7 @@ module tb_sf;
     if (!mapped[line]) return;
     mapped[line] = 1'b0;
     if (expect_port) begin
+      if (state_lost[line]) lost_state_releases++;
       pool_free++;
       part_count[part_of[line]]--;
       if (!fmp.release_valid || int'(fmp.release_index) != vidx[line]) begin
@@ -429,6 +444,16 @@ module tb_sf;
 
     lk   = entry.look;
     line = int'(lk.trk);
+
+    // Learn the reserved way from the line the filter reports
+    if (resv[0].valid && !resv[0].known && busy.resv_valid) begin
+      for (int other = 0; other < LINES; other++) begin
+        if (line_addr[other] == busy.resv_line && in_f[other]) begin
+          resv[0].way   = way_of[other];
+          resv[0].known = 1'b1;
+        end
+      end
+    end
     if (line == trace_line) begin
       $display(
           "trace %0d: %s agent %0d swept %0d: act %s %s way %0d; in_f %0d bcast %0d mapped %0d vidx %0d holders %h owner %0d; release %0d/%0d alloc %0d/%0d",
@@ -480,7 +505,7 @@ module tb_sf;
         end
         if (!vic.victim.behind_lookup) fail("own-line error victim not behind the lookup");
         check_victim(line, 1'b1, part_of[line]);
-        ref_remove(line, !state_lost[line]);
+        ref_remove(line, 1'b1);
         error_victims++;
         take_replay(line, lk, 1, int'(vic.victim.vic));
       end else begin
@@ -531,7 +556,7 @@ module tb_sf;
               && vic.alloc && vic.victim.line == line_addr[candidate]) begin
             matched = 1'b1;
             check_victim(candidate, 1'b1, part_of[candidate]);
-            ref_remove(candidate, !state_lost[candidate]);
+            ref_remove(candidate, 1'b1);
             error_victims++;
           end
         end
@@ -579,9 +604,38 @@ module tb_sf;
           valid_free[way] = 1'b1;
         end
       end
+
+      // Keep the reserved way for its reserving lookup
+      for (int index = 0; index < 2; index++) begin
+        logic [SF_WAYS-1:0] reserved;
+        if (resv[index].valid && resv[index].known && resv[index].set == set
+            && cycle >= resv[index].take_at + 2
+            && (resv[index].end_at < 0 || cycle <= resv[index].end_at + 1)) begin
+          reserved = SF_WAYS'(1) << resv[index].way;
+          if (resv[index].trk != line) begin
+            invalid_free &= ~reserved;
+            valid_free &= ~reserved;
+          end else if (way_line[set][resv[index].way] != POISONED) begin
+            invalid_free &= reserved;
+            valid_free &= reserved;
+          end
+        end
+      end
+
       if (invalid_free == '0 && valid_free == '0) begin
+        bit open;
         if (act.act.kind != ACT_REPLAY || act.act.replay != RPL_ALL_BUSY) begin
           fail($sformatf("line %0d: all-busy replay expected, got %s", line, act.act.kind.name()));
+        end
+
+        // Take the reservation when none is held
+        open = 1'b0;
+        for (int way = 0; way < SF_WAYS; way++) begin
+          if (mask[way] && way_line[set][way] != POISONED) open = 1'b1;
+        end
+        if (open && !(resv[0].valid && resv[0].end_at < 0)) begin
+          resv[1] = resv[0];
+          resv[0] = '{valid: 1'b1, trk: line, set: set, way: 0, known: 1'b0, take_at: cycle, end_at: -1};
         end
         take_replay(line, lk, 40 + int'($urandom_range(20)), -1);
         return;
@@ -636,6 +690,9 @@ module tb_sf;
       if (hit && int'(act.act.way) != way_of[line]) fail("hit in the wrong way");
     end
 
+    // End the reservation once its lookup proceeds
+    if (resv[0].valid && resv[0].end_at < 0 && resv[0].trk == line) resv[0].end_at = cycle;
+
     // Expected action
     kind = ACT_STALE;
     grant = ST_I;
@@ -665,7 +722,11 @@ module tb_sf;
       REQ_RD_UNIQUE, REQ_UPGRADE: begin
         if (unique_op) begin
           inv = (is_bcast ? all : holders) & ~requester_bit & ~owner_bit;
-          if (hit && owner >= 0 && owner != requester) begin
+          if (hit && owner >= 0 && owner != requester && lk.opcode == REQ_UPGRADE && is_bcast) begin
+            kind = ACT_READ_MEM;
+            grant = ST_M;
+            home = owner_bit;
+          end else if (hit && owner >= 0 && owner != requester) begin
             kind = ACT_READ_FWD;
             grant = ST_M;
             fwd = 1'b1;
@@ -1033,6 +1094,8 @@ module tb_sf;
 
   // Return the reference to its reset state
   task automatic reset_reference();
+    resv[0].valid = 1'b0;
+    resv[1].valid = 1'b0;
     for (int line = 0; line < LINES; line++) begin
       for (int ca = 0; ca < NUM_CA; ca++) st[line][ca] = I;
       in_f[line] = 1'b0;
@@ -1089,10 +1152,21 @@ module tb_sf;
     int base;
     int first;
     quiesce();
-    line = idle_line(kind == 4);
+    line = idle_line(kind == 4 || kind == 2);
+    if (line == NO_LINE && kind == 2) line = idle_line(1'b0);
     if (line == NO_LINE) begin
       traffic_on = 1'b1;
       return;
+    end
+
+    // Keep one lost state word per row, so its pool vector can be rebuilt and released
+    if (kind == 2) begin
+      for (int other = 0; other < LINES; other++) begin
+        if (other != line && in_f[other] && state_lost[other] && line_set[other] == line_set[line]) begin
+          traffic_on = 1'b1;
+          return;
+        end
+      end
     end
     base  = way_of[line] * WAY_CODE_W;
     first = int'($urandom_range(STATE_CODE_W - 2));
@@ -1109,7 +1183,6 @@ module tb_sf;
       2: begin
         flip_row_bits(line_set[line], base + first, base + first + 1);
         state_lost[line] = 1'b1;
-        if (mapped[line]) mapped[line] = 1'b0;
       end
       3: begin
         first = int'($urandom_range(TAG_CODE_W - 2));
@@ -1309,6 +1382,8 @@ module tb_sf;
     $display("pool errors: %0d handled, %0d events", pool_errors, event_pool_errors);
     if (event_pool_errors != pool_errors) fail("pool error events do not match");
     if (injected_single > 0 && event_corrected == 0) fail("no corrected-error event");
+    $display("lost state words of full-map entries: %0d vectors released", lost_state_releases);
+    if (lost_state_releases == 0) fail("no full-map entry lost its state word");
 
     // Reset in mid-traffic, then present a lookup in the first cycle after reset
     repeat (300) @(negedge clk);
