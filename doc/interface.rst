@@ -966,6 +966,11 @@ Scrub
   corrections and handles double-bit errors as in the Errors section. It
   changes no entry otherwise.
 
+Poisoned-way clear
+  The clear walker visits every set once and returns each poisoned way to
+  invalid. A line that a poisoned way lost may still be cached, so you must
+  flush the caches first (see Errors).
+
 I/O requests
 ============
 
@@ -1439,11 +1444,6 @@ AXI4 master
 Registers
 =========
 
-In the current release the units do not yet report their status and
-occupancy, so ``STATUS``, ``POISON_COUNT`` and the ``OCC_*`` registers read
-zero, and ``FLUSH_CTRL``, ``SCRUB_CTRL`` and ``POISON_CLEAR`` are stored but
-start nothing.
-
 The APB4 slave has a 12-bit address and 32-bit registers. It completes every
 access in its access phase without wait states. A write must set all four
 ``apb_pstrb`` bits, and ``apb_pprot`` is ignored. PSLVERR is returned for an
@@ -1487,7 +1487,7 @@ any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
      - RO
      - 0x0000_0000
      - ``CODE`` [3:0], ``AGENT`` [8:4], ``WAY`` [12:9], ``SET`` [23:13],
-       ``VALID`` [31]
+       ``SOURCE`` [26:24], ``OVERFLOW`` [30], ``VALID`` [31]
    * - 0x014
      - ``ERR_LOG_LINE_LO``
      - RO
@@ -1507,7 +1507,7 @@ any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
      - ``POISON_COUNT``
      - RO
      - 0x0000_0000
-     - ``COUNT`` [15:0], ways now poisoned
+     - ``COUNT`` [15:0], poisoned ways written back to the filter
    * - 0x040
      - ``PART_MAP0``
      - RW
@@ -1582,12 +1582,14 @@ any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
      - ``OCC_TRK``\ *p*
      - RO
      - 0x0000_0000
-     - ``COUNT`` [7:0], trackers held by partition *p*
+     - ``COUNT`` [7:0], trackers held by partition *p*, counted from
+       admission to the tracker's end
    * - 0x104 + 16 *p*
      - ``OCC_SF``\ *p*
      - RO
      - 0x0000_0000
-     - ``COUNT`` [15:0], valid filter entries of partition *p*
+     - ``COUNT`` [15:0], valid filter entries of partition *p*, poisoned
+       ways included
    * - 0x108 + 16 *p*
      - ``OCC_POOL``\ *p*
      - RO
@@ -1616,7 +1618,7 @@ while a flush or a poisoned-way clear is running are refused.
    * - ``SCRUB_BUSY``
      - [2]
      - 0
-     - the scrub walker is enabled and running
+     - ``SCRUB_CTRL.ENABLE`` is set and initialization has finished
    * - ``POISON_CLEAR_BUSY``
      - [3]
      - 0
@@ -1624,11 +1626,13 @@ while a flush or a poisoned-way clear is running are refused.
    * - ``TRK_FREE``
      - [15:8]
      - 128
-     - free trackers
+     - trackers that hold no transaction. A tracker reserved by a credit
+       grant counts as free until the resent request takes it, so
+       ``TRK_FREE`` and the four ``OCC_TRK`` counts add up to 128.
    * - ``VIC_FREE``
      - [20:16]
      - 16
-     - free victim entries
+     - victim entries that hold no victim
 
 .. list-table:: ``IRQ_STATUS`` and ``IRQ_ENABLE`` bits
    :header-rows: 1
@@ -1700,13 +1704,116 @@ while a flush or a poisoned-way clear is running are refused.
      - protocol
      - 10 to 14
 
-``ERR_LOG_INFO.AGENT`` names the source agent of a protocol error, and
-``SET`` and ``WAY`` the filter location of a filter error. ``ERR_LOG_LINE``
-holds the line address where it is known and zero otherwise.
+``ERR_LOG_INFO.SOURCE`` names the unit that reported the logged error, as in
+the table below. ``AGENT`` names the agent whose flit caused a protocol error
+(codes 10 to 14), except for an event inside a tracker or a snoop job
+(code 13 or 11 from the tracker with no flit, code 13 from a snoop job
+conflict), where it is zero. ``SET`` and ``WAY`` name the filter location of
+codes 1 to 4, the lowest way of the row with an error. ``ERR_LOG_LINE``
+holds the line of that way for codes 1 to 3, the line of the request for an
+error caused by a REQ flit (codes 10 to 12), and zero for every other code.
+
+The counts take every event, so events of one unit in one cycle are each
+counted. The log keeps one of them, the event of the lowest source and, within
+a source, its lowest event. ``OVERFLOW`` is set when an error arrives that the
+log does not keep, either while the log holds one or together with the error
+that it takes. Clearing the log clears ``OVERFLOW`` too.
+
+.. list-table:: Error sources
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - ``SOURCE``
+     - Unit
+     - Codes
+   * - 0
+     - ingress
+     - 10, 11, 13, 14
+   * - 1
+     - trackers, I/O writes and atomics
+     - 11, 12, 13, 14
+   * - 2
+     - retry engine (pending retry count full)
+     - 11
+   * - 3
+     - filter rows
+     - 1, 2, 3, 4
+   * - 4
+     - full-map pool
+     - 5
+   * - 5
+     - snoops and victims
+     - 8, 9, 13, 14
+   * - 6
+     - data buffer
+     - 6, 15
+   * - 7
+     - memory master
+     - 7, 8, 9
+
+The status and occupancy counts follow each change within four cycles.
+``OCC_SF`` changes when the filter row is written, so an entry counts from its
+install until its eviction, invalidation or flush. A poisoned way stays in the
+count of the partition it keeps until the poisoned-way clear returns it to
+invalid.
 
 A change of the partition map, minimums or masks applies from the next
 admission or lookup. Each tracker and filter entry keeps the partition it was
 given, and occupancy counts follow the recorded partition.
+
+Maintenance
+-----------
+
+Flush, scrub and the poisoned-way clear are run by one walker that sends
+maintenance operations through the home pipeline, one set per operation and
+one operation at a time. An operation takes a pipeline slot that no request
+uses. When it has waited 63 cycles for one, the pipeline refuses requests for
+one cycle and the operation takes that slot, so maintenance makes progress
+under any load and requests lose at most one slot in 64. An operation changes
+only the ways named below, and it never touches a busy way.
+
+Every operation first handles a lost word in an idle way of its set as a
+lookup does (see Errors): the entry is evicted and the set is visited again.
+
+.. list-table:: Maintenance operations
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - Operation
+     - Action on its set
+     - Next set
+   * - flush
+     - the lowest idle, valid, in-range way that is not poisoned becomes a
+       victim (see Home actions, Victim, flush). Its entry is freed and its
+       pool vector released. When every victim entry of its partition is
+       taken, nothing is changed.
+     - when no valid in-range way is left in the set, busy or idle
+   * - scrub
+     - the row is written back when a single-bit error was corrected or a
+       way was newly poisoned
+     - always
+   * - poisoned-way clear
+     - every poisoned way becomes invalid
+     - always
+
+A flush runs from set 0 to the last set. ``FLUSH_BASE`` and ``FLUSH_LIMIT``
+are read throughout, which is why writes to them are refused while a flush
+runs. A base above the limit flushes nothing, but the walker still visits
+every set. When the last set is done, ``FLUSH_BUSY`` falls and
+``IRQ_STATUS.FLUSH_DONE`` is set. A flush victim is released like any other,
+so the flushed lines are out of every cache and their dirty data is in memory
+once ``VIC_FREE`` is back at 16 after ``FLUSH_BUSY`` has fallen.
+
+The poisoned-way clear runs in the same way and sets
+``IRQ_STATUS.POISON_CLEAR_DONE`` at its end. A flush and a clear never run
+together, and a running flush or clear goes first when scrub is due.
+
+While ``SCRUB_CTRL.ENABLE`` is set, a scrub operation becomes due
+``INTERVAL`` cycles after the previous one finished (every cycle for an
+interval of zero or one), and scrub visits the sets in order, wrapping from
+the last to set 0. Clearing ``ENABLE`` stops it after the operation in
+flight, and setting it again continues the walk where it stopped. Scrub starts once
+initialization has finished.
 
 Measured figures
 ================
@@ -1798,7 +1905,6 @@ The layout above is for the default of 2,048 sets.
 Current release
 ===============
 
-The early wake of same-line successors of atomics and partial writes, flush
-and scrub, the poisoned-way clear, the set reservation, the status and
-occupancy registers, and the answer to an upgrade covered only by a broadcast
-entry with an owner are specified here but not built in the current release.
+The early wake of same-line successors of atomics and partial writes, the set
+reservation, and the answer to an upgrade covered only by a broadcast entry
+with an owner are specified here but not built in the current release.

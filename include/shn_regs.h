@@ -88,6 +88,10 @@
 #define SHN_ERR_LOG_WAY_MASK       0x00001E00u
 #define SHN_ERR_LOG_SET_SHIFT      13u
 #define SHN_ERR_LOG_SET_MASK       0x00FFE000u
+#define SHN_ERR_LOG_SOURCE_SHIFT   24u
+#define SHN_ERR_LOG_SOURCE_MASK    0x07000000u
+#define SHN_ERR_LOG_OVERFLOW_SHIFT 30u
+#define SHN_ERR_LOG_OVERFLOW_MASK  0x40000000u
 #define SHN_ERR_LOG_VALID_SHIFT    31u
 #define SHN_ERR_LOG_VALID_MASK     0x80000000u
 #define SHN_ERR_LOG_LINE_HI_MASK   0x000003FFu
@@ -108,6 +112,16 @@
 #define SHN_ERR_PROT_RSP           13u
 #define SHN_ERR_PROT_DATA          14u
 #define SHN_ERR_DBUF_SBE           15u
+
+/* Error sources in ERR_LOG_INFO.SOURCE */
+#define SHN_ERR_SRC_INGRESS        0u
+#define SHN_ERR_SRC_TRACKER        1u
+#define SHN_ERR_SRC_RETRY          2u
+#define SHN_ERR_SRC_FILTER         3u
+#define SHN_ERR_SRC_POOL           4u
+#define SHN_ERR_SRC_SNOOP          5u
+#define SHN_ERR_SRC_DATA_BUFFER    6u
+#define SHN_ERR_SRC_MEMORY         7u
 
 /* Error count classes */
 #define SHN_ERR_COUNT_SF_SBE       0u
