@@ -1,9 +1,7 @@
 `verilator_config
 
-// Interface signals read only by units that are not built yet (I/O writes and atomics)
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/shn_snpdone_if.sv" -match "*'data'*"
+// No tracker action depends on whether snooped data was dirty, and the victim buffer keeps its own flag
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/shn_snpdone_if.sv" -match "*'dirty'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/shn_req_if.sv" -match "*'flit'*"
 
 // The tracker's data buffer reads are scheduled by count, so the read-valid flag is unused
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/shn_dbr_if.sv" -match "*'rsp_valid'*"

@@ -362,6 +362,36 @@ package shn_pkg;
   } err_event_t;
 
   localparam int unsigned NUM_ERR_SOURCES = 8;
+  localparam int unsigned NUM_ERR_CLASSES = 7;
+  localparam int unsigned ERR_HITS_W = 3;
+
+  // Events of one source in one cycle, counted by class
+  typedef logic [NUM_ERR_CLASSES-1:0][ERR_HITS_W-1:0] err_hits_t;
+
+  // Error count class of a code
+  function automatic int unsigned err_class_of(input logic [3:0] code);
+    case (code)
+      4'd1: return 0;
+      4'd2, 4'd3, 4'd4: return 1;
+      4'd5: return 2;
+      4'd15: return 3;
+      4'd6: return 4;
+      4'd7, 4'd8, 4'd9: return 5;
+      default: return 6;
+    endcase
+  endfunction
+
+  // Filter status from the home pipeline and its walkers
+  typedef struct packed {
+    logic                       init_done;
+    logic                       flush_busy;
+    logic                       flush_done;
+    logic                       scrub_busy;
+    logic                       poison_clear_busy;
+    logic                       poison_clear_done;
+    logic [15:0]                poison_count;
+    logic [NUM_PARTS-1:0][15:0] occupancy;
+  } sf_status_t;
 
   // Status and occupancy seen by the register block
   typedef struct packed {

@@ -29,6 +29,7 @@ rtl/rx/shn_wrr_arb.sv
 rtl/rx/shn_rx.sv
 rtl/rty/shn_rty.sv
 rtl/trk/shn_trk_admit.sv
+rtl/trk/shn_trk_occ.sv
 rtl/trk/shn_trk_cam.sv
 rtl/trk/shn_trk_entry.sv
 rtl/trk/shn_trk_seq.sv
@@ -40,6 +41,9 @@ rtl/sf/shn_sf_row_enc.sv
 rtl/sf/shn_sf_match.sv
 rtl/sf/shn_sf_bank.sv
 rtl/sf/shn_sf_init.sv
+rtl/sf/shn_sf_walk.sv
+rtl/sf/shn_sf_maint_pick.sv
+rtl/sf/shn_sf_count.sv
 rtl/sf/shn_sf_decide.sv
 rtl/sf/shn_sf.sv
 rtl/fmp/shn_fmp.sv
@@ -56,5 +60,7 @@ rtl/mem/shn_mem_rd.sv
 rtl/mem/shn_mem_wr.sv
 rtl/mem/shn_wbb.sv
 rtl/mem/shn_mem.sv
+rtl/csr/shn_err_collect.sv
+rtl/csr/shn_status.sv
 rtl/csr/shn_csr.sv
 rtl/shn_top.sv

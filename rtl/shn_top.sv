@@ -129,16 +129,25 @@ module shn_top
   shn_io_if      io_bus ();
 
   cfg_t    cfg;
-
-  // Flush, scrub and the poisoned-way clear are not built, so nothing takes these commands
-  /* verilator lint_off UNUSEDSIGNAL */
   maint_t  maint;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // The units do not report occupancy yet, so the status registers read zero
   status_t status;
-  assign status = '0;
+
+  // Unit status and occupancy
+  sf_status_t                                sf_status;
+  logic       [          TRK_W:0]            trk_free;
+  logic       [NUM_PARTS-1:0][      TRK_W:0] trk_held;
+  logic       [NUM_PARTS-1:0][FMP_INDEX_W:0] pool_held;
+
   err_event_t [NUM_ERR_SOURCES-1:0] errors;
+  err_hits_t  [NUM_ERR_SOURCES-1:0] error_hits;
+  err_event_t                       sf_err_context;
+
+  // Only the agent and address fields of the inbound flits name an error
+  /* verilator lint_off UNUSEDSIGNAL */
+  req_flit_t                        req_flit_struct;
+  rsp_in_flit_t                     rsp_in_flit_struct;
+  dat_in_flit_t                     dat_in_flit_struct;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic [5:0] rx_err_events;
   logic [5:0] trk_err_events;
@@ -162,6 +171,9 @@ module shn_top
   assign rsp_out_flit = rsp_out_flit_struct;
   assign dat_out_flit = dat_out_flit_struct;
   assign snp_flit = snp_flit_struct;
+  assign req_flit_struct = req_flit_t'(req_flit);
+  assign rsp_in_flit_struct = rsp_in_flit_t'(rsp_in_flit);
+  assign dat_in_flit_struct = dat_in_flit_t'(dat_in_flit);
 
   // Ingress
   shn_rx #(
@@ -215,7 +227,9 @@ module shn_top
     .dat_out_valid  (dat_out_valid),
     .dat_out_flit   (dat_out_flit_struct),
     .dat_out_crd_rtn(dat_out_crd_rtn),
-    .err_events     (trk_err_events)
+    .err_events     (trk_err_events),
+    .occupancy      (trk_held),
+    .free_count     (trk_free)
   );
 
   // Retry and credit grant
@@ -240,8 +254,11 @@ module shn_top
     .snpjob    (snpjob_bus),
     .vic       (vic_bus),
     .mrd       (mrd_bus),
-    .fmp       (fmp_bus),
-    .err_events(sf_err_events)
+    .fmp        (fmp_bus),
+    .err_events (sf_err_events),
+    .err_context(sf_err_context),
+    .maint      (maint),
+    .status     (sf_status)
   );
 
   // Full-map pool
@@ -252,7 +269,8 @@ module shn_top
     .rst_n     (rst_n),
     .cfg       (cfg),
     .fmp       (fmp_bus),
-    .err_events(fmp_err_events)
+    .err_events(fmp_err_events),
+    .held      (pool_held)
   );
 
   // Snoops and victims
@@ -362,72 +380,47 @@ module shn_top
     .err_events (mem_err_events)
   );
 
-  // Map unit events to error codes
-  shn_err_pick #(
-    .EVENTS(6),
-    .CODES ({4'd14, 4'd10, 4'd13, 4'd11, 4'd11, 4'd10})
-  ) u_rx_errors (
-    .events   (rx_err_events),
-    .event_out(errors[0])
+  // Collect the error events
+  // The error victim that follows a lost state word is not counted twice, the pool has no code
+  // for a corrected vector, and a data buffer error on W data is reported by the data buffer.
+  shn_err_collect u_errors (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .rx_events          (rx_err_events),
+    .trk_events         (trk_err_events | {2'b00, io_err_events[0] || amo_err_events[0], 3'b000}),
+    .rty_events         (rty_err_events),
+    .sf_events          (sf_err_events[3:0]),
+    .fmp_events         (fmp_err_events[1]),
+    .snp_events         (snp_err_events),
+    .dbuf_events        (dbuf_err_events),
+    .mem_events         ({mem_err_events[3], mem_err_events[1:0]}),
+    .port_request_agent (req_flit_struct.src),
+    .port_request_line  (req_flit_struct.addr[PA_W-1:LINE_OFFSET_W]),
+    .port_response_agent(rsp_in_flit_struct.src),
+    .port_beat_agent    (dat_in_flit_struct.src),
+    .request_agent      (req_bus.flit.src),
+    .request_line       (req_bus.flit.addr[PA_W-1:LINE_OFFSET_W]),
+    .response_agent     (rspin_bus.flit.src),
+    .beat_agent         (datin_bus.flit.src),
+    .retry_agent        (rty_bus.retry_agent),
+    .sf_context         (sf_err_context),
+    .errors             (errors),
+    .hits               (error_hits)
   );
 
-  shn_err_pick #(
-    .EVENTS(6),
-    .CODES ({4'd11, 4'd13, 4'd14, 4'd13, 4'd11, 4'd12})
-  ) u_trk_errors (
-    .events   (trk_err_events | {2'b00, io_err_events[0] || amo_err_events[0], 3'b000}),
-    .event_out(errors[1])
-  );
-
-  shn_err_pick #(
-    .EVENTS(1),
-    .CODES (4'd11)
-  ) u_rty_errors (
-    .events   (rty_err_events),
-    .event_out(errors[2])
-  );
-
-  // The error victim that follows a lost state word is not counted twice
-  shn_err_pick #(
-    .EVENTS(4),
-    .CODES ({4'd4, 4'd3, 4'd2, 4'd1})
-  ) u_sf_errors (
-    .events   (sf_err_events[3:0]),
-    .event_out(errors[3])
-  );
-
-  // The pool has no code for a corrected vector
-  shn_err_pick #(
-    .EVENTS(1),
-    .CODES (4'd5)
-  ) u_fmp_errors (
-    .events   (fmp_err_events[1]),
-    .event_out(errors[4])
-  );
-
-  shn_err_pick #(
-    .EVENTS(5),
-    .CODES ({4'd9, 4'd8, 4'd13, 4'd14, 4'd13})
-  ) u_snp_errors (
-    .events   (snp_err_events),
-    .event_out(errors[5])
-  );
-
-  shn_err_pick #(
-    .EVENTS(3),
-    .CODES ({4'd6, 4'd6, 4'd15})
-  ) u_dbuf_errors (
-    .events   (dbuf_err_events),
-    .event_out(errors[6])
-  );
-
-  // A data buffer error on W data is already reported by the data buffer
-  shn_err_pick #(
-    .EVENTS(3),
-    .CODES ({4'd9, 4'd8, 4'd7})
-  ) u_mem_errors (
-    .events   ({mem_err_events[3], mem_err_events[1:0]}),
-    .event_out(errors[7])
+  // Gather status and occupancy
+  shn_status #(
+    .VICTIMS(VICTIMS)
+  ) u_status (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .vic_alloc(vic_bus.alloc),
+    .vic_done (vic_bus.done),
+    .trk_free (trk_free),
+    .trk_held (trk_held),
+    .pool_held(pool_held),
+    .sf       (sf_status),
+    .status   (status)
   );
 
   // Registers
@@ -448,7 +441,8 @@ module shn_top
     .cfg        (cfg),
     .maint      (maint),
     .status     (status),
-    .err        (errors)
+    .err        (errors),
+    .err_hits   (error_hits)
   );
 
 endmodule

@@ -30,7 +30,8 @@ module shn_csr
 
     // Status and error events from the units
     input status_t                          status,
-    input err_event_t [NUM_ERR_SOURCES-1:0] err
+    input err_event_t [NUM_ERR_SOURCES-1:0] err,
+    input err_hits_t  [NUM_ERR_SOURCES-1:0] err_hits
 );
 
   // Register offsets
@@ -63,11 +64,11 @@ module shn_csr
   localparam int unsigned OCC_STRIDE = 16;
 
   // Sizes
-  localparam int unsigned NUM_ERR_CLASSES = 7;
-  localparam int unsigned CLASS_W = $clog2(NUM_ERR_CLASSES);
   localparam int unsigned INDEX_W = 3;
   localparam int unsigned COUNT_W = 32;
-  localparam int unsigned HITS_W = $clog2(NUM_ERR_SOURCES + 1);
+  localparam int unsigned HITS_W = ERR_HITS_W + $clog2(NUM_ERR_SOURCES);
+  localparam int unsigned TOTAL_W = HITS_W + $clog2(NUM_ERR_CLASSES);
+  localparam int unsigned SOURCE_W = $clog2(NUM_ERR_SOURCES);
   localparam int unsigned IRQ_W = 8;
   localparam int unsigned TRK_MIN_W = TRK_W + 1;
   localparam int unsigned TRK_MIN_SUM_W = TRK_MIN_W + $clog2(NUM_PARTS);
@@ -94,7 +95,6 @@ module shn_csr
   localparam int unsigned CLASS_SF_SBE = 0;
   localparam int unsigned CLASS_SF_DBE = 1;
   localparam int unsigned CLASS_FMP_DBE = 2;
-  localparam int unsigned CLASS_DBUF_SBE = 3;
   localparam int unsigned CLASS_DBUF_DBE = 4;
   localparam int unsigned CLASS_AXI = 5;
   localparam int unsigned CLASS_PROTOCOL = 6;
@@ -121,9 +121,11 @@ module shn_csr
   } err_ctrl_word_t;
 
   typedef struct packed {
-    logic               valid;
-    logic [6:0]         unused;
-    logic [SET_W-1:0]   set;
+    logic                valid;
+    logic                overflow;
+    logic [2:0]          unused;
+    logic [SOURCE_W-1:0] source;
+    logic [SET_W-1:0]    set;
     logic [WAY_W-1:0]   way;
     logic [AGENT_W-1:0] agent;
     logic [3:0]         code;
@@ -184,6 +186,8 @@ module shn_csr
   logic           [           IRQ_W-1:0]              irq_status_q;
   logic           [           IRQ_W-1:0]              irq_enable_q;
   err_event_t                                         log_event_q;
+  logic           [        SOURCE_W-1:0]              log_source_q;
+  logic                                               log_overflow_q;
   logic           [ NUM_ERR_CLASSES-1:0][COUNT_W-1:0] count_q;
 
   // Access decode
@@ -209,39 +213,12 @@ module shn_csr
   logic           [ NUM_ERR_SOURCES-1:0]              event_valid;
   logic                                               first_valid;
   err_event_t                                         first_event;
+  logic           [        SOURCE_W-1:0]              first_source;
   logic           [ NUM_ERR_CLASSES-1:0][ HITS_W-1:0] class_hits;
+  logic           [         TOTAL_W-1:0]              event_total;
   logic           [           IRQ_W-1:0]              irq_set;
   logic                                               clear_log;
   logic                                               clear_counts;
-
-  // Map an error code to its count class
-  function automatic logic [CLASS_W-1:0] class_of(input logic [3:0] code);
-    case (code)
-      4'd1: return CLASS_W'(CLASS_SF_SBE);
-      4'd2, 4'd3, 4'd4: return CLASS_W'(CLASS_SF_DBE);
-      4'd5: return CLASS_W'(CLASS_FMP_DBE);
-      4'd6: return CLASS_W'(CLASS_DBUF_DBE);
-      4'd7, 4'd8, 4'd9: return CLASS_W'(CLASS_AXI);
-      4'd15: return CLASS_W'(CLASS_DBUF_SBE);
-      default: return CLASS_W'(CLASS_PROTOCOL);
-    endcase
-  endfunction
-
-  // Map an error code to its interrupt bit, none for a data buffer correction
-  function automatic logic [IRQ_W-1:0] irq_of(input logic [3:0] code);
-    logic [IRQ_W-1:0] bits;
-    bits = '0;
-    case (code)
-      4'd1: bits[IRQ_SF_SBE] = 1'b1;
-      4'd2, 4'd3, 4'd4: bits[IRQ_SF_DBE] = 1'b1;
-      4'd5: bits[IRQ_FMP_DBE] = 1'b1;
-      4'd6: bits[IRQ_DBUF_DBE] = 1'b1;
-      4'd7, 4'd8, 4'd9: bits[IRQ_AXI_ERR] = 1'b1;
-      4'd10, 4'd11, 4'd12, 4'd13, 4'd14: bits[IRQ_PROTOCOL] = 1'b1;
-      default: ;
-    endcase
-    return bits;
-  endfunction
 
   // Decode the address
   always_comb begin
@@ -324,6 +301,8 @@ module shn_csr
 
     log_info_word                 = '0;
     log_info_word.valid           = log_event_q.valid;
+    log_info_word.overflow        = log_overflow_q;
+    log_info_word.source          = log_source_q;
     log_info_word.set             = log_event_q.set;
     log_info_word.way             = log_event_q.way;
     log_info_word.agent           = log_event_q.agent;
@@ -479,27 +458,41 @@ module shn_csr
 
   // Pick the lowest source with an event
   always_comb begin
-    first_valid = 1'b0;
-    first_event = '0;
+    first_valid  = 1'b0;
+    first_event  = '0;
+    first_source = '0;
     for (int source = NUM_ERR_SOURCES - 1; source >= 0; source--) begin
       event_valid[source] = err[source].valid && (err[source].code != '0);
       if (event_valid[source]) begin
-        first_valid = 1'b1;
-        first_event = err[source];
+        first_valid  = 1'b1;
+        first_event  = err[source];
+        first_source = SOURCE_W'(source);
       end
     end
   end
 
-  // Count events by class and collect their interrupts
+  // Count every event of the cycle by class
   always_comb begin
-    class_hits = '0;
-    irq_set    = '0;
+    class_hits  = '0;
+    event_total = '0;
     for (int unsigned source = 0; source < NUM_ERR_SOURCES; source++) begin
-      if (event_valid[source]) begin
-        class_hits[class_of(err[source].code)] = class_hits[class_of(err[source].code)] + 1'b1;
-        irq_set = irq_set | irq_of(err[source].code);
+      for (int unsigned class_index = 0; class_index < NUM_ERR_CLASSES; class_index++) begin
+        class_hits[class_index] = class_hits[class_index]
+                                + HITS_W'(err_hits[source][class_index]);
+        event_total = event_total + TOTAL_W'(err_hits[source][class_index]);
       end
     end
+  end
+
+  // Collect the interrupts of the classes
+  always_comb begin
+    irq_set                        = '0;
+    irq_set[IRQ_SF_SBE]            = class_hits[CLASS_SF_SBE] != '0;
+    irq_set[IRQ_SF_DBE]            = class_hits[CLASS_SF_DBE] != '0;
+    irq_set[IRQ_FMP_DBE]           = class_hits[CLASS_FMP_DBE] != '0;
+    irq_set[IRQ_DBUF_DBE]          = class_hits[CLASS_DBUF_DBE] != '0;
+    irq_set[IRQ_AXI_ERR]           = class_hits[CLASS_AXI] != '0;
+    irq_set[IRQ_PROTOCOL]          = class_hits[CLASS_PROTOCOL] != '0;
     irq_set[IRQ_FLUSH_DONE]        = status.flush_done;
     irq_set[IRQ_POISON_CLEAR_DONE] = status.poison_clear_done;
   end
@@ -512,11 +505,25 @@ module shn_csr
   // Keep the first error
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      log_event_q <= '0;
+      log_event_q  <= '0;
+      log_source_q <= '0;
     end else if (first_valid && (!log_event_q.valid || clear_log)) begin
-      log_event_q <= first_event;
+      log_event_q  <= first_event;
+      log_source_q <= first_source;
     end else if (clear_log) begin
-      log_event_q <= '0;
+      log_event_q  <= '0;
+      log_source_q <= '0;
+    end
+  end
+
+  // Flag an error that the log could not keep
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      log_overflow_q <= 1'b0;
+    end else if (clear_log || !log_event_q.valid) begin
+      log_overflow_q <= event_total > TOTAL_W'(1);
+    end else if (event_total != '0) begin
+      log_overflow_q <= 1'b1;
     end
   end
 

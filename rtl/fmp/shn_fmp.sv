@@ -13,7 +13,10 @@ module shn_fmp
     input  cfg_t                            cfg,
     /* verilator lint_on UNUSEDSIGNAL */
            shn_fmp_if.fmp                   fmp,
-    output logic          [FMP_EVENT_W-1:0] err_events
+    output logic          [FMP_EVENT_W-1:0] err_events,
+
+    // Vectors held per partition
+    output logic [NUM_PARTS-1:0][FMP_INDEX_W:0] held
 );
 
   localparam int unsigned INDEX_W = $clog2(VECTORS);
@@ -190,6 +193,8 @@ module shn_fmp
       end
     end
   end
+
+  assign held = part_count;
 
   // Report errors
   always_ff @(posedge clk) begin

@@ -19,7 +19,12 @@ module shn_sf
            shn_vic_if.sf                     vic,
            shn_mrd_if.sf                     mrd,
            shn_fmp_if.sf                     fmp,
-    output logic            [SF_EVENT_W-1:0] err_events
+    output logic            [SF_EVENT_W-1:0] err_events,
+    output err_event_t                       err_context,
+
+    // Maintenance commands and status
+    input  maint_t                           maint,
+    output sf_status_t                       status
 );
 
   localparam int unsigned SET_BITS = $clog2(SETS);
@@ -62,6 +67,32 @@ module shn_sf
   logic                                          record_prev_valid;
   logic       [       SET_W-1:0]                 record_prev_set;
   logic       [       WAY_W-1:0]                 record_prev_way;
+
+  // Maintenance walker
+  logic                                          walk_valid;
+  maint_kind_e                                   walk_kind;
+  logic       [       SET_W-1:0]                 walk_set;
+  logic                                          walk_urgent;
+  logic                                          walk_again;
+  logic                                          look_ready_base;
+  logic                                          look_take;
+  logic                                          maint_take;
+  logic                                          hp3_corrected;
+  logic                                          hp4_corrected;
+  logic                                          pick_flush_valid;
+  logic       [       WAY_W-1:0]                 pick_flush_way;
+  logic                                          pick_flush_pending;
+  logic       [     SF_WAYS-1:0]                 pick_clear_mask;
+  logic                                          pick_poison_found;
+  logic                                          hp4_flush_valid;
+  logic                                          hp4_flush_pending;
+  logic       [     SF_WAYS-1:0]                 hp4_clear_mask;
+  logic                                          hp4_poison_found;
+  logic                                          hp3_maint;
+  logic                                          hp4_maint;
+  logic       [       WAY_W-1:0]                 pool_way;
+  logic                                          decode_error;
+  logic       [       WAY_W-1:0]                 decode_error_way;
 
   // HP1
   logic                                          init_active;
@@ -113,6 +144,7 @@ module shn_sf
   logic       [      PART_W-1:0]                 hit_part;
   sf_state_t                                     target_state;
   logic       [SF_TAG_MAX_W-1:0]                 target_tag;
+  logic       [      PART_W-1:0]                 target_part;
   sf_state_t                                     error_state;
   logic                                          error_state_lost;
   logic       [SF_TAG_MAX_W-1:0]                 error_tag;
@@ -172,12 +204,42 @@ module shn_sf
       .index (init_index)
   );
 
-  // Select the pipeline input
-  // Lookups are the only source; a maintenance source joins here behind the same ready.
-  assign look.ready = !init_active && fmp.ready && bank_full == '0;
-  assign hp1_valid = look.valid && look.ready;
+  // Maintenance walker
+  shn_sf_walk #(
+      .SETS(SETS)
+  ) u_walk (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush_start   (maint.flush_start),
+      .clear_start   (maint.poison_clear_start),
+      .scrub_enable  (maint.scrub_enable),
+      .scrub_interval(maint.scrub_interval),
+      .init_done     (!init_active && fmp.ready),
+      .op_valid    (walk_valid),
+      .op_kind     (walk_kind),
+      .op_set      (walk_set),
+      .op_urgent   (walk_urgent),
+      .op_take     (maint_take),
+      .result_valid(hp4_valid && hp4_maint),
+      .result_again(walk_again),
+      .flush_busy  (status.flush_busy),
+      .flush_done  (status.flush_done),
+      .scrub_busy  (status.scrub_busy),
+      .clear_busy  (status.poison_clear_busy),
+      .clear_done  (status.poison_clear_done)
+  );
 
-  assign hp1_set = SET_W'(SET_BITS'(look.look.line) ^ SET_BITS'(look.look.line >> SET_BITS));
+  // Select the pipeline input
+  // A maintenance operation takes a slot that no lookup uses, and after a long wait the
+  // walker holds lookups back for one cycle.
+  assign look_ready_base = !init_active && fmp.ready && bank_full == '0;
+  assign look.ready = look_ready_base && !walk_urgent;
+  assign look_take = look.valid && look.ready;
+  assign maint_take = walk_valid && look_ready_base && !look_take;
+  assign hp1_valid = look_take || maint_take;
+
+  assign hp1_set = maint_take ? walk_set
+                 : SET_W'(SET_BITS'(look.look.line) ^ SET_BITS'(look.look.line >> SET_BITS));
   assign hp1_tag = SF_TAG_MAX_W'(look.look.line >> SET_BITS);
 
   always_comb begin
@@ -187,6 +249,11 @@ module shn_sf
     hp1.tag       = hp1_tag;
     hp1.ahead     = mark_hp1;
     hp1.ahead_vic = vic.next_vic;
+    if (maint_take) begin
+      hp1.maint = walk_kind;
+      hp1.look  = '0;
+      hp1.ahead = 1'b0;
+    end
   end
 
   // Banks
@@ -236,7 +303,8 @@ module shn_sf
       .corrected   (decode_corrected),
       .state_lost  (decode_state_lost),
       .tag_rebuilt (decode_tag_rebuilt),
-      .tag_poisoned(decode_tag_poisoned)
+      .tag_poisoned(decode_tag_poisoned),
+      .error_way   (decode_error_way)
   );
 
   // Take the newest copy of the row
@@ -254,7 +322,7 @@ module shn_sf
   end
 
   // Issue the speculative read
-  assign mrd.issue      = hp2_valid && speculates(hp2.look.opcode);
+  assign mrd.issue      = hp2_valid && hp2.maint == MAINT_NONE && speculates(hp2.look.opcode);
   assign mrd.issue_trk  = hp2.look.trk;
   assign mrd.issue_line = hp2.look.line;
 
@@ -275,6 +343,7 @@ module shn_sf
     hp3.ahead    <= hp2.ahead || mark_hp2;
     hp3_row_reg  <= hp2_row;
     hp3_trk_busy <= busy.busy;
+    hp3_corrected <= !hp2_bypass && decode_corrected;
     if (!hp2.ahead) begin
       hp3.ahead_vic <= vic.next_vic;
     end
@@ -297,15 +366,18 @@ module shn_sf
     end
   end
 
+  assign hp3_maint = hp3.maint != MAINT_NONE;
+
   shn_sf_match u_match (
       .row         (hp3_fast_row),
+      .lookup      (!hp3_maint),
       .tag         (hp3.tag),
       .opcode      (hp3.look.opcode),
       .way_mask    (cfg.way_mask[hp3.look.part]),
       .busy_in     (record_busy),
-      .hp1_same_set(hp1_valid && hp1_set == hp3.set),
+      .hp1_same_set(look_take && hp1_set == hp3.set),
       .hp1_tag     (hp1_tag),
-      .hp2_same_set(hp2_valid && hp2.set == hp3.set),
+      .hp2_same_set(hp2_valid && hp2.maint == MAINT_NONE && hp2.set == hp3.set),
       .hp2_tag     (hp2.tag),
       .hit         (match_hit),
       .hit_way     (match_hit_way),
@@ -322,12 +394,30 @@ module shn_sf
       .busy        (match_busy)
   );
 
-  // Read the pool vector of the hit way or the victim
-  assign pool_mode = hp3_fast_row.way[match_target_way].state.mode;
-  assign pool_index = hp3_fast_row.way[match_target_way].state.payload[FMP_INDEX_W-1:0];
-  assign pool_state_lost = hp3_fast_row.way[match_target_way].state_lost;
-  assign fmp.read = hp3_valid && match_target_valid && !pool_state_lost && pool_mode == MODE_MAP
-                 && (match_hit || match_evicts);
+  // Choose the way of a maintenance operation
+  shn_sf_maint_pick #(
+      .SETS(SETS)
+  ) u_pick (
+      .row          (hp3_fast_row),
+      .set          (hp3.set),
+      .busy         (match_busy),
+      .base         (maint.flush_base),
+      .limit        (maint.flush_limit),
+      .flush_valid  (pick_flush_valid),
+      .flush_way    (pick_flush_way),
+      .flush_pending(pick_flush_pending),
+      .clear_mask   (pick_clear_mask),
+      .poison_found (pick_poison_found)
+  );
+
+  // Read the pool vector of the hit way, the victim or the flushed way
+  assign pool_way = hp3_maint ? pick_flush_way : match_target_way;
+  assign pool_mode = hp3_fast_row.way[pool_way].state.mode;
+  assign pool_index = hp3_fast_row.way[pool_way].state.payload[FMP_INDEX_W-1:0];
+  assign pool_state_lost = hp3_fast_row.way[pool_way].state_lost;
+  assign fmp.read = hp3_valid && !pool_state_lost && pool_mode == MODE_MAP
+                 && (hp3_maint ? hp3.maint == MAINT_FLUSH && pick_flush_valid
+                               : match_target_valid && (match_hit || match_evicts));
   assign fmp.read_index = pool_index;
 
   // Advance HP3 to HP4
@@ -348,17 +438,22 @@ module shn_sf
     hp4_hit          <= match_hit;
     hp4_hit_way      <= match_hit_way;
     hp4_own_error    <= match_own_error;
-    hp4_any_poison   <= match_any_poison;
+    hp4_any_poison   <= match_any_poison && !hp3_maint;
     hp4_error_valid  <= match_error_valid;
     hp4_error_way    <= match_error_way;
     hp4_need_alloc   <= match_need_alloc;
     hp4_no_candidate <= match_no_candidate;
     hp4_evicts       <= match_evicts;
     hp4_target_valid <= match_target_valid;
-    hp4_target_way   <= match_target_way;
+    hp4_target_way   <= pool_way;
     hp4_touched_plru <= match_touched_plru;
     hp4_pool_read    <= fmp.read;
     hp4_busy         <= match_busy;
+    hp4_corrected    <= hp3_corrected;
+    hp4_flush_valid  <= hp3.maint == MAINT_FLUSH && pick_flush_valid;
+    hp4_flush_pending <= pick_flush_pending;
+    hp4_clear_mask   <= pick_clear_mask;
+    hp4_poison_found <= pick_poison_found;
     record_prev_set  <= hp4.set;
     record_prev_way  <= hp4_target_way;
     if (!hp3.ahead) begin
@@ -367,6 +462,8 @@ module shn_sf
   end
 
   // Select the entries HP4 works on
+  assign hp4_maint        = hp4.maint != MAINT_NONE;
+  assign target_part      = hp4_row.way[hp4_target_way].tag_word.part;
   assign hit_state        = hp4_row.way[hp4_hit_way].state;
   assign hit_state_lost   = hp4_row.way[hp4_hit_way].state_lost;
   assign hit_part         = hp4_row.way[hp4_hit_way].tag_word.part;
@@ -451,6 +548,8 @@ module shn_sf
     victim.owner     = target_state.owner;
     victim.broadcast = target_broadcast;
 
+    walk_again       = 1'b0;
+
     if (hp4.ahead) begin
       replay_cause = RPL_VICTIM_AHEAD;
       replay_vic   = hp4.ahead_vic;
@@ -487,6 +586,7 @@ module shn_sf
       victim.holders   = '0;
       victim.owner     = error_state_lost ? '0 : error_state.owner;
       victim.broadcast = 1'b1;
+      walk_again       = 1'b1;
       if (vic.avail[error_part]) begin
         victim_alloc                 = 1'b1;
         error_victim                 = 1'b1;
@@ -496,6 +596,36 @@ module shn_sf
         release_index                = error_state.payload[FMP_INDEX_W-1:0];
         release_part                 = error_state.part;
       end
+    end else if (hp4_maint) begin
+      case (hp4.maint)
+
+        // Evict one idle in-range way through the victim buffer
+        MAINT_FLUSH: begin
+          walk_again = hp4_flush_valid || hp4_flush_pending;
+          victim.part = target_part;
+          if (hp4_flush_valid && vic.avail[target_part]) begin
+            victim_alloc                  = 1'b1;
+            write_row                     = 1'b1;
+            early_row.way[hp4_target_way] = '0;
+            release_valid                 = target_state.mode == MODE_MAP;
+          end
+        end
+
+        // Return idle poisoned ways to invalid
+        MAINT_CLEAR: begin
+          write_row = hp4_clear_mask != '0;
+          for (int unsigned way = 0; way < SF_WAYS; way++) begin
+            if (hp4_clear_mask[way]) begin
+              early_row.way[way] = '0;
+            end
+          end
+        end
+
+        // Write back a corrected row or a newly poisoned way
+        default: begin
+          write_row = hp4_corrected || hp4_poison_found;
+        end
+      endcase
     end else if (hp4_need_alloc && hp4_no_candidate) begin
       replay_cause = RPL_ALL_BUSY;
     end else if (hp4_need_alloc && hp4_evicts && !vic.avail[hp4.look.part]) begin
@@ -531,18 +661,24 @@ module shn_sf
     end
 
     // Replay lookups of the victim's line behind it
-    mark_hp1 = victim_alloc && hp4_valid && hp1_valid && look.look.line == victim.line;
-    mark_hp2 = victim_alloc && hp4_valid && hp2_valid && hp2.look.line == victim.line;
-    mark_hp3 = victim_alloc && hp4_valid && hp3_valid && hp3.look.line == victim.line;
+    mark_hp1 = victim_alloc && hp4_valid && look_take && look.look.line == victim.line;
+    mark_hp2 = victim_alloc && hp4_valid && hp2_valid && hp2.maint == MAINT_NONE
+            && hp2.look.line == victim.line;
+    mark_hp3 = victim_alloc && hp4_valid && hp3_valid && !hp3_maint
+            && hp3.look.line == victim.line;
     victim.behind_lookup = victim_own || mark_hp1 || mark_hp2 || mark_hp3;
   end
 
   // Add the new state word
   // The state waits for the pool vector; everything HP3 compares is in the early row.
+  // A written poisoned way is no longer new.
   always_comb begin
     new_row = early_row;
     if (proceed && hp4_target_valid && decide_entry_valid) begin
       new_row.way[hp4_target_way].state = decide_entry_state;
+    end
+    for (int unsigned way = 0; way < SF_WAYS; way++) begin
+      new_row.way[way].poison_new = 1'b0;
     end
   end
 
@@ -551,7 +687,7 @@ module shn_sf
 
   // Send the action
   always_comb begin
-    act.valid            = hp4_valid;
+    act.valid            = hp4_valid && !hp4_maint;
     act.act              = '0;
     act.act.trk          = hp4.look.trk;
     act.act.kind         = replay ? ACT_REPLAY : decide_kind;
@@ -598,6 +734,38 @@ module shn_sf
   assign fmp.release_valid = hp4_valid && release_valid;
   assign fmp.release_index = release_index;
   assign fmp.release_part  = release_part;
+
+  // Count entries and poisoned ways
+  shn_sf_count u_count (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .write       (hp4_valid && write_row),
+      .old_row     (hp4_row),
+      .new_row     (new_row),
+      .occupancy   (status.occupancy),
+      .poison_count(status.poison_count)
+  );
+
+  assign status.init_done = !init_active && fmp.ready;
+
+  // Name the set, way and line of a row error
+  assign decode_error = hp2_valid && !hp2_bypass
+                     && (decode_corrected || decode_state_lost || decode_tag_rebuilt
+                         || decode_tag_poisoned);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_context <= '0;
+    end else if (decode_error) begin
+      err_context     <= '0;
+      err_context.set <= hp2.set;
+      err_context.way <= decode_error_way;
+      if (!hp2_decoded.way[decode_error_way].poison_new) begin
+        err_context.line <= line_of(hp2_decoded.way[decode_error_way].tag_word.tag, hp2.set,
+                                    SET_BITS);
+      end
+    end
+  end
 
   // Report errors
   always_ff @(posedge clk) begin

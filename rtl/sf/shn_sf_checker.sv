@@ -28,7 +28,10 @@ module shn_sf_checker
     input logic                hp3_valid,
     input logic [  LINE_W-1:0] hp3_line,
     input logic                hp3_ahead,
-    input logic                hp4_ahead
+    input logic                hp4_ahead,
+    input logic                hp4_flush,
+    input logic                maint_take,
+    input logic                maint_result
 );
 
   // One action per lookup, three cycles after acceptance
@@ -48,6 +51,14 @@ module shn_sf_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     hp4_valid && error_victim && !victim_own |-> !busy_ways[error_way]);
 
+  // Maintenance takes only idle ways and keeps one operation in flight
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hp4_valid && hp4_flush && victim_alloc && !error_victim |-> !busy_ways[target_way]);
+  assert property (@(posedge clk) disable iff (!rst_n) maint_take |-> !accepted);
+  assert property (@(posedge clk) disable iff (!rst_n) maint_take |-> ##3 maint_result);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    maint_take |=> !maint_take [* 3]);
+
   // Younger lookups of a victim's line are replayed behind it
   assert property (@(posedge clk) disable iff (!rst_n)
     vic_alloc && accepted && look_line == victim_line |=> hp2_ahead);
@@ -61,7 +72,7 @@ endmodule
 bind shn_sf shn_sf_checker u_checker (
     .clk          (clk),
     .rst_n        (rst_n),
-    .accepted     (hp1_valid),
+    .accepted     (look_take),
     .look_trk     (look.look.trk),
     .look_line    (look.look.line),
     .act_valid    (act.valid),
@@ -84,5 +95,8 @@ bind shn_sf shn_sf_checker u_checker (
     .hp3_valid    (hp3_valid),
     .hp3_line     (hp3.look.line),
     .hp3_ahead    (hp3.ahead),
-    .hp4_ahead    (hp4.ahead)
+    .hp4_ahead    (hp4.ahead),
+    .hp4_flush    (hp4.maint == shn_sf_pkg::MAINT_FLUSH),
+    .maint_take   (maint_take),
+    .maint_result (hp4_valid && hp4_maint)
 );

@@ -5,6 +5,7 @@ module shn_sf_match
   import shn_sf_pkg::*;
 (
     input sf_row_t                    row,
+    input logic                       lookup,
     input logic    [SF_TAG_MAX_W-1:0] tag,
     input req_op_e                    opcode,
     input logic    [     SF_WAYS-1:0] way_mask,
@@ -50,7 +51,7 @@ module shn_sf_match
       poison[way] = valid[way] && !row.way[way].state_lost
                  && row.way[way].state.mode == MODE_POISON;
       lost[way] = valid[way] && !poison[way] && (row.way[way].tag_lost || row.way[way].state_lost);
-      match[way] = valid[way] && !poison[way] && row.way[way].tag_word.tag == tag;
+      match[way] = lookup && valid[way] && !poison[way] && row.way[way].tag_word.tag == tag;
       busy[way] = busy_in[way]
                || (valid[way] && hp1_same_set && row.way[way].tag_word.tag == hp1_tag)
                || (valid[way] && hp2_same_set && row.way[way].tag_word.tag == hp2_tag);

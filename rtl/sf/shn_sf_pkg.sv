@@ -16,7 +16,9 @@ package shn_sf_pkg;
   } sf_tag_word_t;
 
   // Way in data form with the lost-word flags
+  // A poisoned way found by this read and not yet written back carries poison_new.
   typedef struct packed {
+    logic         poison_new;
     logic         state_lost;
     logic         tag_lost;
     sf_state_t    state;
@@ -29,8 +31,17 @@ package shn_sf_pkg;
     logic [PLRU_W-1:0]     plru;
   } sf_row_t;
 
+  // Maintenance operations of the walker
+  typedef enum logic [1:0] {
+    MAINT_NONE  = 2'd0,
+    MAINT_FLUSH = 2'd1,
+    MAINT_SCRUB = 2'd2,
+    MAINT_CLEAR = 2'd3
+  } maint_kind_e;
+
   // Lookup carried down the pipeline
   typedef struct packed {
+    maint_kind_e             maint;
     look_t                   look;
     logic [SET_W-1:0]        set;
     logic [SF_TAG_MAX_W-1:0] tag;

@@ -16,7 +16,8 @@ module shn_sf_row_dec
     output logic                     corrected,
     output logic                     state_lost,
     output logic                     tag_rebuilt,
-    output logic                     tag_poisoned
+    output logic                     tag_poisoned,
+    output logic    [     WAY_W-1:0] error_way
 );
 
   localparam int unsigned TAG_LINE_W = LINE_W - SET_BITS;
@@ -94,6 +95,7 @@ module shn_sf_row_dec
       tag_word.part           = tag_data[way][TAG_LINE_W+:PART_W];
       tag_word.tag            = SF_TAG_MAX_W'(tag_data[way][TAG_LINE_W-1:0]);
       state                   = sf_state_t'(state_data[way]);
+      row.way[way].poison_new = 1'b0;
       row.way[way].tag_lost   = 1'b0;
       row.way[way].state_lost = state_double[way];
 
@@ -114,6 +116,7 @@ module shn_sf_row_dec
         state.mode              = MODE_POISON;
         state.part              = tag_word.part;
         row.way[way].state_lost = 1'b0;
+        row.way[way].poison_new = 1'b1;
       end
 
       // Clean an invalid way
@@ -124,6 +127,16 @@ module shn_sf_row_dec
 
       row.way[way].tag_word = tag_word;
       row.way[way].state    = state;
+    end
+  end
+
+  // Name the lowest way with an error
+  always_comb begin
+    error_way = '0;
+    for (int way = SF_WAYS - 1; way >= 0; way--) begin
+      if (tag_single[way] || tag_double[way] || state_single[way] || state_double[way]) begin
+        error_way = WAY_W'(way);
+      end
     end
   end
 

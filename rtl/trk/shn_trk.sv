@@ -51,7 +51,11 @@ module shn_trk
     output dat_out_flit_t dat_out_flit,
     input  logic          dat_out_crd_rtn,
 
-    output logic [ERR_W-1:0] err_events
+    output logic [ERR_W-1:0] err_events,
+
+    // Occupancy for the registers
+    output logic [NUM_PARTS-1:0][TRK_W:0] occupancy,
+    output logic [          TRK_W:0]      free_count
 );
 
   // Event bits
@@ -194,6 +198,20 @@ module shn_trk
       .release_valid(end_valid),
       .release_agent(trk_agent[end_trk]),
       .primed       (primed)
+  );
+
+  // Count trackers held per partition
+  shn_trk_occ #(
+      .TRACKERS(TRACKERS)
+  ) u_occ (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .admit_valid(admitted),
+      .admit_part (cfg.agent_part[req.flit.src]),
+      .end_valid  (end_valid),
+      .end_part   (trk_part[end_trk]),
+      .held       (occupancy),
+      .free_count (free_count)
   );
 
   // Take the lowest free tracker

@@ -78,6 +78,10 @@ module shn_csr_tb;
   maint_t                            maint;
   status_t                           status;
   err_event_t  [NUM_ERR_SOURCES-1:0] err;
+  err_hits_t   [NUM_ERR_SOURCES-1:0] err_hits;
+
+  // Further events of a source in the same cycle, by class
+  err_hits_t   [NUM_ERR_SOURCES-1:0] extra_hits;
 
   // Events driven in the access phase of the next transfer
   err_event_t  [NUM_ERR_SOURCES-1:0] access_err;
@@ -106,8 +110,33 @@ module shn_csr_tb;
       .cfg        (cfg),
       .maint      (maint),
       .status     (status),
-      .err        (err)
+      .err        (err),
+      .err_hits   (err_hits)
   );
+
+  // Count class of each code, from the error count table
+  function automatic int unsigned class_of_code(input logic [3:0] code);
+    case (code)
+      4'd1: return 0;
+      4'd2, 4'd3, 4'd4: return 1;
+      4'd5: return 2;
+      4'd15: return 3;
+      4'd6: return 4;
+      4'd7, 4'd8, 4'd9: return 5;
+      default: return 6;
+    endcase
+  endfunction
+
+  // Count the logged event of each source with the further ones
+  always_comb begin
+    err_hits = extra_hits;
+    for (int source = 0; source < NUM_ERR_SOURCES; source++) begin
+      if (err[source].valid) begin
+        err_hits[source][class_of_code(err[source].code)] =
+            err_hits[source][class_of_code(err[source].code)] + 1'b1;
+      end
+    end
+  end
 
   // Run the clock
   initial begin
@@ -249,8 +278,10 @@ module shn_csr_tb;
 
   // Expected ERR_LOG_INFO word, from the field table
   function automatic logic [31:0] info_word(input logic [3:0] code, input logic [4:0] agent,
-                                            input logic [10:0] set, input logic [3:0] way);
-    return 32'h8000_0000 | (32'(set) << 13) | (32'(way) << 9) | (32'(agent) << 4) | 32'(code);
+                                            input logic [10:0] set, input logic [3:0] way,
+                                            input logic [2:0] source, input logic overflow);
+    return 32'h8000_0000 | (32'(overflow) << 30) | (32'(source) << 24) | (32'(set) << 13)
+        | (32'(way) << 9) | (32'(agent) << 4) | 32'(code);
   endfunction
 
   // Drive the reset status of the other units
@@ -585,7 +616,7 @@ module shn_csr_tb;
     events    = '0;
     events[3] = make_event(4'd11, 5'd17, 11'h5A5, 4'hC, 42'h2AB_CDEF_0123);
     pulse_events(events);
-    read_expect("ERR_LOG_INFO first", ERR_LOG_INFO, info_word(4'd11, 5'd17, 11'h5A5, 4'hC));
+    read_expect("ERR_LOG_INFO first", ERR_LOG_INFO, info_word(4'd11, 5'd17, 11'h5A5, 4'hC, 3'd3, 1'b0));
     read_expect("ERR_LOG_LINE_LO first", ERR_LOG_LINE_LO, 32'hCDEF_0123);
     read_expect("ERR_LOG_LINE_HI first", ERR_LOG_LINE_HI, 32'h0000_02AB);
     read_expect("IRQ_STATUS protocol", IRQ_STATUS, IRQ_PROTOCOL);
@@ -596,7 +627,8 @@ module shn_csr_tb;
     events    = '0;
     events[0] = make_event(4'd1, 5'd0, 11'h001, 4'h1, 42'h1);
     pulse_events(events);
-    read_expect("ERR_LOG_INFO kept", ERR_LOG_INFO, info_word(4'd11, 5'd17, 11'h5A5, 4'hC));
+    read_expect("ERR_LOG_INFO kept", ERR_LOG_INFO,
+                info_word(4'd11, 5'd17, 11'h5A5, 4'hC, 3'd3, 1'b1));
     read_expect("ERR_LOG_LINE_LO kept", ERR_LOG_LINE_LO, 32'hCDEF_0123);
     read_expect("ERR_COUNT0", ERR_COUNT0, 32'd1);
     read_expect("IRQ_STATUS two", IRQ_STATUS, IRQ_PROTOCOL | IRQ_SF_SBE);
@@ -615,7 +647,8 @@ module shn_csr_tb;
     events[2] = make_event(4'd7, 5'd3, 11'h000, 4'h0, 42'h155_5555_5555);
     events[5] = make_event(4'd14, 5'd19, 11'h0, 4'h0, 42'h0);
     pulse_events(events);
-    read_expect("ERR_LOG_INFO lowest source", ERR_LOG_INFO, info_word(4'd7, 5'd3, 11'h0, 4'h0));
+    read_expect("ERR_LOG_INFO lowest source", ERR_LOG_INFO,
+                info_word(4'd7, 5'd3, 11'h0, 4'h0, 3'd2, 1'b1));
     read_expect("ERR_LOG_LINE_LO lowest source", ERR_LOG_LINE_LO, 32'h5555_5555);
     read_expect("ERR_LOG_LINE_HI lowest source", ERR_LOG_LINE_HI, 32'h0000_0155);
     read_expect("ERR_COUNT1 one cycle", ERR_COUNT0 + 12'h04, 32'd1);
@@ -627,7 +660,8 @@ module shn_csr_tb;
     for (int n = 0; n < 7; n++) begin
       read_expect($sformatf("ERR_COUNT%0d cleared", n), ERR_COUNT0 + 12'(4 * n), 32'h0);
     end
-    read_expect("ERR_LOG_INFO after count clear", ERR_LOG_INFO, info_word(4'd7, 5'd3, 11'h0, 4'h0));
+    read_expect("ERR_LOG_INFO after count clear", ERR_LOG_INFO,
+                info_word(4'd7, 5'd3, 11'h0, 4'h0, 3'd2, 1'b1));
 
     // Count every code by class
     write_ok("ERR_CTRL clear both", ERR_CTRL, 32'h3);
@@ -642,7 +676,8 @@ module shn_csr_tb;
       read_expect($sformatf("ERR_COUNT%0d by class", n), ERR_COUNT0 + 12'(4 * n),
                   expected_counts[n]);
     end
-    read_expect("ERR_LOG_INFO code 1 first", ERR_LOG_INFO, info_word(4'd1, 5'd1, 11'd1, 4'd1));
+    read_expect("ERR_LOG_INFO code 1 first", ERR_LOG_INFO,
+                info_word(4'd1, 5'd1, 11'd1, 4'd1, 3'd1, 1'b1));
     read_expect("IRQ_STATUS every class", IRQ_STATUS, 32'h3F);
 
     // Count eight events of one class in one cycle
@@ -652,6 +687,37 @@ module shn_csr_tb;
     end
     pulse_events(events);
     read_expect("ERR_COUNT6 eight at once", ERR_COUNT0 + 12'h18, 32'd13);
+
+    // Count several events of one source in one cycle
+    @(negedge clk);
+    err[1]                   = make_event(4'd13, 5'd6, 11'h0, 4'h0, 42'h0);
+    extra_hits[1][6]         = 3'd2;
+    extra_hits[1][5]         = 3'd1;
+    @(negedge clk);
+    err                      = '0;
+    extra_hits               = '0;
+    read_expect("ERR_COUNT6 three of one source", ERR_COUNT0 + 12'h18, 32'd16);
+    read_expect("ERR_COUNT5 one more of that source", ERR_COUNT0 + 12'h14, 32'd4);
+
+    // Flag a single event into an empty log as no overflow
+    write_ok("ERR_CTRL clear log for overflow", ERR_CTRL, 32'h1);
+    events    = '0;
+    events[4] = make_event(4'd5, 5'd0, 11'h12, 4'h3, 42'h0);
+    pulse_events(events);
+    read_expect("ERR_LOG_INFO single event", ERR_LOG_INFO,
+                info_word(4'd5, 5'd0, 11'h12, 4'h3, 3'd4, 1'b0));
+
+    // Flag two events of one source into an empty log as an overflow
+    write_ok("ERR_CTRL clear log for two events", ERR_CTRL, 32'h1);
+    read_expect("ERR_LOG_INFO overflow cleared", ERR_LOG_INFO, 32'h0);
+    @(negedge clk);
+    err[6]        = make_event(4'd6, 5'd0, 11'h0, 4'h0, 42'h0);
+    extra_hits[6][4] = 3'd1;
+    @(negedge clk);
+    err        = '0;
+    extra_hits = '0;
+    read_expect("ERR_LOG_INFO two events of one source", ERR_LOG_INFO,
+                info_word(4'd6, 5'd0, 11'h0, 4'h0, 3'd6, 1'b1));
 
     // Raise no interrupt for a data buffer correction
     write_ok("IRQ_STATUS clear", IRQ_STATUS, 32'hFF);
@@ -724,7 +790,8 @@ module shn_csr_tb;
     access_err    = '0;
     access_err[1] = make_event(4'd8, 5'd2, 11'h3, 4'h4, 42'h5);
     write_ok("ERR_CTRL clear meeting an event", ERR_CTRL, 32'h3);
-    read_expect("ERR_LOG_INFO event at clear", ERR_LOG_INFO, info_word(4'd8, 5'd2, 11'h3, 4'h4));
+    read_expect("ERR_LOG_INFO event at clear", ERR_LOG_INFO,
+                info_word(4'd8, 5'd2, 11'h3, 4'h4, 3'd1, 1'b0));
     read_expect("ERR_LOG_LINE_LO event at clear", ERR_LOG_LINE_LO, 32'h5);
     read_expect("ERR_COUNT5 event at clear", ERR_COUNT0 + 12'h14, 32'd1);
     read_expect("ERR_COUNT6 cleared", ERR_COUNT0 + 12'h18, 32'd0);
@@ -839,6 +906,7 @@ module shn_csr_tb;
     poison_clear_pulses = 0;
     rst_n               = 1'b0;
     err                 = '0;
+    extra_hits          = '0;
     access_err          = '0;
     access_flush_done   = 1'b0;
     bus_idle();

@@ -13,6 +13,7 @@ module tb_fmp;
   int cycle;
 
   shn_fmp_if fmp ();
+  logic [NUM_PARTS-1:0][FMP_INDEX_W:0] held;
 
   shn_fmp #(
       .VECTORS(VECTORS)
@@ -21,7 +22,8 @@ module tb_fmp;
       .rst_n     (rst_n),
       .cfg       (cfg),
       .fmp       (fmp),
-      .err_events(events)
+      .err_events(events),
+      .held      (held)
   );
 
   initial clk = 1'b0;

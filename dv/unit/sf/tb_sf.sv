@@ -43,6 +43,14 @@ module tb_sf;
   shn_mrd_if mrd ();
   shn_fmp_if fmp ();
 
+  // Maintenance stays idle in this test
+  maint_t                                maint;
+  sf_status_t                            sf_status;
+  err_event_t                            sf_context;
+  logic       [NUM_PARTS-1:0][FMP_INDEX_W:0] pool_held;
+
+  assign maint = '0;
+
   shn_sf #(
       .SETS(SETS)
   ) dut (
@@ -55,8 +63,11 @@ module tb_sf;
       .snpjob    (snpjob),
       .vic       (vic),
       .mrd       (mrd),
-      .fmp       (fmp),
-      .err_events(sf_events)
+      .fmp        (fmp),
+      .err_events (sf_events),
+      .err_context(sf_context),
+      .maint      (maint),
+      .status     (sf_status)
   );
 
   shn_fmp #(
@@ -66,7 +77,8 @@ module tb_sf;
       .rst_n     (rst_n),
       .cfg       (cfg),
       .fmp       (fmp),
-      .err_events(fmp_events)
+      .err_events(fmp_events),
+      .held      (pool_held)
   );
 
   initial clk = 1'b0;

@@ -79,6 +79,8 @@ module shn_trk_tb;
   dat_out_flit_t       dat_out_flit;
   logic                dat_out_crd_rtn;
   logic          [5:0] err_events;
+  logic          [NUM_PARTS-1:0][TRK_W:0] trk_held;
+  logic          [TRK_W:0] trk_free;
   logic          [0:0] rty_err_events;
 
   shn_trk #(
@@ -108,7 +110,9 @@ module shn_trk_tb;
       .dat_out_valid  (dat_out_valid),
       .dat_out_flit   (dat_out_flit),
       .dat_out_crd_rtn(dat_out_crd_rtn),
-      .err_events     (err_events)
+      .err_events     (err_events),
+      .occupancy      (trk_held),
+      .free_count     (trk_free)
   );
 
   shn_rty u_rty (
