@@ -35,7 +35,10 @@ module shn_sf_checker
     input logic                resv_seen,
     input logic [   TRK_W-1:0] resv_trk,
     input logic [   SET_W-1:0] resv_set,
-    input logic [   WAY_W-1:0] resv_way
+    input logic [   WAY_W-1:0] resv_way,
+    input logic                hp4_flush,
+    input logic                maint_take,
+    input logic                maint_result
 );
 
   // One action per lookup, three cycles after acceptance
@@ -61,6 +64,14 @@ module shn_sf_checker
     hp4_valid && proceed && need_alloc && resv_seen && hp4_set == resv_set
         && target_way == resv_way |-> hp4_trk == resv_trk);
 
+  // Maintenance takes only idle ways and keeps one operation in flight
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hp4_valid && hp4_flush && victim_alloc && !error_victim |-> !busy_ways[target_way]);
+  assert property (@(posedge clk) disable iff (!rst_n) maint_take |-> !accepted);
+  assert property (@(posedge clk) disable iff (!rst_n) maint_take |-> ##3 maint_result);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    maint_take |=> !maint_take [* 3]);
+
   // Younger lookups of a victim's line are replayed behind it
   assert property (@(posedge clk) disable iff (!rst_n)
     vic_alloc && accepted && look_line == victim_line |=> hp2_ahead);
@@ -74,7 +85,7 @@ endmodule
 bind shn_sf shn_sf_checker u_checker (
     .clk          (clk),
     .rst_n        (rst_n),
-    .accepted     (hp1_valid),
+    .accepted     (look_take),
     .look_trk     (look.look.trk),
     .look_line    (look.look.line),
     .act_valid    (act.valid),
@@ -104,5 +115,8 @@ bind shn_sf shn_sf_checker u_checker (
     .resv_seen    (hp4_resv_seen && resv_valid),
     .resv_trk     (resv_trk),
     .resv_set     (resv_set),
-    .resv_way     (resv_way)
+    .resv_way     (resv_way),
+    .hp4_flush    (hp4.maint == shn_sf_pkg::MAINT_FLUSH),
+    .maint_take   (maint_take),
+    .maint_result (hp4_valid && hp4_maint)
 );
