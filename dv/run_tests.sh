@@ -47,6 +47,7 @@ tests=(
   "cc_upgrade_lost 69"
   "cc_pool_exhaust 70"
   "cc_partial_dirty 71"
+  "perf_stream_share 72"
 )
 if [ $# -gt 0 ]; then
   selected=()

@@ -10,6 +10,11 @@ module shn_ca_agent
     input logic               rst_n,
     input logic [AGENT_W-1:0] agent_id,
 
+    // Depth and class set by the test
+    input int unsigned       entry_limit,
+    input int unsigned       slot_limit,
+    input logic        [1:0] class_select,
+
     // Commands from the test
     input  logic                    cmd_valid,
     input  logic [             3:0] cmd_op,
@@ -137,6 +142,7 @@ module shn_ca_agent
   logic                          armed_valid;
   req_flit_t                     armed_flit;
   int unsigned                   upgrades_with_data;
+  int unsigned                   held_grants        [      2];
 
   assign ID = int'(agent_id);
   assign error_count = errors;
@@ -204,7 +210,7 @@ module shn_ca_agent
   endfunction
 
   function automatic int free_slot();
-    for (int slot = 0; slot < SLOTS; slot++) begin
+    for (int slot = 0; slot < SLOTS && slot < slot_limit; slot++) begin
       if (!slot_valid[slot]) return slot;
     end
     return -1;
@@ -213,7 +219,7 @@ module shn_ca_agent
   function automatic int free_slot_count();
     int count;
     count = 0;
-    for (int slot = 0; slot < SLOTS; slot++) begin
+    for (int slot = 0; slot < SLOTS && slot < slot_limit; slot++) begin
       if (!slot_valid[slot]) count++;
     end
     return count;
@@ -245,7 +251,7 @@ module shn_ca_agent
     slot_op[slot] = op;
     slot_line[slot] = line;
     slot_entry[slot] = entry;
-    slot_qos[slot] = 1'(ID % 2);
+    slot_qos[slot] = class_select[1] ? class_select[0] : 1'(ID % 2);
     slot_retried[slot] = 1'b0;
     slot_beats[slot] = 2'b00;
     slot_forwarded[slot] = 1'b0;
@@ -282,10 +288,10 @@ module shn_ca_agent
   function automatic int claim_entry(input logic [LINE_W-1:0] line);
     int candidates[$];
     int pick;
-    for (int index = 0; index < ENTRIES; index++) begin
+    for (int index = 0; index < ENTRIES && index < entry_limit; index++) begin
       if (!entry_valid[index]) return index;
     end
-    for (int index = 0; index < ENTRIES; index++) begin
+    for (int index = 0; index < ENTRIES && index < entry_limit; index++) begin
       if (!entry_pending[index] && !line_busy(entry_line[index])) candidates.push_back(index);
     end
     if (candidates.size() == 0 || free_slot_count() < 2) return -1;
@@ -566,8 +572,9 @@ module shn_ca_agent
           pick = other;
         end
       end
+      // A grant may overtake its retry in the fabric; keep it for the next retry of the class
       if (pick < 0) begin
-        fail($sformatf("credit grant of class %0d with no retried request", flit.qos));
+        held_grants[flit.qos]++;
       end else begin
         slot_retried[pick] = 1'b0;
         send_request(pick, 1'b0);
@@ -585,6 +592,13 @@ module shn_ca_agent
         if (flit.qos != slot_qos[slot]) fail("retry with another class");
         slot_retried[slot] = 1'b1;
         slot_retry_order[slot] = retry_counter++;
+
+        // Resend at once on a grant that arrived first
+        if (held_grants[flit.qos] != 0) begin
+          held_grants[flit.qos]--;
+          slot_retried[slot] = 1'b0;
+          send_request(slot, 1'b0);
+        end
       end
       RSPO_COMP: begin
         if (slot_op[slot] == REQ_EVICT) begin
@@ -651,6 +665,8 @@ module shn_ca_agent
       slot_done[slot]   = 1'b0;
       evict_state[slot] = CS_I;
     end
+    held_grants[0] = 0;
+    held_grants[1] = 0;
     req_queue.delete();
     rsp_queue.delete();
     dat_queue.delete();

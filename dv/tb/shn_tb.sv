@@ -4,8 +4,9 @@ module shn_tb
   import shn_pkg::*;
 ;
 
-  localparam int unsigned CA_ENTRIES = 8;
-  localparam int unsigned AGENT_SLOTS = 12;
+  localparam int unsigned CA_ENTRIES = 16;
+  localparam int unsigned AGENT_SLOTS = 24;
+  localparam int unsigned IO_SLOTS = 12;
   localparam int unsigned CA_COPIES = CA_ENTRIES + AGENT_SLOTS;
   localparam int unsigned LINE_BITS = LINE_BYTES * 8;
 
@@ -163,8 +164,18 @@ module shn_tb
   // Agent IDs are variables so that the agent code is shared by every instance
   logic [NUM_AGENTS-1:0][AGENT_W-1:0] agent_ids;
 
+  // Caching-agent depth and class; most tests keep 8 lines and 12 requests
+  int unsigned ca_entry_limit[NUM_CA];
+  int unsigned ca_slot_limit[NUM_CA];
+  logic [NUM_CA-1:0][1:0] ca_class_select;
+
   initial begin
     for (int agent = 0; agent < NUM_AGENTS; agent++) agent_ids[agent] = AGENT_W'(agent);
+    for (int agent = 0; agent < NUM_CA; agent++) begin
+      ca_entry_limit[agent]  = 8;
+      ca_slot_limit[agent]   = 12;
+      ca_class_select[agent] = 2'b00;
+    end
   end
 
   // Clock
@@ -309,6 +320,9 @@ module shn_tb
         .clk             (clk),
         .rst_n           (rst_n),
         .agent_id        (agent_ids[ca]),
+        .entry_limit     (ca_entry_limit[ca]),
+        .slot_limit      (ca_slot_limit[ca]),
+        .class_select    (ca_class_select[ca]),
         .cmd_valid       (cmd_valid[ca]),
         .cmd_op          (cmd[ca].op),
         .cmd_addr        (cmd[ca].addr),
@@ -349,7 +363,7 @@ module shn_tb
   // I/O agents
   for (genvar io = 0; io < NUM_IO; io++) begin : g_io
     shn_io_agent #(
-        .SLOTS(AGENT_SLOTS)
+        .SLOTS(IO_SLOTS)
     ) u_agent (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -378,12 +392,14 @@ module shn_tb
         .dat_in_flit     (to_agent_dat_flit[NUM_CA+io]),
         .post_reset_valid(post_reset_valid[NUM_CA+io]),
         .post_reset_flit (post_reset_flit[NUM_CA+io]),
-        .slot_busy       (slot_busy[NUM_CA+io]),
-        .slot_sequence   (slot_sequence[NUM_CA+io]),
+        .slot_busy       (slot_busy[NUM_CA+io][IO_SLOTS-1:0]),
+        .slot_sequence   (slot_sequence[NUM_CA+io][IO_SLOTS-1:0]),
         .error_count     (agent_errors[NUM_CA+io])
     );
     assign agent_fwd_valid[NUM_CA+io] = 1'b0;
     assign agent_fwd_flit[NUM_CA+io]  = '0;
+    assign slot_busy[NUM_CA+io][AGENT_SLOTS-1:IO_SLOTS] = '0;
+    assign slot_sequence[NUM_CA+io][AGENT_SLOTS-1:IO_SLOTS] = '0;
   end
 
   // Memory
@@ -690,6 +706,7 @@ module shn_tb
   // Test sequences
   `include "shn_tests.svh"
   `include "shn_review_tests.svh"
+  `include "shn_fair_tests.svh"
 
   // Finish with a verdict
   task automatic finish_test(input string reason);

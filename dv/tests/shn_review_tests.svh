@@ -722,101 +722,6 @@ task automatic test_perf_fullmap_hits();
   review_finish(20000);
 endtask
 
-// Victim wait from retry to grant, then the share of each streaming agent
-task automatic test_perf_retry_fairness();
-  int unsigned fair_cycles;
-  int unsigned victim;
-  int unsigned victim_requests;
-  int unsigned p99;
-  int unsigned accepted_start[NUM_CA];
-  int unsigned total;
-  real worst_share;
-  if (!$value$plusargs("fair_cycles=%d", fair_cycles)) fair_cycles = 100000;
-  review_settle();
-  review_log_on = 1'b0;
-  victim = 1;
-
-  // Fifteen agents saturate memory reads
-  stream_stop = 1'b0;
-  for (int agent = 0; agent < NUM_CA; agent++) begin
-    if (agent == victim) continue;
-    for (int thread = 0; thread < 8; thread++) begin
-      fork
-        automatic int worker = agent;
-        automatic int lane = thread;
-        stream_worker(worker, lane, 1);
-      join_none
-    end
-  end
-
-  // The victim requests at a 5% rate
-  retry_waits[victim].delete();
-  victim_requests = 0;
-  repeat (2000) @(posedge clk);
-  for (int step = 0; step < fair_cycles / 4; step++) begin
-    @(posedge clk);
-    if ($urandom_range(99, 0) < 5 && $countones(slot_busy[victim]) <= AGENT_SLOTS - 4) begin
-      fork
-        automatic int unsigned count = victim_requests;
-        begin
-          logic [LINE_BITS-1:0] value;
-          logic [LINE_W-1:0] line;
-          line = LINE_W'({8'd2, 8'(victim), 22'(count)});
-          ca_read(victim, addr_of(line, 0), value);
-          ca_evict(victim, addr_of(line, 0));
-        end
-      join_none
-      victim_requests++;
-    end
-  end
-  stream_stop = 1'b1;
-  wait fork;
-  wait_idle(20000);
-  p99 = percentile(retry_waits[victim], 99);
-  $display("INFO perf_retry_fairness: victim sent %0d reads, %0d retried, %0d grants, %0d waits, worst %0d",
-           victim_requests, retry_count[victim], grant_count[victim], retry_waits[victim].size(), percentile(
-           retry_waits[victim], 100));
-  if (retry_waits[victim].size() < 10) test_error("the victim was retried too rarely to measure its wait");
-  report_figure("victim_retry_grant_p99_cycles", real'(p99), 256.0, 1'b0);
-
-  // All sixteen agents stream; count accepted requests in the window
-  stream_stop = 1'b0;
-  for (int agent = 0; agent < NUM_CA; agent++) begin
-    for (int thread = 0; thread < 8; thread++) begin
-      fork
-        automatic int worker = agent;
-        automatic int lane = thread;
-        stream_worker(worker, lane, 3);
-      join_none
-    end
-  end
-  repeat (2000) @(posedge clk);
-  for (int agent = 0; agent < NUM_CA; agent++) accepted_start[agent] = accepted_count[agent];
-  repeat (fair_cycles) @(posedge clk);
-  total = 0;
-  for (int agent = 0; agent < NUM_CA; agent++) begin
-    accepted_start[agent] = accepted_count[agent] - accepted_start[agent];
-    total += accepted_start[agent];
-  end
-  stream_stop = 1'b1;
-  wait fork;
-  worst_share = 0.0;
-  for (int agent = 0; agent < NUM_CA; agent++) begin
-    real share;
-    real deviation;
-    share = total == 0 ? 0.0 : real'(accepted_start[agent]) / real'(total);
-    deviation = (share - 1.0 / NUM_CA) * NUM_CA;
-    if (deviation < 0.0) deviation = -deviation;
-    if (deviation > worst_share) worst_share = deviation;
-    $display("INFO perf_retry_fairness: ca%0d accepted %0d of %0d (share %0.4f), %0d retries", agent,
-             accepted_start[agent], total, share, retry_count[agent]);
-  end
-  if (total < fair_cycles / 8) test_error($sformatf("only %0d requests accepted in the window", total));
-  report_figure("stream_share_max_deviation", worst_share, 0.10, 1'b0);
-  review_log_on = 1'b1;
-  review_finish(20000);
-endtask
-
 // An agent of an idle partition is admitted while another partition holds most trackers
 task automatic test_dir_admit_first_tracker();
   logic [APB_DATA_W-1:0] occupancy;
@@ -1245,101 +1150,6 @@ endtask
 // ---------------------------------------------------------------------------
 // Use cases
 
-// Partition B streams over the sets that hold partition A's lines
-task automatic test_uc_isolation();
-  logic [LINE_BITS-1:0] data;
-  logic [APB_DATA_W-1:0] occupancy;
-  logic [LINE_W-1:0] held[$];
-  int unsigned minimum;
-  int unsigned samples;
-  int unsigned below;
-  int unsigned lowest;
-  int unsigned total_fills;
-  longint unsigned started;
-  int unsigned sets;
-  int a_waiting;
-  minimum = 24;
-  sets = 4;
-  review_settle();
-
-  // A is CAs 0 to 7 on ways 0 to 7, B is CAs 8 to 15 on ways 8 to 15
-  for (int agent = 8; agent < NUM_CA; agent++) set_partition(agent, 1);
-  reg_write(REG_WAY_MASK0, 32'h00FF);
-  reg_write(REG_WAY_MASK0 + 12'h4, 32'hFF00);
-  reg_write(REG_TRK_MIN0, minimum);
-
-  // A holds six lines in each shared set
-  for (int set = 0; set < sets; set++) begin
-    for (int index = 0; index < 6; index++) begin
-      logic [LINE_W-1:0] line;
-      line = line_in_set(1900 + set, index);
-      ca_read((set * 6 + index) % 8, addr_of(line, 0), data);
-      held.push_back(line);
-    end
-  end
-  clear_review_logs();
-
-  // A also streams memory reads outside those sets, so it always has requests waiting
-  stream_avoid_first = 1900;
-  stream_avoid_sets = sets;
-  stream_stop = 1'b0;
-  for (int agent = 0; agent < 8; agent++) begin
-    for (int thread = 0; thread < 4; thread++) begin
-      fork
-        automatic int worker = agent;
-        automatic int lane = thread;
-        stream_worker(worker, lane, 6);
-      join_none
-    end
-  end
-
-  // B streams four times its way capacity in those sets
-  for (int agent = 8; agent < NUM_CA; agent++) set_fills[agent] = 0;
-  started = cycle;
-  for (int agent = 8; agent < NUM_CA; agent++) begin
-    fork
-      automatic int worker = agent;
-      stream_set_worker(worker, 1900, sets, 8 * 8, 8 + (worker - 8) * 8);
-    join_none
-  end
-
-  // Sample A's trackers whenever A has retried requests waiting
-  samples = 0;
-  below = 0;
-  lowest = NUM_TRK;
-  total_fills = 0;
-  while ((total_fills < 4 * 8 * sets || cycle < started + 20000) && cycle < watchdog_cycles - 50000) begin
-    reg_read(REG_OCC_TRK0, occupancy);
-    a_waiting = 0;
-    for (int agent = 0; agent < 8; agent++) a_waiting += retried_waiting[agent];
-    if (a_waiting > 0) begin
-      samples++;
-      if (occupancy[7:0] < minimum) below++;
-      if (occupancy[7:0] < lowest) lowest = occupancy[7:0];
-    end
-    total_fills = 0;
-    for (int agent = 8; agent < NUM_CA; agent++) total_fills += set_fills[agent];
-  end
-  stream_stop = 1'b1;
-  wait fork;
-  $display("INFO uc_isolation: B filled %0d lines into %0d ways of %0d sets, %0d samples with A waiting",
-           total_fills, 8 * sets, sets, samples);
-  if (total_fills < 4 * 8 * sets) test_error("B did not stream four times its way capacity");
-
-  // No back-invalidation touched A's lines, and A still holds them
-  foreach (held[index]) begin
-    if (count_victim_snoops(held[index], -1) != 0)
-      test_error($sformatf("A's line %h was back-invalidated", held[index]));
-    if (ca_state((index) % 8, held[index]) == 3'd0) test_error($sformatf("A lost line %h", held[index]));
-  end
-  if (samples == 0) test_error("A never waited for a tracker, so its minimum was not exercised");
-  if (below != 0)
-    test_error($sformatf(
-               "A held %0d trackers in %0d of %0d samples, below its minimum %0d", lowest, below, samples, minimum));
-  report_figure("isolation_a_lowest_trackers_while_waiting", real'(samples == 0 ? 0 : lowest), real'(minimum), 1'b1);
-  review_finish(20000);
-endtask
-
 // Twenty workers increment one counter by compare-and-swap
 task automatic test_uc_cas_counter();
   logic [LINE_W-1:0] line;
@@ -1664,11 +1474,6 @@ task automatic run_perf_fullmap_hits();
   test_perf_fullmap_hits();
 endtask
 
-task automatic run_perf_retry_fairness();
-  watchdog_cycles = 600000;
-  test_perf_retry_fairness();
-endtask
-
 task automatic run_dir_admit_first_tracker();
   watchdog_cycles = 200000;
   test_dir_admit_first_tracker();
@@ -1707,11 +1512,6 @@ endtask
 task automatic run_dir_amo_chain_latency();
   watchdog_cycles = 100000;
   test_dir_amo_chain_latency();
-endtask
-
-task automatic run_uc_isolation();
-  watchdog_cycles = 400000;
-  test_uc_isolation();
 endtask
 
 task automatic run_uc_cas_counter();

@@ -354,33 +354,6 @@ task automatic test_dir_wb_race();
   wait_idle(5000);
 endtask
 
-// More outstanding requests than trackers, so some are retried
-task automatic test_retry_storm();
-  int unsigned retried_before;
-  settle();
-  retried_before = retries;
-  for (int round = 0; round < 3; round++) begin
-    for (int agent = 0; agent < NUM_CA; agent++) begin
-      for (int index = 0; index < 12; index++) begin
-        fork
-          automatic int reader = agent;
-          automatic int number = round * 1000 + agent * 16 + index;
-          begin
-            logic [LINE_BITS-1:0] value;
-            ca_read(reader, addr_of(line_in_set(900 + number % 512, 1 + number / 512), 0), value);
-          end
-        join_none
-      end
-    end
-    wait fork;
-    $display("INFO retry_storm: round %0d done at cycle %0d, %0d retries so far", round, cycle,
-             retries - retried_before);
-  end
-  if (retries == retried_before)
-    test_error("no request was retried, so the retry path was not run");
-  wait_idle(10000);
-endtask
-
 // Random traffic from the caching agents over a small colliding pool
 int unsigned random_done;
 int unsigned random_target;
@@ -776,10 +749,7 @@ task automatic run_test(input string name);
       watchdog_cycles = 100000;
       test_dir_wb_race();
     end
-    "retry_storm": begin
-      watchdog_cycles = 200000;
-      test_retry_storm();
-    end
+    "retry_storm": run_retry_storm();
     "rand_sharing": begin
       watchdog_cycles = 3000000;
       test_rand_sharing();
@@ -814,6 +784,7 @@ task automatic run_test(input string name);
     "rand_cfg_rewrite": run_rand_cfg_rewrite();
     "perf_fullmap_hits": run_perf_fullmap_hits();
     "perf_retry_fairness": run_perf_retry_fairness();
+    "perf_stream_share": run_perf_stream_share();
     "dir_admit_first_tracker": run_dir_admit_first_tracker();
     "dir_stream_slow_snoop": run_dir_stream_slow_snoop();
     "dir_stream_cross_slice": run_dir_stream_cross_slice();
