@@ -276,6 +276,7 @@ module shn_ref_model
   int unsigned errors;
   int unsigned agent_errors;
   int unsigned transactions_checked;
+  int unsigned finished_by_agent[NUM_AGENTS];
   int unsigned victims_checked;
   int unsigned case_count[int];
 
@@ -715,6 +716,7 @@ module shn_ref_model
     if (txn.htid >= 0 && by_htid.exists(txn.htid) && by_htid[txn.htid] == txn) by_htid.delete(txn.htid);
     retire_key(txn);
     transactions_checked++;
+    if (!txn.victim && txn.req.src < NUM_AGENTS) finished_by_agent[txn.req.src]++;
   endfunction
 
   // Check everything owed and end a transaction when its tracker would end
@@ -1458,6 +1460,7 @@ module shn_ref_model
     sweep_victims = 1'b0;
     reset_cycles = 0;
     trace = $test$plusargs("ref_trace");
+    foreach (finished_by_agent[agent]) finished_by_agent[agent] = 0;
     clear_state();
   end
 

@@ -14,6 +14,8 @@ localparam int unsigned ISOLATION_FIRST_SET = 1900;
 localparam int unsigned ISOLATION_MIN_RETRIES = 50;
 localparam int unsigned ISOLATION_MIN_WAIT_CYCLES = 1000;
 localparam int unsigned ISOLATION_MIN_SAMPLES = 100;
+localparam int unsigned TRIGGER_RESERVE = 60;
+localparam int unsigned TRIGGER_CYCLES = 5000;
 
 // Retries, grants and resends per agent and class
 int unsigned fair_retries[NUM_AGENTS][NUM_QOS];
@@ -42,12 +44,16 @@ logic iso_a_line[logic [LINE_W-1:0]];
 int unsigned iso_victims;
 int unsigned iso_a_victims;
 int unsigned iso_a_wait_cycles;
+int unsigned fair_credits_of[NUM_AGENTS];
+int iso_a_in_use;
+int iso_a_lowest_waiting;
 
 initial begin
   iso_on = 1'b0;
   iso_victims = 0;
   iso_a_victims = 0;
   iso_a_wait_cycles = 0;
+  iso_a_lowest_waiting = NUM_TRK;
   fair_busy_peak = 0;
   fair_credits = 0;
   fair_retry_total = 0;
@@ -55,6 +61,7 @@ initial begin
   fair_occupancy_clear();
   for (int agent = 0; agent < NUM_AGENTS; agent++) begin
     fair_fresh[agent] = 0;
+    fair_credits_of[agent] = 0;
     for (int qos = 0; qos < NUM_QOS; qos++) begin
       fair_retries[agent][qos] = 0;
       fair_grants[agent][qos]  = 0;
@@ -93,6 +100,7 @@ always @(posedge clk) begin
     // Estimate the trackers in use and the request-buffer occupancy
     if (req_valid) fair_req_flits++;
     if (crd_valid) fair_credits++;
+    if (crd_valid && crd_agent < NUM_AGENTS) fair_credits_of[crd_agent]++;
     if (rsp_out_valid && rsp_out_flit.opcode == RSPO_RETRY) fair_retry_total++;
     fair_trk_in_use = int'(fair_credits) - int'(fair_retry_total) - int'(u_ref.transactions_checked);
     if (fair_trk_in_use > fair_trk_peak) fair_trk_peak = fair_trk_in_use;
@@ -119,8 +127,16 @@ always @(posedge clk) begin
         end
       end
       a_waiting = 0;
-      for (int agent = 0; agent < 8; agent++) a_waiting += retried_waiting[agent];
-      if (a_waiting > 0) iso_a_wait_cycles++;
+      iso_a_in_use = 0;
+      for (int agent = 0; agent < 8; agent++) begin
+        a_waiting += retried_waiting[agent];
+        iso_a_in_use += int'(fair_credits_of[agent]) - int'(fair_retries[agent][0] + fair_retries[agent][1]) -
+            int'(u_ref.finished_by_agent[agent]);
+      end
+      if (a_waiting > 0) begin
+        iso_a_wait_cycles++;
+        if (iso_a_in_use < iso_a_lowest_waiting) iso_a_lowest_waiting = iso_a_in_use;
+      end
     end
   end
 end
@@ -134,9 +150,10 @@ function automatic void fair_occupancy_clear();
 endfunction
 
 function automatic void fair_occupancy_report(input string name);
-  $display({"INFO %s: port estimate of trackers in use peaked at %0d, at least %0d in %0d of %0d cycles, ",
-            "fewest at a retry %0d; request buffer peaked at %0d"}, name, fair_trk_peak, NUM_TRK - 8,
-           fair_near_full_cycles, fair_sampled_cycles, fair_trk_at_retry, fair_buffer_peak);
+  $display("INFO %s: port estimate of trackers in use peaked at %0d, at least %0d in %0d of %0d cycles", name,
+           fair_trk_peak, NUM_TRK - 8, fair_near_full_cycles, fair_sampled_cycles);
+  $display("INFO %s: fewest trackers in use at a retry %0d, request buffer peaked at %0d", name,
+           fair_trk_at_retry, fair_buffer_peak);
 endfunction
 
 // Write one word of a hot line, so that requests wait in same-line chains
@@ -154,6 +171,26 @@ task automatic hot_worker(input int agent, input int unsigned thread, input int 
     ca_write(agent, addr_of(line, $urandom_range(7, 0)), {8'(agent), 8'(thread), 48'(count)});
     count++;
   end
+endtask
+
+// Start the retry regime: partition 3, which has no agents, is owed trackers until agents of both
+// halves are retried, then its minimum returns to zero. With +keep_reserve it stays owed.
+task automatic fair_start_retries(input string name);
+  int unsigned low_before;
+  int unsigned high_before;
+  int unsigned waited;
+  low_before = retries_of(0, 8);
+  high_before = retries_of(8, NUM_CA);
+  reg_write(REG_TRK_MIN0 + 12'hC, TRIGGER_RESERVE);
+  waited = 0;
+  while ((retries_of(0, 8) == low_before || retries_of(8, NUM_CA) == high_before) && waited < TRIGGER_CYCLES) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (!$test$plusargs("keep_reserve")) reg_write(REG_TRK_MIN0 + 12'hC, 0);
+  $display("INFO %s: partition 3 owed %0d trackers for %0d cycles, %0d retries by then, minimum now %0d", name,
+           TRIGGER_RESERVE, waited, retries_of(0, NUM_CA) - low_before - high_before,
+           $test$plusargs("keep_reserve") ? TRIGGER_RESERVE : 0);
 endtask
 
 // Let every CA use all of its cache entries and request slots
@@ -239,8 +276,9 @@ task automatic test_retry_storm();
   // Report progress until every thread is done
   while (storm_finished < NUM_CA * FAIR_THREADS) begin
     repeat (2000) @(posedge clk);
-    $display("INFO retry_storm: cycle %0d, %0d of %0d threads done, %0d retries, %0d grants", cycle,
-             storm_finished, NUM_CA * FAIR_THREADS, retries_of(0, NUM_AGENTS), grants_of(0, NUM_AGENTS));
+    $display("INFO retry_storm: cycle %0d, %0d of %0d threads done, %0d retries, %0d grants, %0d trackers", cycle,
+             storm_finished, NUM_CA * FAIR_THREADS, retries_of(0, NUM_AGENTS), grants_of(0, NUM_AGENTS),
+             fair_trk_in_use);
   end
   wait fork;
   wait_idle(20000);
@@ -274,16 +312,15 @@ endtask
 
 logic [LINE_W-1:0] victim_held[$];
 
-// Saturate class 0 with memory reads on half the threads and hot-line writes on the other half.
-// With +memory_only every thread streams memory reads, which at the reset configuration has not
-// been seen to fill the trackers.
-task automatic start_saturation(input int skip, input int unsigned region);
-  int unsigned memory_threads;
-  memory_threads = $test$plusargs("memory_only") ? FAIR_THREADS : FAIR_THREADS / 2;
+// Saturate class 0 with memory reads and a few hot-line writes per agent. The traffic starts while
+// the home initializes, so the request buffers are full when the pipeline opens; a steady stream
+// started later has not been seen to fill the trackers at the reset configuration.
+task automatic start_saturation(input int skip, input int unsigned region, input int unsigned memory_threads,
+                                input int unsigned hot_threads);
   for (int agent = 0; agent < NUM_CA; agent++) begin
     if (agent == skip) continue;
     ca_class_select[agent] = 2'b10;
-    for (int thread = 0; thread < FAIR_THREADS; thread++) begin
+    for (int thread = 0; thread < memory_threads + hot_threads; thread++) begin
       fork
         automatic int worker = agent;
         automatic int lane = thread;
@@ -292,6 +329,12 @@ task automatic start_saturation(input int skip, input int unsigned region);
       join_none
     end
   end
+endtask
+
+// Wait for the home to finish its initialization with traffic already waiting
+task automatic fair_settle();
+  repeat (HOME_INIT_CYCLES) @(posedge clk);
+  clear_review_logs();
 endtask
 
 // One fresh request of the victim: a read of a new line, or the eviction of its oldest line
@@ -319,12 +362,14 @@ task automatic test_perf_retry_fairness();
   int unsigned stream_retries;
   if (!$value$plusargs("victim_cycles=%d", victim_cycles)) victim_cycles = 30000;
   victim = 1;
-  review_settle();
+  settle();
   review_log_on = 1'b0;
   fair_deep_agents();
   ca_class_select[victim] = 2'b10;
   stream_stop = 1'b0;
-  start_saturation(victim, 1);
+  start_saturation(victim, 1, 8, 4);
+  fair_settle();
+  fair_start_retries("perf_retry_fairness");
   repeat (3000) @(posedge clk);
   stream_retries = retries_of(0, NUM_CA) - retries_of(victim, victim + 1);
   fair_occupancy_clear();
@@ -348,9 +393,9 @@ task automatic test_perf_retry_fairness();
       victim_events++;
     end
     if (step % 5000 == 4999) begin
-      $display("INFO perf_retry_fairness: cycle %0d, victim %0d retries, %0d grants, streamers %0d retries",
+      $display("INFO perf_retry_fairness: cycle %0d, victim %0d retries, %0d grants, streamers %0d retries, %0d trackers",
                cycle, fair_retries[victim][0] - victim_retries, fair_grants[victim][0] - victim_grants,
-               retries_of(0, NUM_CA) - retries_of(victim, victim + 1) - stream_retries);
+               retries_of(0, NUM_CA) - retries_of(victim, victim + 1) - stream_retries, fair_trk_in_use);
     end
   end
   stream_retries = retries_of(0, NUM_CA) - retries_of(victim, victim + 1) - stream_retries;
@@ -397,11 +442,13 @@ task automatic test_perf_stream_share();
   int unsigned total;
   real worst_share;
   if (!$value$plusargs("fair_cycles=%d", fair_cycles)) fair_cycles = 100000;
-  review_settle();
+  settle();
   review_log_on = 1'b0;
   fair_deep_agents();
   stream_stop = 1'b0;
-  start_saturation(-1, 3);
+  start_saturation(-1, 3, 8, 4);
+  fair_settle();
+  fair_start_retries("perf_stream_share");
   repeat (3000) @(posedge clk);
   fair_occupancy_clear();
   for (int agent = 0; agent < NUM_CA; agent++) accepted_start[agent] = accepted_count[agent];
@@ -409,8 +456,9 @@ task automatic test_perf_stream_share();
   grants_start = grants_of(0, NUM_CA);
   for (int unsigned step = 0; step < fair_cycles; step += 10000) begin
     repeat (10000) @(posedge clk);
-    $display("INFO perf_stream_share: window cycle %0d of %0d, %0d retries, %0d grants", step + 10000,
-             fair_cycles, retries_of(0, NUM_CA) - retries_start, grants_of(0, NUM_CA) - grants_start);
+    $display("INFO perf_stream_share: window cycle %0d of %0d, %0d retries, %0d grants, %0d trackers",
+             step + 10000, fair_cycles, retries_of(0, NUM_CA) - retries_start, grants_of(0, NUM_CA) - grants_start,
+             fair_trk_in_use);
   end
   total = 0;
   for (int agent = 0; agent < NUM_CA; agent++) begin
@@ -482,11 +530,12 @@ task automatic test_uc_isolation();
   int unsigned a_retries;
   int unsigned a_grants;
   longint unsigned started;
+  longint unsigned next_report;
   int unsigned sets;
   int a_waiting;
   minimum = 48;
   sets = 2;
-  review_settle();
+  settle();
   fair_deep_agents();
 
   // A is CAs 0 to 7 on ways 0 to 7, B is CAs 8 to 15 on ways 8 to 15
@@ -495,47 +544,44 @@ task automatic test_uc_isolation();
   reg_write(REG_WAY_MASK0 + 12'h4, 32'hFF00);
   reg_write(REG_TRK_MIN0, minimum);
   iso_on = 1'b1;
-
-  // A holds six lines in each shared set
-  for (int set = 0; set < sets; set++) begin
-    for (int index = 0; index < 6; index++) begin
-      logic [LINE_W-1:0] line;
-      line = line_in_set(ISOLATION_FIRST_SET + set, index);
-      ca_read((set * 6 + index) % 8, addr_of(line, 0), data);
-      held.push_back(line);
-    end
-  end
   iso_victims = 0;
   iso_a_wait_cycles = 0;
   a_retries = retries_of(0, 8);
   a_grants = grants_of(0, 8);
-  fair_occupancy_clear();
-
-  // A works on memory reads and on its own hot lines, outside the shared sets
   stream_avoid_first = ISOLATION_FIRST_SET;
   stream_avoid_sets = sets;
   stream_stop = 1'b0;
+
+  // A parks six lines in each shared set and streams memory reads elsewhere on eight threads per agent
+  for (int set = 0; set < sets; set++) begin
+    for (int index = 0; index < 6; index++) begin
+      held.push_back(line_in_set(ISOLATION_FIRST_SET + set, index));
+      fork
+        automatic int owner = (set * 6 + index) % 8;
+        automatic logic [LINE_W-1:0] line = line_in_set(ISOLATION_FIRST_SET + set, index);
+        ca_read(owner, addr_of(line, 0), data);
+      join_none
+    end
+  end
   for (int agent = 0; agent < 8; agent++) begin
-    for (int thread = 0; thread < 12; thread++) begin
+    for (int thread = 0; thread < 8; thread++) begin
       fork
         automatic int worker = agent;
         automatic int lane = thread;
-        if (lane < 6) stream_worker(worker, lane, 6);
-        else hot_worker(worker, lane, HOT_FIRST_SET, 8);
+        stream_worker(worker, lane, 6);
       join_none
     end
   end
 
-  // B streams memory reads and hot lines, and keeps refilling its ways of the shared sets
+  // B streams memory reads and hot-line writes, and keeps refilling its ways of the shared sets
   for (int agent = 8; agent < NUM_CA; agent++) set_fills[agent] = 0;
-  started = cycle;
   for (int agent = 8; agent < NUM_CA; agent++) begin
-    for (int thread = 0; thread < 10; thread++) begin
+    for (int thread = 0; thread < 12; thread++) begin
       fork
         automatic int worker = agent;
         automatic int lane = thread;
-        if (lane < 4) stream_worker(worker, lane, 8);
-        else hot_worker(worker, lane, HOT_FIRST_SET + 8, 8);
+        if (lane < 8) stream_worker(worker, lane, 8);
+        else hot_worker(worker, lane, HOT_FIRST_SET, 8);
       join_none
     end
     fork
@@ -543,12 +589,21 @@ task automatic test_uc_isolation();
       isolation_set_worker(worker, sets);
     join_none
   end
+  fair_settle();
+  fair_start_retries("uc_isolation");
+  fair_occupancy_clear();
+  iso_a_lowest_waiting = NUM_TRK;
+  iso_a_wait_cycles = 0;
+  started = cycle;
+  a_retries = retries_of(0, 8);
+  a_grants = grants_of(0, 8);
 
   // Sample A's trackers at every register read while A has a retried request waiting
   samples = 0;
   below = 0;
   lowest = NUM_TRK;
   total_fills = 0;
+  next_report = cycle + 5000;
   while ((total_fills < 4 * 8 * sets || cycle < started + 20000) && cycle < watchdog_cycles - 60000) begin
     reg_read(REG_OCC_TRK0, occupancy);
     a_waiting = 0;
@@ -557,13 +612,14 @@ task automatic test_uc_isolation();
       samples++;
       if (occupancy[7:0] < minimum) below++;
       if (occupancy[7:0] < lowest) lowest = occupancy[7:0];
-      if (samples % 1000 == 0) begin
-        $display("INFO uc_isolation: cycle %0d, B filled %0d lines, %0d samples with A waiting", cycle,
-                 total_fills, samples);
-      end
     end
     total_fills = 0;
     for (int agent = 8; agent < NUM_CA; agent++) total_fills += set_fills[agent];
+    if (cycle >= next_report) begin
+      $display("INFO uc_isolation: cycle %0d, B filled %0d lines, %0d samples with A waiting, %0d trackers", cycle,
+               total_fills, samples, fair_trk_in_use);
+      next_report += 5000;
+    end
   end
   fair_occupancy_report("uc_isolation");
   stream_stop = 1'b1;
@@ -575,6 +631,8 @@ task automatic test_uc_isolation();
            total_fills, 8 * sets, sets, iso_victims);
   $display("INFO uc_isolation: A waited %0d of %0d cycles, %0d retries, %0d grants, %0d samples, %0d below %0d",
            iso_a_wait_cycles, cycle - started, a_retries, a_grants, samples, below, minimum);
+  $display("INFO uc_isolation: port estimate of A's trackers while A waited, lowest %0d against minimum %0d",
+           iso_a_lowest_waiting, minimum);
 
   // Stimulus checks: B overflowed its ways and A had to wait
   if (total_fills < 4 * 8 * sets) test_error("B did not stream four times its way capacity");
