@@ -354,33 +354,6 @@ task automatic test_dir_wb_race();
   wait_idle(5000);
 endtask
 
-// More outstanding requests than trackers, so some are retried
-task automatic test_retry_storm();
-  int unsigned retried_before;
-  settle();
-  retried_before = retries;
-  for (int round = 0; round < 3; round++) begin
-    for (int agent = 0; agent < NUM_CA; agent++) begin
-      for (int index = 0; index < 12; index++) begin
-        fork
-          automatic int reader = agent;
-          automatic int number = round * 1000 + agent * 16 + index;
-          begin
-            logic [LINE_BITS-1:0] value;
-            ca_read(reader, addr_of(line_in_set(900 + number % 512, 1 + number / 512), 0), value);
-          end
-        join_none
-      end
-    end
-    wait fork;
-    $display("INFO retry_storm: round %0d done at cycle %0d, %0d retries so far", round, cycle,
-             retries - retried_before);
-  end
-  if (retries == retried_before)
-    test_error("no request was retried, so the retry path was not run");
-  wait_idle(10000);
-endtask
-
 // Random traffic from the caching agents over a small colliding pool
 int unsigned random_done;
 int unsigned random_target;
@@ -790,12 +763,9 @@ task automatic run_test(input string name);
         test_dir_wb_race();
       join
     end
-    "retry_storm": begin
-      watchdog_cycles = 200000;
-      fork
-        test_retry_storm();
-      join
-    end
+    "retry_storm": fork
+      run_retry_storm();
+    join
     "rand_sharing": begin
       watchdog_cycles = 3000000;
       fork
@@ -855,6 +825,9 @@ task automatic run_test(input string name);
     join
     "perf_retry_fairness": fork
       run_perf_retry_fairness();
+    join
+    "perf_stream_share": fork
+      run_perf_stream_share();
     join
     "dir_admit_first_tracker": fork
       run_dir_admit_first_tracker();
