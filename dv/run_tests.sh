@@ -47,6 +47,17 @@ tests=(
   "cc_upgrade_lost 69"
   "cc_pool_exhaust 70"
   "cc_partial_dirty 71"
+  "dir_sf_sbe 72"
+  "dir_sf_dbe_state 73"
+  "dir_fmp_sbe 74"
+  "dir_fmp_dbe 75"
+  "dir_dbuf_dbe 76"
+  "dir_flush_range_traffic 77"
+  "dir_scrub_errors 78"
+  "dir_poison_clear 79"
+  "reg_reset_access 80"
+  "err_log_protocol 81"
+  "err_credit_return 82"
 )
 if [ $# -gt 0 ]; then
   selected=()

@@ -181,6 +181,38 @@ module shn_axi_mem
     if (error_map.exists(line)) error_map.delete(line);
   endfunction
 
+  // Stray responses, whose ID has nothing outstanding at the home
+  int stray_read_after_reset;
+  int stray_write_after_reset;
+
+  initial begin
+    stray_read_after_reset = -1;
+    stray_write_after_reset = -1;
+  end
+
+  // Offer a one-beat R and a B in the first cycle after the reset ends, or -1 for none
+  function automatic void arm_stray_after_reset(int read_id, int write_id);
+    stray_read_after_reset = read_id;
+    stray_write_after_reset = write_id;
+  endfunction
+
+  // Queue a one-beat R burst for an ID
+  function automatic void send_stray_read(logic [AXI_ID_W-1:0] id);
+    read_t entry;
+    entry.id = id;
+    entry.addr = '0;
+    entry.len = 0;
+    entry.due = cycle;
+    entry.resp = RESP_OKAY;
+    entry.data[0] = '0;
+    reads.push_back(entry);
+  endfunction
+
+  // Queue a B response for an ID
+  function automatic void send_stray_write_response(logic [AXI_ID_W-1:0] id);
+    write_resps.push_back('{id: id, resp: RESP_OKAY, due: cycle, line: '0});
+  endfunction
+
   // Return the protocol error count
   function automatic int unsigned axi_errors();
     return protocol_errors;
@@ -329,6 +361,24 @@ module shn_axi_mem
       axi_rlast <= 1'b0;
       axi_bid <= '0;
       axi_bresp <= '0;
+
+      // Present the armed stray responses so that the home sees them with the first high rst_n
+      if (stray_read_after_reset >= 0) begin
+        read_current.id = AXI_ID_W'(stray_read_after_reset);
+        read_current.len = 0;
+        read_active = 1'b1;
+        axi_rvalid <= 1'b1;
+        axi_rid <= AXI_ID_W'(stray_read_after_reset);
+        axi_rresp <= RESP_OKAY;
+        axi_rlast <= 1'b1;
+        stray_read_after_reset = -1;
+      end
+      if (stray_write_after_reset >= 0) begin
+        axi_bvalid <= 1'b1;
+        axi_bid <= AXI_ID_W'(stray_write_after_reset);
+        axi_bresp <= RESP_OKAY;
+        stray_write_after_reset = -1;
+      end
     end else begin
 
       // Check that a waiting request holds valid and payload

@@ -817,51 +817,6 @@ task automatic test_perf_retry_fairness();
   review_finish(20000);
 endtask
 
-// An agent of an idle partition is admitted while another partition holds most trackers
-task automatic test_dir_admit_first_tracker();
-  logic [APB_DATA_W-1:0] occupancy;
-  int unsigned retried_before;
-  review_settle();
-
-  // Partition 0 is CAs 0 to 11 and the IO agents; CAs 12 to 15 are partitions 1, 2, 3, 3
-  for (int agent = 12; agent < NUM_CA; agent++) set_partition(agent, agent == 15 ? 3 : agent - 11);
-  for (int part = 1; part < NUM_PARTS; part++) reg_write(REG_TRK_MIN0 + APB_ADDR_W'(4 * part), 32'd25);
-
-  // Partition 0 streams memory reads on every slot
-  stream_stop = 1'b0;
-  for (int agent = 0; agent < 12; agent++) begin
-    for (int thread = 0; thread < 8; thread++) begin
-      fork
-        automatic int worker = agent;
-        automatic int lane = thread;
-        stream_worker(worker, lane, 4);
-      join_none
-    end
-  end
-  repeat (3000) @(posedge clk);
-  reg_read(REG_OCC_TRK0, occupancy);
-  $display("INFO dir_admit_first_tracker: partition 0 holds %0d trackers", occupancy[7:0]);
-
-  // Agents of the other partitions take one tracker each and end it, then each asks again
-  for (int round = 0; round < 6; round++) begin
-    for (int agent = 12; agent < NUM_CA; agent++) begin
-      logic [LINE_BITS-1:0] value;
-      logic [LINE_W-1:0] line;
-      retried_before = retry_count[agent];
-      line = LINE_W'({8'd5, 8'(agent), 26'(round)});
-      ca_read(agent, addr_of(line, 0), value);
-      ca_evict(agent, addr_of(line, 0));
-      if (retry_count[agent] != retried_before) begin
-        test_error($sformatf("round %0d: ca%0d of an idle partition was retried", round, agent));
-      end
-    end
-  end
-  total_retries_check(0, 12, "partition 0");
-  stream_stop = 1'b1;
-  wait fork;
-  review_finish(20000);
-endtask
-
 // Partition 0 must have been refused, or the case was not reached
 task automatic total_retries_check(input int first, input int last, input string who);
   int unsigned total;
@@ -1009,143 +964,6 @@ task automatic test_dir_stream_cross_slice();
     drop_lines();
   end
   ordered_watch = 1'b0;
-  review_finish(20000);
-endtask
-
-// Force a double-bit error into the tag word of a line's filter entry
-task automatic sf_inject_tag_error(input logic [LINE_W-1:0] line, input int unsigned words);
-  test_error($sformatf(
-             {
-               "no testbench access path to the filter RAM is specified: cannot corrupt ",
-               "%0d tag word(s) of line %h"
-             },
-             words,
-             line
-             ));
-endtask
-
-// Check the error log after a rebuilt tag word
-task automatic check_tag_error_log(input logic [LINE_W-1:0] line);
-  logic [APB_DATA_W-1:0] value;
-  reg_read(REG_ERR_LOG_INFO, value);
-  if (!value[31] || value[3:0] != 4'(ERR_CODE_TAG_REBUILT)) test_error($sformatf("error log %h", value));
-  if (value[23:13] != SET_W'(line[SET_W-1:0] ^ line[2*SET_W-1:SET_W])) begin
-    test_error($sformatf("error log set %0d for line %h", value[23:13], line));
-  end
-  reg_read(REG_ERR_LOG_LINE_LO, value);
-  if (value != line[31:0]) test_error($sformatf("error log line %h", value));
-  reg_read(REG_ERR_COUNT0 + APB_ADDR_W'(4 * ERR_CLASS_SF_DOUBLE), value);
-  if (value == 0) test_error("filter double-bit count is zero");
-  reg_read(REG_IRQ_STATUS, value);
-  if (!value[IRQ_SF_DBE_BIT]) test_error("IRQ_STATUS.SF_DBE not set");
-  if (!irq) test_error("irq low with SF_DBE enabled at reset");
-endtask
-
-task automatic test_dir_tag_dbe_dirty();
-  logic [LINE_BITS-1:0] data;
-  logic [LINE_W-1:0] line;
-  review_settle();
-  u_ref.ref_allow_sweep_victims(1'b1);
-  line = line_in_set(1500, 3);
-
-  // A CA holds the line in M and its tag word loses two bits
-  ca_write(0, addr_of(line, 2), 64'hdb_e001);
-  clear_review_logs();
-  sf_inject_tag_error(line, 1);
-
-  // A reader still finds the owner and gets the dirty data
-  ca_read(1, addr_of(line, 0), data);
-  if (data[2*64+:64] != 64'hdb_e001) test_error("reader after a tag error lost the dirty data");
-  repeat (500) @(posedge clk);
-
-  // The rebuilt entry is evicted everywhere and the dirty data reaches memory
-  for (int agent = 0; agent < NUM_CA; agent++) begin
-    if (count_snoops_review(SNP_INV_HOME, agent, line) == 0) test_error($sformatf("no sweep snoop to ca%0d", agent));
-    expect_state(agent, line, 3'd0);
-  end
-  if (u_mem.read_line(line) != shn_sb_pkg::sb_expected(line)) test_error("memory lacks the dirty line");
-  check_tag_error_log(line);
-  review_finish(20000);
-endtask
-
-task automatic test_dir_tag_dbe_busy();
-  logic [LINE_BITS-1:0] data;
-  logic [LINE_W-1:0] line;
-  review_settle();
-  u_ref.ref_allow_sweep_victims(1'b1);
-  line = line_in_set(1501, 5);
-  ca_write(0, addr_of(line, 1), 64'hdb_e002);
-  clear_review_logs();
-
-  // Two chained reads keep the way busy while the tag word is hit
-  fork
-    ca_read(1, addr_of(line, 0), data);
-    begin
-      logic [LINE_BITS-1:0] chained;
-      @(posedge clk);
-      ca_read(2, addr_of(line, 0), chained);
-      if (chained[1*64+:64] != 64'hdb_e002) test_error("chained read after a tag error lost the dirty data");
-    end
-    begin
-      while (count_snoops_review(SNP_FWD_SHARED, 0, line) == 0) @(posedge clk);
-      sf_inject_tag_error(line, 1);
-    end
-  join
-  if (data[1*64+:64] != 64'hdb_e002) test_error("read after a tag error lost the dirty data");
-  repeat (500) @(posedge clk);
-  for (int agent = 0; agent < NUM_CA; agent++) expect_state(agent, line, 3'd0);
-  if (u_mem.read_line(line) != shn_sb_pkg::sb_expected(line)) test_error("memory lacks the dirty line");
-  check_tag_error_log(line);
-  review_finish(20000);
-endtask
-
-// A flush of a set with sixteen in-range ways
-task automatic test_dir_flush_full_set();
-  logic [APB_DATA_W-1:0] value;
-  logic [LINE_W-1:0] low;
-  logic [LINE_W-1:0] high;
-  int unsigned polls;
-  review_settle();
-  fill_set_dirty(1600);
-  low  = set_lines[0];
-  high = set_lines[0];
-  foreach (set_lines[index]) begin
-    if (set_lines[index] < low) low = set_lines[index];
-    if (set_lines[index] > high) high = set_lines[index];
-  end
-  clear_review_logs();
-
-  // Flush the range that covers every way
-  reg_write(REG_FLUSH_BASE_LO, low[31:0]);
-  reg_write(REG_FLUSH_BASE_HI, 32'(low[LINE_W-1:32]));
-  reg_write(REG_FLUSH_LIMIT_LO, high[31:0]);
-  reg_write(REG_FLUSH_LIMIT_HI, 32'(high[LINE_W-1:32]));
-  reg_write(REG_FLUSH_CTRL, 32'h1);
-  polls = 0;
-  do begin
-    repeat (100) @(posedge clk);
-    reg_read(REG_STATUS, value);
-    polls++;
-  end while (value[STATUS_FLUSH_BUSY_BIT] && polls < 1000);
-  if (value[STATUS_FLUSH_BUSY_BIT]) test_error("flush still busy after 100,000 cycles");
-  reg_read(REG_IRQ_STATUS, value);
-  if (!value[IRQ_FLUSH_DONE_BIT]) test_error("IRQ_STATUS.FLUSH_DONE not set");
-  $display("INFO dir_flush_full_set: flush done after about %0d cycles", polls * 104);
-
-  // Every way was evicted, its owner invalidated and its dirty data written
-  repeat (200) @(posedge clk);
-  for (int index = 0; index < SF_WAYS; index++) begin
-    if (count_victim_snoops(set_lines[index], index % 8) == 0) begin
-      test_error($sformatf("line %h of the full set was not flushed", set_lines[index]));
-    end
-    expect_state(index % 8, set_lines[index], 3'd0);
-    if (u_mem.read_line(set_lines[index]) != shn_sb_pkg::sb_expected(set_lines[index])) begin
-      test_error($sformatf("memory lacks flushed line %h", set_lines[index]));
-    end
-  end
-  reg_read(REG_OCC_SF0, value);
-  if (value[15:0] != 0) test_error($sformatf("%0d filter entries left after the flush", value[15:0]));
-  drop_list.delete();
   review_finish(20000);
 endtask
 
@@ -1669,11 +1487,6 @@ task automatic run_perf_retry_fairness();
   test_perf_retry_fairness();
 endtask
 
-task automatic run_dir_admit_first_tracker();
-  watchdog_cycles = 200000;
-  test_dir_admit_first_tracker();
-endtask
-
 task automatic run_dir_stream_slow_snoop();
   watchdog_cycles = 200000;
   test_dir_stream_slow_snoop();
@@ -1682,21 +1495,6 @@ endtask
 task automatic run_dir_stream_cross_slice();
   watchdog_cycles = 200000;
   test_dir_stream_cross_slice();
-endtask
-
-task automatic run_dir_tag_dbe_dirty();
-  watchdog_cycles = 100000;
-  test_dir_tag_dbe_dirty();
-endtask
-
-task automatic run_dir_tag_dbe_busy();
-  watchdog_cycles = 100000;
-  test_dir_tag_dbe_busy();
-endtask
-
-task automatic run_dir_flush_full_set();
-  watchdog_cycles = 300000;
-  test_dir_flush_full_set();
 endtask
 
 task automatic run_dir_busy_way_starve();

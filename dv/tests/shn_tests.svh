@@ -450,66 +450,6 @@ task automatic test_rand_sharing();
   wait_idle(10000);
 endtask
 
-// Reset in mid-traffic, then a request, a memory response and an APB access right after
-task automatic test_reset_mid_traffic();
-  logic [LINE_BITS-1:0] data;
-  logic [APB_DATA_W-1:0] register_value;
-  logic slverr;
-  logic ok;
-  logic [LINE_W-1:0] line;
-  int unsigned done_before;
-  settle();
-  build_pool(4, 6);
-  aborts_expected = 1'b0;
-  start_random(1000000, 2);
-  repeat (3000) @(posedge clk);
-  done_before = random_done;
-  $display("INFO %0d transactions before reset", done_before);
-
-  // Reset with junk on the inbound channels
-  strict_reset = 1'b1;
-  aborts_expected = 1'b1;
-  random_stop = 1'b1;
-  poke_in_reset = 1'b1;
-  rst_n <= 1'b0;
-  repeat (5) @(posedge clk);
-  wait fork;
-
-  // Memory keeps what was written; cached dirty data is gone
-  foreach (random_pool[index])
-    shn_sb_pkg::sb_set_line(random_pool[index], u_mem.read_line(random_pool[index]));
-  line = line_in_set(200, 0);
-  fork
-    agent_run(0, CMD_READ_AFTER_RESET, addr_of(line, 0), '0, '0, '0, ok, data);
-  join_none
-  repeat (10) @(posedge clk);
-
-  // Release reset: the APB setup phase, the armed request and high rst_n meet in one cycle
-  fork
-    begin
-      u_apb.apb_read(12'h000, register_value, slverr);
-      if (slverr) $display("INFO APB read of STATUS answered PSLVERR (register block not built)");
-      else if (register_value[20:16] != 5'd16)
-        test_error($sformatf("STATUS %h after reset", register_value));
-    end
-  join_none
-  reset_ending = 1'b1;
-  @(posedge clk);
-  rst_n <= 1'b1;
-  poke_in_reset = 1'b0;
-  #1 reset_ending = 1'b0;
-  wait fork;
-  if (!ok) test_error("request sent in the first cycle after reset did not complete");
-  expect_state(0, line, 3'd2);
-  aborts_expected = 1'b0;
-  $display("INFO first request after reset done at cycle %0d", cycle);
-
-  // Resume traffic
-  start_random(6000, 2);
-  wait fork;
-  wait_idle(10000);
-endtask
-
 // Filter-hit reads without a snoop
 task automatic test_perf_hit_rate();
   logic [LINE_BITS-1:0] data;
@@ -829,6 +769,6 @@ task automatic run_test(input string name);
     "cc_upgrade_lost": run_cc_upgrade_lost();
     "cc_pool_exhaust": run_cc_pool_exhaust();
     "cc_partial_dirty": run_cc_partial_dirty();
-    default: test_error($sformatf("unknown test %s", name));
+    default: run_err_test(name);
   endcase
 endtask
