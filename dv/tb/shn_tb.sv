@@ -707,6 +707,7 @@ module shn_tb
   `include "shn_tests.svh"
   `include "shn_review_tests.svh"
   `include "shn_fair_tests.svh"
+  `include "shn_err_tests.svh"
 
   // Finish with a verdict
   task automatic finish_test(input string reason);
