@@ -8,9 +8,10 @@ their RTL is written. Both are checked with rumur. You run them with
 
 The script translates each run with ``rumur --threads 2``, compiles the C with
 ``gcc -O2 -mcx16`` and runs the checker under a 300-second limit. A run passes
-when the checker finishes without an error, or, for a run that keeps a known
-counterexample, when it stops on exactly that error. A missing tool, a build
-error, a time-out or a log without a verdict fails the target.
+when the checker finishes without an error and reaches every cover property,
+or, for a run that keeps a known counterexample, when it stops on exactly that
+error. A missing tool, a missing constant, a build error, a time-out, a cover
+that is never reached or a log without a verdict fails the target.
 
 Message model
 -------------
@@ -29,44 +30,121 @@ receiving state does not expect stops the checker with an error.
    * - Caching agents
      - 3 (symmetric)
    * - Lines
-     - 1 (2 did not complete, see below)
+     - 2 (symmetric), 1 in ``msg_one_line`` and ``msg_upgrade_forwarded``
    * - Trackers
-     - 2, so a third request is retried (3 in the victim and error runs)
+     - 2, 1 in ``msg_retry``
    * - Victim entries
      - 1
    * - Full-map pool
-     - 1 vector (0 in the counterexample run)
+     - 1 vector (0 in ``msg_upgrade_forwarded``)
    * - Requests in flight
-     - 1 per agent
-   * - Data values
-     - a version counter per line, modulo 2
+     - 1 per agent, and 1, 2 or 3 in all depending on the run
+   * - Data
+     - a flag per copy that is set while the copy holds the latest write
 
 The home handles each line as a chain of transactions in arrival order. A
 lookup reads and writes the filter entry in one step, because the hazard chain
 keeps every other transaction off the line and the pipeline model covers the
 cycles in between. The filter entry has the pointer, full-map and broadcast
-modes with an exact owner field. Capacity victims, state-word double-bit
-errors (the entry is made broadcast and evicted) and the loss of two tag words
-(the way is poisoned) can strike any entry whose line has no transaction.
-A lookup that misses while the set is poisoned first sweeps its own line with
-a broadcast victim. Agents keep an eviction buffer that answers snoops until
-the home has answered the eviction.
+modes with an exact owner field. Pointer and full-map entries keep their
+holders as a set, because the order of the two pointers decides nothing.
+Capacity victims, state-word double-bit errors (the entry is made broadcast
+and evicted) and the loss of two tag words (the way is poisoned) can strike
+any entry whose line has no transaction. Both lines share one set, so a
+lookup that misses while the set is poisoned first sweeps its own line with a
+broadcast victim. Agents keep an eviction buffer that answers snoops until the
+home has answered the eviction.
+
+Data is a flag rather than a value. A store clears the flag of memory and of
+every other copy, buffer and flit of the line, so a stale copy stays stale
+however many writes follow, which a value counter cannot promise. A unique
+request stores as it completes, after checking that the data it received was
+the latest, and an agent in E may store at any time. A store in M is not
+modelled, because once every other copy is stale it changes nothing.
 
 The properties are:
 
 * at most one agent holds a line in M or E, and then no other agent holds it,
   and at most one holds it in O;
-* every valid copy, including a live eviction buffer, holds the latest value
-  written;
-* the filter lists every holder (pointer, vector, owner or broadcast), or a
-  snoop to that holder is still outstanding, or the set is poisoned and the
-  line has no entry;
+* every valid copy, including a live eviction buffer, holds the latest write,
+  and every unique grant delivers it;
+* the filter lists every holder (owner, holder set or broadcast), or a snoop
+  to that holder is still outstanding, or the set is poisoned and the line has
+  no entry;
 * no state is stuck (rumur's deadlock check).
 
-The model also states that from every reachable state a state with no
-transaction, request or flit in flight can be reached. This liveness property
-is off in every run (``CHECK_LIVENESS``), because rumur's liveness proof did
-not finish within five minutes even for the smallest configuration.
+Each run also reaches the cases of its feature group, written as cover
+properties: a write-back or an evict that loses its line to a snoop before its
+lookup, an upgrade that loses its copy in flight, forwarded data that arrives
+before the home's completion, a credit grant that arrives before its retry,
+two agents waiting for a grant, one line holding the vector while the other
+turns broadcast, an upgrade in flight on a broadcast entry, a request waiting
+behind a back-invalidation or a poisoned-way sweep, and trackers active on
+both lines. rumur reports a cover that is never reached as an error, so a run
+whose cuts hide its feature fails. A cover that a run's settings rule out is
+written so that it holds trivially in that run.
+
+Message model runs
+~~~~~~~~~~~~~~~~~~
+
+No single configuration with two lines, three requests in flight and every
+feature finishes within five minutes (two lines with two requests in flight
+explored more than 1.6 million states without finishing). The features are
+therefore checked in separate runs, each cut down as the table states. Every
+run has three agents, the full request set (``REQ_RD_SHARED``,
+``REQ_RD_UNIQUE``, ``REQ_UPGRADE``, ``REQ_WRITE_BACK``, ``REQ_EVICT``), silent
+stores from E, and one request per agent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 30 30
+
+   * - Run
+     - Settings
+     - Checks
+     - Leaves out
+   * - ``msg_races``
+     - 2 lines, 2 trackers, 2 requests in flight, each agent holds at most
+       one line
+     - write-back and evict crossing snoops, forwarded unique grants completed
+       by the home, upgrades that lost their copy, chained requests, requests
+       on both lines at once
+     - retry (never more requests than trackers), a third request in flight,
+       an agent holding both lines and so pool exhaustion, victims, errors
+   * - ``msg_retry``
+     - 2 lines, 1 tracker, 3 requests in flight, each agent holds at most one
+       line
+     - retry and credit grant, a grant that overtakes its retry, two agents
+       in the retry FIFO
+     - chains of two requests (one tracker), an agent holding both lines and
+       so pool exhaustion, victims, errors
+   * - ``msg_pool``
+     - 2 lines, 2 trackers, 1 request in flight
+     - pool exhaustion to broadcast while the other line holds the vector,
+       reads and upgrades on a broadcast entry, vector release
+     - races between requests, retry, victims, errors
+   * - ``msg_victims``
+     - 2 lines, 2 trackers, 1 request in flight, capacity victims on any idle
+       entry
+     - back-invalidation crossing a read, upgrade, write-back or evict, the
+       victim entry shared by both lines
+     - races between requests, retry, errors
+   * - ``msg_errors``
+     - 2 lines, 2 trackers, 1 request in flight, each agent holds at most one
+       line, state-word errors and tag loss
+     - the poisoned-way sweep ahead of a miss, broadcast victims after a
+       state-word error, clearing the poisoned way
+     - races between requests, retry, capacity victims, an agent holding both
+       lines and so pool exhaustion
+   * - ``msg_one_line``
+     - 1 line, 2 trackers, 3 requests in flight
+     - three requests racing on one line, retry with a chained request
+     - the second line, victims, errors
+   * - ``msg_upgrade_forwarded``
+     - 1 line, no pool vector, upgrades on a broadcast entry answered by
+       forwarding
+     - counterexample run (see below)
+     - as ``msg_one_line``
 
 Pipeline model
 --------------
@@ -128,11 +206,12 @@ testbench as well.
    * - Topic
      - Decision
    * - Holder count
-     - The owner is also named by a pointer or the vector, so a third holder
+     - The owner is also counted in the holder set, so a third holder
        including the owner takes a vector. The specification keeps the owner
-       out of the sharer set, so the RTL takes a vector one holder later. The
-       model's pool is empty in the run that reaches broadcast, so the
-       difference does not change what that run checks.
+       out of the sharer set, so the RTL takes a vector one holder later. With
+       three agents the specification's rule could never reach a full-map or
+       broadcast entry that has an owner, so the model is written one holder
+       earlier on purpose.
    * - Vector release
      - A vector folds back into the two pointers when two holders or fewer
        remain. A pointer-mode entry with no holder and no owner is invalidated.
@@ -279,17 +358,18 @@ per agent (it needs more trackers than agents, so the model admits a request
 whenever a tracker is free), the first-retry FIFO (one FIFO is kept), request
 credits and the CRD channel, and the beat structure of data (two beats travel
 as one flit). Each agent has one request in flight. Capacity victims are
-modelled as an eviction of any idle entry rather than through sets and ways.
-The error run (``msg_errors``) does not complete within five minutes, so
-``make model`` fails until it is cut down further. It found no error in the
-states it explored.
+modelled as an eviction of any idle entry rather than through sets and ways,
+and both lines share the one set that can be poisoned. A store in M is not
+modelled, and a unique request always stores as it completes (see Message
+model). What each run leaves out beyond this is listed in Message model runs.
+No run combines retry with victims or errors, or races between requests with
+pool exhaustion, victims or errors.
 
-Every run has one line. The two-line configuration, which is needed for the
-pool to run dry while another line holds the vector and for two lines to
-contend for trackers, the victim entry and the poisoned set, did not complete
-within five minutes, so pool exhaustion is reached only by the run with no
-pool vector. Retry is checked without victims and errors, and victims and
-errors without retry. Liveness is not checked.
+Liveness is not checked. A liveness property (every transaction can complete)
+was written once and dropped, because rumur's liveness proof did not finish
+within five minutes even for one line. The deadlock check only finds a state
+with no move that changes it, so a request that waits forever while other
+agents keep working is not found.
 
 The pipeline model leaves out the PLRU bits (every idle way may be picked,
 which covers every PLRU state), partitions and way masks, SECDED,

@@ -19,10 +19,13 @@ mkdir -p "$build"
 
 # Name, model, constant settings, expected result (pass, or the error text)
 runs=(
-  "msg|shn_msg.m||pass"
-  "msg_victims|shn_msg.m|VICTIMS=true TRACKER_COUNT=3 CHAIN_DEPTH=4|pass"
-  "msg_errors|shn_msg.m|ERRORS=true TRACKER_COUNT=3 CHAIN_DEPTH=4|pass"
-  "msg_upgrade_forwarded|shn_msg.m|POOL_VECTORS=0 UPGRADE_DATA_FROM_HOME=false|data without a request"
+  "msg_races|shn_msg.m|REQUESTS_IN_FLIGHT=2 LINES_PER_AGENT=1|pass"
+  "msg_retry|shn_msg.m|TRACKER_COUNT=1 LINES_PER_AGENT=1|pass"
+  "msg_pool|shn_msg.m|REQUESTS_IN_FLIGHT=1|pass"
+  "msg_victims|shn_msg.m|REQUESTS_IN_FLIGHT=1 VICTIMS=true|pass"
+  "msg_errors|shn_msg.m|REQUESTS_IN_FLIGHT=1 LINES_PER_AGENT=1 ERRORS=true|pass"
+  "msg_one_line|shn_msg.m|LINE_COUNT=1|pass"
+  "msg_upgrade_forwarded|shn_msg.m|LINE_COUNT=1 POOL_VECTORS=0 UPGRADE_DATA_FROM_HOME=false|data without a request"
   "pipe|shn_pipe.m||pass"
   "pipe_no_victim_replay|shn_pipe.m|VICTIM_LINE_REPLAY=false|victim of a line with a lookup in HP1 to HP3"
   "pipe_drain_in_hp2|shn_pipe.m|DRAIN_AFTER_HP2=false|HP4 decides from a stale row"
@@ -36,6 +39,11 @@ for run in "${runs[@]}"; do
   # Apply the run's constants to a copy
   cp "$here/$model" "$build/$name.m"
   for setting in $settings; do
+    if ! grep -q "^  ${setting%%=*}: " "$build/$name.m"; then
+      echo "model $name: FAIL (no constant ${setting%%=*} in $model)"
+      failed=1
+      continue 2
+    fi
     sed -i "s/^  ${setting%%=*}: .*;/  ${setting%%=*}: ${setting#*=};/" "$build/$name.m"
   done
 
@@ -54,6 +62,7 @@ for run in "${runs[@]}"; do
     states=$(grep -o '[0-9]* states explored in [0-9]*s' "$build/$name.log" | tail -1)
   fi
   error=$(grep -A2 'error trace for the error' "$build/$name.log" | tail -1 | sed 's/^[[:space:]]*//')
+  missed=$(grep -o 'cover "[^"]*" not hit' "$build/$name.log" | head -1)
 
   # Classify the outcome
   if [ "$status" -eq 124 ]; then
@@ -67,7 +76,10 @@ for run in "${runs[@]}"; do
       failed=1
     fi
   elif grep -q 'error(s) found' "$build/$name.log"; then
-    if [ "$expect" != pass ] && [[ "$error" == *"$expect"* ]]; then
+    if [ -n "$missed" ] && [ -z "$error" ]; then
+      verdict="FAIL (feature not reached: $missed)"
+      failed=1
+    elif [ "$expect" != pass ] && [[ "$error" == *"$expect"* ]]; then
       verdict="PASS (expected counterexample: $error)"
     else
       verdict="FAIL (counterexample: $error)"

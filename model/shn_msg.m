@@ -2,11 +2,13 @@
 
 const
   AGENT_COUNT: 3;
-  LINE_COUNT: 1;
+  LINE_COUNT: 2;
   TRACKER_COUNT: 2;
   CHAIN_DEPTH: 3;
   REQUESTS_PER_AGENT: 1;
-  VALUE_COUNT: 2;
+  REQUESTS_IN_FLIGHT: 3;
+  REQUESTS_ON_ONE_LINE: false;
+  LINES_PER_AGENT: 2;
   RETRY_LIMIT: 2;
   POOL_VECTORS: 1;
 
@@ -16,13 +18,15 @@ const
   -- Run configuration, set by the run script
   ERRORS: false;
   VICTIMS: false;
-  CHECK_LIVENESS: false;
+  SEND_RD_UNIQUE: true;
+  SEND_UPGRADE: true;
+  SEND_WRITE_BACK: true;
+  SILENT_STORE: true;
 
 type
   Agent: scalarset(AGENT_COUNT);
   Line: scalarset(LINE_COUNT);
   Tracker: scalarset(TRACKER_COUNT);
-  Value: 0..VALUE_COUNT - 1;
   ChainCount: 0..CHAIN_DEPTH;
   ChainIndex: 0..CHAIN_DEPTH - 1;
   TrackerCount: 0..TRACKER_COUNT;
@@ -60,13 +64,13 @@ type
     fwd_agent: Agent;
     state: Granted;
     dirty: boolean;
-    value: Value;
+    fresh: boolean;
     allow_retry: boolean;
   end;
 
   Copy: record
     state: CacheState;
-    value: Value;
+    fresh: boolean;
   end;
 
   Request: record
@@ -74,14 +78,14 @@ type
     retried: boolean;
     home_done: boolean;
     has_data: boolean;
-    data_value: Value;
+    data_fresh: boolean;
     has_comp: boolean;
   end;
 
   Entry: record
     valid: boolean;
     mode: Mode;
-    pointer: array [0..1] of Agent;
+    holder: array [Agent] of boolean;
     owner: Agent;
   end;
 
@@ -98,7 +102,7 @@ type
     final: Final;
     ack_due: boolean;
     data_due: boolean;
-    buffer: Value;
+    buffer_fresh: boolean;
   end;
 
   Chain: record
@@ -113,12 +117,10 @@ var
   cache: array [Agent] of array [Line] of Copy;
   evict_buffer: array [Agent] of array [Line] of Copy;
   request: array [Agent] of array [Line] of Request;
-  memory: array [Line] of Value;
+  memory_fresh: array [Line] of boolean;
   woken: Tracker;
-  latest: array [Line] of Value;
   entry: array [Line] of Entry;
   pool_line: Line;
-  pool_vector: array [Agent] of boolean;
   poisoned: boolean;
   tracker: array [Tracker] of Transaction;
   victim: Transaction;
@@ -213,7 +215,7 @@ begin
   Send(m);
 end;
 
-procedure SendDataOut(dst: Agent; l: Line; h: Htid; st: Granted; v: Value);
+procedure SendDataOut(dst: Agent; l: Line; h: Htid; st: Granted; fresh: boolean);
 var m: Message;
 begin
   undefine m;
@@ -222,7 +224,7 @@ begin
   m.line := l;
   m.htid := h;
   m.state := st;
-  m.value := v;
+  m.fresh := fresh;
   Send(m);
 end;
 
@@ -250,6 +252,7 @@ end;
 
 -- Filter helpers
 
+-- Pointer and full-map modes keep their holders as a set, because the pointer order changes nothing
 function Listed(l: Line; a: Agent): boolean;
 begin
   if !entry[l].valid then
@@ -260,21 +263,7 @@ begin
       return true;
     end;
   end;
-  switch entry[l].mode
-  case MODE_PTR:
-    for i: 0..1 do
-      if !isundefined(entry[l].pointer[i]) then
-        if entry[l].pointer[i] = a then
-          return true;
-        end;
-      end;
-    end;
-    return false;
-  case MODE_MAP:
-    return pool_vector[a];
-  else
-    return false;
-  end;
+  return entry[l].mode != MODE_BCAST & entry[l].holder[a];
 end;
 
 function MayHold(l: Line; a: Agent): boolean;
@@ -295,13 +284,22 @@ begin
   return entry[l].valid & !isundefined(entry[l].owner);
 end;
 
+function HolderCount(l: Line): AgentCount;
+var count: AgentCount;
+begin
+  count := 0;
+  for a: Agent do
+    if entry[l].holder[a] then
+      count := count + 1;
+    end;
+  end;
+  return count;
+end;
+
 procedure ReleaseVector(l: Line);
 begin
   if entry[l].valid & entry[l].mode = MODE_MAP then
     undefine pool_line;
-    for a: Agent do
-      pool_vector[a] := false;
-    end;
   end;
 end;
 
@@ -318,46 +316,35 @@ begin
   undefine entry[l];
   entry[l].valid := true;
   entry[l].mode := MODE_PTR;
-  entry[l].pointer[0] := a;
+  for b: Agent do
+    entry[l].holder[b] := b = a;
+  end;
   entry[l].owner := a;
 end;
 
 procedure AddHolder(l: Line; a: Agent);
-var placed: boolean;
 begin
   assert entry[l].valid "holder added to an invalid entry";
   switch entry[l].mode
   case MODE_PTR:
-    placed := false;
-    for i: 0..1 do
-      if !placed & isundefined(entry[l].pointer[i]) then
-        entry[l].pointer[i] := a;
-        placed := true;
-      end;
-    end;
-
-    -- Take the vector, or broadcast when the pool is empty
-    if !placed then
-      if POOL_VECTORS > 0 & isundefined(pool_line) then
-        pool_line := l;
-        pool_vector[entry[l].pointer[0]] := true;
-        pool_vector[entry[l].pointer[1]] := true;
-        pool_vector[a] := true;
-        entry[l].mode := MODE_MAP;
-      else
-        entry[l].mode := MODE_BCAST;
-      end;
-      undefine entry[l].pointer;
+    -- Take the vector at a third holder, or broadcast when the pool is empty
+    if entry[l].holder[a] | HolderCount(l) < 2 then
+      entry[l].holder[a] := true;
+    elsif POOL_VECTORS > 0 & isundefined(pool_line) then
+      pool_line := l;
+      entry[l].holder[a] := true;
+      entry[l].mode := MODE_MAP;
+    else
+      entry[l].mode := MODE_BCAST;
+      undefine entry[l].holder;
     end;
   case MODE_MAP:
-    pool_vector[a] := true;
+    entry[l].holder[a] := true;
   else
   end;
 end;
 
 procedure RemoveHolder(l: Line; a: Agent);
-var count: AgentCount;
-    index: 0..2;
 begin
   if !entry[l].valid then
     return;
@@ -367,35 +354,15 @@ begin
   end;
   switch entry[l].mode
   case MODE_PTR:
-    for i: 0..1 do
-      if !isundefined(entry[l].pointer[i]) then
-        if entry[l].pointer[i] = a then
-          undefine entry[l].pointer[i];
-        end;
-      end;
-    end;
-    if isundefined(entry[l].pointer[0]) & isundefined(entry[l].pointer[1])
-       & isundefined(entry[l].owner) then
+    entry[l].holder[a] := false;
+    if HolderCount(l) = 0 & isundefined(entry[l].owner) then
       Invalidate(l);
     end;
   case MODE_MAP:
-    pool_vector[a] := false;
-    count := 0;
-    for b: Agent do
-      if pool_vector[b] then
-        count := count + 1;
-      end;
-    end;
+    entry[l].holder[a] := false;
 
     -- Fold back into pointers at two holders
-    if count <= 2 then
-      index := 0;
-      for b: Agent do
-        if pool_vector[b] then
-          entry[l].pointer[index] := b;
-          index := index + 1;
-        end;
-      end;
+    if HolderCount(l) <= 2 then
       ReleaseVector(l);
       entry[l].mode := MODE_PTR;
     end;
@@ -543,10 +510,10 @@ begin
     SendComp(RSPO_COMP, x.agent, l, h, ST_M);
     tracker[h.tracker].final := FIN_NONE;
   case FIN_DATA_E:
-    SendDataOut(x.agent, l, h, ST_E, memory[l]);
+    SendDataOut(x.agent, l, h, ST_E, memory_fresh[l]);
     tracker[h.tracker].final := FIN_NONE;
   case FIN_DATA_M:
-    SendDataOut(x.agent, l, h, ST_M, x.buffer);
+    SendDataOut(x.agent, l, h, ST_M, x.buffer_fresh);
     tracker[h.tracker].final := FIN_NONE;
   else
   end;
@@ -617,10 +584,10 @@ begin
       tracker[t].expect[entry[l].owner] := EXP_FWD;
       AddHolder(l, r);
     elsif entry[l].valid then
-      SendDataOut(r, l, h, ST_S, memory[l]);
+      SendDataOut(r, l, h, ST_S, memory_fresh[l]);
       AddHolder(l, r);
     else
-      SendDataOut(r, l, h, ST_E, memory[l]);
+      SendDataOut(r, l, h, ST_E, memory_fresh[l]);
       MakeSoleOwner(l, r);
     end;
     tracker[t].ack_due := true;
@@ -759,12 +726,12 @@ begin
   return evict_buffer[a][l].state;
 end;
 
-function HoldingValue(a: Agent; l: Line): Value;
+function HoldingFresh(a: Agent; l: Line): boolean;
 begin
   if cache[a][l].state != CS_I then
-    return cache[a][l].value;
+    return cache[a][l].fresh;
   end;
-  return evict_buffer[a][l].value;
+  return evict_buffer[a][l].fresh;
 end;
 
 -- A buffer whose eviction home has processed holds no live copy
@@ -786,24 +753,71 @@ begin
   if cache[a][l].state != CS_I then
     cache[a][l].state := st;
     if st = CS_I then
-      undefine cache[a][l].value;
+      undefine cache[a][l].fresh;
     end;
   else
     evict_buffer[a][l].state := st;
     if st = CS_I then
-      undefine evict_buffer[a][l].value;
+      undefine evict_buffer[a][l].fresh;
     end;
   end;
 end;
 
-procedure Install(a: Agent; l: Line; st: CacheState; v: Value);
+procedure Install(a: Agent; l: Line; st: CacheState; fresh: boolean);
 begin
   cache[a][l].state := st;
-  cache[a][l].value := v;
+  cache[a][l].fresh := fresh;
 end;
 
+function IsRead(op: Opcode): boolean;
+begin
+  return op = REQ_RD_SHARED | op = REQ_RD_UNIQUE | op = REQ_UPGRADE;
+end;
+
+function IsUnique(op: Opcode): boolean;
+begin
+  return op = REQ_RD_UNIQUE | op = REQ_UPGRADE;
+end;
+
+-- Data is a flag that says whether it equals the latest write, so a store makes every other copy stale
+procedure Store(a: Agent; l: Line);
+begin
+  memory_fresh[l] := false;
+  for b: Agent do
+    if cache[b][l].state != CS_I then
+      cache[b][l].fresh := false;
+    end;
+    if evict_buffer[b][l].state != CS_I then
+      evict_buffer[b][l].fresh := false;
+    end;
+    if !isundefined(request[b][l].data_fresh) then
+      request[b][l].data_fresh := false;
+    end;
+    for c: Channel do
+      if !isundefined(net[c][b][l].fresh) then
+        net[c][b][l].fresh := false;
+      end;
+    end;
+  end;
+  for t: Tracker do
+    if tracker[t].busy then
+      if tracker[t].line = l & !isundefined(tracker[t].buffer_fresh) then
+        tracker[t].buffer_fresh := false;
+      end;
+    end;
+  end;
+  Install(a, l, CS_M, true);
+end;
+
+-- Store at once on a unique grant, which keeps unwritten M copies out of the state space
 procedure Finish(a: Agent; l: Line; h: Htid);
 begin
+  if IsUnique(request[a][l].op) then
+    if !cache[a][l].fresh then
+      error "unique grant with stale data";
+    end;
+    Store(a, l);
+  end;
   SendResponse(RSPI_COMP_ACK, a, l, h);
   undefine request[a][l];
 end;
@@ -829,38 +843,42 @@ begin
   return isundefined(request[a][l].op);
 end;
 
-function MayIssue(a: Agent): boolean;
-var count: 0..LINE_COUNT;
+function MayIssue(a: Agent; l: Line): boolean;
+var own: 0..LINE_COUNT;
+    total: 0..AGENT_COUNT * LINE_COUNT;
+    other_line: boolean;
 begin
-  count := 0;
-  for l: Line do
-    if !Idle(a, l) then
-      count := count + 1;
+  own := 0;
+  total := 0;
+  other_line := false;
+  for b: Agent do
+    for k: Line do
+      if !Idle(b, k) then
+        total := total + 1;
+        if b = a then
+          own := own + 1;
+        end;
+        if k != l then
+          other_line := true;
+        end;
+      end;
     end;
   end;
-  return count < REQUESTS_PER_AGENT;
+  return own < REQUESTS_PER_AGENT & total < REQUESTS_IN_FLIGHT
+         & (REQUESTS_ON_ONE_LINE -> !other_line);
 end;
 
-function IsRead(op: Opcode): boolean;
+-- A read may bring in a line only while the agent holds fewer than its limit
+function MayFill(a: Agent; l: Line): boolean;
+var held: 0..LINE_COUNT;
 begin
-  return op = REQ_RD_SHARED | op = REQ_RD_UNIQUE | op = REQ_UPGRADE;
-end;
-
-function IsUnique(op: Opcode): boolean;
-begin
-  return op = REQ_RD_UNIQUE | op = REQ_UPGRADE;
-end;
-
-function IsRequest(op: Opcode): boolean;
-begin
-  return IsRead(op) | op = REQ_WRITE_BACK | op = REQ_EVICT;
-end;
-
-function ToAgent(op: Opcode): boolean;
-begin
-  return op = SNP_FWD_SHARED | op = SNP_FWD_UNIQUE | op = SNP_INV
-         | op = SNP_INV_HOME | op = RSPO_COMP | op = RSPO_COMP_STALE
-         | op = RSPO_DBUF_GRANT | op = RSPO_RETRY | op = DAT_OUT;
+  held := 0;
+  for k: Line do
+    if k != l & (cache[a][k].state != CS_I | evict_buffer[a][k].state != CS_I) then
+      held := held + 1;
+    end;
+  end;
+  return held < LINES_PER_AGENT;
 end;
 
 startstate
@@ -874,15 +892,13 @@ begin
       evict_buffer[a][l].state := CS_I;
       undefine request[a][l];
     end;
-    pool_vector[a] := false;
     retry_pending[a] := 0;
     grants_in_flight[a] := 0;
     grants_banked[a] := 0;
     reserved[a] := 0;
   end;
   for l: Line do
-    memory[l] := 0;
-    latest[l] := 0;
+    memory_fresh[l] := true;
     undefine entry[l];
     entry[l].valid := false;
     undefine chain[l];
@@ -903,36 +919,36 @@ end;
 
 ruleset a: Agent; l: Line do
   rule "agent sends RdShared"
-    MayIssue(a) & Idle(a, l) & cache[a][l].state = CS_I
+    MayIssue(a, l) & MayFill(a, l) & Idle(a, l) & cache[a][l].state = CS_I
   ==>
   begin
     Issue(a, l, REQ_RD_SHARED);
   end;
 
   rule "agent sends RdUnique"
-    MayIssue(a) & Idle(a, l) & cache[a][l].state = CS_I
+    SEND_RD_UNIQUE & MayIssue(a, l) & MayFill(a, l) & Idle(a, l) & cache[a][l].state = CS_I
   ==>
   begin
     Issue(a, l, REQ_RD_UNIQUE);
   end;
 
   rule "agent sends Upgrade"
-    MayIssue(a) & Idle(a, l) & (cache[a][l].state = CS_S | cache[a][l].state = CS_O)
+    SEND_UPGRADE & MayIssue(a, l) & Idle(a, l) & (cache[a][l].state = CS_S | cache[a][l].state = CS_O)
   ==>
   begin
     Issue(a, l, REQ_UPGRADE);
   end;
 
+  -- A store in M changes nothing once every other copy is stale
   rule "agent stores"
-    Idle(a, l) & (cache[a][l].state = CS_E | cache[a][l].state = CS_M)
+    SILENT_STORE & Idle(a, l) & cache[a][l].state = CS_E
   ==>
   begin
-    latest[l] := (latest[l] + 1) % VALUE_COUNT;
-    Install(a, l, CS_M, latest[l]);
+    Store(a, l);
   end;
 
   rule "agent sends Evict"
-    MayIssue(a) & Idle(a, l) & (cache[a][l].state = CS_S | cache[a][l].state = CS_E)
+    MayIssue(a, l) & Idle(a, l) & (cache[a][l].state = CS_S | cache[a][l].state = CS_E)
   ==>
   begin
     evict_buffer[a][l] := cache[a][l];
@@ -942,7 +958,7 @@ ruleset a: Agent; l: Line do
   end;
 
   rule "agent sends WriteBack"
-    MayIssue(a) & Idle(a, l) & (cache[a][l].state = CS_M | cache[a][l].state = CS_O)
+    SEND_WRITE_BACK & MayIssue(a, l) & Idle(a, l) & (cache[a][l].state = CS_M | cache[a][l].state = CS_O)
   ==>
   begin
     evict_buffer[a][l] := cache[a][l];
@@ -954,221 +970,240 @@ end;
 
 -- Agent takes a flit
 
-ruleset c: Channel; b: Agent; k: Line do
-  rule "agent takes snoop, completion or data"
-    !isundefined(net[c][b][k].op) & ToAgent(net[c][b][k].op)
-  ==>
-  var m: Message;
-      a: Agent;
-      l: Line;
-      held: CacheState;
-      reply: Message;
-  begin
-    m := net[c][b][k];
-    Consume(c, b, k);
-    a := m.dst;
-    l := m.line;
-    held := Holding(a, l);
-    switch m.op
-    case SNP_INV:
-      SetHolding(a, l, CS_I);
+procedure AgentTakes(c: Channel; b: Agent; k: Line);
+var m: Message;
+    a: Agent;
+    l: Line;
+    held: CacheState;
+    reply: Message;
+begin
+  m := net[c][b][k];
+  Consume(c, b, k);
+  a := m.dst;
+  l := m.line;
+  held := Holding(a, l);
+  switch m.op
+  case SNP_INV:
+    SetHolding(a, l, CS_I);
+    SendResponse(RSPI_SNP_ACK, a, l, m.htid);
+  case SNP_INV_HOME:
+    if held = CS_M | held = CS_O | held = CS_E then
+      undefine reply;
+      reply.op := RSPI_SNP_DATA;
+      reply.src := a;
+      reply.line := l;
+      reply.htid := m.htid;
+      reply.fresh := HoldingFresh(a, l);
+
+      -- An Evict buffer never holds data newer than memory
+      reply.dirty := (held = CS_M | held = CS_O)
+                     & !(cache[a][l].state = CS_I & request[a][l].op = REQ_EVICT);
+      Send(reply);
+    else
       SendResponse(RSPI_SNP_ACK, a, l, m.htid);
-    case SNP_INV_HOME:
-      if held = CS_M | held = CS_O | held = CS_E then
-        undefine reply;
-        reply.op := RSPI_SNP_DATA;
-        reply.src := a;
-        reply.line := l;
-        reply.htid := m.htid;
-        reply.value := HoldingValue(a, l);
+    end;
+    SetHolding(a, l, CS_I);
+  case SNP_FWD_SHARED:
+    if !(held = CS_M | held = CS_O | held = CS_E) then
+      error "forwarding snoop to an agent that cannot forward";
+    end;
+    undefine reply;
+    reply.op := DAT_OUT;
+    reply.src := a;
+    reply.dst := m.fwd_agent;
+    reply.line := l;
+    reply.htid := m.htid;
+    reply.state := ST_S;
+    reply.fresh := HoldingFresh(a, l);
+    Send(reply);
+    SetHolding(a, l, CS_O);
+    SendResponse(RSPI_SNP_FWD, a, l, m.htid);
+  case SNP_FWD_UNIQUE:
+    if !(held = CS_M | held = CS_O | held = CS_E) then
+      error "forwarding snoop to an agent that cannot forward";
+    end;
+    undefine reply;
+    reply.op := DAT_OUT;
+    reply.src := a;
+    reply.dst := m.fwd_agent;
+    reply.line := l;
+    reply.htid := m.htid;
+    reply.state := ST_M;
+    reply.fresh := HoldingFresh(a, l);
+    Send(reply);
+    SetHolding(a, l, CS_I);
+    SendResponse(RSPI_SNP_FWD, a, l, m.htid);
+  case RSPO_RETRY:
+    if Idle(a, l) then
+      error "retry without a request";
+    end;
+    if request[a][l].retried then
+      error "second retry of one request";
+    end;
 
-        -- An Evict buffer never holds data newer than memory
-        reply.dirty := (held = CS_M | held = CS_O)
-                       & !(cache[a][l].state = CS_I & request[a][l].op = REQ_EVICT);
-        Send(reply);
-      else
-        SendResponse(RSPI_SNP_ACK, a, l, m.htid);
-      end;
-      SetHolding(a, l, CS_I);
-    case SNP_FWD_SHARED:
-      if !(held = CS_M | held = CS_O | held = CS_E) then
-        error "forwarding snoop to an agent that cannot forward";
-      end;
-      undefine reply;
-      reply.op := DAT_OUT;
-      reply.src := a;
-      reply.dst := m.fwd_agent;
-      reply.line := l;
-      reply.htid := m.htid;
-      reply.state := ST_S;
-      reply.value := HoldingValue(a, l);
-      Send(reply);
-      SetHolding(a, l, CS_O);
-      SendResponse(RSPI_SNP_FWD, a, l, m.htid);
-    case SNP_FWD_UNIQUE:
-      if !(held = CS_M | held = CS_O | held = CS_E) then
-        error "forwarding snoop to an agent that cannot forward";
-      end;
-      undefine reply;
-      reply.op := DAT_OUT;
-      reply.src := a;
-      reply.dst := m.fwd_agent;
-      reply.line := l;
-      reply.htid := m.htid;
-      reply.state := ST_M;
-      reply.value := HoldingValue(a, l);
-      Send(reply);
-      SetHolding(a, l, CS_I);
-      SendResponse(RSPI_SNP_FWD, a, l, m.htid);
-    case RSPO_RETRY:
-      if Idle(a, l) then
-        error "retry without a request";
-      end;
-      if request[a][l].retried then
-        error "second retry of one request";
-      end;
-
-      -- Resend at once on a banked grant
-      if grants_banked[a] > 0 then
-        grants_banked[a] := grants_banked[a] - 1;
-        SendRequest(request[a][l].op, a, l, false);
-      else
-        request[a][l].retried := true;
-      end;
-    case RSPO_COMP_STALE:
-      if Idle(a, l) then
-        error "stale completion without a request";
-      end;
-      if request[a][l].op != REQ_WRITE_BACK then
-        error "stale completion for a request other than WriteBack";
-      end;
-      if evict_buffer[a][l].state != CS_I then
-        error "stale completion while the eviction buffer holds the line";
-      end;
-      ClearRequest(a, l);
-    case RSPO_DBUF_GRANT:
-      if Idle(a, l) then
-        error "data-buffer grant without a request";
-      end;
-      if request[a][l].op != REQ_WRITE_BACK then
-        error "data-buffer grant for a request other than WriteBack";
-      end;
-      if !(evict_buffer[a][l].state = CS_M | evict_buffer[a][l].state = CS_O) then
-        error "data-buffer grant while the eviction buffer has lost the line";
-      end;
-      undefine reply;
-      reply.op := DATI_WRITE;
-      reply.src := a;
-      reply.line := l;
-      reply.htid := m.htid;
-      reply.dirty := true;
-      reply.value := evict_buffer[a][l].value;
-      Send(reply);
+    -- Resend at once on a banked grant
+    if grants_banked[a] > 0 then
+      grants_banked[a] := grants_banked[a] - 1;
+      SendRequest(request[a][l].op, a, l, false);
+    else
+      request[a][l].retried := true;
+    end;
+  case RSPO_COMP_STALE:
+    if Idle(a, l) then
+      error "stale completion without a request";
+    end;
+    if request[a][l].op != REQ_WRITE_BACK then
+      error "stale completion for a request other than WriteBack";
+    end;
+    if evict_buffer[a][l].state != CS_I then
+      error "stale completion while the eviction buffer holds the line";
+    end;
+    ClearRequest(a, l);
+  case RSPO_DBUF_GRANT:
+    if Idle(a, l) then
+      error "data-buffer grant without a request";
+    end;
+    if request[a][l].op != REQ_WRITE_BACK then
+      error "data-buffer grant for a request other than WriteBack";
+    end;
+    if !(evict_buffer[a][l].state = CS_M | evict_buffer[a][l].state = CS_O) then
+      error "data-buffer grant while the eviction buffer has lost the line";
+    end;
+    undefine reply;
+    reply.op := DATI_WRITE;
+    reply.src := a;
+    reply.line := l;
+    reply.htid := m.htid;
+    reply.dirty := true;
+    reply.fresh := evict_buffer[a][l].fresh;
+    Send(reply);
+    undefine evict_buffer[a][l];
+    evict_buffer[a][l].state := CS_I;
+    ClearRequest(a, l);
+  case RSPO_COMP:
+    if Idle(a, l) then
+      error "completion without a request";
+    end;
+    switch request[a][l].op
+    case REQ_EVICT:
       undefine evict_buffer[a][l];
       evict_buffer[a][l].state := CS_I;
       ClearRequest(a, l);
-    case RSPO_COMP:
-      if Idle(a, l) then
-        error "completion without a request";
-      end;
-      switch request[a][l].op
-      case REQ_EVICT:
-        undefine evict_buffer[a][l];
-        evict_buffer[a][l].state := CS_I;
-        ClearRequest(a, l);
-      case REQ_RD_UNIQUE:
-        if request[a][l].has_comp then
-          error "second completion";
-        end;
-        if request[a][l].has_data then
-          Install(a, l, CS_M, request[a][l].data_value);
-          Finish(a, l, m.htid);
-        else
-          request[a][l].has_comp := true;
-        end;
-      case REQ_UPGRADE:
-        if request[a][l].has_comp then
-          error "second completion";
-        end;
-        if request[a][l].has_data then
-          Install(a, l, CS_M, request[a][l].data_value);
-          Finish(a, l, m.htid);
-        elsif UPGRADE_DATA_FROM_HOME then
-          -- Completion without data needs the copy still held
-          if !(cache[a][l].state = CS_S | cache[a][l].state = CS_O) then
-            error "upgrade completed without data after its copy was lost";
-          end;
-          if m.state = ST_M then
-            cache[a][l].state := CS_M;
-          else
-            cache[a][l].state := CS_E;
-          end;
-          Finish(a, l, m.htid);
-        elsif cache[a][l].state = CS_S | cache[a][l].state = CS_O then
-          if m.state = ST_M then
-            cache[a][l].state := CS_M;
-          else
-            cache[a][l].state := CS_E;
-          end;
-          Finish(a, l, m.htid);
-        else
-          request[a][l].has_comp := true;
-        end;
-      else
-        error "completion for a shared read";
-      end;
-    case DAT_OUT:
-      if Idle(a, l) then
-        error "data without a request";
-      end;
-      if !IsRead(request[a][l].op) then
-        error "data for a WriteBack or Evict";
+    case REQ_RD_UNIQUE:
+      if request[a][l].has_comp then
+        error "second completion";
       end;
       if request[a][l].has_data then
-        error "second data flit";
-      end;
-      if request[a][l].op = REQ_RD_SHARED then
-        switch m.state
-        case ST_S:
-          Install(a, l, CS_S, m.value);
-        case ST_E:
-          if !isundefined(m.src) then
-            error "forwarded exclusive data for a shared read";
-          end;
-          Install(a, l, CS_E, m.value);
-        else
-          error "shared read granted a unique state";
-        end;
+        Install(a, l, CS_M, request[a][l].data_fresh);
         Finish(a, l, m.htid);
-      elsif isundefined(m.src) then
-        -- Data from home ends a unique request
-        if !(m.state = ST_E | m.state = ST_M) then
-          error "unique request granted a shared state";
-        end;
-        if request[a][l].has_comp then
-          error "home data after a completion";
+      else
+        request[a][l].has_comp := true;
+      end;
+    case REQ_UPGRADE:
+      if request[a][l].has_comp then
+        error "second completion";
+      end;
+      if request[a][l].has_data then
+        Install(a, l, CS_M, request[a][l].data_fresh);
+        Finish(a, l, m.htid);
+      elsif UPGRADE_DATA_FROM_HOME then
+        -- Completion without data needs the copy still held
+        if !(cache[a][l].state = CS_S | cache[a][l].state = CS_O) then
+          error "upgrade completed without data after its copy was lost";
         end;
         if m.state = ST_M then
-          Install(a, l, CS_M, m.value);
+          cache[a][l].state := CS_M;
         else
-          Install(a, l, CS_E, m.value);
+          cache[a][l].state := CS_E;
+        end;
+        Finish(a, l, m.htid);
+      elsif cache[a][l].state = CS_S | cache[a][l].state = CS_O then
+        if m.state = ST_M then
+          cache[a][l].state := CS_M;
+        else
+          cache[a][l].state := CS_E;
         end;
         Finish(a, l, m.htid);
       else
-        if m.state != ST_M then
-          error "forwarded unique data not in M";
-        end;
-        if request[a][l].has_comp then
-          Install(a, l, CS_M, m.value);
-          Finish(a, l, m.htid);
-        else
-          request[a][l].has_data := true;
-          request[a][l].data_value := m.value;
-        end;
+        request[a][l].has_comp := true;
       end;
     else
-      error "unexpected flit at an agent";
+      error "completion for a shared read";
     end;
+  case DAT_OUT:
+    if Idle(a, l) then
+      error "data without a request";
+    end;
+    if !IsRead(request[a][l].op) then
+      error "data for a WriteBack or Evict";
+    end;
+    if request[a][l].has_data then
+      error "second data flit";
+    end;
+    if request[a][l].op = REQ_RD_SHARED then
+      switch m.state
+      case ST_S:
+        Install(a, l, CS_S, m.fresh);
+      case ST_E:
+        if !isundefined(m.src) then
+          error "forwarded exclusive data for a shared read";
+        end;
+        Install(a, l, CS_E, m.fresh);
+      else
+        error "shared read granted a unique state";
+      end;
+      Finish(a, l, m.htid);
+    elsif isundefined(m.src) then
+      -- Data from home ends a unique request
+      if !(m.state = ST_E | m.state = ST_M) then
+        error "unique request granted a shared state";
+      end;
+      if request[a][l].has_comp then
+        error "home data after a completion";
+      end;
+      if m.state = ST_M then
+        Install(a, l, CS_M, m.fresh);
+      else
+        Install(a, l, CS_E, m.fresh);
+      end;
+      Finish(a, l, m.htid);
+    else
+      if m.state != ST_M then
+        error "forwarded unique data not in M";
+      end;
+      if request[a][l].has_comp then
+        Install(a, l, CS_M, m.fresh);
+        Finish(a, l, m.htid);
+      else
+        request[a][l].has_data := true;
+        request[a][l].data_fresh := m.fresh;
+      end;
+    end;
+  else
+    error "unexpected flit at an agent";
+  end;
+end;
+
+ruleset b: Agent; k: Line do
+  rule "agent takes snoop"
+    !isundefined(net[CH_SNP][b][k].op)
+  ==>
+  begin
+    AgentTakes(CH_SNP, b, k);
+  end;
+
+  rule "agent takes response"
+    !isundefined(net[CH_RSP_OUT][b][k].op)
+  ==>
+  begin
+    AgentTakes(CH_RSP_OUT, b, k);
+  end;
+
+  rule "agent takes data"
+    !isundefined(net[CH_DAT_OUT][b][k].op)
+  ==>
+  begin
+    AgentTakes(CH_DAT_OUT, b, k);
   end;
 end;
 
@@ -1199,16 +1234,16 @@ end;
 
 -- Home takes a request
 
-ruleset c: Channel; b: Agent; k: Line do
+ruleset b: Agent; k: Line do
   rule "home takes request"
-    !isundefined(net[c][b][k].op) & IsRequest(net[c][b][k].op)
+    !isundefined(net[CH_REQ][b][k].op)
   ==>
   var m: Message;
       admitted: boolean;
       placed: boolean;
   begin
-    m := net[c][b][k];
-    Consume(c, b, k);
+    m := net[CH_REQ][b][k];
+    Consume(CH_REQ, b, k);
     admitted := false;
     if m.allow_retry then
       if CanTake(m.src) then
@@ -1282,17 +1317,16 @@ end;
 
 -- Home takes a response or data
 
-ruleset c: Channel; b: Agent; k: Line do
+ruleset b: Agent; k: Line do
   rule "home takes response"
-    !isundefined(net[c][b][k].op)
-    & (net[c][b][k].op = RSPI_SNP_ACK | net[c][b][k].op = RSPI_SNP_FWD | net[c][b][k].op = RSPI_SNP_DATA)
+    !isundefined(net[CH_RSP_IN][b][k].op)
   ==>
   var m: Message;
       x: Transaction;
       seen: Expect;
   begin
-    m := net[c][b][k];
-    Consume(c, b, k);
+    m := net[CH_RSP_IN][b][k];
+    Consume(CH_RSP_IN, b, k);
     if m.htid.victim then
       x := victim;
     else
@@ -1324,10 +1358,10 @@ ruleset c: Channel; b: Agent; k: Line do
     if m.op = RSPI_SNP_DATA then
       if m.htid.victim then
         if m.dirty & (x.sweep | (!isundefined(x.owner) & x.owner = m.src)) then
-          memory[m.line] := m.value;
+          memory_fresh[m.line] := m.fresh;
         end;
       else
-        tracker[m.htid.tracker].buffer := m.value;
+        tracker[m.htid.tracker].buffer_fresh := m.fresh;
       end;
     end;
     if m.htid.victim then
@@ -1340,13 +1374,13 @@ ruleset c: Channel; b: Agent; k: Line do
   end;
 
   rule "home takes CompAck or write data"
-    !isundefined(net[c][b][k].op) & (net[c][b][k].op = RSPI_COMP_ACK | net[c][b][k].op = DATI_WRITE)
+    !isundefined(net[CH_ACK][b][k].op)
   ==>
   var m: Message;
       t: Tracker;
   begin
-    m := net[c][b][k];
-    Consume(c, b, k);
+    m := net[CH_ACK][b][k];
+    Consume(CH_ACK, b, k);
     if m.htid.victim then
       error "acknowledgment for a victim";
     end;
@@ -1366,7 +1400,7 @@ ruleset c: Channel; b: Agent; k: Line do
       if !tracker[t].data_due then
         error "unexpected write data";
       end;
-      memory[m.line] := m.value;
+      memory_fresh[m.line] := m.fresh;
       tracker[t].data_due := false;
     end;
     Advance(m.htid);
@@ -1416,41 +1450,118 @@ end;
 
 -- Properties
 
-invariant "at most one M or E holder, and then no other copy"
-  forall l: Line do forall a: Agent do
-    (LiveHolding(a, l) = CS_M | LiveHolding(a, l) = CS_E)
-    -> forall b: Agent do b = a | LiveHolding(b, l) = CS_I end
-  end end;
+function OwnershipHolds(l: Line): boolean;
+var unique: AgentCount;
+    shared: AgentCount;
+    owned: AgentCount;
+    held: CacheState;
+begin
+  unique := 0;
+  shared := 0;
+  owned := 0;
+  for a: Agent do
+    held := LiveHolding(a, l);
+    if held = CS_M | held = CS_E then
+      unique := unique + 1;
+    elsif held != CS_I then
+      shared := shared + 1;
+    end;
+    if held = CS_O then
+      owned := owned + 1;
+    end;
+  end;
+  return (unique = 0 | (unique = 1 & shared = 0)) & owned <= 1;
+end;
 
-invariant "at most one O holder"
-  forall l: Line do forall a: Agent do forall b: Agent do
-    (a != b & LiveHolding(a, l) = CS_O) -> LiveHolding(b, l) != CS_O
-  end end end;
+function Tracked(l: Line; a: Agent): boolean;
+begin
+  if victim.busy then
+    if victim.line = l & victim.expect[a] != EXP_NONE then
+      return true;
+    end;
+  end;
+  for t: Tracker do
+    if tracker[t].busy then
+      if tracker[t].line = l & tracker[t].expect[a] != EXP_NONE then
+        return true;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+invariant "single writer or multiple readers, and at most one O holder"
+  forall l: Line do OwnershipHolds(l) end;
 
 invariant "every copy holds the latest value"
   forall l: Line do forall a: Agent do
-    (cache[a][l].state != CS_I -> cache[a][l].value = latest[l])
+    (cache[a][l].state != CS_I -> cache[a][l].fresh)
     & ((cache[a][l].state = CS_I & LiveHolding(a, l) != CS_I)
-       -> evict_buffer[a][l].value = latest[l])
+       -> evict_buffer[a][l].fresh)
   end end;
 
 invariant "filter lists every holder"
   forall l: Line do forall a: Agent do
     LiveHolding(a, l) != CS_I
-    -> (MayHold(l, a)
-        | (poisoned & !entry[l].valid)
-        | (victim.busy & victim.line = l & victim.expect[a] != EXP_NONE)
-        | exists t: Tracker do
-            tracker[t].busy & tracker[t].line = l & tracker[t].expect[a] != EXP_NONE
-          end)
+    -> (MayHold(l, a) | (poisoned & !entry[l].valid) | Tracked(l, a))
   end end;
 
--- The liveness proof does not finish in five minutes, so runs keep it off
-liveness "every transaction can complete"
-  !CHECK_LIVENESS
-  | forall l: Line do chain[l].count = 0 end
-  & forall a: Agent do forall l: Line do Idle(a, l) end end
-  & forall c: Channel do forall a: Agent do forall l: Line do
-      isundefined(net[c][a][l].op)
-    end end end
-  & forall a: Agent do grants_in_flight[a] = 0 & grants_banked[a] = 0 end;
+-- Coverage of each feature group, so a run that never reaches its feature fails
+
+cover "credit grant arrives before its retry"
+  !(REQUESTS_IN_FLIGHT > TRACKER_COUNT)
+  | exists a: Agent do grants_banked[a] > 0 end;
+
+cover "two agents wait for a credit grant"
+  !(REQUESTS_IN_FLIGHT > TRACKER_COUNT + 1)
+  | retry_fifo_count >= 2;
+
+cover "write-back loses its line to a snoop before lookup"
+  REQUESTS_IN_FLIGHT = 1 & !VICTIMS & !ERRORS
+  | exists a: Agent do exists l: Line do
+      !Idle(a, l) & request[a][l].op = REQ_WRITE_BACK & !request[a][l].home_done
+      & evict_buffer[a][l].state = CS_I
+    end end;
+
+cover "evict loses its line to a snoop before lookup"
+  REQUESTS_IN_FLIGHT = 1 & !VICTIMS & !ERRORS
+  | exists a: Agent do exists l: Line do
+      !Idle(a, l) & request[a][l].op = REQ_EVICT & !request[a][l].home_done
+      & evict_buffer[a][l].state = CS_I
+    end end;
+
+cover "upgrade loses its copy in flight"
+  REQUESTS_IN_FLIGHT = 1 & !VICTIMS & !ERRORS
+  | exists a: Agent do exists l: Line do
+      !Idle(a, l) & request[a][l].op = REQ_UPGRADE & cache[a][l].state = CS_I
+    end end;
+
+cover "forwarded unique data arrives before the home completion"
+  exists a: Agent do exists l: Line do
+    !Idle(a, l) & IsUnique(request[a][l].op) & request[a][l].has_data
+  end end;
+
+cover "one line holds the vector while the other turns broadcast"
+  LINE_COUNT = 1 | POOL_VECTORS = 0 | LINES_PER_AGENT = 1
+  | exists l: Line do entry[l].valid & entry[l].mode = MODE_BCAST & !isundefined(pool_line) end;
+
+cover "upgrade in flight on a broadcast entry"
+  (LINE_COUNT = 1 & POOL_VECTORS > 0) | LINES_PER_AGENT = 1 | !SEND_UPGRADE
+  | exists a: Agent do exists l: Line do
+      !Idle(a, l) & request[a][l].op = REQ_UPGRADE
+      & entry[l].valid & entry[l].mode = MODE_BCAST
+    end end;
+
+cover "request waits behind a back-invalidation"
+  !VICTIMS
+  | victim.busy & !victim.sweep & chain[victim.line].count > 1;
+
+cover "request waits behind a poisoned-way sweep"
+  !ERRORS
+  | victim.busy & victim.sweep & chain[victim.line].count > 1;
+
+cover "trackers active on both lines"
+  LINE_COUNT = 1 | TRACKER_COUNT = 1 | REQUESTS_ON_ONE_LINE
+  | exists t: Tracker do exists u: Tracker do
+      tracker[t].busy & tracker[u].busy & tracker[t].line != tracker[u].line
+    end end;
