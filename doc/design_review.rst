@@ -5,7 +5,8 @@ Design Review
 The architecture was reviewed twice by working concrete cases through it, and
 every case that held is listed below with its fix and the test or run that
 covers it. Rows 1 to 10 come from the first review, rows 11 to 15 from the
-second, and row 16 from the message model. A test marked "known issue" exists
+second, row 16 from the message model, and row 17 from a fault found in the
+filter's error handling. A test marked "known issue" exists
 and is run by ``make test``, but has not yet passed and is listed in
 ``dv/known_issues.txt`` with its reason.
 
@@ -29,7 +30,7 @@ and is run by ``make test``, but has not yet passed and is listed in
        inherit the way record) or a lookup in the first three pipeline
        stages. A busy way is never a victim, flushed or evicted for an
        error. When every masked way is busy the lookup is replayed.
-     - dir_busy_way_fill (known issue), the filter unit testbench
+     - dir_busy_way_fill (passes), the filter unit testbench
        (narrow and one-way masks with pending fills), ``make model``
        (pipeline model, run ``pipe``)
    * - 2
@@ -139,10 +140,11 @@ and is run by ``make test``, but has not yet passed and is listed in
      - high
      - The set is reserved for the oldest lookup replayed for this cause.
        Requests for the reserved way's line admitted later wait behind its
-       eviction instead of joining the chain. Not built in the current
-       release.
-     - dir_busy_way_starve (passes in its scenario with a worst miss of 426
-       cycles, although the reservation is not built)
+       eviction instead of joining the chain. The home holds one
+       reservation at a time.
+     - dir_busy_way_starve (passes, worst miss 251 cycles on seed 63. Run
+       against a copy without the reservation, its first miss did not finish
+       within 2,000 cycles.)
    * - 13
      - A tag word of a line held in M by one CA loses two bits while the
        line's way is busy with a chained read. The way is not yet poisoned,
@@ -185,7 +187,18 @@ and is run by ``make test``, but has not yet passed and is listed in
        upgrade.
      - critical
      - Such an upgrade gets ``SNP_INV_HOME`` to the owner and data with
-       state M from the home, never a forwarding snoop. Not built in the
-       current release.
-     - ``make model`` (run ``msg_upgrade_forwarded``), cc_pool_exhaust
-       (known issue)
+       state M from the home, never a forwarding snoop.
+     - ``make model`` (run ``msg_upgrade_forwarded``),
+       dir_pool_exhaust_upgrade (directed rounds), the filter unit
+       testbench, cc_pool_exhaust (known issue, reference model)
+   * - 17
+     - Two bits flip in the state word of a full-map entry. The error victim
+       cannot read the pool index, so the vector is never released and the
+       partition's count stays one too high. Its later entries fall back to
+       broadcast early.
+     - high
+     - Each row keeps the XOR of its 16 state words. One lost state word is
+       rebuilt from it and its vector released. Two lost state words in one
+       row still keep their vectors until reset.
+     - the filter unit testbench (state-word errors on full-map entries,
+       each release checked)

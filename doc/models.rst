@@ -253,8 +253,8 @@ reproduce them at the top level are listed by name.
        ``RSPO_COMP`` reaches agent 2 before the forwarded data, agent 2 still
        holds S, takes it as a completion without data and sends CompAck. The
        forwarded data then arrives with no request.
-     - upgrade handled as a read unique
-     - ``upgrade_broadcast_owner`` (not yet written)
+     - upgrade answered with home data, never forwarded
+     - the directed rounds at the end of ``dir_pool_exhaust_upgrade``
    * - ``VICTIM_LINE_REPLAY=false``
      - Line 0 is looked up and its tracker ends. A miss of line 1 in the same
        set picks line 0's way at HP3 (idle). In the clock in which HP4

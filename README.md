@@ -46,7 +46,7 @@ is `include/shn_regs.h`.
 | Fabric port with seven credited channels, request buffers, QoS arbitration with aging (`shn_rx`) | built |
 | 128 trackers, physical-count admission with agent reserves and partition minimums, hazard CAM, same-line chains (`shn_trk`) | built |
 | Retry FIFOs per class and credit grants (`shn_rty`) | built |
-| Filter pipeline HP1 to HP4, four one-port banks with write queues and same-set bypass, SECDED with tag-XOR rebuild, PLRU under way masks, busy-way mask, replay (`shn_sf`) | built |
+| Filter pipeline HP1 to HP4, four one-port banks with write queues and same-set bypass, SECDED with tag and state XOR rebuild, PLRU under way masks, busy-way mask, replay (`shn_sf`) | built |
 | Full-map pool with free list and broadcast fallback (`shn_fmp`) | built |
 | Forwarding lane, multicast snoop queues per partition, response collection, 16-entry victim buffer (`shn_snp`) | built |
 | 128-line data buffer with SECDED and byte-enable merge (`shn_dbuf`) | built |
@@ -55,7 +55,7 @@ is `include/shn_regs.h`.
 | APB4 registers, error log and counts, interrupt (`shn_csr`) | built |
 | Status and occupancy registers | not yet built (read zero) |
 | Flush, scrub, poisoned-way clear | not yet built (registers stored, no effect) |
-| Set reservation for lookups starved by busy ways | not yet built |
+| Set reservation for lookups starved by busy ways, one held at a time (`shn_sf`, `shn_trk`) | built |
 | Early wake of same-line successors of atomics and partial writes | not yet built |
 
 ## Using it
@@ -117,24 +117,26 @@ of seven runs; the run with filter errors does not finish within five minutes
 Tests listed in `dv/known_issues.txt` run in every `make test` and do not
 fail CI; each line there gives the reason. In short:
 
-- Under pool exhaustion (`cc_pool_exhaust`) the home's snoops disagree with the
-  reference model and 2,812 data mismatches followed in one run. This is known
-  data corruption and is not yet analysed. It includes the case the message
-  model found, where an upgrade covered only by a broadcast entry with an owner
-  is still answered through a forwarding snoop.
+- Under pool exhaustion (`cc_pool_exhaust`) the reference model disagrees with
+  the home near a partition's pool limit. It applies a transaction's filter
+  update only when it can name the transaction at the port, which can be
+  hundreds of cycles after the lookup, so it orders vector allocations and
+  releases differently from the home's pipeline. The runs read back no wrong
+  data, and the errors counted are the reference's and those of the directory
+  cover it feeds. The upgrade covered only by a broadcast entry with an owner,
+  which the message model found, is answered with home data.
 - The early wake of same-line successors of atomics and partial writes is not
   built, so atomic chains exceed the 2,000-cycle completion bound
   (`io_atomic_cas`, `uc_cas_counter`, `dir_amo_chain_latency`).
 - Random memory reads return 0.396 lines per cycle against the target of 0.45
   (`perf_mem_rate`).
-- The status and occupancy registers read zero, and flush, scrub, the
-  poisoned-way clear and the set reservation are not built, so the tests that
-  need them fail (`reset_mid_traffic`, `uc_isolation`, `dir_admit_first_tracker`,
-  `dir_flush_full_set`, `dir_busy_way_starve`).
+- The status and occupancy registers read zero, and flush, scrub and the
+  poisoned-way clear are not built, so the tests that need them fail
+  (`reset_mid_traffic`, `uc_isolation`, `dir_admit_first_tracker`,
+  `dir_flush_full_set`).
 - The filter error tests lack their injection helper, `retry_storm` never
-  retries at the reset configuration, `perf_retry_fairness` retries its
-  victim too rarely to measure the wait, and `dir_busy_way_fill` is not yet
-  analysed.
+  retries at the reset configuration, and `perf_retry_fairness` retries its
+  victim too rarely to measure the wait.
 - A `make model` run (`msg_errors`) does not finish within five minutes, and
   the message model covers one line instead of two.
 - `make synth` and `make pnr` have not produced results, so 360 MHz on ASAP7
