@@ -190,7 +190,7 @@ and is run by ``make test``, but has not yet passed and is listed in
        state M from the home, never a forwarding snoop.
      - ``make model`` (run ``msg_upgrade_forwarded``),
        dir_pool_exhaust_upgrade (directed rounds), the filter unit
-       testbench, cc_pool_exhaust (known issue, reference model)
+       testbench, cc_pool_exhaust (passes)
    * - 17
      - Two bits flip in the state word of a full-map entry. The error victim
        cannot read the pool index, so the vector is never released and the

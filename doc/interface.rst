@@ -1171,7 +1171,11 @@ Operations that meet on a set or a resource
    * - pool vector
      - entries of several partitions needing a vector
      - pipeline order. A lookup that finds the pool empty or its partition
-       at its limit makes the entry broadcast.
+       at its limit makes the entry broadcast. The pipeline order of lookups
+       of different lines is not visible at the port, so near a limit you
+       cannot tell in advance which entry gets a vector. The snoops and
+       answers of the entry's next unique request, write or victim show the
+       mode it got.
    * - write stream
      - writes of one stream
      - stream order, as above

@@ -69,6 +69,7 @@ module shn_ref_model
     ca_mask_t          sharers;
     sf_mode_e          mode;
     logic [PART_W-1:0] part;
+    bit                flexible;
   } entry_t;
 
   // Request and victim life cycle
@@ -134,6 +135,15 @@ module shn_ref_model
     snp_op_e                    fwd_op;
     logic            [CA_W-1:0] fwd_target;
     bit                         sweep_allowed;
+
+    // Entry before the lookup, kept to redo a decision made near a pool limit
+    bit                         snap_valid;
+    bit                         snap_exists;
+    entry_t                     snap;
+    int                         pool_delta         [NUM_PARTS];
+    int                         total_delta;
+    bit                         flipped;
+    bit                         snap_ghost;
     int unsigned                data_beats;
     grant_e                     grant;
     bit                         data_from_memory;
@@ -173,6 +183,12 @@ module shn_ref_model
       dropped = 1'b0;
       unknown = 1'b0;
       chain_successor = 1'b0;
+      snap_valid = 1'b0;
+      snap_exists = 1'b0;
+      flipped = 1'b0;
+      snap_ghost = 1'b0;
+      total_delta = 0;
+      foreach (pool_delta[part]) pool_delta[part] = 0;
       expect_inv = '0;
       expect_inv_home = '0;
       expect_fwd = 1'b0;
@@ -238,6 +254,7 @@ module shn_ref_model
 
   // Directory and pool
   entry_t directory[line_t];
+  entry_t ghost[line_t];
   ca_mask_t pending_inv[line_t];
   int unsigned pool_used[NUM_PARTS];
   int unsigned pool_total;
@@ -385,18 +402,28 @@ module shn_ref_model
     if (directory.exists(line)) release_vector(line);
     else directory[line].part = PART_W'(part);
     directory[line].mode = MODE_PTR;
+    directory[line].flexible = 1'b0;
     directory[line].owner_valid = 1'b1;
     directory[line].owner = CA_W'(agent);
     directory[line].sharers = '0;
   endfunction
 
   // Add a sharer, taking a vector for the third
+  // The home decides in pipeline order, which the port does not show. When the count is within
+  // the number of open requests of the limit, the choice is kept flexible and the first snoops
+  // or answers that tell the two modes apart settle it.
   function automatic void add_sharer(line_t line, int agent);
     entry_t entry;
+    int unsigned slack;
     entry = directory[line];
-    if (entry.mode == MODE_BCAST) return;
+    if (entry.mode == MODE_BCAST && !entry.flexible) return;
     entry.sharers[agent] = 1'b1;
     if (entry.mode == MODE_PTR && ones(entry.sharers) > 2) begin
+      slack = requests.num();
+      if (pool_limit[entry.part] > 0 && pool_used[entry.part] + slack >= pool_limit[entry.part]
+          && pool_used[entry.part] < pool_limit[entry.part] + slack) begin
+        entry.flexible = 1'b1;
+      end
       if (pool_total < POOL_VECTORS && pool_used[entry.part] < pool_limit[entry.part]) begin
         entry.mode = MODE_MAP;
         pool_used[entry.part]++;
@@ -413,13 +440,19 @@ module shn_ref_model
     if (!directory.exists(line)) return;
     if (directory[line].owner_valid && directory[line].owner == CA_W'(agent)) begin
       directory[line].owner_valid = 1'b0;
-    end else if (directory[line].mode != MODE_BCAST) begin
+    end else if (directory[line].mode != MODE_BCAST || directory[line].flexible) begin
       directory[line].sharers[agent] = 1'b0;
     end
     if (directory[line].mode == MODE_MAP && ones(directory[line].sharers) <= 2) release_vector(line);
 
     // Drop an entry with no holder left, a broadcast entry keeps its unknown sharers
+    // A flexible entry that empties may still be broadcast at the home
     if (!directory[line].owner_valid && directory[line].sharers == '0 && directory[line].mode != MODE_BCAST) begin
+      if (directory[line].flexible) begin
+        ghost[line] = directory[line];
+        ghost[line].mode = MODE_BCAST;
+        ghost[line].flexible = 1'b0;
+      end
       invalidate_entry(line);
     end
   endfunction
@@ -609,6 +642,88 @@ module shn_ref_model
     case_count[int'(CASE_VICTIM)]++;
   endfunction
 
+  // Keep the entry and the pool counts from before a decision
+  function automatic void take_snapshot(txn_c txn);
+    txn.snap_valid  = 1'b1;
+    txn.snap_exists = directory.exists(txn.line);
+    txn.snap_ghost  = !txn.snap_exists && ghost.exists(txn.line);
+    if (txn.snap_exists) txn.snap = directory[txn.line];
+    if (txn.snap_ghost) txn.snap = ghost[txn.line];
+    if (ghost.exists(txn.line)) ghost.delete(txn.line);
+    foreach (pool_used[part]) txn.pool_delta[part] = -int'(pool_used[part]);
+    txn.total_delta = -int'(pool_total);
+  endfunction
+
+  function automatic void note_pool_delta(txn_c txn);
+    foreach (pool_used[part]) txn.pool_delta[part] += int'(pool_used[part]);
+    txn.total_delta += int'(pool_total);
+  endfunction
+
+  // Redo a decision with the other mode of a flexible entry, once
+  // Returns 1 when the decision was redone.
+  function automatic bit redecide(txn_c txn);
+    entry_t entry;
+    if (!txn.snap_valid || txn.flipped) return 1'b0;
+    if (!txn.snap_ghost && !(txn.snap_exists && txn.snap.flexible)) return 1'b0;
+    txn.flipped = 1'b1;
+    foreach (pool_used[part]) pool_used[part] = int'(pool_used[part]) - txn.pool_delta[part];
+    pool_total = int'(pool_total) - txn.total_delta;
+    entry = txn.snap;
+    if (txn.snap_ghost) begin
+      // The ghost is already the broadcast alternative
+    end else if (entry.mode == MODE_BCAST) begin
+      if (ones(entry.sharers) > 2) begin
+        entry.mode = MODE_MAP;
+        pool_used[entry.part]++;
+        pool_total++;
+      end else begin
+        entry.mode = MODE_PTR;
+      end
+    end else begin
+      if (entry.mode == MODE_MAP) begin
+        pool_used[entry.part]--;
+        pool_total--;
+      end
+      entry.mode = MODE_BCAST;
+    end
+    entry.flexible = 1'b0;
+    if (entry.mode == MODE_PTR && !entry.owner_valid && entry.sharers == '0) directory.delete(txn.line);
+    else directory[txn.line] = entry;
+    if (trace) $display("[%0t] REF TRACE redecide %s with line mode %s", $time, name_of(txn), entry.mode.name());
+
+    // Forget the first expectations and decide again
+    case_count[int'(txn.kind)]--;
+    txn.expect_inv = '0;
+    txn.expect_inv_home = '0;
+    txn.expect_fwd = 1'b0;
+    txn.data_beats = 0;
+    txn.grant = ST_I;
+    txn.data_from_memory = 1'b0;
+    txn.data_after_answers = 1'b0;
+    txn.expect_comp = 1'b0;
+    txn.comp_state = ST_I;
+    txn.expect_comp_ack = 1'b0;
+    foreach (pool_used[part]) txn.pool_delta[part] = -int'(pool_used[part]);
+    txn.total_delta = -int'(pool_total);
+    if (txn.victim) decide_victim(txn);
+    else decide(txn);
+    note_pool_delta(txn);
+    cover_snooped(txn);
+    publish(txn.line);
+    return 1'b1;
+  endfunction
+
+  // Tell whether a snoop fits the expectations of a transaction
+  function automatic bit snoop_fits(txn_c txn, snp_flit_t flit);
+    ca_mask_t target;
+    target = bit_of(flit.dst);
+    case (flit.opcode)
+      SNP_INV: return (txn.expect_inv & target) != '0;
+      SNP_INV_HOME: return (txn.expect_inv_home & target) != '0 || txn.sweep_allowed;
+      default: return txn.expect_fwd && txn.fwd_op == flit.opcode && txn.fwd_target == flit.dst[CA_W-1:0];
+    endcase
+  endfunction
+
   // Check that a line is free for a new transaction
   function automatic void claim_line(txn_c txn);
     txn_c previous;
@@ -675,7 +790,9 @@ module shn_ref_model
     txn.begun = cycle;
     txn.identified = 1'b1;
     txn.chain_successor = partial_last.exists(txn.line);
+    take_snapshot(txn);
     decide(txn);
+    note_pool_delta(txn);
     if (trace) begin
       $display("[%0t] REF TRACE begin %s as %s inv 0x%04h inv_home 0x%04h fwd %0d", $time, name_of(txn),
                txn.kind.name(), txn.expect_inv, txn.expect_inv_home, txn.expect_fwd ? int'(txn.fwd_target) : -1);
@@ -779,6 +896,7 @@ module shn_ref_model
   function automatic void on_snoop(txn_c txn, snp_flit_t flit);
     ca_mask_t target;
     target = bit_of(flit.dst);
+    if (!snoop_fits(txn, flit)) void'(redecide(txn));
     if (flit.line != txn.line)
       fail(txn.line, $sformatf("snoop of %s", name_of(txn)), $sformatf("snoop for line 0x%0h", flit.line));
     if ((txn.sent() & target) != '0) fail(txn.line, "one snoop per CA", $sformatf("second snoop to %0d", flit.dst));
@@ -1063,7 +1181,15 @@ module shn_ref_model
         txn.begun = cycle;
         claim_line(txn);
         txn.state = TS_ACTIVE;
+
+        // A victim shows that an emptied flexible entry stayed broadcast at the home
+        if (!directory.exists(txn.line) && ghost.exists(txn.line)) begin
+          directory[txn.line] = ghost[txn.line];
+          ghost.delete(txn.line);
+        end
+        take_snapshot(txn);
         decide_victim(txn);
+        note_pool_delta(txn);
         cover_snooped(txn);
         open_victims[htid] = txn;
         by_htid[htid] = txn;
@@ -1172,6 +1298,10 @@ module shn_ref_model
     end
     case (flit.opcode)
       RSPO_COMP: begin
+        if (!txn.comp_seen && (!txn.expect_comp || flit.state != txn.comp_state
+                               || (txn.kind != CASE_EVICT && !txn.snoops_done()))) begin
+          void'(redecide(txn));
+        end
         if (!txn.expect_comp || txn.comp_seen) begin
           fail(txn.line, $sformatf("no RSPO_COMP for %s (%s)", name_of(txn), txn.kind.name()), what);
         end else begin
@@ -1196,6 +1326,7 @@ module shn_ref_model
         txn.dbuf_seen = 1'b1;
       end
       RSPO_ORDER_ACK: begin
+        if (!txn.order_ack_seen && !txn.snoops_done()) void'(redecide(txn));
         if (txn.kind != CASE_WRITE || txn.order_ack_seen)
           fail(txn.line, $sformatf("no ORDER_ACK for %s", name_of(txn)), what);
         if (!txn.snoops_done())
@@ -1232,6 +1363,10 @@ module shn_ref_model
     if (txn == null) return;
     if (!bind_htid(txn, int'(flit.htid), "DAT_OUT")) return;
     ensure_begun(txn);
+    if (txn.out_beats == '0 && (txn.data_beats == 0 || flit.state != txn.grant
+                                || (txn.data_after_answers && !txn.snoops_done()))) begin
+      void'(redecide(txn));
+    end
     if (txn.data_beats == 0) begin
       fail(txn.line, $sformatf("no data from home for %s (%s)", name_of(txn), txn.kind.name()), "DAT_OUT");
       return;
@@ -1440,6 +1575,7 @@ module shn_ref_model
     foreach (directory[line]) sb_dir_cover(line, '0);
     foreach (pending_inv[line]) sb_dir_cover(line, '0);
     directory.delete();
+    ghost.delete();
     pending_inv.delete();
     requests.delete();
     by_htid.delete();

@@ -117,14 +117,6 @@ of seven runs; the run with filter errors does not finish within five minutes
 Tests listed in `dv/known_issues.txt` run in every `make test` and do not
 fail CI; each line there gives the reason. In short:
 
-- Under pool exhaustion (`cc_pool_exhaust`) the reference model disagrees with
-  the home near a partition's pool limit. It applies a transaction's filter
-  update only when it can name the transaction at the port, which can be
-  hundreds of cycles after the lookup, so it orders vector allocations and
-  releases differently from the home's pipeline. The runs read back no wrong
-  data, and the errors counted are the reference's and those of the directory
-  cover it feeds. The upgrade covered only by a broadcast entry with an owner,
-  which the message model found, is answered with home data.
 - The early wake of same-line successors of atomics and partial writes is not
   built, so atomic chains exceed the 2,000-cycle completion bound
   (`io_atomic_cas`, `uc_cas_counter`, `dir_amo_chain_latency`).
