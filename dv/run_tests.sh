@@ -31,7 +31,7 @@ tests=(
   "dir_pool_exhaust_upgrade 53"
   "rand_cfg_rewrite 54"
   "perf_fullmap_hits 55"
-  "perf_retry_fairness 56"
+  "perf_retry_fairness 56 +keep_reserve"
   "dir_admit_first_tracker 57"
   "dir_stream_slow_snoop 58"
   "dir_stream_cross_slice 59"
@@ -40,14 +40,14 @@ tests=(
   "dir_flush_full_set 62"
   "dir_busy_way_starve 63"
   "dir_amo_chain_latency 64"
-  "uc_isolation 65"
+  "uc_isolation 65 +keep_reserve"
   "uc_cas_counter 66"
   "cc_wb_cross_inv 67"
   "cc_backinv_race 68"
   "cc_upgrade_lost 69"
   "cc_pool_exhaust 70"
   "cc_partial_dirty 71"
-  "perf_stream_share 72"
+  "perf_stream_share 72 +keep_reserve"
 )
 if [ $# -gt 0 ]; then
   selected=()

@@ -173,8 +173,10 @@ task automatic hot_worker(input int agent, input int unsigned thread, input int 
   end
 endtask
 
-// Start the retry regime: partition 3, which has no agents, is owed trackers until agents of both
-// halves are retried, then its minimum returns to zero. With +keep_reserve it stays owed.
+// Start the retries. Steady streams at the reset configuration have held fewer than 95
+// trackers and were never retried, so partition 3, which has no agents, is owed 60 trackers until
+// agents of both halves are retried. Its minimum then returns to zero, after which the retries
+// have stopped within a few cycles; with +keep_reserve, as the suite runs these tests, it stays.
 task automatic fair_start_retries(input string name);
   int unsigned low_before;
   int unsigned high_before;
@@ -312,9 +314,8 @@ endtask
 
 logic [LINE_W-1:0] victim_held[$];
 
-// Saturate class 0 with memory reads and a few hot-line writes per agent. The traffic starts while
-// the home initializes, so the request buffers are full when the pipeline opens; a steady stream
-// started later has not been seen to fill the trackers at the reset configuration.
+// Saturate class 0 with memory reads and a few hot-line writes per agent, starting while the home
+// initializes so that the request buffers are full when its pipeline opens
 task automatic start_saturation(input int skip, input int unsigned region, input int unsigned memory_threads,
                                 input int unsigned hot_threads);
   for (int agent = 0; agent < NUM_CA; agent++) begin

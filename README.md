@@ -100,7 +100,17 @@ requirements' targets. The full-size clock target has not been checked:
 | Worst same-line atomic chain latency | at most 2,000 cycles | 3,270 cycles (missed) | dir_amo_chain_latency |
 | Data mismatches in random sharing, 2 seeds of 30,000 transactions | 0 over 200,000 transactions | 0 in 48,047 checked loads | rand_sharing |
 | Worst request latency in random sharing | at most 2,000 cycles | 1,226 cycles | rand_sharing |
-| Victim p99 retry-to-grant wait, stream share | 256 cycles, 10% | not measured | perf_retry_fairness |
+| Victim p99 wait from retry to grant, 15 agents saturating one class | at most 256 cycles | 56 cycles | perf_retry_fairness |
+| Largest deviation of a streaming agent's share from one sixteenth, 100,000 cycles | at most 10% | 2.5% | perf_stream_share |
+| Back-invalidations of partition A's lines while B streams four times its ways | 0 | 0 | uc_isolation |
+| Partition A's fewest trackers while A waits | at least its minimum | not measured, `OCC_TRK` reads zero | uc_isolation |
+
+The fairness figures were measured with 60 trackers owed to partition 3, which
+has no agents. At the reset configuration, streaming agents are never retried:
+their request buffers stay full while fewer than 95 trackers are in use,
+estimated from the ports, so the retry path is reached only with trackers
+withheld. `retry_storm` reaches it at the reset configuration with a burst of
+256 requests while the home initializes.
 
 The random sharing runs pass with no data mismatch, no single-writer
 violation, no filter-superset violation and no reference-model report, but
@@ -131,10 +141,20 @@ fail CI; each line there gives the reason. In short:
   poisoned-way clear and the set reservation are not built, so the tests that
   need them fail (`reset_mid_traffic`, `uc_isolation`, `dir_admit_first_tracker`,
   `dir_flush_full_set`, `dir_busy_way_starve`).
-- The filter error tests lack their injection helper, `retry_storm` never
-  retries at the reset configuration, `perf_retry_fairness` retries its
-  victim too rarely to measure the wait, and `dir_busy_way_fill` is not yet
-  analysed.
+- The filter error tests lack their injection helper, and `dir_busy_way_fill`
+  is not yet analysed.
+- At the reset configuration, 16 agents streaming memory reads fill fewer than
+  95 of the 128 trackers and are never retried, because the home accepts about
+  0.75 requests per cycle and drains them as fast.
+- Once an agent of a class waits for a credit grant, every fresh request of
+  that class in its partition is retried, so each request crosses the ingress
+  twice. With 16 streaming agents this lasted the whole 100,000-cycle window,
+  with about 28 trackers in use, 0.38 requests accepted per cycle against 0.75
+  without retries, and a worst request of 1,773 cycles (`perf_stream_share`).
+- With tracker minimums of 48 for partition A and 60 for an agentless
+  partition, the home sent about 140 credit grants in 20,000 cycles while fewer
+  than 15 trackers were in use, so A waited below its minimum and requests
+  stayed outstanding for up to 20,782 cycles (`uc_isolation`).
 - A `make model` run (`msg_errors`) does not finish within five minutes, and
   the message model covers one line instead of two.
 - `make synth` and `make pnr` have not produced results, so 360 MHz on ASAP7
