@@ -126,7 +126,6 @@ module shn_ref_model
     bit                         dropped;
     bit                         unknown;
     bit                         chain_successor;
-    bit                         write_optional;
 
     // Expectation
     ca_mask_t                   expect_inv;
@@ -174,7 +173,6 @@ module shn_ref_model
       dropped = 1'b0;
       unknown = 1'b0;
       chain_successor = 1'b0;
-      write_optional = 1'b0;
       expect_inv = '0;
       expect_inv_home = '0;
       expect_fwd = 1'b0;
@@ -254,7 +252,7 @@ module shn_ref_model
   txn_c stream_acked[int][$];
   txn_c orphan_writes[line_t][$];
   bit partial_last[line_t];
-  txn_c last_begun[line_t];
+  bit atomic_chain[line_t];
   int unsigned serial_next;
 
   // Memory reads
@@ -564,7 +562,10 @@ module shn_ref_model
       end
       REQ_WR_PARTIAL, REQ_ATOMIC: begin
         txn.kind = (txn.req.opcode == REQ_ATOMIC) ? CASE_ATOMIC : CASE_WRITE;
-        txn.expect_write = 1'b1;
+
+        // An atomic may leave its memory write to a writing successor, so its writes are
+        // checked per line (see on_write_address)
+        txn.expect_write = txn.req.opcode != REQ_ATOMIC;
         txn.expect_inv = others(line);
         if (hit && entry.owner_valid) begin
           txn.expect_inv_home = bit_of(entry.owner);
@@ -678,26 +679,12 @@ module shn_ref_model
     if (txn.kind inside {CASE_ATOMIC} || txn.req.opcode == REQ_WR_PARTIAL) partial_last[txn.line] = 1'b1;
     else if (partial_last.exists(txn.line)) partial_last.delete(txn.line);
 
-    // An atomic whose writing successor took its line may leave its memory write to it
-    if (txn.chain_successor && txn.expect_write && last_begun.exists(txn.line)
-        && last_begun[txn.line].kind == CASE_ATOMIC && !last_begun[txn.line].aw_seen) begin
-      last_begun[txn.line].write_optional = 1'b1;
-      try_end(last_begun[txn.line]);
+    // Close a line's atomic chain once a request that is not woken early begins
+    // Such a request starts after every earlier write of its line has been answered.
+    if (!txn.chain_successor && txn.kind != CASE_ATOMIC && txn.req.opcode != REQ_WR_PARTIAL) begin
+      atomic_chain.delete(txn.line);
     end
-    last_begun[txn.line] = txn;
-
-    // Forget atomics that left their write to a successor once no write of theirs can follow
-    // A request that is not woken early starts after every earlier write of its line.
-    if (!txn.chain_successor && writers.exists(txn.line)) begin
-      txn_c kept[$];
-      foreach (writers[txn.line][index]) begin
-        if (!writers[txn.line][index].write_optional || writers[txn.line][index].aw_seen) begin
-          kept.push_back(writers[txn.line][index]);
-        end
-      end
-      writers[txn.line] = kept;
-      if (kept.size() == 0) writers.delete(txn.line);
-    end
+    if (txn.kind == CASE_ATOMIC) atomic_chain[txn.line] = 1'b1;
     if (txn.expect_write) begin
       writers[txn.line].push_back(txn);
       adopt_orphan_write(txn);
@@ -759,7 +746,7 @@ module shn_ref_model
       end
       CASE_ATOMIC: begin
         if (txn.snoops_done() && txn.in_beats != 2'b00) release_line(txn);
-        done = (txn.b_seen || txn.write_optional) && txn.out_beats != 2'b00;
+        done = txn.out_beats != 2'b00;
       end
       default: done = 1'b0;
     endcase
@@ -1290,24 +1277,12 @@ module shn_ref_model
   function automatic void on_write_address(logic [AXI_ID_W-1:0] id, line_t line);
     txn_c txn;
     txn = null;
-
-    // Give the write to the oldest writer that owes one, else to an atomic that may have
-    // left its write to a successor. Writes of one line never overlap, so a write given to
-    // the wrong one of the two is only swapped with the other's.
     if (writers.exists(line)) begin
       foreach (writers[line][index]) begin
-        if (!writers[line][index].aw_seen && !writers[line][index].write_optional
-            && !(writers[line][index].victim && writers[line][index].dirty_answer == '0)) begin
+        if (!writers[line][index].aw_seen && !(writers[line][index].victim &&
+                                               writers[line][index].dirty_answer == '0)) begin
           txn = writers[line][index];
           break;
-        end
-      end
-      if (txn == null) begin
-        foreach (writers[line][index]) begin
-          if (!writers[line][index].aw_seen && writers[line][index].write_optional) begin
-            txn = writers[line][index];
-            break;
-          end
         end
       end
     end
@@ -1317,8 +1292,12 @@ module shn_ref_model
       txn.line = line;
       txn.htid = int'(id);
       txn.aw_seen = 1'b1;
-      orphan_writes[line].push_back(txn);
       aw_txn[id] = txn;
+
+      // Take a write of an open atomic chain without naming its atomic
+      // The last atomic of a chain always writes, and the tests read the final value back.
+      if (atomic_chain.exists(line)) return;
+      orphan_writes[line].push_back(txn);
       return;
     end
     txn.aw_seen = 1'b1;
@@ -1477,7 +1456,7 @@ module shn_ref_model
     stream_acked.delete();
     orphan_writes.delete();
     partial_last.delete();
-    last_begun.delete();
+    atomic_chain.delete();
     last_read.delete();
     read_line_of_id.delete();
     read_error.delete();

@@ -671,7 +671,7 @@ task automatic test_perf_fwd_latency();
   report_figure("fwd_latency_load_cycles", real'(worst_load - 2), 8.0, 1'b0);
 endtask
 
-// I/O reads, writes and atomics (not built in the current release)
+// I/O reads, writes and atomics
 task automatic test_io_read_write();
   logic [LINE_BITS-1:0] data;
   logic [LINE_W-1:0] line;
