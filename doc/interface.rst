@@ -1081,10 +1081,10 @@ copied word with an uncorrectable data-buffer error stays uncorrectable, and
 a memory read error of the predecessor's line is flagged to the successor as
 well. The memory writes of such a chain are issued in chain order, each one
 after the AXI write response of the one before, so the memory never holds two
-writes of one line. An atomic whose successor has taken its line and writes
-the line itself (an atomic or an I/O write) issues no memory write of its
-own, because the successor's write carries its result. Memory therefore ends
-with the chain's last value.
+writes of one line. An atomic that hands its line to a successor that writes
+the line itself (an atomic or an I/O write) before its own memory write has
+been issued leaves that write to the successor, because the successor's write
+carries its result. Memory therefore ends with the chain's last value.
 
 A successor woken early ends only after its predecessor has ended. Only an
 atomic or a partial write hands its line on, so a request behind any other
@@ -1133,7 +1133,7 @@ the chain answered.
    * - an atomic or partial write and its successor
      - the successor takes the final line from the data buffer, memory
        writes stay in chain order, and an atomic followed by a writing
-       successor leaves its memory write to that successor
+       successor leaves a memory write not yet issued to that successor
    * - a memory read and a memory write of one line
      - a read whose data is used is never outstanding together with a write
        of that line. A cancelled speculative read may be, and its data is

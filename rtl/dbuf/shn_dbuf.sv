@@ -139,7 +139,7 @@ module shn_dbuf
       write_old_filled[source] = filled[write_line[source]][write_beat[source]];
     end
 
-    // Agent bytes go in with their enables; snoop, fill and copied bytes only where unmasked
+    // Agent bytes go in with their enables, snoop, fill and copied bytes only where unmasked
     if (datin.flit.kind == DATI_WRITE) begin
       write_enable[SOURCE_DATIN]      = datin.flit.be;
       write_sets_mask[SOURCE_DATIN]   = datin.flit.be;
