@@ -10,7 +10,7 @@ DESIGN_F := rtl/shn_top.f
 CHECKERS_F := rtl/shn_checkers.f
 TB_F := dv/shn_tb.f
 
-.PHONY: all lint elab test model mutants clean
+.PHONY: all lint elab test scale model mutants clean
 
 # Share one compiler cache between the testbench builds of test, mutants and scale
 TB_CCACHE_DIR ?= $(if $(shell command -v ccache),$(abspath $(BUILD))/ccache)
@@ -43,6 +43,11 @@ elab:
 test:
 	@mkdir -p $(BUILD)
 	bash dv/run_all.sh $(BUILD)/test
+
+# Random sharing at 200,000 transactions on two fixed seeds (outside CI)
+scale:
+	@mkdir -p $(BUILD)
+	TEST_LIST=dv/scale_tests.txt TEST_TIMEOUT=7200 bash dv/run_tests.sh $(BUILD)/scale
 
 model:
 	bash model/run.sh $(BUILD)/model
