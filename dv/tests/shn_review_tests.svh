@@ -25,6 +25,7 @@ localparam int unsigned IRQ_SF_DBE_BIT = 1;
 localparam int unsigned IRQ_FLUSH_DONE_BIT = 6;
 localparam int unsigned ERR_CODE_TAG_REBUILT = 3;
 localparam int unsigned ERR_CLASS_SF_DOUBLE = 1;
+localparam int unsigned ERR_CLASS_AXI = 5;
 localparam int unsigned TRK_MIN_TOTAL_LIMIT = 108;
 localparam int unsigned HOME_INIT_CYCLES = 1100;
 
@@ -1524,6 +1525,13 @@ task automatic test_cc_backinv_race();
   if (raced == 0) test_error("no re-read raced the victim");
   u_fabric.latency_max = 6;
   review_finish(20000);
+
+  // Every victim write was answered OKAY, so no AXI error may be counted
+  begin
+    logic [APB_DATA_W-1:0] axi_errors;
+    reg_read(REG_ERR_COUNT0 + APB_ADDR_W'(4 * ERR_CLASS_AXI), axi_errors);
+    if (axi_errors != '0) test_error($sformatf("%0d AXI errors counted with none injected", axi_errors));
+  end
 endtask
 
 // An upgrade from a sharer invalidated while the upgrade is in flight
