@@ -76,6 +76,7 @@ make lint elab test mutants
 | `make elab` | Yosys (`read_slang`) elaborates `shn_top` and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make test` | the unit tests (common cells, registers, filter, tracker, I/O and atomics) and the top-level tests, ending with `N passed, N failed` |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` for the units in `dv/mutants/ci_units.txt`, each applied to a copy of the tree |
+| `make scale` | `rand_sharing` at 200,000 transactions on two fixed seeds (outside CI) |
 | `make model` | the Murphi models in `model/` with rumur (outside CI) |
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI, see `doc/implementation.rst`) |
 
@@ -102,9 +103,9 @@ that takes many minutes to compile.
 ## Measured results
 
 All figures below were printed by `make test` on fixed seeds, against the
-requirements' targets. The full-size clock target has not been checked:
-`make synth` and `make pnr` have not yet run to completion (see
-`doc/implementation.rst`).
+requirements' targets, except the two rows of `make scale`. The full-size
+clock target has not been checked: `make synth` and `make pnr` have not yet
+run to completion (see `doc/implementation.rst`).
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -117,13 +118,18 @@ requirements' targets. The full-size clock target has not been checked:
 | Worst same-line atomic chain latency | at most 2,000 cycles | 3,270 cycles (missed) | dir_amo_chain_latency |
 | Data mismatches in random sharing, 2 seeds of 30,000 transactions | 0 over 200,000 transactions | 0 in 48,047 checked loads | rand_sharing |
 | Worst request latency in random sharing | at most 2,000 cycles | 1,226 cycles | rand_sharing |
+| Data mismatches in random sharing, seeds 101 and 102 of 200,000 transactions each | 0 over 200,000 transactions | 0 in 320,846 checked loads | rand_sharing (`make scale`) |
+| Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,268 cycles | rand_sharing (`make scale`) |
 | Victim p99 retry-to-grant wait, stream share | 256 cycles, 10% | not measured | perf_retry_fairness |
 
 The random sharing runs pass with no data mismatch, no single-writer
-violation, no filter-superset violation and no reference-model report, but
-the scale of 200,000 transactions has not been run. Of the 36 top-level runs
-(35 tests, `rand_sharing` on two seeds), 23 pass and 13 are listed known
-issues, and all five unit tests pass.
+violation, no filter-superset violation and no reference-model report, and
+so do the two runs of 200,000 transactions of `make scale`, which took about
+ten CPU-minutes each. These runs make no back-invalidation, because the
+random pool fits the filter. At the last full run, made before the
+testbench build was restructured, 23 of the 36 top-level runs (35 tests,
+`rand_sharing` on two seeds) passed and 13 were listed known issues. All five
+unit tests pass.
 
 The protocol models (`make model`) finish with their expected verdicts in six
 of seven runs; the run with filter errors does not finish within five minutes
@@ -158,15 +164,21 @@ fail CI; each line there gives the reason. In short:
   is not shown.
 - The error log carries only the error code, and two events of one unit in the
   same cycle are counted once.
-- CI took 17 to 21 minutes on an 8-core machine, well over its ten-minute aim, mostly
-  building the top-level testbench and running the mutants.
+- CI has not been timed on two cores. The top-level testbench build of
+  `make test` now takes about 530 CPU-seconds and took 488 to 511 s with
+  `JOBS=2` on a shared 8-core machine under a load of about 20, and a
+  mutant's rebuild from the shared compiler cache took 45 to 97 s there. One
+  run of `make test` with `JOBS=2` under a load of up to 31 was stopped
+  after 30 minutes, with the unit tests passed and the top-level build half
+  done. Earlier, with the old build, CI took 17 to 21 minutes on an 8-core
+  machine.
 - Mutants: 30 rows in `dv/mutants/mutants.tsv` (two more were removed because
-  they do not build). The tracker, register and common-cell rows run in CI;
-  two tracker survivors are waived as reset-value faults that cannot be
-  observed, and one register survivor (m18) is proved equivalent by eqy. The
-  filter's rows are held out of CI because m32, a fault in the PLRU update,
-  survives the filter unit test, which checks victim legality but not PLRU
-  order. The eight rows of the ingress, snoop, memory and data-buffer units,
-  whose test is `rand_sharing`, are held out of CI and have not been run,
-  because each needs its own build of the top-level testbench (about 13
-  minutes).
+  they do not build). The rows of the tracker, registers, common cells, filter
+  and data buffer run in CI. Two tracker survivors are waived as reset-value
+  faults that cannot be observed, and one register survivor (m18) is proved
+  equivalent by eqy. The filter unit test checks the pseudo-LRU order, which
+  kills m32. The data buffer's two rows are caught by `cc_partial_dirty`,
+  because `rand_sharing` makes no partial writes. The ingress, snoop and
+  memory units stay out of CI. Of their six rows m25 (by `cc_backinv_race`)
+  and m27 (by `rand_sharing`) are killed, and `dv/mutants/ci_units.txt` says
+  what each survivor (m23, m24, m26, m28) escaped.
