@@ -92,8 +92,10 @@ feature finishes within five minutes (two lines with two requests in flight
 explored more than 1.6 million states without finishing). The features are
 therefore checked in separate runs, each cut down as the table states. Every
 run has three agents, the full request set (``REQ_RD_SHARED``,
-``REQ_RD_UNIQUE``, ``REQ_UPGRADE``, ``REQ_WRITE_BACK``, ``REQ_EVICT``), silent
-stores from E, and one request per agent.
+``REQ_RD_UNIQUE``, ``REQ_UPGRADE``, ``REQ_WRITE_BACK``, ``REQ_EVICT``) and one
+request per agent, and every run but ``msg_retry`` sends upgrades and has silent stores from E.
+The settings are constants at the top of ``model/shn_msg.m`` that
+``model/run.sh`` rewrites for each run.
 
 .. list-table::
    :header-rows: 1
@@ -113,22 +115,25 @@ stores from E, and one request per agent.
        an agent holding both lines and so pool exhaustion, victims, errors
    * - ``msg_retry``
      - 2 lines, 1 tracker, 3 requests in flight, each agent holds at most one
-       line
+       line, no upgrade, no silent store
      - retry and credit grant, a grant that overtakes its retry, two agents
-       in the retry FIFO
-     - chains of two requests (one tracker), an agent holding both lines and
-       so pool exhaustion, victims, errors
+       in the retry FIFO, write-back and evict crossing snoops
+     - chains of two requests (one tracker), upgrades (retry with upgrades is
+       checked by ``msg_one_line``), a store from E other than at a unique
+       grant, an agent holding both lines and so pool exhaustion, victims,
+       errors
    * - ``msg_pool``
      - 2 lines, 2 trackers, 1 request in flight
      - pool exhaustion to broadcast while the other line holds the vector,
        reads and upgrades on a broadcast entry, vector release
      - races between requests, retry, victims, errors
    * - ``msg_victims``
-     - 2 lines, 2 trackers, 1 request in flight, capacity victims on any idle
-       entry
+     - 2 lines, 2 trackers, 1 request in flight, each agent holds at most one
+       line, capacity victims on any idle entry
      - back-invalidation crossing a read, upgrade, write-back or evict, the
        victim entry shared by both lines
-     - races between requests, retry, errors
+     - races between requests, retry, errors, an agent holding both lines and
+       so pool exhaustion
    * - ``msg_errors``
      - 2 lines, 2 trackers, 1 request in flight, each agent holds at most one
        line, state-word errors and tag loss
@@ -140,11 +145,23 @@ stores from E, and one request per agent.
      - 1 line, 2 trackers, 3 requests in flight
      - three requests racing on one line, retry with a chained request
      - the second line, victims, errors
+   * - ``msg_errors_one_line``
+     - 1 line, 2 trackers, 2 requests in flight, state-word errors and tag
+       loss
+     - the poisoned-way sweep and broadcast victims crossing a second
+       request, the settings of the ``msg_evict_buffer_dirty`` counterexample
+       with the eviction buffer data decision in place
+     - the second line, retry, capacity victims, a third request in flight
    * - ``msg_upgrade_forwarded``
      - 1 line, no pool vector, upgrades on a broadcast entry answered by
        forwarding
-     - counterexample run (see below)
+     - counterexample run (see Counterexamples)
      - as ``msg_one_line``
+   * - ``msg_evict_buffer_dirty``
+     - 1 line, 2 trackers, 2 requests in flight, state-word errors and tag
+       loss, an Evict buffer in O answers ``SNP_INV_HOME`` with dirty set
+     - counterexample run (see Counterexamples)
+     - the second line, retry, capacity victims
 
 Pipeline model
 --------------
@@ -255,50 +272,65 @@ Results
 -------
 
 The figures below were produced by ``make model`` (``model/run.sh``) with two
-checker threads on a shared machine. For a counterexample run, the states are
-those explored before the error.
+checker threads each, one run at a time, on an 8-core machine whose load
+average was between 17 and 24 from other builds. Times on an idle machine are
+shorter. For a counterexample run, the states are those explored before the
+error. Settings are listed in Message model runs for the message model and in
+``model/run.sh`` for the pipeline model.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
-     - Settings
      - States
      - Time
      - Verdict
-   * - msg
-     - defaults: retry and credit grant, no victims or errors
-     - 695,330
+   * - ``msg_races``
+     - 538,447
+     - 139 s
+     - pass
+   * - ``msg_retry``
+     - RETRY_STATES
+     - RETRY_TIME
+     - pass
+   * - ``msg_pool``
+     - 364,904
      - 91 s
      - pass
-   * - msg_victims
-     - capacity victims on, 3 trackers (no retry)
-     - 1,321,822
-     - 200 s
+   * - ``msg_victims``
+     - 80,069
+     - 22 s
      - pass
-   * - msg_errors
-     - state-word errors and poisoned way on, 3 trackers (no retry)
-     - 3,240,000 explored, no error
-     - 300 s limit
-     - fail: did not complete
-   * - msg_upgrade_forwarded
-     - upgrade as read unique by forwarding, no pool vector
-     - 140,362
+   * - ``msg_errors``
+     - 561,340
+     - 183 s
+     - pass
+   * - ``msg_one_line``
+     - 237,440
+     - 36 s
+     - pass
+   * - ``msg_errors_one_line``
+     - ERRONE_STATES
+     - ERRONE_TIME
+     - pass
+   * - ``msg_upgrade_forwarded``
+     - 75,347
      - 10 s
      - counterexample, as expected
-   * - pipe
-     - defaults
+   * - ``msg_evict_buffer_dirty``
+     - EVICT_STATES
+     - EVICT_TIME
+     - counterexample, as expected
+   * - ``pipe``
      - 97,428
-     - 2 s
+     - 4 s
      - pass
-   * - pipe_no_victim_replay
-     - without the victim-line replay
-     - 485
+   * - ``pipe_no_victim_replay``
+     - 621
      - under 1 s
      - counterexample, as expected
-   * - pipe_drain_in_hp2
-     - queued writes drain while HP2 reads the bank
-     - 388
+   * - ``pipe_drain_in_hp2``
+     - 264
      - under 1 s
      - counterexample, as expected
 
@@ -348,6 +380,20 @@ reproduce them at the top level are listed by name.
        nor the new RAM contents, and HP4 would overwrite line 0's entry.
      - row bypass
      - ``bypass_drain_race`` (not yet written)
+   * - ``EVICT_BUFFER_CLEAN=false``, ``REQUESTS_IN_FLIGHT=2``,
+       ``ERRORS=true``, one line
+     - Agent 1 reads the line (E) and sends an Evict. Agent 2's read, looked
+       up first, is forwarded from agent 1's eviction buffer, which turns to
+       O with clean data. The Evict is then looked up (owner cleared) and its
+       ``RSPO_COMP`` stays in flight. Agent 2 upgrades (E), writes and holds
+       M. The line's tag words are lost and agent 0's read misses, so the
+       home sweeps the line with ``SNP_INV_HOME`` to every agent. Agent 1
+       answers from its eviction buffer with ``dirty`` set, as the snoop
+       answer table gives for O, and its answer arrives after agent 2's. The
+       sweep writes both, memory ends with the old data, and agent 0 reads
+       it.
+     - eviction buffer data
+     - ``evict_buffer_sweep`` (not yet written)
 
 What the models leave out
 -------------------------
@@ -380,12 +426,15 @@ a single bit. Because lookups of one line are never back to back and a newly
 allocated vector is written without being read, the pool's same-index bypass
 is never used in the model, so the pool property is met without it.
 
-Known weakness
---------------
+Open points for the specification
+---------------------------------
 
-The eviction-buffer rule was found by reasoning, not by the checker: with
-four or more agents, an agent whose Evict (from E, then turned to O by
-``SNP_FWD_SHARED``) has been processed can answer a later broadcast
-``SNP_INV_HOME`` with stale data marked dirty while its completion is still
-in flight. The three-agent model cannot reach a broadcast entry without that
-agent, so the rule is modelled but not shown necessary by a counterexample.
+The ``msg_evict_buffer_dirty`` counterexample shows that the eviction buffer
+data decision is needed with three agents, through the poisoned-way sweep,
+which writes dirty data from any agent. The specification's table of snoop
+answers still gives ``dirty`` 1 for ``SNP_INV_HOME`` in O, including a CA
+whose O copy sits in the eviction buffer of a ``REQ_EVICT``. Until that table
+says that such a buffer answers with ``dirty`` 0, an agent that follows it can
+make a sweep write stale data. The testbench's caching-agent model
+(``dv/tb/shn_ca_agent.sv``) follows the table and answers with ``dirty`` set
+from such a buffer. The models do not check the RTL against this rule.

@@ -4,6 +4,8 @@
 set -u
 
 build=${1:-./build/model}
+shift
+selected=" $* "
 here=$(cd "$(dirname "$0")" && pwd)
 limit=300
 threads=2
@@ -20,12 +22,14 @@ mkdir -p "$build"
 # Name, model, constant settings, expected result (pass, or the error text)
 runs=(
   "msg_races|shn_msg.m|REQUESTS_IN_FLIGHT=2 LINES_PER_AGENT=1|pass"
-  "msg_retry|shn_msg.m|TRACKER_COUNT=1 LINES_PER_AGENT=1|pass"
+  "msg_retry|shn_msg.m|TRACKER_COUNT=1 LINES_PER_AGENT=1 SILENT_STORE=false SEND_UPGRADE=false|pass"
   "msg_pool|shn_msg.m|REQUESTS_IN_FLIGHT=1|pass"
-  "msg_victims|shn_msg.m|REQUESTS_IN_FLIGHT=1 VICTIMS=true|pass"
+  "msg_victims|shn_msg.m|REQUESTS_IN_FLIGHT=1 LINES_PER_AGENT=1 VICTIMS=true|pass"
   "msg_errors|shn_msg.m|REQUESTS_IN_FLIGHT=1 LINES_PER_AGENT=1 ERRORS=true|pass"
   "msg_one_line|shn_msg.m|LINE_COUNT=1|pass"
+  "msg_errors_one_line|shn_msg.m|LINE_COUNT=1 REQUESTS_IN_FLIGHT=2 ERRORS=true|pass"
   "msg_upgrade_forwarded|shn_msg.m|LINE_COUNT=1 POOL_VECTORS=0 UPGRADE_DATA_FROM_HOME=false|data without a request"
+  "msg_evict_buffer_dirty|shn_msg.m|LINE_COUNT=1 REQUESTS_IN_FLIGHT=2 ERRORS=true EVICT_BUFFER_CLEAN=false|every copy holds the latest value"
   "pipe|shn_pipe.m||pass"
   "pipe_no_victim_replay|shn_pipe.m|VICTIM_LINE_REPLAY=false|victim of a line with a lookup in HP1 to HP3"
   "pipe_drain_in_hp2|shn_pipe.m|DRAIN_AFTER_HP2=false|HP4 decides from a stale row"
@@ -34,6 +38,11 @@ runs=(
 failed=0
 for run in "${runs[@]}"; do
   IFS='|' read -r name model settings expect <<< "$run"
+
+  # Run only the named runs when any are given
+  if [ -n "${selected// /}" ] && [[ "$selected" != *" $name "* ]]; then
+    continue
+  fi
   echo "model $name: building"
 
   # Apply the run's constants to a copy

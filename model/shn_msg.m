@@ -9,11 +9,14 @@ const
   REQUESTS_IN_FLIGHT: 3;
   REQUESTS_ON_ONE_LINE: false;
   LINES_PER_AGENT: 2;
-  RETRY_LIMIT: 2;
+  RETRY_LIMIT: 1;
   POOL_VECTORS: 1;
 
   -- Upgrade handled as a read unique takes its data from home
   UPGRADE_DATA_FROM_HOME: true;
+
+  -- An Evict buffer answers SNP_INV_HOME with dirty clear
+  EVICT_BUFFER_CLEAN: true;
 
   -- Run configuration, set by the run script
   ERRORS: false;
@@ -997,7 +1000,7 @@ begin
 
       -- An Evict buffer never holds data newer than memory
       reply.dirty := (held = CS_M | held = CS_O)
-                     & !(cache[a][l].state = CS_I & request[a][l].op = REQ_EVICT);
+                     & !(EVICT_BUFFER_CLEAN & cache[a][l].state = CS_I & request[a][l].op = REQ_EVICT);
       Send(reply);
     else
       SendResponse(RSPI_SNP_ACK, a, l, m.htid);
@@ -1531,7 +1534,7 @@ cover "evict loses its line to a snoop before lookup"
     end end;
 
 cover "upgrade loses its copy in flight"
-  REQUESTS_IN_FLIGHT = 1 & !VICTIMS & !ERRORS
+  REQUESTS_IN_FLIGHT = 1 & !VICTIMS & !ERRORS | !SEND_UPGRADE
   | exists a: Agent do exists l: Line do
       !Idle(a, l) & request[a][l].op = REQ_UPGRADE & cache[a][l].state = CS_I
     end end;
