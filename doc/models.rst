@@ -30,7 +30,8 @@ receiving state does not expect stops the checker with an error.
    * - Caching agents
      - 3 (symmetric)
    * - Lines
-     - 2 (symmetric), 1 in ``msg_one_line`` and ``msg_upgrade_forwarded``
+     - 2 (symmetric), 1 in the runs named one line and in the two
+       counterexample runs
    * - Trackers
      - 2, 1 in ``msg_retry``
    * - Victim entries
@@ -93,9 +94,10 @@ explored more than 1.6 million states without finishing). The features are
 therefore checked in separate runs, each cut down as the table states. Every
 run has three agents, the full request set (``REQ_RD_SHARED``,
 ``REQ_RD_UNIQUE``, ``REQ_UPGRADE``, ``REQ_WRITE_BACK``, ``REQ_EVICT``) and one
-request per agent, and every run but ``msg_retry`` sends upgrades and has silent stores from E.
-The settings are constants at the top of ``model/shn_msg.m`` that
-``model/run.sh`` rewrites for each run.
+request per agent, except that ``msg_retry`` sends no upgrade and makes no
+silent store from E. The settings are constants at the top of
+``model/shn_msg.m`` that ``model/run.sh`` rewrites for each run. You can give
+run names after the build folder to run only those.
 
 .. list-table::
    :header-rows: 1
@@ -287,50 +289,50 @@ error. Settings are listed in Message model runs for the message model and in
      - Verdict
    * - ``msg_races``
      - 538,447
-     - 139 s
+     - 154 s
      - pass
    * - ``msg_retry``
-     - RETRY_STATES
-     - RETRY_TIME
+     - 368,094
+     - 90 s
      - pass
    * - ``msg_pool``
      - 364,904
-     - 91 s
+     - 83 s
      - pass
    * - ``msg_victims``
      - 80,069
-     - 22 s
+     - 21 s
      - pass
    * - ``msg_errors``
      - 561,340
-     - 183 s
+     - 121 s
      - pass
    * - ``msg_one_line``
      - 237,440
-     - 36 s
+     - 29 s
      - pass
    * - ``msg_errors_one_line``
-     - ERRONE_STATES
-     - ERRONE_TIME
+     - 400,403
+     - 46 s
      - pass
    * - ``msg_upgrade_forwarded``
-     - 75,347
-     - 10 s
+     - 82,179
+     - 7 s
      - counterexample, as expected
    * - ``msg_evict_buffer_dirty``
-     - EVICT_STATES
-     - EVICT_TIME
+     - 135,013
+     - 11 s
      - counterexample, as expected
    * - ``pipe``
      - 97,428
-     - 4 s
+     - 3 s
      - pass
    * - ``pipe_no_victim_replay``
-     - 621
+     - 203
      - under 1 s
      - counterexample, as expected
    * - ``pipe_drain_in_hp2``
-     - 264
+     - 132
      - under 1 s
      - counterexample, as expected
 
@@ -409,7 +411,8 @@ and both lines share the one set that can be poisoned. A store in M is not
 modelled, and a unique request always stores as it completes (see Message
 model). What each run leaves out beyond this is listed in Message model runs.
 No run combines retry with victims or errors, or races between requests with
-pool exhaustion, victims or errors.
+pool exhaustion or capacity victims. Races between requests meet errors only
+on one line (``msg_errors_one_line``).
 
 Liveness is not checked. A liveness property (every transaction can complete)
 was written once and dropped, because rumur's liveness proof did not finish
