@@ -16,7 +16,11 @@ export SDC_FILE = $(SHN_ROOT)/syn/constraint.sdc
 # Map RAM wrappers to the platform macros
 export VERILOG_DEFINES = -D SHN_ASAP7
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
+
+# Skip resource sharing
+# Yosys's SAT-based share pass ran for more than 25 minutes on the flat full-size design. It only
+# merges exclusive operators for area, so flat synthesis runs without it.
+export SYNTH_ARGS = -noabc -noshare
 
 # Map adders with generic cells
 export ADDER_MAP_FILE =

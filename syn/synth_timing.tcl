@@ -9,6 +9,12 @@ report_checks -path_delay max -scenes WC -fields {slew cap fanout} -digits 1
 puts "synth timing: worst hold path at BC"
 report_checks -path_delay min -scenes BC -fields {slew cap fanout} -digits 1
 
+# List the worst endpoints
+puts "synth timing: worst setup endpoints at WC"
+report_checks -path_delay max -scenes WC -group_path_count 40 -endpoint_path_count 1 -format end
+puts "synth timing: worst hold endpoints at BC"
+report_checks -path_delay min -scenes BC -group_path_count 20 -endpoint_path_count 1 -format end
+
 # Sum cells and area
 # Area is the placement footprint of every instance, macros included.
 set block [ord::get_db_block]
