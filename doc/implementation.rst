@@ -65,8 +65,18 @@ Synthesis reads the file list ``rtl/shn_top.f`` through the slang front end
 with ``SHN_ASAP7`` and ``SYNTHESIS`` defined. Under ``SHN_ASAP7`` the RAM
 wrappers place every array over 4,096 bits in ``fakeram7_*`` (one port) or
 ``fakeregfile_*`` (one read, one write) macros. Their LEF and Liberty files are
-listed from the platform folder. The flow runs with ``SYNTH_ARGS = -noabc``
-and with no adder map file.
+listed from the platform folder. The flow runs with ``SYNTH_ARGS = -noabc
+-noshare`` and with no adder map file.
+
+Synthesis is flat (the flow's default, ``SYNTH_HIERARCHICAL`` unset). The
+``-noshare`` argument skips Yosys's SAT-based resource sharing, which merges
+operators that are never active together to save area. On the flat full-size
+design that pass ran for more than 25 minutes without finishing, so it is left
+out. The netlist can be larger than with sharing, but no path is longer,
+because sharing puts multiplexers in front of the operators it merges.
+Hierarchical synthesis was not used, because the flow's hierarchical mode runs
+its first coarse pass without ``SYNTH_ARGS``, so the sharing pass would still
+run on every kept module.
 
 Timing is checked at two corners. WC uses the slow (SS) libraries and BC the
 fast (FF) ones, with the macro libraries at both. Setup is reported at WC and
