@@ -143,7 +143,14 @@ fail CI; each line there gives the reason. In short:
   built, so atomic chains exceed the 2,000-cycle completion bound
   (`io_atomic_cas`, `uc_cas_counter`, `dir_amo_chain_latency`).
 - Random memory reads return 0.396 lines per cycle against the target of 0.45
-  (`perf_mem_rate`).
+  (`perf_mem_rate`). The memory model leaves its read data channel idle on
+  20% of the cycles it could send a beat (its default `axi_pace_pct`), so it
+  returns at most 0.8 beats, or 0.40 lines, per cycle, and the run reaches
+  99% of that, so no home can meet the target against this setting. The
+  requirements give the model 120-cycle latency and random backpressure and
+  state no pacing of read data. Without the pacing, the home's lookup input
+  becomes the limit, because it stalls whenever any filter bank's write queue
+  is full.
 - The status and occupancy registers read zero, and flush, scrub, the
   poisoned-way clear and the set reservation are not built, so the tests that
   need them fail (`reset_mid_traffic`, `uc_isolation`, `dir_admit_first_tracker`,
