@@ -36,8 +36,8 @@ the reset check. It is not part of CI.
 
 Each target fails when the flow fails, when a report line it reads is missing,
 when a slack cannot be parsed, or when a routed check is not met. The flow
-variant folder is named after the sizes (``full``, or the parameter list), so a
-change of sizes never reuses a netlist built at other sizes.
+variant folder is ``full`` for ``make synth`` and ``reduced`` for ``make pnr``,
+so the two targets never share a netlist.
 
 .. list-table:: Make variables
    :header-rows: 1
@@ -45,9 +45,6 @@ change of sizes never reuses a netlist built at other sizes.
    * - Variable
      - Default
      - Meaning
-   * - ``SYNTH_PARAMS``
-     - empty (package sizes)
-     - top-level parameters for ``make synth``, as name and value pairs
    * - ``PNR_PARAMS``
      - see the sizes table
      - top-level parameters for ``make pnr``
@@ -137,8 +134,9 @@ Results
 =======
 
 No result of ``make synth`` or ``make pnr`` has been recorded yet, so this
-table has no figures. The design list ``rtl/shn_top.f`` did not elaborate at
-the time of writing, because the I/O and atomic units were still being added.
+table has no figures. The whole design now elaborates (``make elab``), and a
+full-size ``make synth`` run with the settings above had not finished when
+this was written (see Run time).
 
 .. list-table:: Results
    :header-rows: 1
@@ -183,10 +181,28 @@ Synthesis is the slow step here. With the flow settings above, a trial
 synthesis of an earlier, incomplete revision of the design at full size was
 still in ABC mapping after 48 minutes and was stopped. At the layout sizes the
 same revision spent more than 50 minutes in ABC mapping with the flow's speed
-script. Both trials ran on 2 cores of a shared machine under heavy load. Expect
-``make synth`` at full size to take longer than the 20 minutes planned for it.
-If it cannot finish, run it at reduced sizes with ``SYNTH_PARAMS`` and report
-those sizes with the figures.
+script. Both trials ran on 2 cores of a shared machine under heavy load.
+
+The latest full-size run, flat and without resource sharing, runs on the same
+shared machine at a load average of 15 to 29 on its 8 cores.
+
+.. list-table:: Full-size synthesis run time
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+     - Result
+   * - Front end, coarse and fine passes, flip-flop mapping
+     - 40 minutes
+     - 520,670 generic gates handed to ABC
+   * - ABC mapping, speed script
+     - more than 1 hour 45 minutes (55 minutes of processor time)
+     - not finished when this was written
+
+ABC runs on one core whatever ``SYN_CORES`` is. The flow's area script
+(``ABC_AREA = 1``) does much less work per gate than the speed script, but it
+has not been tried at full size. Expect ``make synth`` at full size to take
+well over an hour on a loaded machine.
 
 Layout of the whole block at the sizes above has not been started, so routing
 time and memory are not known. The flow's macro placement alone took about
