@@ -196,7 +196,7 @@ shared machine at a load average of 15 to 29 on its 8 cores.
      - 40 minutes
      - 520,670 generic gates handed to ABC
    * - ABC mapping, speed script
-     - more than 1 hour 45 minutes (55 minutes of processor time)
+     - more than 2 hours (76 minutes of processor time)
      - not finished when this was written
 
 ABC runs on one core whatever ``SYN_CORES`` is. The flow's area script
