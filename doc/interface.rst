@@ -1928,7 +1928,11 @@ by ``make synth`` and ``make pnr``.
      - admissions per cycle over a window, DAT_OUT lines per cycle, and the
        cycles from admission to ``snp_valid``. With the ingress idle,
        admission is two cycles after the REQ flit, so the snoop must be on
-       the port within 10 cycles of the flit.
+       the port within 10 cycles of the flit. For the memory read rate the
+       memory model answers 120 cycles after the AR, drops ARREADY, AWREADY
+       and WREADY on 20% of cycles at random, and returns R beats without
+       gaps, because a memory that withholds R on a fifth of the cycles
+       cannot supply more than 0.4 lines per cycle.
      - ``make test``
    * - I/O ordering and atomics
      - agents never see a stream's writes out of order, 20 agents

@@ -22,7 +22,7 @@ tests=(
   "rand_sharing 12 +txns=30000"
   "reset_mid_traffic 21"
   "perf_hit_rate 31"
-  "perf_mem_rate 32"
+  "perf_mem_rate 32 +axi_pace_pct=0"
   "perf_fwd_latency 33"
   "io_read_write 41"
   "io_atomic_cas 42"
