@@ -174,9 +174,15 @@ and is run by ``make test``, but has not yet passed and is listed in
        cycles, beyond the 2,000-cycle completion limit.
      - high
      - A successor is woken when the line is final in the data buffer and
-       takes its data from there. The chain's memory writes are issued in
-       order. Not built in the current release.
-     - dir_amo_chain_latency (known issue, not built)
+       takes a copy of the line from there, without a memory read. The
+       chain's memory writes are issued in order, each after the response of
+       the one before, and an atomic whose successor writes the line leaves
+       its write to that successor, so trackers do not queue behind memory
+       writes.
+     - uc_cas_counter (passes), dir_amo_chain_latency and io_atomic_cas
+       (known issues, within the bound but with a reference-model report),
+       the I/O and atomic unit testbench (chains of atomics and partial
+       writes on one line, no two memory writes of a line outstanding)
    * - 16
      - Found by the message model. Two readers make the owner O and the entry
        broadcast. A third CA, still in S but listed only by the broadcast,

@@ -684,7 +684,11 @@ module shn_ref_model
     if (!txn.chain_successor && txn.kind != CASE_ATOMIC && txn.req.opcode != REQ_WR_PARTIAL) begin
       atomic_chain.delete(txn.line);
     end
-    if (txn.kind == CASE_ATOMIC) atomic_chain[txn.line] = 1'b1;
+    // Take the writes that the chain's first atomic issued before its answer
+    if (txn.kind == CASE_ATOMIC) begin
+      atomic_chain[txn.line] = 1'b1;
+      if (orphan_writes.exists(txn.line)) orphan_writes.delete(txn.line);
+    end
     if (txn.expect_write) begin
       writers[txn.line].push_back(txn);
       adopt_orphan_write(txn);

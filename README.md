@@ -51,12 +51,12 @@ is `include/shn_regs.h`.
 | Forwarding lane, multicast snoop queues per partition, response collection, 16-entry victim buffer (`shn_snp`) | built |
 | 128-line data buffer with SECDED and byte-enable merge (`shn_dbuf`) | built |
 | AXI4 master with speculative read and cancellation, write-back buffer (`shn_mem`) | built |
-| I/O write unique with 32 ordered streams, atomics (`shn_io`, `shn_amo`) | built; stream order and partial writes pass at the top level, atomic chains miss the completion bound |
+| I/O write unique with 32 ordered streams, atomics (`shn_io`, `shn_amo`) | built; stream order, partial writes and `uc_cas_counter` pass at the top level |
 | APB4 registers, error log and counts, interrupt (`shn_csr`) | built |
 | Status and occupancy registers | not yet built (read zero) |
 | Flush, scrub, poisoned-way clear | not yet built (registers stored, no effect) |
 | Set reservation for lookups starved by busy ways | not yet built |
-| Early wake of same-line successors of atomics and partial writes | not yet built |
+| Early wake of same-line successors of atomics and partial writes, with the line copied in the data buffer | built |
 
 ## Using it
 
@@ -97,7 +97,7 @@ requirements' targets. The full-size clock target has not been checked:
 | Forwarding snoop after acceptance, idle | at most 8 cycles | 5 cycles | perf_fwd_latency |
 | Forwarding snoop after acceptance, under snoop load | at most 8 cycles | 8 cycles | perf_fwd_latency |
 | Random memory reads returned per cycle | at least 0.45 lines | 0.396 lines (missed) | perf_mem_rate |
-| Worst same-line atomic chain latency | at most 2,000 cycles | 3,270 cycles (missed) | dir_amo_chain_latency |
+| Worst same-line atomic chain latency | at most 2,000 cycles | 386 cycles (the test still fails on a reference-model report, see Known issues) | dir_amo_chain_latency |
 | Data mismatches in random sharing, 2 seeds of 30,000 transactions | 0 over 200,000 transactions | 0 in 48,047 checked loads | rand_sharing |
 | Worst request latency in random sharing | at most 2,000 cycles | 1,226 cycles | rand_sharing |
 | Victim p99 retry-to-grant wait, stream share | 256 cycles, 10% | not measured | perf_retry_fairness |
@@ -105,7 +105,7 @@ requirements' targets. The full-size clock target has not been checked:
 The random sharing runs pass with no data mismatch, no single-writer
 violation, no filter-superset violation and no reference-model report, but
 the scale of 200,000 transactions has not been run. Of the 36 top-level runs
-(35 tests, `rand_sharing` on two seeds), 23 pass and 13 are listed known
+(35 tests, `rand_sharing` on two seeds), 24 pass and 12 are listed known
 issues, and all five unit tests pass.
 
 The protocol models (`make model`) finish with their expected verdicts in six
@@ -122,9 +122,18 @@ fail CI; each line there gives the reason. In short:
   data corruption and is not yet analysed. It includes the case the message
   model found, where an upgrade covered only by a broadcast entry with an owner
   is still answered through a forwarding snoop.
-- The early wake of same-line successors of atomics and partial writes is not
-  built, so atomic chains exceed the 2,000-cycle completion bound
-  (`io_atomic_cas`, `uc_cas_counter`, `dir_amo_chain_latency`).
+- `io_atomic_cas` and `dir_amo_chain_latency` meet the completion bound but
+  ended with reference-model reports of an orphan AXI write, a gap in the
+  model's bookkeeping of atomic chains whose fix has not yet been run at the
+  top level.
+- The reference model cannot tell which atomic of a chain wrote memory, because
+  an atomic may leave its write to a writing successor. It checks the memory
+  writes of a line with atomics per line, so an extra AXI write of such a line
+  goes unreported while its atomic chain is open. The tests read the final
+  value back.
+- A chain of partial writes on one line still makes one memory write per
+  write, each after the response of the one before. Only atomics leave their
+  write to a successor, and no test runs a long chain of partial writes.
 - Random memory reads return 0.396 lines per cycle against the target of 0.45
   (`perf_mem_rate`).
 - The status and occupancy registers read zero, and flush, scrub, the
