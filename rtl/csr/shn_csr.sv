@@ -126,9 +126,9 @@ module shn_csr
     logic [2:0]          unused;
     logic [SOURCE_W-1:0] source;
     logic [SET_W-1:0]    set;
-    logic [WAY_W-1:0]   way;
-    logic [AGENT_W-1:0] agent;
-    logic [3:0]         code;
+    logic [WAY_W-1:0]    way;
+    logic [AGENT_W-1:0]  agent;
+    logic [3:0]          code;
   } log_info_word_t;
 
   typedef struct packed {
@@ -477,8 +477,7 @@ module shn_csr
     event_total = '0;
     for (int unsigned source = 0; source < NUM_ERR_SOURCES; source++) begin
       for (int unsigned class_index = 0; class_index < NUM_ERR_CLASSES; class_index++) begin
-        class_hits[class_index] = class_hits[class_index]
-                                + HITS_W'(err_hits[source][class_index]);
+        class_hits[class_index] = class_hits[class_index] + HITS_W'(err_hits[source][class_index]);
         event_total = event_total + TOTAL_W'(err_hits[source][class_index]);
       end
     end

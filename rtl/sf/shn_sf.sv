@@ -23,8 +23,8 @@ module shn_sf
     output err_event_t                       err_context,
 
     // Maintenance commands and status
-    input  maint_t                           maint,
-    output sf_status_t                       status
+    input  maint_t     maint,
+    output sf_status_t status
 );
 
   localparam int unsigned SET_BITS = $clog2(SETS);
@@ -70,7 +70,7 @@ module shn_sf
 
   // Maintenance walker
   logic                                          walk_valid;
-  maint_kind_e                                   walk_kind;
+  logic       [             1:0]                 walk_kind;
   logic       [       SET_W-1:0]                 walk_set;
   logic                                          walk_urgent;
   logic                                          walk_again;
@@ -208,25 +208,25 @@ module shn_sf
   shn_sf_walk #(
       .SETS(SETS)
   ) u_walk (
-      .clk         (clk),
-      .rst_n       (rst_n),
+      .clk           (clk),
+      .rst_n         (rst_n),
       .flush_start   (maint.flush_start),
       .clear_start   (maint.poison_clear_start),
       .scrub_enable  (maint.scrub_enable),
       .scrub_interval(maint.scrub_interval),
       .init_done     (!init_active && fmp.ready),
-      .op_valid    (walk_valid),
-      .op_kind     (walk_kind),
-      .op_set      (walk_set),
-      .op_urgent   (walk_urgent),
-      .op_take     (maint_take),
-      .result_valid(hp4_valid && hp4_maint),
-      .result_again(walk_again),
-      .flush_busy  (status.flush_busy),
-      .flush_done  (status.flush_done),
-      .scrub_busy  (status.scrub_busy),
-      .clear_busy  (status.poison_clear_busy),
-      .clear_done  (status.poison_clear_done)
+      .op_valid      (walk_valid),
+      .op_kind       (walk_kind),
+      .op_set        (walk_set),
+      .op_urgent     (walk_urgent),
+      .op_take       (maint_take),
+      .result_valid  (hp4_valid && hp4_maint),
+      .result_again  (walk_again),
+      .flush_busy    (status.flush_busy),
+      .flush_done    (status.flush_done),
+      .scrub_busy    (status.scrub_busy),
+      .clear_busy    (status.poison_clear_busy),
+      .clear_done    (status.poison_clear_done)
   );
 
   // Select the pipeline input
@@ -250,7 +250,7 @@ module shn_sf
     hp1.ahead     = mark_hp1;
     hp1.ahead_vic = vic.next_vic;
     if (maint_take) begin
-      hp1.maint = walk_kind;
+      hp1.maint = maint_kind_e'(walk_kind);
       hp1.look  = '0;
       hp1.ahead = 1'b0;
     end
@@ -343,10 +343,14 @@ module shn_sf
     hp3.ahead    <= hp2.ahead || mark_hp2;
     hp3_row_reg  <= hp2_row;
     hp3_trk_busy <= busy.busy;
-    hp3_corrected <= !hp2_bypass && decode_corrected;
     if (!hp2.ahead) begin
       hp3.ahead_vic <= vic.next_vic;
     end
+  end
+
+  // Carry the correction to a scrub
+  always_ff @(posedge clk) begin
+    hp3_corrected <= !hp2_bypass && decode_corrected;
   end
 
   // Take the HP4 update of the same set
@@ -449,16 +453,20 @@ module shn_sf
     hp4_touched_plru <= match_touched_plru;
     hp4_pool_read    <= fmp.read;
     hp4_busy         <= match_busy;
-    hp4_corrected    <= hp3_corrected;
-    hp4_flush_valid  <= hp3.maint == MAINT_FLUSH && pick_flush_valid;
-    hp4_flush_pending <= pick_flush_pending;
-    hp4_clear_mask   <= pick_clear_mask;
-    hp4_poison_found <= pick_poison_found;
     record_prev_set  <= hp4.set;
     record_prev_way  <= hp4_target_way;
     if (!hp3.ahead) begin
       hp4.ahead_vic <= vic.next_vic;
     end
+  end
+
+  // Carry the maintenance choice
+  always_ff @(posedge clk) begin
+    hp4_corrected     <= hp3_corrected;
+    hp4_flush_valid   <= hp3.maint == MAINT_FLUSH && pick_flush_valid;
+    hp4_flush_pending <= pick_flush_pending;
+    hp4_clear_mask    <= pick_clear_mask;
+    hp4_poison_found  <= pick_poison_found;
   end
 
   // Select the entries HP4 works on
@@ -601,7 +609,7 @@ module shn_sf
 
         // Evict one idle in-range way through the victim buffer
         MAINT_FLUSH: begin
-          walk_again = hp4_flush_valid || hp4_flush_pending;
+          walk_again  = hp4_flush_valid || hp4_flush_pending;
           victim.part = target_part;
           if (hp4_flush_valid && vic.avail[target_part]) begin
             victim_alloc                  = 1'b1;
@@ -664,8 +672,7 @@ module shn_sf
     mark_hp1 = victim_alloc && hp4_valid && look_take && look.look.line == victim.line;
     mark_hp2 = victim_alloc && hp4_valid && hp2_valid && hp2.maint == MAINT_NONE
             && hp2.look.line == victim.line;
-    mark_hp3 = victim_alloc && hp4_valid && hp3_valid && !hp3_maint
-            && hp3.look.line == victim.line;
+    mark_hp3 = victim_alloc && hp4_valid && hp3_valid && !hp3_maint && hp3.look.line == victim.line;
     victim.behind_lookup = victim_own || mark_hp1 || mark_hp2 || mark_hp3;
   end
 
@@ -678,7 +685,8 @@ module shn_sf
       new_row.way[hp4_target_way].state = decide_entry_state;
     end
     for (int unsigned way = 0; way < SF_WAYS; way++) begin
-      new_row.way[way].poison_new = 1'b0;
+      new_row.way[way].poison_new   = 1'b0;
+      new_row.way[way].poison_empty = 1'b0;
     end
   end
 
@@ -761,8 +769,8 @@ module shn_sf
       err_context.set <= hp2.set;
       err_context.way <= decode_error_way;
       if (!hp2_decoded.way[decode_error_way].poison_new) begin
-        err_context.line <= line_of(hp2_decoded.way[decode_error_way].tag_word.tag, hp2.set,
-                                    SET_BITS);
+        err_context.line <=
+            line_of(hp2_decoded.way[decode_error_way].tag_word.tag, hp2.set, SET_BITS);
       end
     end
   end

@@ -56,8 +56,7 @@ module shn_sf_checker
     hp4_valid && hp4_flush && victim_alloc && !error_victim |-> !busy_ways[target_way]);
   assert property (@(posedge clk) disable iff (!rst_n) maint_take |-> !accepted);
   assert property (@(posedge clk) disable iff (!rst_n) maint_take |-> ##3 maint_result);
-  assert property (@(posedge clk) disable iff (!rst_n)
-    maint_take |=> !maint_take [* 3]);
+  assert property (@(posedge clk) disable iff (!rst_n) maint_take |=> !maint_take [* 3]);
 
   // Younger lookups of a victim's line are replayed behind it
   assert property (@(posedge clk) disable iff (!rst_n)

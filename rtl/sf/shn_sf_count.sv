@@ -31,12 +31,14 @@ module shn_sf_count
   // Summarize a row
   // A poisoned way counts as an entry of the partition it keeps. It counts as poisoned only once
   // it has been written back, so a lost tag seen again before the write is not counted twice.
-  // The age bits take no part
+  // A valid entry always has a non-zero state word, so a newly poisoned way whose state word was
+  // empty did not count before its error. The age bits take no part.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic way_summary_t summary_of(input sf_row_t row);
     way_summary_t summary;
     for (int unsigned way = 0; way < SF_WAYS; way++) begin
-      summary.valid[way] = row.way[way].tag_word.valid;
+      summary.valid[way] = row.way[way].tag_word.valid
+                        && !(row.way[way].poison_new && row.way[way].poison_empty);
       summary.part[way] = row.way[way].tag_word.part;
       summary.poison[way] = row.way[way].tag_word.valid && !row.way[way].state_lost
                          && !row.way[way].poison_new && row.way[way].state.mode == MODE_POISON;

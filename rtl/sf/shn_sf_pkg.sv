@@ -16,8 +16,10 @@ package shn_sf_pkg;
   } sf_tag_word_t;
 
   // Way in data form with the lost-word flags
-  // A poisoned way found by this read and not yet written back carries poison_new.
+  // A poisoned way found by this read and not yet written back carries poison_new, and
+  // poison_empty when its readable state word shows that the way was invalid.
   typedef struct packed {
+    logic         poison_empty;
     logic         poison_new;
     logic         state_lost;
     logic         tag_lost;

@@ -91,13 +91,14 @@ module shn_sf_row_dec
     sf_state_t    state;
     row.plru = code[PLRU_LSB+:PLRU_W];
     for (int unsigned way = 0; way < SF_WAYS; way++) begin
-      tag_word.valid          = tag_data[way][TAG_DATA_W-1];
-      tag_word.part           = tag_data[way][TAG_LINE_W+:PART_W];
-      tag_word.tag            = SF_TAG_MAX_W'(tag_data[way][TAG_LINE_W-1:0]);
-      state                   = sf_state_t'(state_data[way]);
-      row.way[way].poison_new = 1'b0;
-      row.way[way].tag_lost   = 1'b0;
-      row.way[way].state_lost = state_double[way];
+      tag_word.valid            = tag_data[way][TAG_DATA_W-1];
+      tag_word.part             = tag_data[way][TAG_LINE_W+:PART_W];
+      tag_word.tag              = SF_TAG_MAX_W'(tag_data[way][TAG_LINE_W-1:0]);
+      state                     = sf_state_t'(state_data[way]);
+      row.way[way].poison_new   = 1'b0;
+      row.way[way].poison_empty = 1'b0;
+      row.way[way].tag_lost     = 1'b0;
+      row.way[way].state_lost   = state_double[way];
 
       // Use the rebuilt tag
       if (tag_double[way] && can_rebuild) begin
@@ -109,14 +110,15 @@ module shn_sf_row_dec
 
       // Poison a tag that cannot be rebuilt
       if (tag_double[way] && !can_rebuild) begin
-        tag_word.valid          = 1'b1;
-        tag_word.part           = state_double[way] ? '0 : state.part;
-        tag_word.tag            = '0;
-        state                   = '0;
-        state.mode              = MODE_POISON;
-        state.part              = tag_word.part;
-        row.way[way].state_lost = 1'b0;
-        row.way[way].poison_new = 1'b1;
+        tag_word.valid            = 1'b1;
+        tag_word.part             = state_double[way] ? '0 : state.part;
+        tag_word.tag              = '0;
+        state                     = '0;
+        state.mode                = MODE_POISON;
+        state.part                = tag_word.part;
+        row.way[way].state_lost   = 1'b0;
+        row.way[way].poison_new   = 1'b1;
+        row.way[way].poison_empty = !state_double[way] && state_data[way] == '0;
       end
 
       // Clean an invalid way

@@ -55,7 +55,7 @@ module shn_trk
 
     // Occupancy for the registers
     output logic [NUM_PARTS-1:0][TRK_W:0] occupancy,
-    output logic [          TRK_W:0]      free_count
+    output logic [      TRK_W:0]          free_count
 );
 
   // Event bits

@@ -616,7 +616,8 @@ module shn_csr_tb;
     events    = '0;
     events[3] = make_event(4'd11, 5'd17, 11'h5A5, 4'hC, 42'h2AB_CDEF_0123);
     pulse_events(events);
-    read_expect("ERR_LOG_INFO first", ERR_LOG_INFO, info_word(4'd11, 5'd17, 11'h5A5, 4'hC, 3'd3, 1'b0));
+    read_expect("ERR_LOG_INFO first", ERR_LOG_INFO, info_word(
+                4'd11, 5'd17, 11'h5A5, 4'hC, 3'd3, 1'b0));
     read_expect("ERR_LOG_LINE_LO first", ERR_LOG_LINE_LO, 32'hCDEF_0123);
     read_expect("ERR_LOG_LINE_HI first", ERR_LOG_LINE_HI, 32'h0000_02AB);
     read_expect("IRQ_STATUS protocol", IRQ_STATUS, IRQ_PROTOCOL);
@@ -627,8 +628,8 @@ module shn_csr_tb;
     events    = '0;
     events[0] = make_event(4'd1, 5'd0, 11'h001, 4'h1, 42'h1);
     pulse_events(events);
-    read_expect("ERR_LOG_INFO kept", ERR_LOG_INFO,
-                info_word(4'd11, 5'd17, 11'h5A5, 4'hC, 3'd3, 1'b1));
+    read_expect("ERR_LOG_INFO kept", ERR_LOG_INFO, info_word(4'd11, 5'd17, 11'h5A5, 4'hC, 3'd3, 1'b1
+                ));
     read_expect("ERR_LOG_LINE_LO kept", ERR_LOG_LINE_LO, 32'hCDEF_0123);
     read_expect("ERR_COUNT0", ERR_COUNT0, 32'd1);
     read_expect("IRQ_STATUS two", IRQ_STATUS, IRQ_PROTOCOL | IRQ_SF_SBE);
@@ -647,8 +648,8 @@ module shn_csr_tb;
     events[2] = make_event(4'd7, 5'd3, 11'h000, 4'h0, 42'h155_5555_5555);
     events[5] = make_event(4'd14, 5'd19, 11'h0, 4'h0, 42'h0);
     pulse_events(events);
-    read_expect("ERR_LOG_INFO lowest source", ERR_LOG_INFO,
-                info_word(4'd7, 5'd3, 11'h0, 4'h0, 3'd2, 1'b1));
+    read_expect("ERR_LOG_INFO lowest source", ERR_LOG_INFO, info_word(
+                4'd7, 5'd3, 11'h0, 4'h0, 3'd2, 1'b1));
     read_expect("ERR_LOG_LINE_LO lowest source", ERR_LOG_LINE_LO, 32'h5555_5555);
     read_expect("ERR_LOG_LINE_HI lowest source", ERR_LOG_LINE_HI, 32'h0000_0155);
     read_expect("ERR_COUNT1 one cycle", ERR_COUNT0 + 12'h04, 32'd1);
@@ -660,8 +661,8 @@ module shn_csr_tb;
     for (int n = 0; n < 7; n++) begin
       read_expect($sformatf("ERR_COUNT%0d cleared", n), ERR_COUNT0 + 12'(4 * n), 32'h0);
     end
-    read_expect("ERR_LOG_INFO after count clear", ERR_LOG_INFO,
-                info_word(4'd7, 5'd3, 11'h0, 4'h0, 3'd2, 1'b1));
+    read_expect("ERR_LOG_INFO after count clear", ERR_LOG_INFO, info_word(
+                4'd7, 5'd3, 11'h0, 4'h0, 3'd2, 1'b1));
 
     // Count every code by class
     write_ok("ERR_CTRL clear both", ERR_CTRL, 32'h3);
@@ -676,8 +677,8 @@ module shn_csr_tb;
       read_expect($sformatf("ERR_COUNT%0d by class", n), ERR_COUNT0 + 12'(4 * n),
                   expected_counts[n]);
     end
-    read_expect("ERR_LOG_INFO code 1 first", ERR_LOG_INFO,
-                info_word(4'd1, 5'd1, 11'd1, 4'd1, 3'd1, 1'b1));
+    read_expect("ERR_LOG_INFO code 1 first", ERR_LOG_INFO, info_word(
+                4'd1, 5'd1, 11'd1, 4'd1, 3'd1, 1'b1));
     read_expect("IRQ_STATUS every class", IRQ_STATUS, 32'h3F);
 
     // Count eight events of one class in one cycle
@@ -690,12 +691,12 @@ module shn_csr_tb;
 
     // Count several events of one source in one cycle
     @(negedge clk);
-    err[1]                   = make_event(4'd13, 5'd6, 11'h0, 4'h0, 42'h0);
-    extra_hits[1][6]         = 3'd2;
-    extra_hits[1][5]         = 3'd1;
+    err[1]           = make_event(4'd13, 5'd6, 11'h0, 4'h0, 42'h0);
+    extra_hits[1][6] = 3'd2;
+    extra_hits[1][5] = 3'd1;
     @(negedge clk);
-    err                      = '0;
-    extra_hits               = '0;
+    err        = '0;
+    extra_hits = '0;
     read_expect("ERR_COUNT6 three of one source", ERR_COUNT0 + 12'h18, 32'd16);
     read_expect("ERR_COUNT5 one more of that source", ERR_COUNT0 + 12'h14, 32'd4);
 
@@ -704,20 +705,20 @@ module shn_csr_tb;
     events    = '0;
     events[4] = make_event(4'd5, 5'd0, 11'h12, 4'h3, 42'h0);
     pulse_events(events);
-    read_expect("ERR_LOG_INFO single event", ERR_LOG_INFO,
-                info_word(4'd5, 5'd0, 11'h12, 4'h3, 3'd4, 1'b0));
+    read_expect("ERR_LOG_INFO single event", ERR_LOG_INFO, info_word(
+                4'd5, 5'd0, 11'h12, 4'h3, 3'd4, 1'b0));
 
     // Flag two events of one source into an empty log as an overflow
     write_ok("ERR_CTRL clear log for two events", ERR_CTRL, 32'h1);
     read_expect("ERR_LOG_INFO overflow cleared", ERR_LOG_INFO, 32'h0);
     @(negedge clk);
-    err[6]        = make_event(4'd6, 5'd0, 11'h0, 4'h0, 42'h0);
+    err[6]           = make_event(4'd6, 5'd0, 11'h0, 4'h0, 42'h0);
     extra_hits[6][4] = 3'd1;
     @(negedge clk);
     err        = '0;
     extra_hits = '0;
-    read_expect("ERR_LOG_INFO two events of one source", ERR_LOG_INFO,
-                info_word(4'd6, 5'd0, 11'h0, 4'h0, 3'd6, 1'b1));
+    read_expect("ERR_LOG_INFO two events of one source", ERR_LOG_INFO, info_word(
+                4'd6, 5'd0, 11'h0, 4'h0, 3'd6, 1'b1));
 
     // Raise no interrupt for a data buffer correction
     write_ok("IRQ_STATUS clear", IRQ_STATUS, 32'hFF);
@@ -790,8 +791,8 @@ module shn_csr_tb;
     access_err    = '0;
     access_err[1] = make_event(4'd8, 5'd2, 11'h3, 4'h4, 42'h5);
     write_ok("ERR_CTRL clear meeting an event", ERR_CTRL, 32'h3);
-    read_expect("ERR_LOG_INFO event at clear", ERR_LOG_INFO,
-                info_word(4'd8, 5'd2, 11'h3, 4'h4, 3'd1, 1'b0));
+    read_expect("ERR_LOG_INFO event at clear", ERR_LOG_INFO, info_word(
+                4'd8, 5'd2, 11'h3, 4'h4, 3'd1, 1'b0));
     read_expect("ERR_LOG_LINE_LO event at clear", ERR_LOG_LINE_LO, 32'h5);
     read_expect("ERR_COUNT5 event at clear", ERR_COUNT0 + 12'h14, 32'd1);
     read_expect("ERR_COUNT6 cleared", ERR_COUNT0 + 12'h18, 32'd0);
