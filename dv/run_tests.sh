@@ -47,6 +47,8 @@ tests=(
   "cc_upgrade_lost 69"
   "cc_pool_exhaust 70"
   "cc_partial_dirty 71"
+  "maint_flush_range 91"
+  "maint_scrub_clear 92"
 )
 if [ $# -gt 0 ]; then
   selected=()

@@ -690,6 +690,7 @@ module shn_tb
   // Test sequences
   `include "shn_tests.svh"
   `include "shn_review_tests.svh"
+  `include "shn_maint_tests.svh"
 
   // Finish with a verdict
   task automatic finish_test(input string reason);

@@ -820,6 +820,14 @@ task automatic run_test(input string name);
     "dir_tag_dbe_dirty": run_dir_tag_dbe_dirty();
     "dir_tag_dbe_busy": run_dir_tag_dbe_busy();
     "dir_flush_full_set": run_dir_flush_full_set();
+    "maint_flush_range": begin
+      watchdog_cycles = 400000;
+      test_maint_flush_range();
+    end
+    "maint_scrub_clear": begin
+      watchdog_cycles = 200000;
+      test_maint_scrub_clear();
+    end
     "dir_busy_way_starve": run_dir_busy_way_starve();
     "dir_amo_chain_latency": run_dir_amo_chain_latency();
     "uc_isolation": run_uc_isolation();

@@ -52,9 +52,9 @@ is `include/shn_regs.h`.
 | 128-line data buffer with SECDED and byte-enable merge (`shn_dbuf`) | built |
 | AXI4 master with speculative read and cancellation, write-back buffer (`shn_mem`) | built |
 | I/O write unique with 32 ordered streams, atomics (`shn_io`, `shn_amo`) | built; stream order and partial writes pass at the top level, atomic chains miss the completion bound |
-| APB4 registers, error log and counts, interrupt (`shn_csr`) | built |
-| Status and occupancy registers | not yet built (read zero) |
-| Flush, scrub, poisoned-way clear | not yet built (registers stored, no effect) |
+| APB4 registers, error log with source, agent, set, way, line and overflow, counts of every event, interrupt (`shn_csr`) | built |
+| Status and occupancy registers from the trackers, filter, pool and victim buffer | built |
+| Flush by range, scrub and poisoned-way clear through one maintenance walker in the home pipeline (`shn_sf_walk`) | built; `dir_flush_full_set`, `maint_flush_range` and `maint_scrub_clear` pass |
 | Set reservation for lookups starved by busy ways | not yet built |
 | Early wake of same-line successors of atomics and partial writes | not yet built |
 
@@ -127,10 +127,9 @@ fail CI; each line there gives the reason. In short:
   (`io_atomic_cas`, `uc_cas_counter`, `dir_amo_chain_latency`).
 - Random memory reads return 0.396 lines per cycle against the target of 0.45
   (`perf_mem_rate`).
-- The status and occupancy registers read zero, and flush, scrub, the
-  poisoned-way clear and the set reservation are not built, so the tests that
-  need them fail (`reset_mid_traffic`, `uc_isolation`, `dir_admit_first_tracker`,
-  `dir_flush_full_set`, `dir_busy_way_starve`).
+- The set reservation is not built (`dir_busy_way_starve`). `uc_isolation`
+  never makes partition A wait for a tracker, so its minimum is not exercised,
+  and `reset_mid_traffic` sees a home output active in the first cycle of reset.
 - The filter error tests lack their injection helper, `retry_storm` never
   retries at the reset configuration, `perf_retry_fairness` retries its
   victim too rarely to measure the wait, and `dir_busy_way_fill` is not yet
@@ -139,8 +138,6 @@ fail CI; each line there gives the reason. In short:
   the message model covers one line instead of two.
 - `make synth` and `make pnr` have not produced results, so 360 MHz on ASAP7
   is not shown.
-- The error log carries only the error code, and two events of one unit in the
-  same cycle are counted once.
 - CI took 17 to 21 minutes on an 8-core machine, well over its ten-minute aim, mostly
   building the top-level testbench and running the mutants.
 - Mutants: 30 rows in `dv/mutants/mutants.tsv` (two more were removed because
