@@ -59,6 +59,8 @@ tests=(
   "reg_reset_access 80"
   "err_log_protocol 81"
   "err_credit_return 82"
+  "maint_flush_range 91"
+  "maint_scrub_clear 92"
 )
 if [ $# -gt 0 ]; then
   selected=()

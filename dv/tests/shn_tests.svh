@@ -787,6 +787,18 @@ task automatic run_test(input string name);
     "dir_flush_full_set": fork
       run_dir_flush_full_set();
     join
+    "maint_flush_range": begin
+      watchdog_cycles = 400000;
+      fork
+        test_maint_flush_range();
+      join
+    end
+    "maint_scrub_clear": begin
+      watchdog_cycles = 200000;
+      fork
+        test_maint_scrub_clear();
+      join
+    end
     "dir_busy_way_starve": fork
       run_dir_busy_way_starve();
     join
