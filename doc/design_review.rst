@@ -179,8 +179,7 @@ and is run by ``make test``, but has not yet passed and is listed in
        the one before, and an atomic whose successor writes the line leaves
        its write to that successor, so trackers do not queue behind memory
        writes.
-     - uc_cas_counter (passes), dir_amo_chain_latency and io_atomic_cas
-       (known issues, within the bound but with a reference-model report),
+     - dir_amo_chain_latency, uc_cas_counter and io_atomic_cas (pass),
        the I/O and atomic unit testbench (chains of atomics and partial
        writes on one line, no two memory writes of a line outstanding)
    * - 16

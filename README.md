@@ -51,7 +51,7 @@ is `include/shn_regs.h`.
 | Forwarding lane, multicast snoop queues per partition, response collection, 16-entry victim buffer (`shn_snp`) | built |
 | 128-line data buffer with SECDED and byte-enable merge (`shn_dbuf`) | built |
 | AXI4 master with speculative read and cancellation, write-back buffer (`shn_mem`) | built |
-| I/O write unique with 32 ordered streams, atomics (`shn_io`, `shn_amo`) | built; stream order, partial writes and `uc_cas_counter` pass at the top level |
+| I/O write unique with 32 ordered streams, atomics (`shn_io`, `shn_amo`) | built; stream order, partial writes and atomic chains pass at the top level |
 | APB4 registers, error log and counts, interrupt (`shn_csr`) | built |
 | Status and occupancy registers | not yet built (read zero) |
 | Flush, scrub, poisoned-way clear | not yet built (registers stored, no effect) |
@@ -97,7 +97,7 @@ requirements' targets. The full-size clock target has not been checked:
 | Forwarding snoop after acceptance, idle | at most 8 cycles | 5 cycles | perf_fwd_latency |
 | Forwarding snoop after acceptance, under snoop load | at most 8 cycles | 8 cycles | perf_fwd_latency |
 | Random memory reads returned per cycle | at least 0.45 lines | 0.396 lines (missed) | perf_mem_rate |
-| Worst same-line atomic chain latency | at most 2,000 cycles | 386 cycles (the test still fails on a reference-model report, see Known issues) | dir_amo_chain_latency |
+| Worst same-line atomic chain latency | at most 2,000 cycles | 386 cycles | dir_amo_chain_latency |
 | Data mismatches in random sharing, 2 seeds of 30,000 transactions | 0 over 200,000 transactions | 0 in 48,047 checked loads | rand_sharing |
 | Worst request latency in random sharing | at most 2,000 cycles | 1,226 cycles | rand_sharing |
 | Victim p99 retry-to-grant wait, stream share | 256 cycles, 10% | not measured | perf_retry_fairness |
@@ -105,7 +105,7 @@ requirements' targets. The full-size clock target has not been checked:
 The random sharing runs pass with no data mismatch, no single-writer
 violation, no filter-superset violation and no reference-model report, but
 the scale of 200,000 transactions has not been run. Of the 36 top-level runs
-(35 tests, `rand_sharing` on two seeds), 24 pass and 12 are listed known
+(35 tests, `rand_sharing` on two seeds), 26 pass and 10 are listed known
 issues, and all five unit tests pass.
 
 The protocol models (`make model`) finish with their expected verdicts in six
@@ -122,10 +122,6 @@ fail CI; each line there gives the reason. In short:
   data corruption and is not yet analysed. It includes the case the message
   model found, where an upgrade covered only by a broadcast entry with an owner
   is still answered through a forwarding snoop.
-- `io_atomic_cas` and `dir_amo_chain_latency` meet the completion bound but
-  ended with reference-model reports of an orphan AXI write, a gap in the
-  model's bookkeeping of atomic chains whose fix has not yet been run at the
-  top level.
 - The reference model cannot tell which atomic of a chain wrote memory, because
   an atomic may leave its write to a writing successor. It checks the memory
   writes of a line with atomics per line, so an extra AXI write of such a line
