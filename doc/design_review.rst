@@ -5,8 +5,8 @@ Design Review
 The architecture was reviewed twice by working concrete cases through it, and
 every case that held is listed below with its fix and the test or run that
 covers it. Rows 1 to 10 come from the first review, rows 11 to 15 from the
-second, row 16 from the message model, and row 17 from a fault found in the
-filter's error handling. A test marked "known issue" exists
+second, rows 16 and 18 from the message model, and row 17 from a fault found
+in the filter's error handling. A test marked "known issue" exists
 and is run by ``make test``, but has not yet passed and is listed in
 ``dv/known_issues.txt`` with its reason.
 
@@ -74,9 +74,9 @@ and is run by ``make test``, but has not yet passed and is listed in
        own line everywhere through a broadcast victim, collecting dirty
        data, and then proceeds as a true miss. Software clears poisoned ways
        after flushing the caches.
-     - dir_tag_dbe_dirty (known issue), the filter unit testbench (forced
-       tag and state errors, poisoned sweep), ``make model`` (message model,
-       run ``msg_errors``)
+     - dir_tag_dbe_dirty and dir_poison_clear (pass), the filter unit
+       testbench (forced tag and state errors, poisoned sweep), ``make model``
+       (message model, runs ``msg_errors`` and ``msg_errors_one_line``)
    * - 6
      - An upgrade got E while another sharer's invalidation still waited
        behind a broadcast, so a writer and a stale reader coexisted. A
@@ -120,7 +120,8 @@ and is run by ``make test``, but has not yet passed and is listed in
      - high
      - A flush operation evicts at most one way, and the walker repeats the
        set until no in-range way is left.
-     - dir_flush_full_set (known issue, flush not built)
+     - dir_flush_full_set, maint_flush_range and dir_flush_range_traffic
+       (pass)
    * - 11
      - A stream writes line D in one home slice and then flag F in another.
        The first slice sent the ordering acknowledgment at admission while
@@ -157,7 +158,7 @@ and is run by ``make test``, but has not yet passed and is listed in
        rebuilt before the tag compare, and the entry is then evicted as for
        a state-word error. A way is poisoned only when the rebuild is
        impossible.
-     - dir_tag_dbe_busy (known issue), the filter unit testbench (tag
+     - dir_tag_dbe_busy (passes), the filter unit testbench (tag
        rebuild from the XOR word)
    * - 14
      - Four partitions of five agents with minimums of 10. One partition
@@ -208,3 +209,19 @@ and is run by ``make test``, but has not yet passed and is listed in
        row still keep their vectors until reset.
      - the filter unit testbench (state-word errors on full-map entries,
        each release checked)
+   * - 18
+     - Found by the message model. A CA evicts a line held in E, and its
+       eviction buffer supplies a forwarded read, so the buffer holds the
+       line in O with clean data. Another CA then upgrades and writes. The
+       line's tag words are lost and a miss sweeps it with
+       ``SNP_INV_HOME``. The first CA answers from its buffer with the dirty
+       flag set, as the snoop-answer table gives for O, its answer arrives
+       last, and memory ends with its stale line.
+     - critical
+     - An answer from an eviction buffer carries the dirty flag clear, which
+       the message model checks. The specification's snoop-answer table and
+       the testbench agent model are not yet changed, and the home's sweep
+       has not been checked against the case.
+     - ``make model`` (runs ``msg_evict_buffer_dirty`` and
+       ``msg_errors_one_line``), directed test evict_buffer_sweep (not yet
+       written)

@@ -197,7 +197,7 @@ shared machine at a load average of 15 to 29 on its 8 cores.
      - 520,670 generic gates handed to ABC
    * - ABC mapping, speed script
      - more than 2 hours (76 minutes of processor time)
-     - not finished when this was written
+     - stopped unfinished, with no netlist
 
 ABC runs on one core whatever ``SYN_CORES`` is. The flow's area script
 (``ABC_AREA = 1``) does much less work per gate than the speed script, but it

@@ -5,7 +5,7 @@ module shn_snp
 #(
     parameter int unsigned TRACKERS = NUM_TRK,
     parameter int unsigned VICTIMS = NUM_VIC,
-    localparam int unsigned ERR_W = 5
+    localparam int unsigned ERR_W = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -36,6 +36,7 @@ module shn_snp
   localparam int unsigned ERR_JOB_CONFLICT = 2;
   localparam int unsigned ERR_WRITE = 3;
   localparam int unsigned ERR_WRITE_UNEXPECTED = 4;
+  localparam int unsigned ERR_CREDIT_EXCESS = 5;
 
   localparam int unsigned TRACKER_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
   localparam int unsigned VICTIM_W = (VICTIMS > 1) ? $clog2(VICTIMS) : 1;
@@ -191,6 +192,7 @@ module shn_snp
   // SNP port
 
   logic [CREDIT_W-1:0] credits;
+  logic                credit_take;
   logic                lane_ready;
   logic                mc_ready;
   logic                mc_turn;
@@ -215,12 +217,16 @@ module shn_snp
     end
   end
 
+  // Drop a credit return beyond the initial count
+  assign credit_take = snp_crd_rtn && (credits != CREDIT_W'(SNP_CREDITS) || send);
+  assign errors[ERR_CREDIT_EXCESS] = snp_crd_rtn && !credit_take;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       credits   <= CREDIT_W'(SNP_CREDITS);
       snp_valid <= 1'b0;
     end else begin
-      credits   <= credits + CREDIT_W'(snp_crd_rtn) - CREDIT_W'(send);
+      credits   <= credits + CREDIT_W'(credit_take) - CREDIT_W'(send);
       snp_valid <= send;
     end
   end

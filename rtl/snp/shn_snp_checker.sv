@@ -20,6 +20,7 @@ module shn_snp_checker
     input logic                     send,
     input logic                     mc_take,
     input logic                     snp_crd_rtn,
+    input logic      [         5:0] err_events,
     input logic                     snp_valid,
     input snp_flit_t                snp_flit,
 
@@ -70,9 +71,10 @@ module shn_snp_checker
   a_credit_bound :
   assert property (@(posedge clk) disable iff (!rst_n) credits <= CREDIT_W'(SNP_CREDITS));
 
-  a_credit_return_bound :
+  // A return beyond the initial count is dropped and reported
+  a_credit_return_excess :
   assert property (@(posedge clk) disable iff (!rst_n)
-    snp_crd_rtn |-> (credits < CREDIT_W'(SNP_CREDITS)) || send);
+    snp_crd_rtn && credits == CREDIT_W'(SNP_CREDITS) && !send |=> err_events[5]);
 
   // Jobs
 
@@ -182,6 +184,7 @@ bind shn_snp shn_snp_checker #(
     .send(send),
     .mc_take(mc_take),
     .snp_crd_rtn(snp_crd_rtn),
+    .err_events(err_events),
     .snp_valid(snp_valid),
     .snp_flit(snp_flit),
     .job_in_valid(snpjob.valid),

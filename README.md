@@ -47,16 +47,15 @@ is `include/shn_regs.h`.
 | 128 trackers, physical-count admission with agent reserves and partition minimums, hazard CAM, same-line chains (`shn_trk`) | built |
 | Retry FIFOs per class and credit grants (`shn_rty`) | built |
 | Filter pipeline HP1 to HP4, four one-port banks with write queues and same-set bypass, SECDED with tag and state XOR rebuild, PLRU under way masks, busy-way mask, replay (`shn_sf`) | built |
+| Set reservation for lookups starved by busy ways, one held at a time (`shn_sf`, `shn_trk`) | built |
 | Full-map pool with free list and broadcast fallback (`shn_fmp`) | built |
 | Forwarding lane, multicast snoop queues per partition, response collection, 16-entry victim buffer (`shn_snp`) | built |
 | 128-line data buffer with SECDED and byte-enable merge (`shn_dbuf`) | built |
 | AXI4 master with speculative read and cancellation, write-back buffer (`shn_mem`) | built |
-| I/O write unique with 32 ordered streams, atomics (`shn_io`, `shn_amo`) | built; stream order and partial writes pass at the top level, atomic chains miss the completion bound |
-| APB4 registers, error log and counts, interrupt (`shn_csr`) | built |
-| Status and occupancy registers | not yet built (read zero) |
-| Flush, scrub, poisoned-way clear | not yet built (registers stored, no effect) |
-| Set reservation for lookups starved by busy ways, one held at a time (`shn_sf`, `shn_trk`) | built |
-| Early wake of same-line successors of atomics and partial writes | not yet built |
+| I/O write unique with 32 ordered streams, atomics, early wake of same-line successors of atomics and partial writes (`shn_io`, `shn_amo`, `shn_trk`, `shn_dbuf`) | built |
+| APB4 registers, error log with source, agent, line, set and way, error counts, interrupt (`shn_csr`) | built |
+| Status and per-partition occupancy registers | built |
+| Flush by range, scrub and poisoned-way clear through a maintenance walker (`shn_sf`) | built |
 
 ## Using it
 
@@ -102,10 +101,12 @@ that takes many minutes to compile.
 
 ## Measured results
 
-All figures below were printed by `make test` on fixed seeds, against the
-requirements' targets, except the two rows of `make scale`. The full-size
-clock target has not been checked: `make synth` and `make pnr` have not yet
-run to completion (see `doc/implementation.rst`).
+The figures below were printed by the last full run of the top-level tests
+(`make test`, fixed seeds) on the integrated design, except the rows marked
+`make scale`, which ran on the design before the registers, maintenance,
+early wake and set reservation were merged. The clock target has not been
+checked, because `make synth` at full size did not finish (see
+`doc/implementation.rst`), and `make pnr` has not been run.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -113,87 +114,95 @@ run to completion (see `doc/implementation.rst`).
 | Full-map filter hits accepted per cycle | 1 | 1.00 | perf_fullmap_hits |
 | Filter-hit lookups spread over the banks, per cycle | 1 | 1.00 | unit sf |
 | Forwarding snoop after acceptance, idle | at most 8 cycles | 5 cycles | perf_fwd_latency |
-| Forwarding snoop after acceptance, under snoop load | at most 8 cycles | 8 cycles | perf_fwd_latency |
-| Random memory reads returned per cycle | at least 0.45 lines | 0.396 lines (missed) | perf_mem_rate |
-| Worst same-line atomic chain latency | at most 2,000 cycles | 3,270 cycles (missed) | dir_amo_chain_latency |
-| Data mismatches in random sharing, 2 seeds of 30,000 transactions | 0 over 200,000 transactions | 0 in 48,047 checked loads | rand_sharing |
-| Worst request latency in random sharing | at most 2,000 cycles | 1,226 cycles | rand_sharing |
+| Forwarding snoop after acceptance, under snoop load | at most 8 cycles | 7 cycles | perf_fwd_latency |
+| Random memory reads returned per cycle | at least 0.45 lines | MEMRATE | perf_mem_rate |
+| Worst same-line atomic chain latency | at most 2,000 cycles | 383 cycles | dir_amo_chain_latency |
+| Worst miss in a set whose four masked ways are held by hot lines | at most 2,000 cycles | 251 cycles | dir_busy_way_starve |
+| Data mismatches in random sharing, seeds 11 and 12 of 30,000 transactions each | 0 over 200,000 transactions | 0 in 47,936 checked loads | rand_sharing |
+| Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,221 cycles | rand_sharing |
 | Data mismatches in random sharing, seeds 101 and 102 of 200,000 transactions each | 0 over 200,000 transactions | 0 in 320,846 checked loads | rand_sharing (`make scale`) |
 | Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,268 cycles | rand_sharing (`make scale`) |
-| Victim p99 wait from retry to grant, 15 agents saturating one class | at most 256 cycles | 56 cycles | perf_retry_fairness |
-| Largest deviation of a streaming agent's share from one sixteenth, 100,000 cycles | at most 10% | 2.5% | perf_stream_share |
+| Victim p99 wait from retry to grant, 15 agents saturating one class | at most 256 cycles | 19 cycles | perf_retry_fairness |
+| Largest deviation of a streaming agent's share from one sixteenth, 100,000 cycles | at most 10% | 1.6% | perf_stream_share |
 | Back-invalidations of partition A's lines while B streams four times its ways | 0 | 0 | uc_isolation |
-| Partition A's fewest trackers while A waits | at least its minimum | not measured, `OCC_TRK` reads zero | uc_isolation |
+| Partition A's fewest trackers while A waits | at least its minimum (48) | 1 (missed) | uc_isolation |
 
 The fairness figures were measured with 60 trackers owed to partition 3, which
-has no agents. At the reset configuration, streaming agents are never retried:
-their request buffers stay full while fewer than 95 trackers are in use,
-estimated from the ports, so the retry path is reached only with trackers
-withheld. `retry_storm` reaches it at the reset configuration with a burst of
-256 requests while the home initializes.
+has no agents (`+keep_reserve`). At the reset configuration, streaming agents
+are never retried, because their request buffers stay full while fewer than
+95 trackers are in use (estimated from the ports), so the retry path is
+reached only with trackers withheld. `retry_storm` reaches it at the reset
+configuration with a burst of 256 requests while the home initializes. The
+memory read rate is measured against a memory model that returns R beats
+without gaps, as `doc/interface.rst` (Measured figures) states. With the
+model's default of withholding R on 20% of cycles it measured 0.393 lines per
+cycle, which is that model's own limit of 0.40.
 
 The random sharing runs pass with no data mismatch, no single-writer
-violation, no filter-superset violation and no reference-model report, and
-so do the two runs of 200,000 transactions of `make scale`, which took about
-ten CPU-minutes each. These runs make no back-invalidation, because the
-random pool fits the filter. At the last full run, made before the
-testbench build was restructured, 23 of the 36 top-level runs (35 tests,
-`rand_sharing` on two seeds) passed and 13 were listed known issues. All five
-unit tests pass.
+violation, no filter-superset violation and no reference-model report. They
+make no back-invalidation, because the random pool fits the filter. All five
+unit tests pass. The top-level run counts are in the last line of
+`make test`.
 
-The protocol models (`make model`) finish with their expected verdicts in six
-of seven runs; the run with filter errors does not finish within five minutes
-(see `doc/models.rst`).
+The protocol models (`make model`) finish all twelve runs with their expected
+verdicts, each within five minutes. The message model checks two lines in
+separate runs per feature group, and `doc/models.rst` says what each run
+leaves out.
 
 ## Known issues
 
 Tests listed in `dv/known_issues.txt` run in every `make test` and do not
-fail CI; each line there gives the reason. In short:
+fail CI, and each line there gives the reason. The release has these open
+points:
 
-- The early wake of same-line successors of atomics and partial writes is not
-  built, so atomic chains exceed the 2,000-cycle completion bound
-  (`io_atomic_cas`, `uc_cas_counter`, `dir_amo_chain_latency`).
-- Random memory reads return 0.396 lines per cycle against the target of 0.45
-  (`perf_mem_rate`). The memory model leaves its read data channel idle on
-  20% of the cycles it could send a beat (its default `axi_pace_pct`), so it
-  returns at most 0.8 beats, or 0.40 lines, per cycle, and the run reaches
-  99% of that, so no home can meet the target against this setting. The
-  requirements give the model 120-cycle latency and random backpressure and
-  state no pacing of read data. Without the pacing, the home's lookup input
-  becomes the limit, because it stalls whenever any filter bank's write queue
-  is full.
-- The status and occupancy registers read zero, and flush, scrub, the
-  poisoned-way clear and the set reservation are not built, so the tests that
-  need them fail (`reset_mid_traffic`, `uc_isolation`, `dir_admit_first_tracker`,
-  `dir_flush_full_set`, `dir_busy_way_starve`).
-- The filter error tests lack their injection helper, and `dir_busy_way_fill`
-  is not yet analysed.
-- At the reset configuration, 16 agents streaming memory reads fill fewer than
-  95 of the 128 trackers and are never retried, because the home accepts about
-  0.75 requests per cycle and drains them as fast.
-- Once an agent of a class waits for a credit grant, every fresh request of
-  that class in its partition is retried, so each request crosses the ingress
-  twice. With 16 streaming agents this lasted the whole 100,000-cycle window,
-  with about 28 trackers in use, 0.38 requests accepted per cycle against 0.75
-  without retries, and a worst request of 1,773 cycles (`perf_stream_share`).
-- With tracker minimums of 48 for partition A and 60 for an agentless
-  partition, the home sent about 140 credit grants in 20,000 cycles while fewer
-  than 15 trackers were in use, so A waited below its minimum and requests
-  stayed outstanding for up to 20,782 cycles (`uc_isolation`).
-- A `make model` run (`msg_errors`) does not finish within five minutes, and
-  the message model covers one line instead of two.
-- `make synth` and `make pnr` have not produced results, so 360 MHz on ASAP7
-  is not shown.
-- The error log carries only the error code, and two events of one unit in the
-  same cycle are counted once.
-- CI has not been timed on two cores. The top-level testbench build of
-  `make test` now takes about 530 CPU-seconds and took 488 to 511 s with
-  `JOBS=2` on a shared 8-core machine under a load of about 20, and a
-  mutant's rebuild from the shared compiler cache took 45 to 97 s there. One
-  run of `make test` with `JOBS=2` under a load of up to 31 was stopped
-  after 30 minutes, with the unit tests passed and the top-level build half
-  done. Earlier, with the old build, CI took 17 to 21 minutes on an 8-core
-  machine.
+- Partition A waited with one tracker while its minimum was 48 and 60 more
+  trackers were owed to an agentless partition (`uc_isolation`). The admission
+  and grant path has not been analysed. In the same configuration a request of
+  the victim agent in `perf_retry_fairness` took 1,774 cycles, close to the
+  2,000-cycle bound.
+- Random memory reads return less than 0.45 lines per cycle
+  (`perf_mem_rate`). A full write queue in any one of the four filter banks
+  holds every lookup, and each read costs two lookups and two filter writes.
+- Two protocol errors are not dropped (`err_log_protocol`): a misaligned
+  `REQ_RD_SHARED` and a `REQ_ATOMIC` with the reserved operation 7. An extra
+  SNP credit return stops the simulation on a checker assertion instead of
+  being logged as error 10 (`err_credit_return`).
+- The strict reset checker sees a home output active in the first cycle of a
+  reset asserted in mid-traffic (`reset_mid_traffic`). Not yet analysed.
+- `doc/interface.rst` (Testbench access) gives no access path to the pool and
+  data-buffer RAMs, so the pool and data-buffer error tests cannot inject
+  (`dir_fmp_sbe`, `dir_fmp_dbe`, `dir_dbuf_dbe`).
+- ATOMICS
+- The message model found that an agent answering a sweep's `SNP_INV_HOME`
+  from its eviction buffer with the dirty flag set, as the snoop-answer table
+  gives for O, can make memory end with stale data (run
+  `msg_evict_buffer_dirty`, `doc/models.rst`). The specification's table and
+  the agent model still follow the old rule, the directed test for it is not
+  written, and the home's sweep has not been checked against it.
+- The reference model settles full map against broadcast near a partition's
+  pool limit from the first later snoop or answer, because the order of
+  lookups of different lines is not visible at the port. This looser check has
+  not been run against a design with a planted pool fault.
+- The reference model cannot tell which atomic of a chain wrote memory, so an
+  extra memory write to a line with an open atomic chain is not reported. Only
+  atomics combine their memory writes, so a long chain of partial writes on
+  one line still makes one serialized write each, and no test covers that.
+- Only one set reservation is held in the home at a time, and a lookup already
+  in HP3 when it is taken can still take the reserved way.
+- With two lost state words in one row, a full-map entry's pool vector stays
+  allocated until reset.
+- Under saturated traffic a flush takes one pipeline slot in 64, and a set
+  with a busy in-range way holds the walker until that way is idle. A flush,
+  scrub or clear also evicts any idle way of its set with a lost word.
+- `make synth` at full size did not finish (more than two hours in ABC
+  mapping on a loaded machine), so 360 MHz on ASAP7 is not shown, and the
+  paths named for pipelining (HP1 admission with the hazard CAM, the HP3
+  compare with the busy-way mask and PLRU, the lowest-free-tracker pick, the
+  retry engine's admission check) are not timed. `make pnr` has not been run.
+- The message model leaves out some combinations (retry with victims or
+  errors, races between requests with pool exhaustion), and checks no
+  liveness.
+- CITIME
 - Mutants: 30 rows in `dv/mutants/mutants.tsv` (two more were removed because
   they do not build). The rows of the tracker, registers, common cells, filter
   and data buffer run in CI. Two tracker survivors are waived as reset-value
