@@ -44,7 +44,6 @@ localparam int unsigned ERR_CODE_BAD_DATA = 14;
 localparam int unsigned ERR_CLASS_SF_SINGLE = 0;
 localparam int unsigned ERR_CLASS_FMP_DOUBLE = 2;
 localparam int unsigned ERR_CLASS_DBUF_DOUBLE = 4;
-localparam int unsigned ERR_CLASS_AXI = 5;
 localparam int unsigned ERR_CLASS_PROTOCOL = 6;
 
 // Filter row layout from the Testbench access section

@@ -1,10 +1,5 @@
 // Flush, scrub, poisoned-way clear and occupancy tests
 
-localparam logic [APB_ADDR_W-1:0] REG_ERR_CTRL = 12'h00C;
-localparam logic [APB_ADDR_W-1:0] REG_POISON_COUNT = 12'h03C;
-localparam logic [APB_ADDR_W-1:0] REG_SCRUB_CTRL = 12'h094;
-localparam logic [APB_ADDR_W-1:0] REG_POISON_CLEAR = 12'h098;
-
 localparam int unsigned MAINT_SETS[3] = '{700, 701, 702};
 localparam int unsigned MAINT_WAYS = 4;
 localparam int unsigned TAG_CODE_BITS = 41;
