@@ -115,7 +115,7 @@ checked, because `make synth` at full size did not finish (see
 | Filter-hit lookups spread over the banks, per cycle | 1 | 1.00 | unit sf |
 | Forwarding snoop after acceptance, idle | at most 8 cycles | 5 cycles | perf_fwd_latency |
 | Forwarding snoop after acceptance, under snoop load | at most 8 cycles | 7 cycles | perf_fwd_latency |
-| Random memory reads returned per cycle | at least 0.45 lines | MEMRATE | perf_mem_rate |
+| Random memory reads returned per cycle | at least 0.45 lines | 0.440 lines (missed) | perf_mem_rate |
 | Worst same-line atomic chain latency | at most 2,000 cycles | 383 cycles | dir_amo_chain_latency |
 | Worst miss in a set whose four masked ways are held by hot lines | at most 2,000 cycles | 251 cycles | dir_busy_way_starve |
 | Data mismatches in random sharing, seeds 11 and 12 of 30,000 transactions each | 0 over 200,000 transactions | 0 in 47,936 checked loads | rand_sharing |
@@ -163,16 +163,14 @@ points:
 - Random memory reads return less than 0.45 lines per cycle
   (`perf_mem_rate`). A full write queue in any one of the four filter banks
   holds every lookup, and each read costs two lookups and two filter writes.
-- Two protocol errors are not dropped (`err_log_protocol`): a misaligned
-  `REQ_RD_SHARED` and a `REQ_ATOMIC` with the reserved operation 7. An extra
-  SNP credit return stops the simulation on a checker assertion instead of
-  being logged as error 10 (`err_credit_return`).
+- The error log gives no line for an AXI error, no line for protocol errors
+  that name only an agent, and no set or way for pool errors
+  (`err_log_protocol` fails on the AXI read error's line).
 - The strict reset checker sees a home output active in the first cycle of a
   reset asserted in mid-traffic (`reset_mid_traffic`). Not yet analysed.
 - `doc/interface.rst` (Testbench access) gives no access path to the pool and
   data-buffer RAMs, so the pool and data-buffer error tests cannot inject
   (`dir_fmp_sbe`, `dir_fmp_dbe`, `dir_dbuf_dbe`).
-- ATOMICS
 - The message model found that an agent answering a sweep's `SNP_INV_HOME`
   from its eviction buffer with the dirty flag set, as the snoop-answer table
   gives for O, can make memory end with stale data (run
@@ -202,7 +200,11 @@ points:
 - The message model leaves out some combinations (retry with victims or
   errors, races between requests with pool exhaustion), and checks no
   liveness.
-- CITIME
+- CI has not been timed on two cores. A rehearsal of `.ci/run` on a clean
+  clone with an empty HOME took 23.5 minutes on an 8-core machine that was
+  also building and running another copy of the testbench, well over its
+  ten-minute aim. The top-level testbench build took 559 s of that with 8
+  jobs, and the top-level simulations take about 1,300 CPU-seconds in all.
 - Mutants: 30 rows in `dv/mutants/mutants.tsv` (two more were removed because
   they do not build). The rows of the tracker, registers, common cells, filter
   and data buffer run in CI. Two tracker survivors are waived as reset-value
