@@ -61,6 +61,8 @@ module shn_rx
   req_flit_t                                   incoming;
   logic                                        source_ok;
   logic                                        opcode_ok;
+  logic                                        line_aligned;
+  logic                                        amo_aligned;
   logic      [   AGENT_W-1:0]                  source;
   logic      [NUM_AGENTS-1:0][REQ_COUNT_W-1:0] buffered;
   logic      [NUM_AGENTS-1:0][REQ_COUNT_W-1:0] drop_pending;
@@ -81,17 +83,20 @@ module shn_rx
   assign source    = incoming.src;
   assign source_ok = source < AGENT_W'(NUM_AGENTS);
 
-  // Check the opcode against the agent type
+  // Check the opcode against the agent type and the address alignment
+  assign line_aligned = incoming.addr[LINE_OFFSET_W-1:0] == '0;
+  assign amo_aligned  = incoming.addr[2:0] == '0 && !(incoming.amo == AMO_CAS && incoming.addr[3]);
+
   always_comb begin
     unique case (incoming.opcode)
       REQ_RD_SHARED, REQ_RD_UNIQUE, REQ_UPGRADE, REQ_WRITE_BACK, REQ_EVICT: begin
-        opcode_ok = source < AGENT_W'(NUM_CA);
+        opcode_ok = source < AGENT_W'(NUM_CA) && line_aligned;
       end
       REQ_RD_ONCE, REQ_WR_FULL, REQ_WR_PARTIAL: begin
-        opcode_ok = source >= AGENT_W'(NUM_CA);
+        opcode_ok = source >= AGENT_W'(NUM_CA) && line_aligned;
       end
       REQ_ATOMIC: begin
-        opcode_ok = 1'b1;
+        opcode_ok = incoming.amo <= AMO_CAS && amo_aligned;
       end
       default: begin
         opcode_ok = 1'b0;
