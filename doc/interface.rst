@@ -212,7 +212,8 @@ inbound flits.
    * - ``dirty``
      - [0]
      - 1
-     - ``RSPI_SNP_DATA`` only: 1 when the returned line was in M or O
+     - ``RSPI_SNP_DATA`` only: 1 when the returned line may be newer than
+       memory (see Snoop answers of a CA)
 
 .. list-table:: DAT_IN flit (304 bits, one beat)
    :header-rows: 1
@@ -459,7 +460,8 @@ Value 7 is reserved.
    * - ``RSPI_SNP_DATA``
      - 3
      - snoop done, two DAT_IN beats of kind ``DATI_SNOOP`` with the same
-       ``htid`` are sent. ``dirty`` is 1 when the line was in M or O.
+       ``htid`` are sent. ``dirty`` is 1 when the line may be newer than
+       memory (see Snoop answers of a CA).
    * - ``RSPI_COMP_ACK``
      - 4
      - the requester has received everything owed for its
@@ -538,7 +540,9 @@ a checker in the testbench should flag any breach.
 #. A CA reports every eviction, with ``REQ_EVICT`` for S or E and
    ``REQ_WRITE_BACK`` for M or O. Until the home answers, the line stays in the
    CA's eviction buffer and snoops are answered from there. A CA may change E
-   to M silently, and nothing else silently.
+   to M silently, and nothing else silently. The buffer of a ``REQ_EVICT``
+   is never written, so its line is never newer than memory, also after it
+   has forwarded the line and holds it in O.
 #. A CA answers every snoop without waiting for any of its own requests, as
    in the table below. A snoop of a line that the CA has requested but not yet
    received is answered at once from the current state (I for a read, S or O
@@ -594,18 +598,24 @@ a checker in the testbench should flag any breach.
      - ``RSPI_SNP_ACK``
      - I
    * - ``SNP_INV_HOME``
-     - M or O
+     - M or O, in the cache or in the eviction buffer of a
+       ``REQ_WRITE_BACK``
      - ``RSPI_SNP_DATA`` with ``dirty`` 1, two ``DATI_SNOOP`` beats with all
        byte enables set
      - I
    * - ``SNP_INV_HOME``
-     - E
+     - E, or O in the eviction buffer of a ``REQ_EVICT``
      - ``RSPI_SNP_DATA`` with ``dirty`` 0, two ``DATI_SNOOP`` beats
      - I
    * - ``SNP_INV_HOME``
      - S or I
      - ``RSPI_SNP_ACK``
      - I
+
+An eviction buffer answers snoops until ``RSPO_COMP`` arrives, which can be
+after the home has processed the ``REQ_EVICT`` and another CA has taken the
+line and written it. The O copy of such a buffer is then older than memory,
+so it is answered with ``dirty`` 0 to keep a broadcast victim from writing it.
 
 The home sends a forwarding snoop only to the CA its filter names as owner,
 and that CA holds the line in M, E or O (possibly in its eviction buffer). A
@@ -922,8 +932,17 @@ decided at lookup.
      - every answer and, if written, the AXI write response
 
 A full-line write drops the owner's data because every byte is replaced. A
-CA answers ``SNP_INV_HOME`` from E with clean data, which the home uses for a
-merge or an atomic but does not write to memory on its own.
+CA answers ``SNP_INV_HOME`` from E, or from the eviction buffer of a
+``REQ_EVICT``, with clean data, which the home uses for a merge or an atomic
+but does not write to memory on its own.
+
+A broadcast victim can receive ``RSPI_SNP_DATA`` from two CAs. One holds the
+line, and the other still answers from the eviction buffer of a ``REQ_EVICT``
+that the home has already processed. At most one answer has ``dirty`` 1,
+because only the owner's copy or a write-back buffer can be newer than memory.
+The home writes the line of that answer to memory and discards clean data,
+whichever order the answers arrive in, and the victim ends once every CA has
+answered.
 
 Cases worth a directed test
 ---------------------------
@@ -958,6 +977,16 @@ Evict from the owner
   written, because the line is clean. If an older ``REQ_RD_SHARED`` forwarded
   the line from the eviction buffer first, the CA is owner in O with clean
   data, and the evict still only clears the owner.
+
+Eviction buffer in a sweep
+  A CA in E sends ``REQ_EVICT``, and an older ``REQ_RD_SHARED`` of a second
+  CA is forwarded from the eviction buffer, which then holds the line in O.
+  The evict clears the owner, but its ``RSPO_COMP`` is still on its way when
+  the second CA upgrades and writes the line. A miss in a poisoned set then
+  sweeps the line. The first CA answers from its buffer with ``dirty`` 0,
+  the writer answers with ``dirty`` 1, and memory ends with the writer's data
+  whichever answer arrives last. The message model found this case (see
+  Protocol Models, Counterexamples).
 
 Forwarded unique grant
   The owner's data may reach the requester before the invalidations are
@@ -1147,6 +1176,10 @@ the chain answered.
    * - ``REQ_EVICT`` and an older snoop of the same CA
      - the CA answers from its eviction buffer, the evict gets ``RSPO_COMP``
        and changes nothing that the snoop already removed
+   * - ``REQ_EVICT`` whose ``RSPO_COMP`` is still on its way and a broadcast
+       victim
+     - the CA answers from its eviction buffer with ``dirty`` 0, and memory
+       keeps the newest write
    * - ``REQ_UPGRADE`` and an older unique request, write or atomic
      - the upgrade loses its copy and is served as a read unique with data
    * - a victim and a request of the same CA for its line
