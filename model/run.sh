@@ -27,7 +27,7 @@ runs=(
   "msg_victims|shn_msg.m|REQUESTS_IN_FLIGHT=1 LINES_PER_AGENT=1 VICTIMS=true|pass"
   "msg_errors|shn_msg.m|REQUESTS_IN_FLIGHT=1 LINES_PER_AGENT=1 ERRORS=true|pass"
   "msg_one_line|shn_msg.m|LINE_COUNT=1|pass"
-  "msg_errors_one_line|shn_msg.m|LINE_COUNT=1 REQUESTS_IN_FLIGHT=2 ERRORS=true|pass"
+  "msg_errors_one_line|shn_msg.m|LINE_COUNT=1 REQUESTS_IN_FLIGHT=2 ERRORS=true EVICT_BUFFER_CLEAN=true|pass"
   "msg_upgrade_forwarded|shn_msg.m|LINE_COUNT=1 POOL_VECTORS=0 UPGRADE_DATA_FROM_HOME=false|data without a request"
   "msg_evict_buffer_dirty|shn_msg.m|LINE_COUNT=1 REQUESTS_IN_FLIGHT=2 ERRORS=true EVICT_BUFFER_CLEAN=false|every copy holds the latest value"
   "pipe|shn_pipe.m||pass"
