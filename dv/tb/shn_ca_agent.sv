@@ -123,6 +123,11 @@ module shn_ca_agent
   // Eviction buffer, one per slot
   logic          [          2:0] evict_state        [  SLOTS];
   logic          [LINE_BITS-1:0] evict_data         [  SLOTS];
+  logic                          evict_answered     [  SLOTS];
+
+  // Responses held back by the test, as if still in the fabric
+  logic                          hold_responses;
+  rsp_out_flit_t                 held_responses     [      $];
 
   // Output queues, one flit per cycle each
   req_flit_t                     req_queue          [      $];
@@ -160,7 +165,7 @@ module shn_ca_agent
     end
     for (int slot = 0; slot < SLOTS; slot++) begin
       copy_valid[ENTRIES+slot] = slot_valid[slot] && !slot_done[slot] && evict_state[slot] != CS_I &&
-          (slot_op[slot] == REQ_WRITE_BACK || slot_op[slot] == REQ_EVICT);
+          !evict_answered[slot] && (slot_op[slot] == REQ_WRITE_BACK || slot_op[slot] == REQ_EVICT);
       copy_line[ENTRIES+slot] = slot_line[slot];
       copy_state[ENTRIES+slot] = evict_state[slot];
       slot_busy[slot] = slot_valid[slot];
@@ -265,6 +270,7 @@ module shn_ca_agent
     slot_done[slot] = 1'b0;
     slot_aborted[slot] = 1'b0;
     evict_state[slot] = CS_I;
+    evict_answered[slot] = 1'b0;
     sequence_counter[slot]++;
     send_request(slot, 1'b1);
     return slot;
@@ -349,7 +355,8 @@ module shn_ca_agent
 
   // Answer a snoop from a state; returns the new state
   function automatic logic [2:0] answer_snoop(input snp_flit_t snoop, input logic [2:0] state,
-                                              input logic [LINE_BITS-1:0] data);
+                                              input logic [LINE_BITS-1:0] data,
+                                              input logic evict_buffer);
     logic owner;
     logic forward;
     grant_e grant;
@@ -383,9 +390,10 @@ module shn_ca_agent
         next = CS_I;
       end
       SNP_INV_HOME: begin
+        // The buffer of an Evict left S or E, so its line is never newer than memory, also in O
         if (owner) begin
-          send_response(RSPI_SNP_DATA, snoop.htid, state != CS_E);
-          send_home_data(snoop.htid, DATI_SNOOP, state != CS_E, data);
+          send_response(RSPI_SNP_DATA, snoop.htid, state != CS_E && !evict_buffer);
+          send_home_data(snoop.htid, DATI_SNOOP, state != CS_E && !evict_buffer, data);
         end else begin
           send_response(RSPI_SNP_ACK, snoop.htid, 1'b0);
         end
@@ -426,7 +434,7 @@ module shn_ca_agent
       state = CS_I;
       data  = '0;
     end
-    next = answer_snoop(snoop, state, data);
+    next = answer_snoop(snoop, state, data, slot >= 0 && slot_op[slot] == REQ_EVICT);
 
     // Record the new state
     if (entry >= 0) begin
@@ -647,6 +655,16 @@ module shn_ca_agent
     endcase
   endfunction
 
+  // Hold a response back; the home has already ended an Evict whose completion is held
+  function automatic void hold_response(input rsp_out_flit_t flit);
+    int slot;
+    slot = int'(flit.txn);
+    if (flit.opcode == RSPO_COMP && slot < SLOTS && slot_valid[slot] && slot_op[slot] == REQ_EVICT) begin
+      evict_answered[slot] = 1'b1;
+    end
+    held_responses.push_back(flit);
+  endfunction
+
   // Reset clears the cache and fails waiting commands
   task automatic clear_state();
     for (int index = 0; index < ENTRIES; index++) begin
@@ -661,12 +679,14 @@ module shn_ca_agent
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (slot == armed_slot) continue;
       if (slot_valid[slot]) slot_aborted[slot] = 1'b1;
-      slot_valid[slot]  = 1'b0;
-      slot_done[slot]   = 1'b0;
+      slot_valid[slot] = 1'b0;
+      slot_done[slot] = 1'b0;
       evict_state[slot] = CS_I;
+      evict_answered[slot] = 1'b0;
     end
     held_grants[0] = 0;
     held_grants[1] = 0;
+    held_responses.delete();
     req_queue.delete();
     rsp_queue.delete();
     dat_queue.delete();
@@ -680,6 +700,7 @@ module shn_ca_agent
     retry_counter = 0;
     armed_slot = -1;
     upgrades_with_data = 0;
+    hold_responses = 1'b0;
     armed_valid = 1'b0;
     armed_flit = '0;
     for (int index = 0; index < ENTRIES; index++) entry_valid[index] = 1'b0;
@@ -714,7 +735,14 @@ module shn_ca_agent
       armed_valid = 1'b0;
       armed_slot  = -1;
       if (snp_in_valid) handle_snoop(snp_in_flit);
-      if (rsp_in_valid) handle_response(rsp_in_flit);
+
+      // Keep held responses in arrival order, releasing one per cycle
+      if (!hold_responses && held_responses.size() != 0)
+        handle_response(held_responses.pop_front());
+      if (rsp_in_valid) begin
+        if (hold_responses || held_responses.size() != 0) hold_response(rsp_in_flit);
+        else handle_response(rsp_in_flit);
+      end
       if (dat_in_valid) handle_data(dat_in_flit, dat_in_forwarded);
 
       // Drain one flit per channel
