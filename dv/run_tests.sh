@@ -61,6 +61,8 @@ tests=(
   "err_credit_return 82"
   "maint_flush_range 91"
   "maint_scrub_clear 92"
+  "evict_buffer_sweep 93"
+  "evict_buffer_sweep_written_back 94"
 )
 if [ $# -gt 0 ]; then
   selected=()

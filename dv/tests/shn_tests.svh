@@ -826,6 +826,9 @@ task automatic run_test(input string name);
     "cc_partial_dirty": fork
       run_cc_partial_dirty();
     join
+    "evict_buffer_sweep", "evict_buffer_sweep_written_back": fork
+      run_sweep_test(name);
+    join
     default: run_err_test(name);
   endcase
 endtask
