@@ -6,7 +6,7 @@ localparam int unsigned SWEEP_ANSWER_DELAY = 100;
 localparam int unsigned SWEEP_WAIT_LIMIT = 4000;
 localparam logic [63:0] SWEEP_VALUE = 64'h5eed_0000_e71c_0001;
 
-// Last snoop answer of a CA to a victim of a line, or -1
+// Cycle of a CA's last victim snoop answer since the logs were cleared, or -1
 function automatic longint sweep_answer_cycle(input int agent, output rsp_in_op_e opcode, output logic dirty);
   longint found;
   found  = -1;
@@ -28,7 +28,6 @@ logic                 sweep_read_done;
 logic [LINE_BITS-1:0] sweep_read_data;
 
 task automatic sweep_read(input logic [LINE_W-1:0] line);
-  sweep_read_done = 1'b0;
   ca_read(0, addr_of(line, 0), sweep_read_data);
   sweep_read_done = 1'b1;
 endtask
@@ -58,8 +57,8 @@ task automatic sweep_wait(input sweep_event_e step, input logic [LINE_W-1:0] lin
       default: reached = u_mem.read_line(line) == shn_sb_pkg::sb_expected(line);
     endcase
   end
-  if (reached) $display("INFO %s after %0d cycles", what, waited);
-  else test_error($sformatf("%s did not happen within %0d cycles", what, SWEEP_WAIT_LIMIT));
+  if (reached) $display("INFO %s: reached after %0d cycles", what, waited);
+  else test_error($sformatf("%s: not reached within %0d cycles", what, SWEEP_WAIT_LIMIT));
 endtask
 
 // CA 1 evicts a line it held in E, and its eviction buffer forwards the line to CA 2 before the
@@ -110,16 +109,16 @@ task automatic evict_buffer_sweep_case(input string what, input logic write_back
   expect_state(2, line, 3'd1);
 
   // Wait until the home has ended the Evict and its completion is held at CA 1
-  sweep_wait(SWEEP_HELD, line, $sformatf("%s: the completion of CA 1's Evict arrived", what), reached);
+  sweep_wait(SWEEP_HELD, line, $sformatf("%s: CA 1 holds the completion of its Evict", what), reached);
   if (!reached) return;
 
-  // CA 2 upgrades and writes while CA 1's buffer still holds the line in O
+  // Upgrade and write at CA 2 while CA 1's buffer still holds the line in O
   ca_write(2, addr_of(line, 1), SWEEP_VALUE);
   expect_state(2, line, 3'd3);
   expect_snoops(SNP_INV, 1, line, 0);
   if (write_back) begin
     ca_evict(2, addr_of(line, 0));
-    sweep_wait(SWEEP_MEMORY, line, $sformatf("%s: the write-back of CA 2 reached memory", what), reached);
+    sweep_wait(SWEEP_MEMORY, line, $sformatf("%s: the write-back of CA 2 is in memory", what), reached);
   end
 
   // Lose two tag words of the set and let a read of an intact way poison them
@@ -135,7 +134,7 @@ task automatic evict_buffer_sweep_case(input string what, input logic write_back
   reg_read(REG_POISON_COUNT, value);
   if (value[15:0] != 2) test_error($sformatf("%s: POISON_COUNT reads %0d after two lost tag words", what, value[15:0]));
 
-  // CA 0 misses, and CA 1's sweep answer is delayed behind every other answer
+  // Delay CA 1's sweep answer behind every other answer and miss at CA 0
   $display("INFO %s: CA 0 reads line %h from the poisoned set", what, line);
   clear_err_logs();
   clear_error_state();
@@ -147,9 +146,9 @@ task automatic evict_buffer_sweep_case(input string what, input logic write_back
   join_none
 
   // Release the Evict's completion once CA 1 has answered the sweep
-  sweep_wait(SWEEP_ANSWERED, line, $sformatf("%s: the sweep answer of CA 1 reached the home", what), reached);
+  sweep_wait(SWEEP_ANSWERED, line, $sformatf("%s: the sweep answer of CA 1 is at the home", what), reached);
   g_ca[1].u_agent.hold_responses = 1'b0;
-  sweep_wait(SWEEP_READ, line, $sformatf("%s: the read of CA 0 ended", what), reached);
+  sweep_wait(SWEEP_READ, line, $sformatf("%s: the read of CA 0 has ended", what), reached);
   if (!reached) begin
     reg_read(REG_ERR_LOG_INFO, value);
     $display("INFO %s: error log code %0d from agent %0d with the read of CA 0 waiting", what, value[3:0],
@@ -174,7 +173,7 @@ task automatic evict_buffer_sweep_case(input string what, input logic write_back
   if (opcode != RSPI_SNP_DATA) test_error($sformatf("%s: CA 1 answered the sweep without data", what));
   if (second_answer <= first_answer) test_error($sformatf("%s: CA 1's sweep answer was not the last", what));
 
-  // Memory and every later read hold the latest write
+  // Check memory and every later read against the latest write
   if (sweep_read_data != shn_sb_pkg::sb_expected(line)) test_error($sformatf("%s: CA 0 read stale data", what));
   if (u_mem.read_line(line) != shn_sb_pkg::sb_expected(line)) test_error($sformatf("%s: memory holds stale data", what));
   for (int agent = 1; agent < 4; agent++) begin
