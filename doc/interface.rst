@@ -936,13 +936,13 @@ CA answers ``SNP_INV_HOME`` from E, or from the eviction buffer of a
 ``REQ_EVICT``, with clean data, which the home uses for a merge or an atomic
 but does not write to memory on its own.
 
-A broadcast victim can receive ``RSPI_SNP_DATA`` from two CAs. One holds the
-line, and the other still answers from the eviction buffer of a ``REQ_EVICT``
-that the home has already processed. At most one answer has ``dirty`` 1,
-because only the owner's copy or a write-back buffer can be newer than memory.
-The home writes the line of that answer to memory and discards clean data,
-whichever order the answers arrive in, and the victim ends once every CA has
-answered.
+A broadcast victim can receive ``RSPI_SNP_DATA`` from several CAs. At most
+one of them holds the line as its owner, and every other answers from the
+eviction buffer of a ``REQ_EVICT`` that the home has already processed. Only
+the owner's copy or a write-back buffer can be newer than memory, so at most
+one answer has ``dirty`` 1. The home writes the line of that answer to memory
+and discards clean data, whichever order the answers arrive in, and the victim
+ends once every CA has answered.
 
 Cases worth a directed test
 ---------------------------
