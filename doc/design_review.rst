@@ -218,10 +218,13 @@ and is run by ``make test``, but has not yet passed and is listed in
        flag set, as the snoop-answer table gives for O, its answer arrives
        last, and memory ends with its stale line.
      - critical
-     - An answer from an eviction buffer carries the dirty flag clear, which
-       the message model checks. The specification's snoop-answer table and
-       the testbench agent model are not yet changed, and the home's sweep
-       has not been checked against the case.
+     - The eviction buffer of a ``REQ_EVICT`` answers ``SNP_INV_HOME`` with
+       the dirty flag clear, also in O, and a write-back buffer keeps
+       answering with it set. A broadcast victim can then get data from two
+       CAs, and it writes only the dirty answer and ends once every CA has
+       answered. The specification's snoop-answer table and the testbench
+       agent model give this rule. The home drops the second data answer of
+       a sweep and never ends it, which evict_buffer_sweep shows.
      - ``make model`` (runs ``msg_evict_buffer_dirty`` and
-       ``msg_errors_one_line``), directed test evict_buffer_sweep (not yet
-       written)
+       ``msg_errors_one_line``), evict_buffer_sweep (known issue),
+       evict_buffer_sweep_written_back (passes)

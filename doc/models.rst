@@ -151,8 +151,9 @@ run names after the build folder to run only those.
      - 1 line, 2 trackers, 2 requests in flight, state-word errors and tag
        loss
      - the poisoned-way sweep and broadcast victims crossing a second
-       request, the settings of the ``msg_evict_buffer_dirty`` counterexample
-       with the eviction buffer data decision in place
+       request. It is the fixed configuration of the
+       ``msg_evict_buffer_dirty`` counterexample (``EVICT_BUFFER_CLEAN``
+       set), so an Evict buffer answers a sweep with ``dirty`` clear.
      - the second line, retry, capacity victims, a third request in flight
    * - ``msg_upgrade_forwarded``
      - 1 line, no pool vector, upgrades on a broadcast entry answered by
@@ -246,7 +247,10 @@ testbench as well.
        the agent still holding its copy, or on one ``DAT_OUT``.
    * - Eviction buffer data
      - An agent answers ``SNP_INV_HOME`` from the buffer of an Evict with the
-       dirty flag clear, because an Evict only leaves S or E.
+       dirty flag clear, because an Evict only leaves S or E. A sweep can
+       therefore get data from more than one agent, and it writes only the
+       dirty answer. The specification's table of snoop answers gives the same
+       rule.
    * - Victim data
      - A victim writes dirty snoop data to memory only from the owner that
        the entry named. A sweep of a poisoned set, which has no owner to go
@@ -275,9 +279,12 @@ Results
 
 The figures below were produced by ``make model`` (``model/run.sh``) with two
 checker threads each, one run at a time, on an 8-core machine whose load
-average was between 17 and 24 from other builds. Times on an idle machine are
-shorter. For a counterexample run, the states are those explored before the
-error. Settings are listed in Message model runs for the message model and in
+average was between 17 and 24 from other builds. The runs
+``msg_errors_one_line`` and ``msg_evict_buffer_dirty`` were repeated after the
+eviction buffer rule entered the specification, with a load average between
+15 and 19. Times on an idle machine are shorter. For a counterexample run, the
+states are those explored before the error, and their number varies from run
+to run with the order in which the two threads explore. Settings are listed in Message model runs for the message model and in
 ``model/run.sh`` for the pipeline model.
 
 .. list-table::
@@ -313,15 +320,15 @@ error. Settings are listed in Message model runs for the message model and in
      - pass
    * - ``msg_errors_one_line``
      - 400,403
-     - 46 s
+     - 117 s
      - pass
    * - ``msg_upgrade_forwarded``
      - 82,179
      - 7 s
      - counterexample, as expected
    * - ``msg_evict_buffer_dirty``
-     - 135,013
-     - 11 s
+     - 218,277
+     - 36 s
      - counterexample, as expected
    * - ``pipe``
      - 97,428
@@ -391,11 +398,27 @@ reproduce them at the top level are listed by name.
        M. The line's tag words are lost and agent 0's read misses, so the
        home sweeps the line with ``SNP_INV_HOME`` to every agent. Agent 1
        answers from its eviction buffer with ``dirty`` set, as the snoop
-       answer table gives for O, and its answer arrives after agent 2's. The
+       answer table then gave for O, and its answer arrives after agent 2's. The
        sweep writes both, memory ends with the old data, and agent 0 reads
        it.
      - eviction buffer data
-     - ``evict_buffer_sweep`` (not yet written)
+     - ``evict_buffer_sweep`` and ``evict_buffer_sweep_written_back``
+
+The eviction buffer case is reproduced at the ports by two directed tests.
+``evict_buffer_sweep`` follows the trace above, with the Evict's
+``RSPO_COMP`` held at agent 1 until it has answered the sweep and that answer
+delayed behind the writer's. ``evict_buffer_sweep_written_back`` has the
+writer write the line back before the sweep, so the Evict buffer gives the
+sweep's only data answer. The specification's table of snoop answers now
+carries the eviction buffer data decision, and the testbench's caching-agent
+model follows it.
+
+Against the current home, ``evict_buffer_sweep`` fails. The sweep drops the
+Evict buffer's data answer, which follows the writer's, as an unexpected
+response and never ends, so the read behind it waits (see the known issues in
+the README). ``evict_buffer_sweep_written_back`` passes. Run once with a copy
+of the caching-agent model that answers with ``dirty`` set, it fails with
+stale data in memory and in every later read, as the counterexample predicts.
 
 What the models leave out
 -------------------------
@@ -428,16 +451,3 @@ starvation reservation of a set. With one way per set, the busy-way mask has
 a single bit. Because lookups of one line are never back to back and a newly
 allocated vector is written without being read, the pool's same-index bypass
 is never used in the model, so the pool property is met without it.
-
-Open points for the specification
----------------------------------
-
-The ``msg_evict_buffer_dirty`` counterexample shows that the eviction buffer
-data decision is needed with three agents, through the poisoned-way sweep,
-which writes dirty data from any agent. The specification's table of snoop
-answers still gives ``dirty`` 1 for ``SNP_INV_HOME`` in O, including a CA
-whose O copy sits in the eviction buffer of a ``REQ_EVICT``. Until that table
-says that such a buffer answers with ``dirty`` 0, an agent that follows it can
-make a sweep write stale data. The testbench's caching-agent model
-(``dv/tb/shn_ca_agent.sv``) follows the table and answers with ``dirty`` set
-from such a buffer. The models do not check the RTL against this rule.

@@ -171,12 +171,13 @@ points:
 - `doc/interface.rst` (Testbench access) gives no access path to the pool and
   data-buffer RAMs, so the pool and data-buffer error tests cannot inject
   (`dir_fmp_sbe`, `dir_fmp_dbe`, `dir_dbuf_dbe`).
-- The message model found that an agent answering a sweep's `SNP_INV_HOME`
-  from its eviction buffer with the dirty flag set, as the snoop-answer table
-  gives for O, can make memory end with stale data (run
-  `msg_evict_buffer_dirty`, `doc/models.rst`). The specification's table and
-  the agent model still follow the old rule, the directed test for it is not
-  written, and the home's sweep has not been checked against it.
+- A poisoned-way sweep that gets snoop data from two CAs, the writer of the
+  line and an Evict buffer whose `RSPO_COMP` is still on its way, drops the
+  second answer as a protocol error and never ends, so the read behind it
+  waits (`evict_buffer_sweep`). The specification has such a victim take
+  every answer and write only the dirty one. With one data answer the sweep
+  is right, and the Evict buffer's answer with the dirty flag clear leaves
+  memory with the newest write (`evict_buffer_sweep_written_back`).
 - The reference model settles full map against broadcast near a partition's
   pool limit from the first later snoop or answer, because the order of
   lookups of different lines is not visible at the port. This looser check has
