@@ -44,7 +44,7 @@ test:
 	@mkdir -p $(BUILD)
 	bash dv/run_all.sh $(BUILD)/test
 
-# Random sharing at 200,000 transactions on two fixed seeds (outside CI)
+# Random sharing at 200,000 transactions and stream shares over 100,000 cycles (outside CI)
 scale:
 	@mkdir -p $(BUILD)
 	TEST_LIST=dv/scale_tests.txt TEST_TIMEOUT=7200 bash dv/run_tests.sh $(BUILD)/scale

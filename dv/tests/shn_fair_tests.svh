@@ -10,6 +10,14 @@ localparam int unsigned VICTIM_RATE_PERCENT = 5;
 localparam int unsigned VICTIM_HELD_LINES = 8;
 localparam int unsigned SHARE_MIN_RETRIES = 2000;
 localparam int unsigned SHARE_MIN_GRANTS = 2000;
+localparam int unsigned STREAM_MIN_RETRIES = 1000;
+localparam int unsigned FAIR_HOT_LINES = 16;
+localparam int unsigned FAIR_MEMORY_THREADS = 0;
+localparam int unsigned FAIR_WRITER_THREADS = 16;
+localparam int unsigned FAIR_READER_THREADS = 4;
+localparam int unsigned FAIR_WARMUP_CYCLES = 3000;
+localparam int unsigned FAIR_SAMPLE_CYCLES = 64;
+localparam int unsigned FAIR_NEAR_FULL = NUM_TRK - 8;
 localparam int unsigned ISOLATION_FIRST_SET = 1900;
 localparam int unsigned ISOLATION_MIN_RETRIES = 50;
 localparam int unsigned ISOLATION_MIN_WAIT_CYCLES = 1000;
@@ -173,10 +181,10 @@ task automatic hot_worker(input int agent, input int unsigned thread, input int 
   end
 endtask
 
-// Start the retries. Steady streams at the reset configuration have held fewer than 95
-// trackers and were never retried, so partition 3, which has no agents, is owed 60 trackers until
-// agents of both halves are retried. Its minimum then returns to zero, after which the retries
-// have stopped within a few cycles; with +keep_reserve, as the suite runs these tests, it stays.
+// Start the retries for the isolation test. Streams of misses to memory do not fill the trackers
+// at the reset configuration, so partition 3, which has no agents, is owed 60 trackers until agents
+// of both halves are retried. Its minimum then returns to zero, unless +keep_reserve is given, as
+// the suite does.
 task automatic fair_start_retries(input string name);
   int unsigned low_before;
   int unsigned high_before;
@@ -314,19 +322,136 @@ endtask
 
 logic [LINE_W-1:0] victim_held[$];
 
-// Saturate class 0 with memory reads and a few hot-line writes per agent, starting while the home
-// initializes so that the request buffers are full when its pipeline opens
-task automatic start_saturation(input int skip, input int unsigned region, input int unsigned memory_threads,
-                                input int unsigned hot_threads);
+// Window counters at the ports, and tracker occupancy read from STATUS.TRK_FREE
+logic fair_sampling;
+longint unsigned fair_window_cycle;
+int unsigned fair_window_fresh;
+int unsigned fair_window_accepted;
+int unsigned fair_window_retries;
+int unsigned fair_window_grants;
+int unsigned fair_occ_samples;
+longint unsigned fair_occ_sum;
+int unsigned fair_occ_peak;
+int unsigned fair_occ_low;
+int unsigned fair_occ_near_full;
+longint unsigned fair_outstanding_sum;
+
+initial fair_sampling = 1'b0;
+
+function automatic int unsigned fresh_of(input int first, input int last);
+  int unsigned total;
+  total = 0;
+  for (int agent = first; agent < last; agent++) total += fair_fresh[agent];
+  return total;
+endfunction
+
+function automatic int unsigned accepted_of(input int first, input int last);
+  int unsigned total;
+  total = 0;
+  for (int agent = first; agent < last; agent++) total += accepted_count[agent];
+  return total;
+endfunction
+
+// Sample the trackers in use and the requests the agents hold until told to stop
+task automatic fair_sample_trackers();
+  logic [APB_DATA_W-1:0] status;
+  while (fair_sampling) begin
+    int unsigned in_use;
+    reg_read(REG_STATUS, status);
+    in_use = NUM_TRK - int'(status[15:8]);
+    fair_occ_samples++;
+    fair_occ_sum += in_use;
+    if (in_use > fair_occ_peak) fair_occ_peak = in_use;
+    if (in_use < fair_occ_low) fair_occ_low = in_use;
+    if (in_use >= FAIR_NEAR_FULL) fair_occ_near_full++;
+    for (int agent = 0; agent < NUM_CA; agent++) fair_outstanding_sum += $countones(slot_busy[agent]);
+    repeat (FAIR_SAMPLE_CYCLES) @(posedge clk);
+  end
+endtask
+
+// Open a measurement window
+task automatic fair_window_start();
+  fair_window_cycle = cycle;
+  fair_window_fresh = fresh_of(0, NUM_CA);
+  fair_window_accepted = accepted_of(0, NUM_CA);
+  fair_window_retries = retries_of(0, NUM_CA);
+  fair_window_grants = grants_of(0, NUM_CA);
+  fair_occ_samples = 0;
+  fair_occ_sum = 0;
+  fair_occ_peak = 0;
+  fair_occ_low = NUM_TRK;
+  fair_occ_near_full = 0;
+  fair_outstanding_sum = 0;
+  fair_sampling = 1'b1;
+  fork
+    fair_sample_trackers();
+  join_none
+endtask
+
+// Close the window and print offered load, admission rate and tracker occupancy
+task automatic fair_window_report(input string name);
+  real cycles;
+  real samples;
+  fair_sampling = 1'b0;
+  cycles = real'(cycle - fair_window_cycle);
+  samples = fair_occ_samples == 0 ? 1.0 : real'(fair_occ_samples);
+  $display("INFO %s: %0.0f cycles, %0.1f requests held by the CAs on average, %0.3f fresh REQ flits per cycle",
+           name, cycles, real'(fair_outstanding_sum) / samples,
+           real'(fresh_of(0, NUM_CA) - fair_window_fresh) / cycles);
+  $display("INFO %s: %0.3f requests accepted per cycle, %0.3f retries and %0.3f grants per cycle", name,
+           real'(accepted_of(0, NUM_CA) - fair_window_accepted) / cycles,
+           real'(retries_of(0, NUM_CA) - fair_window_retries) / cycles,
+           real'(grants_of(0, NUM_CA) - fair_window_grants) / cycles);
+  $display("INFO %s: trackers in use (STATUS.TRK_FREE) mean %0.1f, lowest %0d, peak %0d", name,
+           real'(fair_occ_sum) / samples, fair_occ_low, fair_occ_peak);
+  $display("INFO %s: at least %0d trackers in use in %0d of %0d samples", name, FAIR_NEAR_FULL, fair_occ_near_full,
+           fair_occ_samples);
+  if (fair_occ_samples == 0) test_error("no tracker occupancy sample was taken");
+endtask
+
+// Read hot lines and keep the copies until a writer's snoop takes them, so that the writes snoop
+// sharers as well as the owner
+task automatic hot_reader(input int agent, input int unsigned first_set, input int unsigned lines);
+  while (!stream_stop) begin
+    logic [LINE_W-1:0] line;
+    logic [LINE_BITS-1:0] value;
+    line = hot_line(first_set, $urandom_range(lines - 1, 0));
+    if (ca_state(agent, line) != 3'd0) begin
+      @(posedge clk);
+      continue;
+    end
+    ca_read(agent, addr_of(line, 0), value);
+  end
+endtask
+
+// Saturate class 0 from every CA but one with writes and reads of 16 hot lines. A CA holds at most
+// one request per line, so up to 16 requests per CA wait in same-line chains, each on a tracker, and
+// most of them snoop the line's last writer. The threads start while the home initializes, so the
+// request buffers are full when its pipeline opens.
+// Misses to memory are left out unless +memory_threads asks for them. They take admission slots
+// and hold their trackers for little more than the memory round trip, which keeps the trackers
+// short of full.
+task automatic start_saturation(input int skip, input int unsigned region);
+  int unsigned memory_threads;
+  int unsigned writer_threads;
+  int unsigned reader_threads;
+  int unsigned lines;
+  if (!$value$plusargs("hot_lines=%d", lines)) lines = FAIR_HOT_LINES;
+  if (!$value$plusargs("memory_threads=%d", memory_threads)) memory_threads = FAIR_MEMORY_THREADS;
+  if (!$value$plusargs("writer_threads=%d", writer_threads)) writer_threads = FAIR_WRITER_THREADS;
+  if (!$value$plusargs("reader_threads=%d", reader_threads)) reader_threads = FAIR_READER_THREADS;
+  $display("INFO saturation: %0d memory, %0d hot-line writer and %0d hot-line reader threads per CA on %0d lines",
+           memory_threads, writer_threads, reader_threads, lines);
   for (int agent = 0; agent < NUM_CA; agent++) begin
     if (agent == skip) continue;
     ca_class_select[agent] = 2'b10;
-    for (int thread = 0; thread < memory_threads + hot_threads; thread++) begin
+    for (int thread = 0; thread < memory_threads + writer_threads + reader_threads; thread++) begin
       fork
         automatic int worker = agent;
         automatic int lane = thread;
         if (lane < memory_threads) stream_worker(worker, lane, region);
-        else hot_worker(worker, lane, HOT_FIRST_SET, HOT_LINES);
+        else if (lane < memory_threads + writer_threads) hot_worker(worker, lane, HOT_FIRST_SET, lines);
+        else hot_reader(worker, HOT_FIRST_SET, lines);
       join_none
     end
   end
@@ -352,7 +477,8 @@ task automatic victim_request(input int victim, input int unsigned number);
   end
 endtask
 
-// Fifteen agents saturate class 0 while the victim sends requests at a 5% rate
+// Fifteen agents saturate class 0 at the reset configuration while the victim sends requests at a
+// 5% rate
 task automatic test_perf_retry_fairness();
   int unsigned victim_cycles;
   int unsigned victim;
@@ -368,12 +494,14 @@ task automatic test_perf_retry_fairness();
   fair_deep_agents();
   ca_class_select[victim] = 2'b10;
   stream_stop = 1'b0;
-  start_saturation(victim, 1, 8, 4);
+  start_saturation(victim, 1);
   fair_settle();
-  fair_start_retries("perf_retry_fairness");
-  repeat (3000) @(posedge clk);
+  repeat (FAIR_WARMUP_CYCLES) @(posedge clk);
+  $display("INFO perf_retry_fairness: cycle %0d, streamers retried %0d times since reset", cycle,
+           retries_of(0, NUM_CA) - retries_of(victim, victim + 1));
   stream_retries = retries_of(0, NUM_CA) - retries_of(victim, victim + 1);
   fair_occupancy_clear();
+  fair_window_start();
 
   // The victim sends a fresh request with a 5% chance each cycle
   $display("INFO perf_retry_fairness: victim ca%0d starts at cycle %0d for %0d cycles", victim, cycle,
@@ -400,6 +528,7 @@ task automatic test_perf_retry_fairness();
     end
   end
   stream_retries = retries_of(0, NUM_CA) - retries_of(victim, victim + 1) - stream_retries;
+  fair_window_report("perf_retry_fairness");
   fair_occupancy_report("perf_retry_fairness");
   stream_stop = 1'b1;
   wait fork;
@@ -417,6 +546,9 @@ task automatic test_perf_retry_fairness();
            stream_retries);
   $display("INFO perf_retry_fairness: victim wait matched one grant per retry, p99 %0d, worst %0d",
            percentile(fair_matched_waits[victim], 99), percentile(fair_matched_waits[victim], 100));
+  if (stream_retries < STREAM_MIN_RETRIES)
+    test_error($sformatf("the streamers were retried %0d times, at least %0d needed to show full trackers",
+                         stream_retries, STREAM_MIN_RETRIES));
   if (victim_retries < VICTIM_MIN_RETRIES)
     test_error($sformatf("the victim was retried %0d times, at least %0d needed", victim_retries,
                          VICTIM_MIN_RETRIES));
@@ -432,10 +564,12 @@ task automatic run_perf_retry_fairness();
   test_perf_retry_fairness();
 endtask
 
-// All sixteen agents saturate class 0; each one's share of accepted requests over the window
+// All sixteen agents saturate class 0 at the reset configuration; each one's share of accepted
+// requests over the window
 task automatic test_perf_stream_share();
   int unsigned fair_cycles;
   int unsigned accepted_start[NUM_CA];
+  int unsigned agent_retries_start[NUM_CA];
   int unsigned retries_start;
   int unsigned grants_start;
   int unsigned window_retries;
@@ -447,12 +581,16 @@ task automatic test_perf_stream_share();
   review_log_on = 1'b0;
   fair_deep_agents();
   stream_stop = 1'b0;
-  start_saturation(-1, 3, 8, 4);
+  start_saturation(-1, 3);
   fair_settle();
-  fair_start_retries("perf_stream_share");
-  repeat (3000) @(posedge clk);
+  repeat (FAIR_WARMUP_CYCLES) @(posedge clk);
+  $display("INFO perf_stream_share: cycle %0d, agents retried %0d times since reset", cycle, retries_of(0, NUM_CA));
   fair_occupancy_clear();
-  for (int agent = 0; agent < NUM_CA; agent++) accepted_start[agent] = accepted_count[agent];
+  fair_window_start();
+  for (int agent = 0; agent < NUM_CA; agent++) begin
+    accepted_start[agent] = accepted_count[agent];
+    agent_retries_start[agent] = retries_of(agent, agent + 1);
+  end
   retries_start = retries_of(0, NUM_CA);
   grants_start = grants_of(0, NUM_CA);
   for (int unsigned step = 0; step < fair_cycles; step += 10000) begin
@@ -468,6 +606,7 @@ task automatic test_perf_stream_share();
   end
   window_retries = retries_of(0, NUM_CA) - retries_start;
   window_grants = grants_of(0, NUM_CA) - grants_start;
+  fair_window_report("perf_stream_share");
   fair_occupancy_report("perf_stream_share");
   stream_stop = 1'b1;
   wait fork;
@@ -481,8 +620,8 @@ task automatic test_perf_stream_share();
     deviation = (share - 1.0 / NUM_CA) * NUM_CA;
     if (deviation < 0.0) deviation = -deviation;
     if (deviation > worst_share) worst_share = deviation;
-    $display("INFO perf_stream_share: ca%0d accepted %0d of %0d (share %0.4f)", agent, accepted_start[agent],
-             total, share);
+    $display("INFO perf_stream_share: ca%0d accepted %0d of %0d (share %0.4f), retried %0d times", agent,
+             accepted_start[agent], total, share, retries_of(agent, agent + 1) - agent_retries_start[agent]);
   end
   $display("INFO perf_stream_share: %0d retries and %0d grants in the window", window_retries, window_grants);
   if (total < fair_cycles / 8) test_error($sformatf("only %0d requests accepted in the window", total));
