@@ -112,8 +112,7 @@ and is run by ``make test``, but has not yet passed and is listed in
      - high
      - Each class has a first-retry FIFO that is served before the
        round-robin FIFO.
-     - perf_retry_fairness (passes, with 60 trackers owed to an agentless
-       partition)
+     - perf_retry_fairness (passes at the reset configuration)
    * - 10
      - A flush of a set with 16 in-range ways needed 16 victim entries in one
        operation and replayed forever.

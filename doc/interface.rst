@@ -1910,10 +1910,16 @@ by ``make synth`` and ``make pnr``.
      - victim p99 wait from retry to grant at most 256 cycles, and each of 16
        streaming agents within 10% of one sixteenth of accepted requests over
        100,000 cycles
-     - the wait runs from ``RSPO_RETRY`` to the next ``RSPO_CREDIT_GRANT``
-       to the victim. A request counts as accepted when its first answer is
-       not ``RSPO_RETRY``.
-     - ``make test``
+     - at the reset configuration, with every agent in class 0. Each
+       saturating CA writes and reads 16 hot lines from 20 threads, so that
+       requests wait in same-line chains, the trackers fill and fresh
+       requests are retried. The victim sends a fresh request with a 5%
+       chance in each of 30,000 cycles and must be retried and granted at
+       least 200 times. The wait runs from ``RSPO_RETRY`` to the next
+       ``RSPO_CREDIT_GRANT`` to the victim. A request counts as accepted
+       when its first answer is not ``RSPO_RETRY``.
+     - ``make test`` (the wait, and the shares over a 40,000-cycle window),
+       ``make scale`` (the shares over 100,000 cycles)
    * - isolation
      - zero back-invalidations of partition A's lines while B streams four
        times its way capacity, A's trackers never below its minimum

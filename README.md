@@ -75,7 +75,7 @@ make lint elab test mutants
 | `make elab` | Yosys (`read_slang`) elaborates `shn_top` and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make test` | the unit tests (common cells, registers, filter, tracker, I/O and atomics) and the top-level tests, ending with `N passed, N failed` |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` for the units in `dv/mutants/ci_units.txt`, each applied to a copy of the tree |
-| `make scale` | `rand_sharing` at 200,000 transactions on two fixed seeds (outside CI) |
+| `make scale` | `rand_sharing` at 200,000 transactions on two fixed seeds, and `perf_stream_share` over 100,000 cycles (outside CI) |
 | `make model` | the Murphi models in `model/` with rumur (outside CI) |
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI, see `doc/implementation.rst`) |
 
@@ -102,10 +102,13 @@ that takes many minutes to compile.
 ## Measured results
 
 The figures below were printed by the last full run of the top-level tests
-(`make test`, fixed seeds) on the integrated design, except the rows marked
-`make scale`, which ran on the design before the registers, maintenance,
-early wake and set reservation were merged. The clock target has not been
-checked, because `make synth` at full size did not finish (see
+(`make test`, fixed seeds) on the integrated design, except the fairness rows
+and the rows marked `make scale`. The random sharing rows of `make scale` ran
+on the design before the registers, maintenance, early wake and set
+reservation were merged. The fairness rows were printed by
+`perf_retry_fairness` and `perf_stream_share` run alone on the current design,
+each with the arguments that its make target gives it. The clock target has
+not been checked, because `make synth` at full size did not finish (see
 `doc/implementation.rst`), and `make pnr` has not been run.
 
 | Figure | Target | Measured | Test |
@@ -122,18 +125,35 @@ checked, because `make synth` at full size did not finish (see
 | Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,221 cycles | rand_sharing |
 | Data mismatches in random sharing, seeds 101 and 102 of 200,000 transactions each | 0 over 200,000 transactions | 0 in 320,846 checked loads | rand_sharing (`make scale`) |
 | Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,268 cycles | rand_sharing (`make scale`) |
-| Victim p99 wait from retry to grant, 15 agents saturating one class | at most 256 cycles | 19 cycles | perf_retry_fairness |
-| Largest deviation of a streaming agent's share from one sixteenth, 100,000 cycles | at most 10% | 1.6% | perf_stream_share |
+| Victim p99 wait from retry to grant, 15 agents saturating one class | at most 256 cycles | 22 cycles | perf_retry_fairness (`make test`) |
+| Largest deviation of a streaming agent's share from one sixteenth, 100,000 cycles | at most 10% | 0.8% | perf_stream_share (`make scale`) |
+| Largest deviation of a streaming agent's share from one sixteenth, 40,000 cycles | at most 10% | 1.5% | perf_stream_share (`make test`) |
 | Back-invalidations of partition A's lines while B streams four times its ways | 0 | 0 | uc_isolation |
 | Partition A's fewest trackers while A waits | at least its minimum (48) | 1 (missed) | uc_isolation |
 
-The fairness figures were measured with 60 trackers owed to partition 3, which
-has no agents (`+keep_reserve`). At the reset configuration, streaming agents
-are never retried, because their request buffers stay full while fewer than
-95 trackers are in use (estimated from the ports), so the retry path is
-reached only with trackers withheld. `retry_storm` reaches it at the reset
-configuration with a burst of 256 requests while the home initializes. The
-memory read rate is measured against a memory model that returns R beats
+The fairness figures are measured at the reset configuration. Each
+saturating CA writes and reads 16 hot lines from 20 threads, so that requests
+wait in same-line chains on their trackers. In the victim run the trackers in
+use, read from `STATUS.TRK_FREE` every 64 cycles, averaged 101 and peaked at
+122, and in the 30,000-cycle window the streaming CAs were retried 3,653
+times and the victim 262 times. The admission rule keeps one tracker for
+each of the four idle I/O agents, `TRK_FREE` counts a tracker reserved by a
+credit grant as free, and a fresh request is retried while another agent of
+its partition waits for a grant, so the count in use stayed at 124 or below.
+
+Streams of misses to memory do not fill the trackers at the reset
+configuration. With eight miss threads and four hot-line writers per CA on 12
+lines (`perf_retry_fairness` with `+memory_threads=8 +writer_threads=4
++reader_threads=0 +hot_lines=12`), the CAs held 191 requests on average and
+the request buffers reached 64 entries, four for each CA. Admission ran at
+0.735 requests per cycle, the trackers in use averaged 64 and peaked at 81,
+and no request was retried. Admission, not the trackers, limits such streams.
+By Little's law a tracker was held for 87 cycles on average, so 128 trackers
+would need 1.5 admissions per cycle. `retry_storm` also reaches the retry
+path at the reset configuration, with a burst of 256 requests while the home
+initializes.
+
+The memory read rate is measured against a memory model that returns R beats
 without gaps, as `doc/interface.rst` (Measured figures) states. With the
 model's default of withholding R on 20% of cycles it measured 0.393 lines per
 cycle, which is that model's own limit of 0.40.
@@ -157,9 +177,12 @@ points:
 
 - Partition A waited with one tracker while its minimum was 48 and 60 more
   trackers were owed to an agentless partition (`uc_isolation`). The admission
-  and grant path has not been analysed. In the same configuration a request of
-  the victim agent in `perf_retry_fairness` took 1,774 cycles, close to the
-  2,000-cycle bound.
+  and grant path has not been analysed.
+- Under the fair-sharing saturation at the reset configuration the worst
+  request latency was 1,693 cycles in `perf_retry_fairness` and 1,768 cycles
+  in `perf_stream_share`, close to the 2,000-cycle bound that the testbench
+  checks for every request. The requests wait in same-line chains of up to 16
+  requests, and the latency has not been broken down further.
 - Random memory reads return less than 0.45 lines per cycle
   (`perf_mem_rate`). A full write queue in any one of the four filter banks
   holds every lookup, and each read costs two lookups and two filter writes.
