@@ -424,9 +424,9 @@ task automatic hot_reader(input int agent, input int unsigned first_set, input i
   end
 endtask
 
-// Saturate class 0 from every CA but one with writes and reads of 16 hot lines. A CA holds at most
-// one request per line, so up to 16 requests per CA wait in same-line chains, each on a tracker, and
-// most of them snoop the line's last writer. The threads start while the home initializes, so the
+// Saturate class 0 from every CA other than skip with writes and reads of the hot lines. A CA holds
+// at most one request per line, so with 16 lines up to 16 requests per CA wait in same-line chains,
+// each on a tracker, and most of them snoop the line's last writer. The threads start while the home initializes, so the
 // request buffers are full when its pipeline opens.
 // Misses to memory are left out unless +memory_threads asks for them. They take admission slots
 // and hold their trackers for little more than the memory round trip, which keeps the trackers

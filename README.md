@@ -177,7 +177,9 @@ points:
 
 - Partition A waited with one tracker while its minimum was 48 and 60 more
   trackers were owed to an agentless partition (`uc_isolation`). The admission
-  and grant path has not been analysed.
+  and grant path has not been analysed. In the same run the testbench checker
+  counted 463 errors, and the 20 it printed are all requests outstanding for
+  more than 2,000 cycles. The worst request took 10,946 cycles.
 - Under the fair-sharing saturation at the reset configuration the worst
   request latency was 1,693 cycles in `perf_retry_fairness` and 1,768 cycles
   in `perf_stream_share`, close to the 2,000-cycle bound that the testbench
