@@ -1373,7 +1373,8 @@ The log keeps the first error after it was last cleared.
      - ``DBUF_DBE``
    * - AXI read response SLVERR or DECERR
      - both DAT_OUT beats of the line flagged with ``err``. A cancelled
-       read's error is only logged.
+       read's error is only logged. A burst counts as one event, however
+       many of its beats carry the error.
      - 7
      - ``AXI_ERR``
    * - AXI write response SLVERR or DECERR
@@ -1777,8 +1778,10 @@ the table below. ``AGENT`` names the agent whose flit caused a protocol error
 (code 13 or 11 from the tracker with no flit, code 13 from a snoop job
 conflict), where it is zero. ``SET`` and ``WAY`` name the filter location of
 codes 1 to 4, the lowest way of the row with an error. ``ERR_LOG_LINE``
-holds the line of that way for codes 1 to 3, the line of the request for an
-error caused by a REQ flit (codes 10 to 12), and zero for every other code.
+holds the line of that way for codes 1 to 3, the line of the failed AXI
+burst for codes 7 and 8 reported by the memory master (``SOURCE`` 7), the line
+of the request for an error caused by a REQ flit (codes 10 to 12), and zero
+for every other code.
 
 The counts take every event, so events of one unit in one cycle are each
 counted. The log keeps one of them, the event of the lowest source and, within

@@ -141,6 +141,8 @@ module shn_top
   err_event_t [NUM_ERR_SOURCES-1:0] errors;
   err_hits_t  [NUM_ERR_SOURCES-1:0] error_hits;
   err_event_t                       sf_err_context;
+  logic [LINE_W-1:0]                mem_err_read_line;
+  logic [LINE_W-1:0]                mem_err_write_line;
 
   // Only the agent and address fields of the inbound flits name an error
   /* verilator lint_off UNUSEDSIGNAL */
@@ -159,7 +161,7 @@ module shn_top
   /* verilator lint_off UNUSEDSIGNAL */
   logic [5:0] sf_err_events;
   logic [1:0] fmp_err_events;
-  logic [3:0] mem_err_events;
+  logic [4:0] mem_err_events;
   logic [0:0] io_err_events;
   logic [0:0] amo_err_events;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -377,7 +379,9 @@ module shn_top
     .axi_rdata  (axi_rdata),
     .axi_rresp  (axi_rresp),
     .axi_rlast  (axi_rlast),
-    .err_events (mem_err_events)
+    .err_events (mem_err_events),
+    .err_read_line(mem_err_read_line),
+    .err_write_line(mem_err_write_line)
   );
 
   // Collect the error events
@@ -393,7 +397,7 @@ module shn_top
     .fmp_events         (fmp_err_events[1]),
     .snp_events         (snp_err_events),
     .dbuf_events        (dbuf_err_events),
-    .mem_events         ({mem_err_events[3], mem_err_events[1:0]}),
+    .mem_events         ({mem_err_events[4:3], mem_err_events[1:0]}),
     .port_request_agent (req_flit_struct.src),
     .port_request_line  (req_flit_struct.addr[PA_W-1:LINE_OFFSET_W]),
     .port_response_agent(rsp_in_flit_struct.src),
@@ -404,6 +408,8 @@ module shn_top
     .beat_agent         (datin_bus.flit.src),
     .retry_agent        (rty_bus.retry_agent),
     .sf_context         (sf_err_context),
+    .memory_read_line   (mem_err_read_line),
+    .memory_write_line  (mem_err_write_line),
     .errors             (errors),
     .hits               (error_hits)
   );

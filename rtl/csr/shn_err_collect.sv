@@ -14,7 +14,7 @@ module shn_err_collect
     input logic [0:0] fmp_events,
     input logic [5:0] snp_events,
     input logic [2:0] dbuf_events,
-    input logic [2:0] mem_events,
+    input logic [3:0] mem_events,
 
     // Fields that name the agent or line, one cycle ahead of their events
     input logic [AGENT_W-1:0] port_request_agent,
@@ -27,8 +27,10 @@ module shn_err_collect
     input logic [AGENT_W-1:0] beat_agent,
     input logic [AGENT_W-1:0] retry_agent,
 
-    // Filter location, valid with its events
-    input err_event_t sf_context,
+    // Filter location and memory burst lines, valid with their events
+    input err_event_t              sf_context,
+    input logic       [LINE_W-1:0] memory_read_line,
+    input logic       [LINE_W-1:0] memory_write_line,
 
     output err_event_t [NUM_ERR_SOURCES-1:0] errors,
     output err_hits_t  [NUM_ERR_SOURCES-1:0] hits
@@ -173,13 +175,18 @@ module shn_err_collect
 
   // Memory master
   shn_err_pick #(
-      .EVENTS(3),
-      .CODES ({4'd9, 4'd8, 4'd7})
+      .EVENTS(4),
+      .CODES ({4'd9, 4'd9, 4'd8, 4'd7})
   ) u_mem (
-      .events   (mem_events),
-      .details  ('0),
+      .events(mem_events),
+      .details({
+        err_event_t'('0),
+        err_event_t'('0),
+        named('0, memory_write_line),
+        named('0, memory_read_line)
+      }),
       .event_out(errors[7]),
-      .hits     (hits[7])
+      .hits(hits[7])
   );
 
 endmodule

@@ -7,7 +7,7 @@ module shn_mem
     parameter int unsigned VICTIMS = NUM_VIC,
     parameter int unsigned READ_IDS = AXI_READ_IDS,
     parameter int unsigned WRITE_IDS = AXI_WRITE_IDS,
-    localparam int unsigned EVENTS = 4,
+    localparam int unsigned EVENTS = 5,
     localparam int unsigned SLOT_W = (VICTIMS > 1) ? $clog2(VICTIMS) : 1
 ) (
     input  logic                             clk,
@@ -51,14 +51,17 @@ module shn_mem
     input  logic            [AXI_DATA_W-1:0] axi_rdata,
     input  logic            [           1:0] axi_rresp,
     input  logic                             axi_rlast,
-    output logic            [    EVENTS-1:0] err_events
+    output logic            [    EVENTS-1:0] err_events,
+    output logic            [    LINE_W-1:0] err_read_line,
+    output logic            [    LINE_W-1:0] err_write_line
 );
 
   // Event bits
   localparam int unsigned EVENT_READ_ERROR = 0;
   localparam int unsigned EVENT_WRITE_ERROR = 1;
   localparam int unsigned EVENT_DATA_ERROR = 2;
-  localparam int unsigned EVENT_UNEXPECTED_ID = 3;
+  localparam int unsigned EVENT_UNEXPECTED_READ_ID = 3;
+  localparam int unsigned EVENT_UNEXPECTED_WRITE_ID = 4;
 
   logic              read_error;
   logic              read_unexpected;
@@ -94,6 +97,7 @@ module shn_mem
       .axi_rresp(axi_rresp),
       .axi_rlast(axi_rlast),
       .read_error(read_error),
+      .error_line(err_read_line),
       .unexpected_id(read_unexpected)
   );
 
@@ -129,6 +133,7 @@ module shn_mem
       .axi_bid(axi_bid),
       .axi_bresp(axi_bresp),
       .write_error(write_error),
+      .error_line(err_write_line),
       .data_error(data_error),
       .unexpected_id(write_unexpected)
   );
@@ -147,11 +152,12 @@ module shn_mem
 
   // Collect error events
   always_comb begin
-    err_events                      = '0;
-    err_events[EVENT_READ_ERROR]    = read_error;
-    err_events[EVENT_WRITE_ERROR]   = write_error;
-    err_events[EVENT_DATA_ERROR]    = data_error;
-    err_events[EVENT_UNEXPECTED_ID] = read_unexpected || write_unexpected;
+    err_events                            = '0;
+    err_events[EVENT_READ_ERROR]          = read_error;
+    err_events[EVENT_WRITE_ERROR]         = write_error;
+    err_events[EVENT_DATA_ERROR]          = data_error;
+    err_events[EVENT_UNEXPECTED_READ_ID]  = read_unexpected;
+    err_events[EVENT_UNEXPECTED_WRITE_ID] = write_unexpected;
   end
 
 endmodule

@@ -31,6 +31,7 @@ module shn_mem_rd
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           axi_rlast,
     output logic                           read_error,
+    output logic          [    LINE_W-1:0] error_line,
     output logic                           unexpected_id
 );
 
@@ -88,6 +89,7 @@ module shn_mem_rd
   logic                  r_open;
   logic                  r_handshake;
   logic                  r_error;
+  logic                  r_burst_error;
 
   logic [ TRACKER_W-1:0] issue_trk;
   logic [ TRACKER_W-1:0] cancel_trk;
@@ -126,6 +128,21 @@ module shn_mem_rd
       .wr_en(mrd.issue),
       .wr_addr(issue_trk),
       .wr_data(mrd.issue_line)
+  );
+
+  // Keep each read ID's line for the error log
+  // A cancelled read keeps its ID after its tracker has moved on, so the line is kept per ID.
+  shn_ram_1r1w #(
+      .WIDTH(LINE_W),
+      .DEPTH(READ_IDS)
+  ) u_id_line (
+      .clk(clk),
+      .rd_en(r_burst_error),
+      .rd_addr(rid),
+      .rd_data(error_line),
+      .wr_en(stage_send),
+      .wr_addr(id_free),
+      .wr_data(stage_line)
   );
 
   // Pick the lowest free read ID
@@ -218,9 +235,12 @@ module shn_mem_rd
     end
   end
 
-  assign axi_rready  = r_open && (!r_known || id_discard[rid] || fill.ready);
-  assign r_handshake = axi_rvalid && axi_rready && r_known;
-  assign r_error     = axi_rresp[1];
+  assign axi_rready    = r_open && (!r_known || id_discard[rid] || fill.ready);
+  assign r_handshake   = axi_rvalid && axi_rready && r_known;
+  assign r_error       = axi_rresp[1];
+
+  // Report an error once per burst, on its last beat
+  assign r_burst_error = r_handshake && axi_rlast && (id_error[rid] || r_error);
 
   // Track tracker and ID state
   always_ff @(posedge clk) begin
@@ -293,8 +313,8 @@ module shn_mem_rd
     end else begin
       mrd.done      <= r_handshake && axi_rlast && !id_discard[rid]
           && !(mrd.cancel && cancel_trk == id_trk[rid]);
-      read_error <= r_handshake && r_error;
-      unexpected_id <= axi_rvalid && !r_known;
+      read_error <= r_burst_error;
+      unexpected_id <= axi_rvalid && axi_rready && !r_known;
     end
   end
 

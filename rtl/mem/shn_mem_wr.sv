@@ -39,6 +39,7 @@ module shn_mem_wr
     input  logic           [           1:0] axi_bresp,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                            write_error,
+    output logic           [    LINE_W-1:0] error_line,
     output logic                            data_error,
     output logic                            unexpected_id
 );
@@ -269,6 +270,20 @@ module shn_mem_wr
     end
   end
 
+  // Keep each write ID's line for the error log
+  shn_ram_1r1w #(
+      .WIDTH(LINE_W),
+      .DEPTH(WRITE_IDS)
+  ) u_id_line (
+      .clk(clk),
+      .rd_en(b_handshake && axi_bresp[1]),
+      .rd_addr(bid),
+      .rd_data(error_line),
+      .wr_en(accept),
+      .wr_addr(id_free),
+      .wr_data(request_line)
+  );
+
   // Report completions and errors
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -282,7 +297,7 @@ module shn_mem_wr
       vic_wr.done   <= b_handshake && id_htid[bid][HTID_W-1];
       write_error   <= b_handshake && axi_bresp[1];
       data_error    <= dbuf_pending && mem_rd.rsp_err;
-      unexpected_id <= axi_bvalid && !b_known;
+      unexpected_id <= axi_bvalid && axi_bready && !b_known;
     end
   end
 
