@@ -45,6 +45,7 @@ module shn_mem_wr
 );
 
   localparam int unsigned ORDER_COUNT_W = $clog2(WRITE_IDS + 1);
+  localparam int unsigned ORDER_W = ID_INDEX_W + HTID_W;
   localparam int unsigned BEAT_QUEUE_DEPTH = 4;
   localparam int unsigned BEAT_COUNT_W = $clog2(BEAT_QUEUE_DEPTH + 1);
 
@@ -73,6 +74,8 @@ module shn_mem_wr
   logic                     order_ready;
   logic                     order_valid;
   logic [       HTID_W-1:0] order_htid;
+  logic [   ID_INDEX_W-1:0] order_id;
+  logic [      ORDER_W-1:0] order_entry;
   // The order queue holds one entry per write ID, so its count is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ORDER_COUNT_W-1:0] order_count;
@@ -87,6 +90,8 @@ module shn_mem_wr
   logic                     dbuf_pending;
   logic                     wbb_pending;
   logic                     pending_last;
+  logic [   ID_INDEX_W-1:0] pending_id;
+  logic [    WRITE_IDS-1:0] id_data_error;
   logic                     beat_push;
   logic [         BEAT_W:0] beat_push_data;
   logic [         BEAT_W:0] beat_pop_data;
@@ -153,19 +158,22 @@ module shn_mem_wr
 
   // Queue writes in AW order for the W channel
   shn_fifo #(
-      .WIDTH(HTID_W),
+      .WIDTH(ORDER_W),
       .DEPTH(WRITE_IDS)
   ) u_order (
       .clk(clk),
       .rst_n(rst_n),
       .push_valid(accept),
       .push_ready(order_ready),
-      .push_data(request_htid),
+      .push_data({id_free, request_htid}),
       .pop_valid(order_valid),
       .pop_ready(order_pop),
-      .pop_data(order_htid),
+      .pop_data(order_entry),
       .count(order_count)
   );
+
+  assign order_id      = order_entry[ORDER_W-1:HTID_W];
+  assign order_htid    = order_entry[HTID_W-1:0];
 
   // Read beats of the head write
   // Reads are issued only while the beat queue can take every beat in flight.
@@ -193,6 +201,26 @@ module shn_mem_wr
       dbuf_pending <= mem_rd.valid && mem_rd.ready;
       wbb_pending  <= wbb_rd_en;
       pending_last <= next_beat;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_issue) begin
+      pending_id <= order_id;
+    end
+  end
+
+  // Mark a write whose buffer data was uncorrectable, so its completion carries the error
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      id_data_error <= '0;
+    end else begin
+      if (accept) begin
+        id_data_error[id_free] <= 1'b0;
+      end
+      if (dbuf_pending && mem_rd.rsp_err) begin
+        id_data_error[pending_id] <= 1'b1;
+      end
     end
   end
 
@@ -304,7 +332,7 @@ module shn_mem_wr
   always_ff @(posedge clk) begin
     if (b_handshake) begin
       trk_wr.done_htid <= id_htid[bid];
-      trk_wr.done_err  <= axi_bresp[1];
+      trk_wr.done_err  <= axi_bresp[1] || id_data_error[bid];
       vic_wr.done_htid <= id_htid[bid];
       vic_wr.done_err  <= axi_bresp[1];
     end
