@@ -1442,7 +1442,8 @@ Reset and initialization
 ========================
 
 Reset is synchronous and active low. The home has one clock domain, so a reset
-always resets the whole home. While ``rst_n`` is low:
+always resets the whole home. While ``rst_n`` is low, from the cycle in which
+it falls:
 
 * every valid output (``snp_valid``, ``rsp_out_valid``, ``dat_out_valid``,
   ``crd_valid``, ``axi_arvalid``, ``axi_awvalid``, ``axi_wvalid``) and every
@@ -1461,8 +1462,10 @@ mid-traffic drops every transaction in flight without an answer.
 
 In the first cycle after reset ends, a flit on any inbound channel, an AXI
 response handshake and an APB access are all legal. Inbound flits go into the
-request buffers and inbound buffers. The home may assert ``axi_rready`` and
-``axi_bready`` and completes the APB access.
+request buffers and inbound buffers. The home holds ``axi_rready`` and
+``axi_bready`` high in that cycle, so it takes an R beat or a B response
+offered then (which has no outstanding ID and is logged as code 9), and it
+completes the APB access.
 
 After reset the init walkers write every filter row empty and fill the pool
 free list. The four filter banks are written in parallel, one row per cycle,

@@ -166,9 +166,25 @@ module shn_top
   logic [0:0] amo_err_events;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic rx_crd_valid;
+  logic rx_rsp_in_crd_rtn;
+  logic rx_dat_in_crd_rtn;
+  logic snp_out_valid;
+  logic trk_rsp_out_valid;
+  logic trk_dat_out_valid;
+
   rsp_out_flit_t rsp_out_flit_struct;
   dat_out_flit_t dat_out_flit_struct;
   snp_flit_t     snp_flit_struct;
+
+  // Silence the fabric outputs while rst_n is low
+  // The units clear these registers on the first reset edge, one cycle after rst_n falls.
+  assign crd_valid = rx_crd_valid && rst_n;
+  assign rsp_in_crd_rtn = rx_rsp_in_crd_rtn && rst_n;
+  assign dat_in_crd_rtn = rx_dat_in_crd_rtn && rst_n;
+  assign snp_valid = snp_out_valid && rst_n;
+  assign rsp_out_valid = trk_rsp_out_valid && rst_n;
+  assign dat_out_valid = trk_dat_out_valid && rst_n;
 
   assign rsp_out_flit = rsp_out_flit_struct;
   assign dat_out_flit = dat_out_flit_struct;
@@ -187,14 +203,14 @@ module shn_top
     .cfg           (cfg),
     .req_valid     (req_valid),
     .req_flit      (req_flit),
-    .crd_valid     (crd_valid),
+    .crd_valid     (rx_crd_valid),
     .crd_agent     (crd_agent),
     .rsp_in_valid  (rsp_in_valid),
     .rsp_in_flit   (rsp_in_flit),
-    .rsp_in_crd_rtn(rsp_in_crd_rtn),
+    .rsp_in_crd_rtn(rx_rsp_in_crd_rtn),
     .dat_in_valid  (dat_in_valid),
     .dat_in_flit   (dat_in_flit),
-    .dat_in_crd_rtn(dat_in_crd_rtn),
+    .dat_in_crd_rtn(rx_dat_in_crd_rtn),
     .req           (req_bus),
     .rspin         (rspin_bus),
     .datin         (datin_bus),
@@ -223,10 +239,10 @@ module shn_top
     .rty            (rty_bus),
     .io             (io_bus),
     .amo            (amo_bus),
-    .rsp_out_valid  (rsp_out_valid),
+    .rsp_out_valid  (trk_rsp_out_valid),
     .rsp_out_flit   (rsp_out_flit_struct),
     .rsp_out_crd_rtn(rsp_out_crd_rtn),
-    .dat_out_valid  (dat_out_valid),
+    .dat_out_valid  (trk_dat_out_valid),
     .dat_out_flit   (dat_out_flit_struct),
     .dat_out_crd_rtn(dat_out_crd_rtn),
     .err_events     (trk_err_events),
@@ -289,7 +305,7 @@ module shn_top
     .rspin      (rspin_bus),
     .datin      (datin_bus),
     .mwr        (vic_write_bus),
-    .snp_valid  (snp_valid),
+    .snp_valid  (snp_out_valid),
     .snp_flit   (snp_flit_struct),
     .snp_crd_rtn(snp_crd_rtn),
     .err_events (snp_err_events)

@@ -1551,6 +1551,11 @@ task automatic test_reset_mid_traffic();
   poke_in_reset = 1'b0;
   released = cycle + 1;
   #1 reset_ending = 1'b0;
+
+  // The R beat and the B response offered in the first cycle after reset are taken in that cycle
+  @(negedge clk);
+  if (!(axi_rvalid && axi_rready)) test_error("the R beat offered in the first cycle after reset was not taken in it");
+  if (!(axi_bvalid && axi_bready)) test_error("the B response offered in the first cycle after reset was not taken in it");
   wait fork;
   if (!ok) test_error("request sent in the first cycle after reset did not complete");
   expect_state(0, line, 3'd2);

@@ -73,6 +73,7 @@ module shn_mem_rd
   logic                  stage_send;
   logic                  stage_hit_cancel;
   logic                  stage_hit_issue;
+  logic                  ar_pending;
 
   // Read ID table
   logic [  READ_IDS-1:0] id_busy;
@@ -86,7 +87,6 @@ module shn_mem_rd
   // R channel
   logic [ID_INDEX_W-1:0] rid;
   logic                  r_known;
-  logic                  r_open;
   logic                  r_handshake;
   logic                  r_error;
   logic                  r_burst_error;
@@ -163,7 +163,7 @@ module shn_mem_rd
   assign stage_hit_cancel = mrd.cancel && stage_valid && stage_trk == cancel_trk;
   assign stage_hit_issue = mrd.issue && stage_valid && stage_trk == issue_trk;
   assign stage_send       = stage_valid && !stage_drop && !stage_hit_issue && id_available
-      && (!axi_arvalid || axi_arready);
+      && (!ar_pending || axi_arready);
   assign stage_advance = stage_valid && (stage_drop || stage_hit_issue || stage_send);
 
   always_ff @(posedge clk) begin
@@ -198,13 +198,16 @@ module shn_mem_rd
   // Drive AR
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      axi_arvalid <= 1'b0;
+      ar_pending <= 1'b0;
     end else if (stage_send) begin
-      axi_arvalid <= 1'b1;
+      ar_pending <= 1'b1;
     end else if (axi_arready) begin
-      axi_arvalid <= 1'b0;
+      ar_pending <= 1'b0;
     end
   end
+
+  // The register clears one edge after rst_n falls, so rst_n holds AR low in that first cycle.
+  assign axi_arvalid = ar_pending && rst_n;
 
   always_ff @(posedge clk) begin
     if (stage_send) begin
@@ -213,29 +216,22 @@ module shn_mem_rd
     end
   end
 
-  assign axi_arlen   = BURST_LEN;
-  assign axi_arsize  = BURST_SIZE;
-  assign axi_arburst = BURST_INCR;
-  assign axi_arcache = CACHE_NORMAL;
-  assign axi_arprot  = PROT_DATA;
+  assign axi_arlen     = BURST_LEN;
+  assign axi_arsize    = BURST_SIZE;
+  assign axi_arburst   = BURST_INCR;
+  assign axi_arcache   = CACHE_NORMAL;
+  assign axi_arprot    = PROT_DATA;
 
   // Route R beats to the fill port
-  assign rid         = ID_INDEX_W'(axi_rid);
-  assign r_known     = id_busy[rid] && 32'(axi_rid) < READ_IDS;
-  assign fill.valid  = axi_rvalid && r_known && !id_discard[rid];
-  assign fill.line   = TRK_W'(id_trk[rid]);
-  assign fill.beat   = id_second[rid];
-  assign fill.data   = axi_rdata;
-  // Hold R off until the first cycle after reset
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      r_open <= 1'b0;
-    end else begin
-      r_open <= 1'b1;
-    end
-  end
+  assign rid           = ID_INDEX_W'(axi_rid);
+  assign r_known       = id_busy[rid] && 32'(axi_rid) < READ_IDS;
+  assign fill.valid    = axi_rvalid && r_known && !id_discard[rid];
+  assign fill.line     = TRK_W'(id_trk[rid]);
+  assign fill.beat     = id_second[rid];
+  assign fill.data     = axi_rdata;
 
-  assign axi_rready    = r_open && (!r_known || id_discard[rid] || fill.ready);
+  // Take R from the first cycle after reset, never while rst_n is low
+  assign axi_rready    = rst_n && (!r_known || id_discard[rid] || fill.ready);
   assign r_handshake   = axi_rvalid && axi_rready && r_known;
   assign r_error       = axi_rresp[1];
 

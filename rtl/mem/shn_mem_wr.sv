@@ -98,7 +98,8 @@ module shn_mem_wr
   logic [ BEAT_COUNT_W-1:0] beat_count;
   logic                     room;
 
-  // B channel
+  // AW and B channels
+  logic                     aw_pending;
   logic [   ID_INDEX_W-1:0] bid;
   logic                     b_known;
   logic                     b_handshake;
@@ -108,7 +109,7 @@ module shn_mem_wr
   assign request_valid = trk_wr.valid || vic_wr.valid;
   assign request_htid = pick_victim ? vic_wr.htid : trk_wr.htid;
   assign request_line = pick_victim ? vic_wr.line : trk_wr.line;
-  assign accept = request_valid && id_available && order_ready && (!axi_awvalid || axi_awready);
+  assign accept = request_valid && id_available && order_ready && (!aw_pending || axi_awready);
   assign trk_wr.ready = accept && !pick_victim;
   assign vic_wr.ready = accept && pick_victim;
 
@@ -135,13 +136,16 @@ module shn_mem_wr
   // Drive AW
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      axi_awvalid <= 1'b0;
+      aw_pending <= 1'b0;
     end else if (accept) begin
-      axi_awvalid <= 1'b1;
+      aw_pending <= 1'b1;
     end else if (axi_awready) begin
-      axi_awvalid <= 1'b0;
+      aw_pending <= 1'b0;
     end
   end
+
+  // The registers clear one edge after rst_n falls, so rst_n holds AW and W low in that first cycle.
+  assign axi_awvalid = aw_pending && rst_n;
 
   always_ff @(posedge clk) begin
     if (accept) begin
@@ -259,25 +263,19 @@ module shn_mem_wr
     end
   end
 
-  assign axi_wvalid = beat_valid && (aw_ahead != '0);
-  assign beat_take  = axi_wvalid && axi_wready;
+  assign axi_wvalid  = beat_valid && (aw_ahead != '0) && rst_n;
+  assign beat_take   = axi_wvalid && axi_wready;
 
   assign axi_wdata   = beat_pop_data[BEAT_W-1:0];
   assign axi_wlast   = beat_pop_data[BEAT_W];
   assign axi_wstrb   = '1;
 
   // Take B and free the ID
-  // Hold B off until the first cycle after reset
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      axi_bready <= 1'b0;
-    end else begin
-      axi_bready <= 1'b1;
-    end
-  end
+  // Take B from the first cycle after reset, never while rst_n is low
+  assign axi_bready  = rst_n;
   assign bid         = ID_INDEX_W'(axi_bid);
   assign b_known     = id_busy[bid] && 32'(axi_bid) < WRITE_IDS;
-  assign b_handshake = axi_bvalid && b_known;
+  assign b_handshake = axi_bvalid && axi_bready && b_known;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
