@@ -1980,6 +1980,26 @@ field first). The 25-bit state XOR codeword follows at bit 1,112. A flipped bit
 takes effect the next time a lookup reads the row. The layout above is for the
 default of 2,048 sets.
 
+The pool RAM is the array ``u_fmp.u_vectors.g_flops.memory``. Word *i* holds
+vector *i* as a 22-bit codeword in the codeword layout above, and data bit *c*
+of the vector names CA *c*. A full-map entry keeps the index of its vector in
+the low 10 bits of the ``payload`` field of its state word, so you find the
+vector of a line through its filter entry. A flipped bit takes effect the next
+time a lookup of a full-map entry reads the vector.
+
+The data buffer holds one line for each tracker, and the line of a transaction
+is the one numbered by its ``htid``. Beat *b* of line *t* is word *t* of the
+array ``u_dbuf.g_bank[b].u_ram.g_flops.memory``. That word holds four 72-bit
+codewords in the codeword layout above, codeword *k* at bits 72 *k* to
+72 *k* + 71, and codeword *k* protects bytes 8 *k* to 8 *k* + 7 of the beat,
+lowest byte in the lowest data bits. A flipped bit takes effect the next time
+the buffer reads the word, for an outbound beat, a memory write or a merge. A
+write of the whole beat replaces it.
+
+These arrays, like the filter array, exist in simulation builds only. With
+``SHN_ASAP7`` defined the RAM wrapper maps them to RAM macros, which have no
+such array.
+
 Current release
 ===============
 

@@ -252,6 +252,9 @@ module shn_ref_model
   int unsigned pool_limit[NUM_PARTS];
   bit sweep_victims;
 
+  // Lines whose write data a test damaged in the data buffer
+  bit buffer_error_lines[line_t];
+
   // Directory and pool
   entry_t directory[line_t];
   entry_t ghost[line_t];
@@ -337,6 +340,11 @@ module shn_ref_model
   // Accept broadcast sweep victims on any line
   function automatic void ref_allow_sweep_victims(bit allow);
     sweep_victims = allow;
+  endfunction
+
+  // Expect err on the next write completion of a line whose buffer data a test damaged
+  function automatic void ref_expect_buffer_error(line_t line);
+    buffer_error_lines[line] = 1'b1;
   endfunction
 
   // Return the error count
@@ -1357,8 +1365,10 @@ module shn_ref_model
           fail(txn.line, $sformatf("no WRITE_COMP for %s", name_of(txn)), what);
         if (!txn.order_ack_seen || !txn.b_seen)
           fail(txn.line, "RSPO_WRITE_COMP after ORDER_ACK and the AXI B", name_of(txn));
-        if (flit.err != txn.b_error)
-          fail(txn.line, $sformatf("WRITE_COMP err %0d", txn.b_error), $sformatf("err %0d", flit.err));
+        if (flit.err != (txn.b_error || buffer_error_lines.exists(txn.line)))
+          fail(txn.line, $sformatf("WRITE_COMP err %0d", txn.b_error || buffer_error_lines.exists(txn.line)),
+               $sformatf("err %0d", flit.err));
+        if (buffer_error_lines.exists(txn.line)) buffer_error_lines.delete(txn.line);
         if (stream_acked[txn.req.stream].size() == 0 || stream_acked[txn.req.stream][0] != txn) begin
           fail(txn.line, $sformatf("WRITE_COMP in stream %0d order", txn.req.stream), name_of(txn));
           foreach (stream_acked[txn.req.stream][index]) begin
@@ -1611,6 +1621,7 @@ module shn_ref_model
     last_read.delete();
     read_line_of_id.delete();
     read_error.delete();
+    buffer_error_lines.delete();
     foreach (req_held[agent]) req_held[agent] = 0;
     foreach (retried[agent, qos]) retried[agent][qos] = 0;
     foreach (granted[agent, qos]) granted[agent][qos] = 0;

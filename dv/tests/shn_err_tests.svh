@@ -203,30 +203,99 @@ endfunction
 // ---------------------------------------------------------------------------
 // Pool and data-buffer RAM access
 
-// The Testbench access section names only the filter RAM. Without the pool RAM's array, the row of a
-// vector and the codeword layout, no bit can be flipped, so the request fails the test.
-task automatic fmp_flip_vector(input logic [LINE_W-1:0] line, input int unsigned bits);
-  test_error($sformatf(
-             {
-               "no testbench access path to the pool RAM is specified: cannot flip %0d bit(s) of the ",
-               "vector of line %h"
-             },
-             bits,
-             line
-             ));
+localparam int unsigned DBUF_WORDS = BEAT_W / DBUF_WORD_W;
+
+typedef logic [FMP_CODE_W-1:0] fmp_code_t;
+typedef logic [DBUF_CODE_W-1:0] dbuf_code_t;
+
+// Read and write one pool vector codeword
+function automatic fmp_code_t fmp_code_read(input int unsigned index);
+  return u_dut.u_fmp.u_vectors.g_flops.memory[index];
+endfunction
+
+function automatic void fmp_code_write(input int unsigned index, input fmp_code_t code);
+  u_dut.u_fmp.u_vectors.g_flops.memory[index] = code;
+endfunction
+
+// Pool index of a line's full-map entry, or -1
+function automatic int fmp_index_of(input logic [LINE_W-1:0] line);
+  sf_state_t state;
+  int way;
+  way = sf_way_of(line);
+  if (way < 0) return -1;
+  state = way_state(sf_row_read(set_of(line)), way);
+  if (state.mode != MODE_MAP) return -1;
+  return int'(state.payload[FMP_INDEX_W-1:0]);
+endfunction
+
+// Flip data bits of a line's pool vector, one bit per named CA
+// The stored vector must first decode to the expected sharers, which checks the layout of the
+// Testbench access section before anything is flipped.
+task automatic fmp_flip_vector(input logic [LINE_W-1:0] line, input logic [NUM_CA-1:0] sharers,
+                               input int unsigned cas[$]);
+  fmp_code_t code;
+  int index;
+  index = fmp_index_of(line);
+  if (index < 0) begin
+    test_error($sformatf("line %h has no full-map entry in the filter RAM", line));
+    return;
+  end
+  @(negedge clk);
+  code = fmp_code_read(index);
+  if (!code_clean(CODE_MAX_W'(code), FMP_CODE_W)) begin
+    test_error($sformatf("pool vector %0d codeword %h is not clean under the Testbench access layout", index, code));
+  end
+  if (NUM_CA'(code_data(CODE_MAX_W'(code), FMP_CODE_W)) != sharers) begin
+    test_error($sformatf("pool vector %0d of line %h holds %h, expected sharers %h", index, line,
+                         NUM_CA'(code_data(CODE_MAX_W'(code), FMP_CODE_W)), sharers));
+  end
+  foreach (cas[position]) code[data_position(cas[position])] = ~code[data_position(cas[position])];
+  fmp_code_write(index, code);
+  if (code_clean(CODE_MAX_W'(code), FMP_CODE_W)) test_error($sformatf("pool vector %0d is still clean after the flip", index));
+  $display("INFO flipped %0d bit(s) of pool vector %0d (line %h) at cycle %0d", cas.size(), index, line, cycle);
 endtask
 
-// Likewise for the data-buffer RAM, whose array, line-to-row mapping and word layout are not given
-task automatic dbuf_flip_line(input int agent, input logic [LINE_W-1:0] line, input int unsigned bits);
-  test_error($sformatf(
-             {
-               "no testbench access path to the data-buffer RAM is specified: cannot flip %0d bit(s) of ",
-               "the line %h held for agent %0d"
-             },
-             bits,
-             line,
-             agent
-             ));
+// Read and write one data-buffer codeword: beat of the line numbered by htid, word within the beat
+function automatic dbuf_code_t dbuf_code_read(input int unsigned htid, input int unsigned beat, input int unsigned word);
+  if (beat == 0) return u_dut.u_dbuf.g_bank[0].u_ram.g_flops.memory[htid][word*DBUF_CODE_W+:DBUF_CODE_W];
+  return u_dut.u_dbuf.g_bank[1].u_ram.g_flops.memory[htid][word*DBUF_CODE_W+:DBUF_CODE_W];
+endfunction
+
+function automatic void dbuf_code_write(input int unsigned htid, input int unsigned beat, input int unsigned word,
+                                        input dbuf_code_t code);
+  if (beat == 0) u_dut.u_dbuf.g_bank[0].u_ram.g_flops.memory[htid][word*DBUF_CODE_W+:DBUF_CODE_W] = code;
+  else u_dut.u_dbuf.g_bank[1].u_ram.g_flops.memory[htid][word*DBUF_CODE_W+:DBUF_CODE_W] = code;
+endfunction
+
+// Data bits of a data-buffer codeword
+function automatic logic [DBUF_WORD_W-1:0] dbuf_code_data(input dbuf_code_t code);
+  logic [DBUF_WORD_W-1:0] data;
+  int unsigned count;
+  data  = '0;
+  count = 0;
+  for (int unsigned position = 1; position < DBUF_CODE_W; position++) begin
+    if ((position & (position - 1)) != 0) begin
+      data[count] = code[position];
+      count++;
+    end
+  end
+  return data;
+endfunction
+
+// Flip data bits of one data-buffer word that must hold the given data
+task automatic dbuf_flip_word(input int unsigned htid, input int unsigned beat, input int unsigned word,
+                              input logic [DBUF_WORD_W-1:0] expected, input int unsigned data_bits[$]);
+  dbuf_code_t code;
+  @(negedge clk);
+  code = dbuf_code_read(htid, beat, word);
+  if (dbuf_code_data(code) != expected) begin
+    test_error($sformatf("data buffer line %0d beat %0d word %0d holds %h, expected %h under the Testbench access layout",
+                         htid, beat, word, dbuf_code_data(code), expected));
+  end
+  foreach (data_bits[index]) code[data_position(data_bits[index])] = ~code[data_position(data_bits[index])];
+  dbuf_code_write(htid, beat, word, code);
+  $display("INFO flipped %0d bit(s) of data buffer line %0d beat %0d word %0d at cycle %0d", data_bits.size(), htid,
+           beat, word, cycle);
 endtask
 
 // ---------------------------------------------------------------------------
@@ -711,7 +780,9 @@ task automatic test_dir_fmp_sbe();
   reg_read(REG_OCC_POOL0, value);
   if (value != 1) test_error($sformatf("OCC_POOL0 reads %0d with one full-map entry", value));
   clear_err_logs();
-  fmp_flip_vector(line, 1);
+
+  // One bit of sharer 5 flips, so an uncorrected vector would miss that sharer
+  fmp_flip_vector(line, NUM_CA'(16'h00e0), '{5});
 
   // A unique write must still invalidate exactly the three sharers
   ca_write(8, addr_of(line, 1), 64'h5be_f00d);
@@ -737,7 +808,7 @@ task automatic test_dir_fmp_dbe();
   clear_error_state();
   snapshot_err_counts();
   clear_err_logs();
-  fmp_flip_vector(line, 2);
+  fmp_flip_vector(line, NUM_CA'(16'h00e0), '{5, 6});
 
   // The reference model follows the Errors section: broadcast entry, vector released
   u_ref.release_vector(line);
@@ -749,7 +820,7 @@ task automatic test_dir_fmp_dbe();
   if (others != NUM_CA - 9) test_error($sformatf("a broadcast write invalidated %0d of %0d CAs that never held the line",
                                                 others, NUM_CA - 9));
   expect_only_holder(line, 8, 3'd3);
-  expect_error_log("dir_fmp_dbe", ERR_CODE_FMP_DBE, -1, -1, -1, 1'b1, line);
+  expect_error_log("dir_fmp_dbe", ERR_CODE_FMP_DBE, -1, -1, -1, 1'b0, '0);
   expect_count_growth(ERR_CLASS_FMP_DOUBLE, 1, 1, "dir_fmp_dbe");
 
   // FMP_DBE is not enabled at reset
@@ -763,26 +834,46 @@ task automatic test_dir_dbuf_dbe();
   logic [LINE_W-1:0] line;
   logic ok;
   logic [LINE_BITS-1:0] data;
+  logic [LINE_BITS-1:0] owner_line;
+  logic [LINE_BITS-1:0] memory_line;
+  logic [HTID_W-1:0] htid;
   int unsigned io_before;
   int flagged;
+  logic io_beat_seen;
   review_settle();
   line = line_in_set(1507, 0);
   ca_write(0, addr_of(line, 1), 64'hdb0f_0001);
+  owner_line = shn_sb_pkg::sb_expected(line);
   clear_error_state();
   snapshot_err_counts();
   clear_err_logs();
   io_before = io_errors(NUM_CA);
 
-  // The partial write's merged line is damaged in the buffer before its memory write
+  // Hold the writer's beats back, so the owner's line is complete in the buffer first
+  u_fabric.dat_in_last[NUM_CA] = u_fabric.cycle + 400;
+  io_beat_seen = 1'b0;
+  htid = '0;
   fork
     agent_run(NUM_CA, CMD_IO_WRITE_PARTIAL, addr_of(line, 0), 64'h7700, 64'h0000_0000_0000_ff00, 8'd1, ok, data);
     begin
-      while (count_snoops_review(SNP_INV_HOME, 0, line) == 0) @(posedge clk);
-      dbuf_flip_line(NUM_CA, line, 2);
+      // Wait for the owner's second beat, then damage a word of it that the partial write leaves alone
+      forever begin
+        @(negedge clk);
+        if (dat_in_valid && dat_in_flit.src == AGENT_W'(NUM_CA)) io_beat_seen = 1'b1;
+        if (dat_in_valid && dat_in_flit.src == AGENT_W'(0) && dat_in_flit.kind == DATI_SNOOP &&
+            dat_in_flit.beat == 1'b1) begin
+          htid = dat_in_flit.htid;
+          break;
+        end
+      end
+      repeat (30) @(posedge clk);
+      if (io_beat_seen) test_error("the writer's beats arrived before the owner's line, so the case was not set up");
+      dbuf_flip_word(int'(htid), 1, 0, owner_line[BEAT_W+:DBUF_WORD_W], '{2, 3});
+      u_ref.ref_expect_buffer_error(line);
     end
   join
 
-  // The write completion carries err, and the memory write still happens
+  // The write completion carries err
   flagged = 0;
   foreach (err_responses[index]) begin
     if (err_responses[index].flit.opcode == RSPO_WRITE_COMP && err_responses[index].flit.dst == NUM_CA &&
@@ -792,7 +883,23 @@ task automatic test_dir_dbuf_dbe();
   end
   if (flagged != 1) test_error("RSPO_WRITE_COMP of the damaged line was not flagged with err");
   else excuse_io_fault(NUM_CA, io_before, "dir_dbuf_dbe");
-  expect_error_log("dir_dbuf_dbe", ERR_CODE_DBUF_DBE, -1, -1, -1, 1'b1, line);
+
+  // The memory write still happened: the writer's bytes over the owner's line, the damaged word aside
+  repeat (200) @(posedge clk);
+  memory_line = u_mem.read_line(line);
+  for (int word = 0; word < LINE_BITS / 64; word++) begin
+    logic [63:0] expected;
+    expected = owner_line[word*64+:64];
+    if (word == 1) expected = 64'h7701;
+    if (word != DBUF_WORDS && memory_line[word*64+:64] != expected) begin
+      test_error($sformatf("memory word %0d reads %h after the write, expected %h", word, memory_line[word*64+:64],
+                           expected));
+    end
+  end
+
+  // The damaged word's content is not defined, so the scoreboard takes memory's line
+  shn_sb_pkg::sb_set_line(line, memory_line);
+  expect_error_log("dir_dbuf_dbe", ERR_CODE_DBUF_DBE, -1, -1, -1, 1'b0, '0);
   expect_count_growth(ERR_CLASS_DBUF_DOUBLE, 1, 1, "dir_dbuf_dbe");
   expect_irq("dir_dbuf_dbe", IRQ_DBUF_DBE_BIT, 1'b1);
   review_finish(20000);
