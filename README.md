@@ -163,14 +163,14 @@ points:
 - Random memory reads return less than 0.45 lines per cycle
   (`perf_mem_rate`). A full write queue in any one of the four filter banks
   holds every lookup, and each read costs two lookups and two filter writes.
-- The error log gives no line for an AXI error, no line for protocol errors
-  that name only an agent, and no set or way for pool errors
-  (`err_log_protocol` fails on the AXI read error's line).
-- The strict reset checker sees a home output active in the first cycle of a
-  reset asserted in mid-traffic (`reset_mid_traffic`). Not yet analysed.
-- `doc/interface.rst` (Testbench access) gives no access path to the pool and
-  data-buffer RAMs, so the pool and data-buffer error tests cannot inject
-  (`dir_fmp_sbe`, `dir_fmp_dbe`, `dir_dbuf_dbe`).
+- The error log gives no line for protocol errors that name only an agent
+  (codes 13 and 14) and for pool and data-buffer double-bit errors, and no set
+  or way for pool errors, as `doc/interface.rst` (Registers) specifies.
+- An AXI write error on a victim's write-back is reported by the memory master
+  and again, one cycle later, by the victim buffer. It therefore counts twice
+  in `ERR_COUNT5` and sets `OVERFLOW`, while the log keeps the memory master's
+  event with the line. This was found by reading the RTL, and no test covers
+  it.
 - The message model found that an agent answering a sweep's `SNP_INV_HOME`
   from its eviction buffer with the dirty flag set, as the snoop-answer table
   gives for O, can make memory end with stale data (run
