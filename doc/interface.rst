@@ -1406,7 +1406,8 @@ The log keeps the first error after it was last cleared.
      - ``DBUF_DBE``
    * - AXI read response SLVERR or DECERR
      - both DAT_OUT beats of the line flagged with ``err``. A cancelled
-       read's error is only logged.
+       read's error is only logged. A burst counts as one event, however
+       many of its beats carry the error.
      - 7
      - ``AXI_ERR``
    * - AXI write response SLVERR or DECERR
@@ -1474,7 +1475,8 @@ Reset and initialization
 ========================
 
 Reset is synchronous and active low. The home has one clock domain, so a reset
-always resets the whole home. While ``rst_n`` is low:
+always resets the whole home. While ``rst_n`` is low, from the cycle in which
+it falls:
 
 * every valid output (``snp_valid``, ``rsp_out_valid``, ``dat_out_valid``,
   ``crd_valid``, ``axi_arvalid``, ``axi_awvalid``, ``axi_wvalid``) and every
@@ -1493,8 +1495,10 @@ mid-traffic drops every transaction in flight without an answer.
 
 In the first cycle after reset ends, a flit on any inbound channel, an AXI
 response handshake and an APB access are all legal. Inbound flits go into the
-request buffers and inbound buffers. The home may assert ``axi_rready`` and
-``axi_bready`` and completes the APB access.
+request buffers and inbound buffers. The home holds ``axi_rready`` and
+``axi_bready`` high in that cycle, so it takes an R beat or a B response
+offered then (which has no outstanding ID and is logged as code 9), and it
+completes the APB access.
 
 After reset the init walkers write every filter row empty and fill the pool
 free list. The four filter banks are written in parallel, one row per cycle,
@@ -1810,8 +1814,10 @@ the table below. ``AGENT`` names the agent whose flit caused a protocol error
 (code 13 or 11 from the tracker with no flit, code 13 from a snoop job
 conflict), where it is zero. ``SET`` and ``WAY`` name the filter location of
 codes 1 to 4, the lowest way of the row with an error. ``ERR_LOG_LINE``
-holds the line of that way for codes 1 to 3, the line of the request for an
-error caused by a REQ flit (codes 10 to 12), and zero for every other code.
+holds the line of that way for codes 1 to 3, the line of the failed AXI
+burst for codes 7 and 8 reported by the memory master (``SOURCE`` 7), the line
+of the request for an error caused by a REQ flit (codes 10 to 12), and zero
+for every other code.
 
 The counts take every event, so events of one unit in one cycle are each
 counted. The log keeps one of them, the event of the lowest source and, within
@@ -2012,6 +2018,26 @@ layout of ``shn_pkg`` (``sf_tag_t`` and ``sf_state_t``, most significant
 field first). The 25-bit state XOR codeword follows at bit 1,112. A flipped bit
 takes effect the next time a lookup reads the row. The layout above is for the
 default of 2,048 sets.
+
+The pool RAM is the array ``u_fmp.u_vectors.g_flops.memory``. Word *i* holds
+vector *i* as a 22-bit codeword in the codeword layout above, and data bit *c*
+of the vector names CA *c*. A full-map entry keeps the index of its vector in
+the low 10 bits of the ``payload`` field of its state word, so you find the
+vector of a line through its filter entry. A flipped bit takes effect the next
+time a lookup of a full-map entry reads the vector.
+
+The data buffer holds one line for each tracker, and the line of a transaction
+is the one numbered by its ``htid``. Beat *b* of line *t* is word *t* of the
+array ``u_dbuf.g_bank[b].u_ram.g_flops.memory``. That word holds four 72-bit
+codewords in the codeword layout above, codeword *k* at bits 72 *k* to
+72 *k* + 71, and codeword *k* protects bytes 8 *k* to 8 *k* + 7 of the beat,
+lowest byte in the lowest data bits. A flipped bit takes effect the next time
+the buffer reads the word, for an outbound beat, a memory write or a merge. A
+write of the whole beat replaces it.
+
+These arrays, like the filter array, exist in simulation builds only. With
+``SHN_ASAP7`` defined the RAM wrapper maps them to RAM macros, which have no
+such array.
 
 Current release
 ===============

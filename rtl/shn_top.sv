@@ -141,6 +141,8 @@ module shn_top
   err_event_t [NUM_ERR_SOURCES-1:0] errors;
   err_hits_t  [NUM_ERR_SOURCES-1:0] error_hits;
   err_event_t                       sf_err_context;
+  logic [LINE_W-1:0]                mem_err_read_line;
+  logic [LINE_W-1:0]                mem_err_write_line;
 
   // Only the agent and address fields of the inbound flits name an error
   /* verilator lint_off UNUSEDSIGNAL */
@@ -159,14 +161,30 @@ module shn_top
   /* verilator lint_off UNUSEDSIGNAL */
   logic [5:0] sf_err_events;
   logic [1:0] fmp_err_events;
-  logic [3:0] mem_err_events;
+  logic [4:0] mem_err_events;
   logic [0:0] io_err_events;
   logic [0:0] amo_err_events;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic rx_crd_valid;
+  logic rx_rsp_in_crd_rtn;
+  logic rx_dat_in_crd_rtn;
+  logic snp_out_valid;
+  logic trk_rsp_out_valid;
+  logic trk_dat_out_valid;
+
   rsp_out_flit_t rsp_out_flit_struct;
   dat_out_flit_t dat_out_flit_struct;
   snp_flit_t     snp_flit_struct;
+
+  // Silence the fabric outputs while rst_n is low
+  // The units clear these registers on the first reset edge, one cycle after rst_n falls.
+  assign crd_valid = rx_crd_valid && rst_n;
+  assign rsp_in_crd_rtn = rx_rsp_in_crd_rtn && rst_n;
+  assign dat_in_crd_rtn = rx_dat_in_crd_rtn && rst_n;
+  assign snp_valid = snp_out_valid && rst_n;
+  assign rsp_out_valid = trk_rsp_out_valid && rst_n;
+  assign dat_out_valid = trk_dat_out_valid && rst_n;
 
   assign rsp_out_flit = rsp_out_flit_struct;
   assign dat_out_flit = dat_out_flit_struct;
@@ -185,14 +203,14 @@ module shn_top
     .cfg           (cfg),
     .req_valid     (req_valid),
     .req_flit      (req_flit),
-    .crd_valid     (crd_valid),
+    .crd_valid     (rx_crd_valid),
     .crd_agent     (crd_agent),
     .rsp_in_valid  (rsp_in_valid),
     .rsp_in_flit   (rsp_in_flit),
-    .rsp_in_crd_rtn(rsp_in_crd_rtn),
+    .rsp_in_crd_rtn(rx_rsp_in_crd_rtn),
     .dat_in_valid  (dat_in_valid),
     .dat_in_flit   (dat_in_flit),
-    .dat_in_crd_rtn(dat_in_crd_rtn),
+    .dat_in_crd_rtn(rx_dat_in_crd_rtn),
     .req           (req_bus),
     .rspin         (rspin_bus),
     .datin         (datin_bus),
@@ -221,10 +239,10 @@ module shn_top
     .rty            (rty_bus),
     .io             (io_bus),
     .amo            (amo_bus),
-    .rsp_out_valid  (rsp_out_valid),
+    .rsp_out_valid  (trk_rsp_out_valid),
     .rsp_out_flit   (rsp_out_flit_struct),
     .rsp_out_crd_rtn(rsp_out_crd_rtn),
-    .dat_out_valid  (dat_out_valid),
+    .dat_out_valid  (trk_dat_out_valid),
     .dat_out_flit   (dat_out_flit_struct),
     .dat_out_crd_rtn(dat_out_crd_rtn),
     .err_events     (trk_err_events),
@@ -287,7 +305,7 @@ module shn_top
     .rspin      (rspin_bus),
     .datin      (datin_bus),
     .mwr        (vic_write_bus),
-    .snp_valid  (snp_valid),
+    .snp_valid  (snp_out_valid),
     .snp_flit   (snp_flit_struct),
     .snp_crd_rtn(snp_crd_rtn),
     .err_events (snp_err_events)
@@ -377,7 +395,9 @@ module shn_top
     .axi_rdata  (axi_rdata),
     .axi_rresp  (axi_rresp),
     .axi_rlast  (axi_rlast),
-    .err_events (mem_err_events)
+    .err_events (mem_err_events),
+    .err_read_line(mem_err_read_line),
+    .err_write_line(mem_err_write_line)
   );
 
   // Collect the error events
@@ -393,7 +413,7 @@ module shn_top
     .fmp_events         (fmp_err_events[1]),
     .snp_events         (snp_err_events),
     .dbuf_events        (dbuf_err_events),
-    .mem_events         ({mem_err_events[3], mem_err_events[1:0]}),
+    .mem_events         ({mem_err_events[4:3], mem_err_events[1:0]}),
     .port_request_agent (req_flit_struct.src),
     .port_request_line  (req_flit_struct.addr[PA_W-1:LINE_OFFSET_W]),
     .port_response_agent(rsp_in_flit_struct.src),
@@ -404,6 +424,8 @@ module shn_top
     .beat_agent         (datin_bus.flit.src),
     .retry_agent        (rty_bus.retry_agent),
     .sf_context         (sf_err_context),
+    .memory_read_line   (mem_err_read_line),
+    .memory_write_line  (mem_err_write_line),
     .errors             (errors),
     .hits               (error_hits)
   );

@@ -39,11 +39,13 @@ module shn_mem_wr
     input  logic           [           1:0] axi_bresp,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                            write_error,
+    output logic           [    LINE_W-1:0] error_line,
     output logic                            data_error,
     output logic                            unexpected_id
 );
 
   localparam int unsigned ORDER_COUNT_W = $clog2(WRITE_IDS + 1);
+  localparam int unsigned ORDER_W = ID_INDEX_W + HTID_W;
   localparam int unsigned BEAT_QUEUE_DEPTH = 4;
   localparam int unsigned BEAT_COUNT_W = $clog2(BEAT_QUEUE_DEPTH + 1);
 
@@ -72,6 +74,8 @@ module shn_mem_wr
   logic                     order_ready;
   logic                     order_valid;
   logic [       HTID_W-1:0] order_htid;
+  logic [   ID_INDEX_W-1:0] order_id;
+  logic [      ORDER_W-1:0] order_entry;
   // The order queue holds one entry per write ID, so its count is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ORDER_COUNT_W-1:0] order_count;
@@ -86,13 +90,16 @@ module shn_mem_wr
   logic                     dbuf_pending;
   logic                     wbb_pending;
   logic                     pending_last;
+  logic [   ID_INDEX_W-1:0] pending_id;
+  logic [    WRITE_IDS-1:0] id_data_error;
   logic                     beat_push;
   logic [         BEAT_W:0] beat_push_data;
   logic [         BEAT_W:0] beat_pop_data;
   logic [ BEAT_COUNT_W-1:0] beat_count;
   logic                     room;
 
-  // B channel
+  // AW and B channels
+  logic                     aw_pending;
   logic [   ID_INDEX_W-1:0] bid;
   logic                     b_known;
   logic                     b_handshake;
@@ -102,7 +109,7 @@ module shn_mem_wr
   assign request_valid = trk_wr.valid || vic_wr.valid;
   assign request_htid = pick_victim ? vic_wr.htid : trk_wr.htid;
   assign request_line = pick_victim ? vic_wr.line : trk_wr.line;
-  assign accept = request_valid && id_available && order_ready && (!axi_awvalid || axi_awready);
+  assign accept = request_valid && id_available && order_ready && (!aw_pending || axi_awready);
   assign trk_wr.ready = accept && !pick_victim;
   assign vic_wr.ready = accept && pick_victim;
 
@@ -129,13 +136,16 @@ module shn_mem_wr
   // Drive AW
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      axi_awvalid <= 1'b0;
+      aw_pending <= 1'b0;
     end else if (accept) begin
-      axi_awvalid <= 1'b1;
+      aw_pending <= 1'b1;
     end else if (axi_awready) begin
-      axi_awvalid <= 1'b0;
+      aw_pending <= 1'b0;
     end
   end
+
+  // The registers clear one edge after rst_n falls, so rst_n holds AW and W low in that first cycle.
+  assign axi_awvalid = aw_pending && rst_n;
 
   always_ff @(posedge clk) begin
     if (accept) begin
@@ -152,19 +162,22 @@ module shn_mem_wr
 
   // Queue writes in AW order for the W channel
   shn_fifo #(
-      .WIDTH(HTID_W),
+      .WIDTH(ORDER_W),
       .DEPTH(WRITE_IDS)
   ) u_order (
       .clk(clk),
       .rst_n(rst_n),
       .push_valid(accept),
       .push_ready(order_ready),
-      .push_data(request_htid),
+      .push_data({id_free, request_htid}),
       .pop_valid(order_valid),
       .pop_ready(order_pop),
-      .pop_data(order_htid),
+      .pop_data(order_entry),
       .count(order_count)
   );
+
+  assign order_id      = order_entry[ORDER_W-1:HTID_W];
+  assign order_htid    = order_entry[HTID_W-1:0];
 
   // Read beats of the head write
   // Reads are issued only while the beat queue can take every beat in flight.
@@ -192,6 +205,26 @@ module shn_mem_wr
       dbuf_pending <= mem_rd.valid && mem_rd.ready;
       wbb_pending  <= wbb_rd_en;
       pending_last <= next_beat;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_issue) begin
+      pending_id <= order_id;
+    end
+  end
+
+  // Mark a write whose buffer data was uncorrectable, so its completion carries the error
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      id_data_error <= '0;
+    end else begin
+      if (accept) begin
+        id_data_error[id_free] <= 1'b0;
+      end
+      if (dbuf_pending && mem_rd.rsp_err) begin
+        id_data_error[pending_id] <= 1'b1;
+      end
     end
   end
 
@@ -230,25 +263,19 @@ module shn_mem_wr
     end
   end
 
-  assign axi_wvalid = beat_valid && (aw_ahead != '0);
-  assign beat_take  = axi_wvalid && axi_wready;
+  assign axi_wvalid  = beat_valid && (aw_ahead != '0) && rst_n;
+  assign beat_take   = axi_wvalid && axi_wready;
 
   assign axi_wdata   = beat_pop_data[BEAT_W-1:0];
   assign axi_wlast   = beat_pop_data[BEAT_W];
   assign axi_wstrb   = '1;
 
   // Take B and free the ID
-  // Hold B off until the first cycle after reset
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      axi_bready <= 1'b0;
-    end else begin
-      axi_bready <= 1'b1;
-    end
-  end
+  // Take B from the first cycle after reset, never while rst_n is low
+  assign axi_bready  = rst_n;
   assign bid         = ID_INDEX_W'(axi_bid);
   assign b_known     = id_busy[bid] && 32'(axi_bid) < WRITE_IDS;
-  assign b_handshake = axi_bvalid && b_known;
+  assign b_handshake = axi_bvalid && axi_bready && b_known;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -269,6 +296,20 @@ module shn_mem_wr
     end
   end
 
+  // Keep each write ID's line for the error log
+  shn_ram_1r1w #(
+      .WIDTH(LINE_W),
+      .DEPTH(WRITE_IDS)
+  ) u_id_line (
+      .clk(clk),
+      .rd_en(b_handshake && axi_bresp[1]),
+      .rd_addr(bid),
+      .rd_data(error_line),
+      .wr_en(accept),
+      .wr_addr(id_free),
+      .wr_data(request_line)
+  );
+
   // Report completions and errors
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -282,14 +323,14 @@ module shn_mem_wr
       vic_wr.done   <= b_handshake && id_htid[bid][HTID_W-1];
       write_error   <= b_handshake && axi_bresp[1];
       data_error    <= dbuf_pending && mem_rd.rsp_err;
-      unexpected_id <= axi_bvalid && !b_known;
+      unexpected_id <= axi_bvalid && axi_bready && !b_known;
     end
   end
 
   always_ff @(posedge clk) begin
     if (b_handshake) begin
       trk_wr.done_htid <= id_htid[bid];
-      trk_wr.done_err  <= axi_bresp[1];
+      trk_wr.done_err  <= axi_bresp[1] || id_data_error[bid];
       vic_wr.done_htid <= id_htid[bid];
       vic_wr.done_err  <= axi_bresp[1];
     end
