@@ -17,10 +17,12 @@ export SDC_FILE = $(SHN_ROOT)/syn/constraint.sdc
 export VERILOG_DEFINES = -D SHN_ASAP7
 export SYNTH_HDL_FRONTEND = slang
 
-# Skip resource sharing
-# Yosys's SAT-based share pass ran for more than 25 minutes on the flat full-size design. It only
-# merges exclusive operators for area, so flat synthesis runs without it.
+# Synthesize by module
+# Flat synthesis of the full-size design spent more than two hours in ABC. Modules above the
+# platform's minimum keep size are mapped one at a time, and resource sharing is skipped.
+export SYNTH_HIERARCHICAL = 1
 export SYNTH_ARGS = -noabc -noshare
+export SYNTH_SCRIPT = $(SHN_ROOT)/syn/synth.tcl
 
 # Map adders with generic cells
 export ADDER_MAP_FILE =
