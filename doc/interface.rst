@@ -1271,21 +1271,38 @@ Admission rule
 
 Each agent belongs to one of four partitions (register ``PART_MAP``). The home
 counts physical trackers. Let F be the number of free trackers, not counting
-trackers reserved by outstanding credit grants. For each partition p, let
-H'(p) be the number of trackers held by p's agents beyond each agent's first,
-so an agent's first tracker does not count towards its partition's minimum.
-What is owed is
+trackers reserved by outstanding credit grants. An agent takes a tracker when
+one of its requests is admitted or a credit grant reserves one for it. For
+each partition p, let H'(p) be the number of trackers held or reserved by p's
+agents beyond each agent's first, so an agent's first tracker does not count
+towards its partition's minimum. What is owed is
 
   owed = sum over p of max(min(p) - H'(p), 0)
   + the number of agents that hold no tracker and no reservation
 
 where min(p) is the partition's tracker minimum (register ``TRK_MIN``). A
-fresh request is admitted only if F - 1 is at least the amount owed computed
-as if the request had been taken. An agent can therefore always get one
-tracker, a partition can always hold its minimum in addition to its agents'
-first trackers, and no partition takes what is owed to another. Each tracker
-records its agent and partition at admission, and a register change alters
-only what is owed from then on.
+fresh request is admitted, and a credit grant reserves a tracker, if F - 1 is
+at least the amount owed computed as if the tracker had been taken. A tracker
+that lowers what is owed (its agent's first, or one of a partition below its
+minimum) is also taken whenever F is at least 1. An agent can therefore
+always get one tracker, a partition can always hold its minimum in addition
+to its agents' first trackers, and no partition takes what is owed to
+another.
+
+A reservation counts towards the minimum because a partition whose agents
+all wait for grants would otherwise be refused every grant while free
+trackers equal what is owed, and its count would fall to its agents' first
+trackers. When a fresh request and a grant are taken in the same cycle, the
+grant is judged first and the request against what it left. A request resent
+on a reservation changes neither F nor what is owed.
+
+Each tracker records its agent and partition at admission, and a register
+change alters only what is owed from then on. A raised minimum or a moved
+agent can leave more owed than is free, because no tracker is taken back.
+Until enough trackers have ended, the second condition hands every freed
+tracker to a request that lowers what is owed, in the order such requests
+arrive, and the other requests wait. The rule then refuses a request of a
+partition below its minimum only while no tracker is free.
 
 A fresh request of class c from an agent in partition p is also retried while
 another agent of partition p waits for a credit grant of class c, so freed
@@ -1309,8 +1326,10 @@ IDs in which an agent appears at most once:
 #. A grant is given only when one physical tracker can be reserved for the
    agent under the admission rule. It is sent as ``RSPO_CREDIT_GRANT`` with
    the class, and at most one grant is sent per cycle. A head that cannot be
-   reserved now stays at its head, and another FIFO's head may be served in
-   that cycle.
+   reserved now leaves its FIFO for the tail of the round-robin FIFO of its
+   class, and its class's turn ends. An agent that cannot be reserved then
+   never holds back one that can, such as an agent of a partition below its
+   minimum.
 
 The agent then resends one retried request of that class with
 ``allow_retry`` clear. This request is always admitted, on the reserved

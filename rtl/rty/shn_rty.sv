@@ -39,6 +39,7 @@ module shn_rty
   logic [       AGENT_W-1:0]                              offer_agent;
   logic                                                   offer_qos;
   logic                                                   accept;
+  logic                                                   refuse;
   logic                                                   load;
   logic                                                   retry_legal;
   logic                                                   accept_again;
@@ -51,10 +52,11 @@ module shn_rty
   logic                                                   chosen_valid;
   logic [$clog2(QUEUES)-1:0]                              chosen_queue;
   logic                                                   chosen_class;
-  logic                                                   switch_class;
+  logic                                                   turn_class;
 
   assign retry_legal     = rty.retry && (rty.retry_agent < AGENT_W'(NUM_AGENTS));
   assign accept          = offer_valid && rty.grant_ready;
+  assign refuse          = offer_valid && !rty.grant_ready;
 
   // Offer one grant at a time
   assign rty.grant       = offer_valid;
@@ -73,8 +75,10 @@ module shn_rty
       end
     end
 
-    // Requeue an agent that still has retries pending after its grant
-    if (accept && accept_again) begin
+    // Requeue an agent that still has retries pending after its grant, or whose grant was
+    // refused. A refused head goes to the tail, so that an agent that cannot be reserved now
+    // never holds back one that can, for example one of a partition below its minimum.
+    if ((accept && accept_again) || refuse) begin
       push_valid[ROUND_BASE+32'(offer_qos)] = 1'b1;
     end
   end
@@ -133,7 +137,7 @@ module shn_rty
     chosen_valid = 1'b0;
     chosen_queue = '0;
     chosen_class = current_class;
-    switch_class = 1'b0;
+    turn_class   = current_class;
     for (int queue = QUEUES - 1; queue >= 0; queue--) begin
       if (aged[queue]) begin
         chosen_valid = 1'b1;
@@ -142,19 +146,18 @@ module shn_rty
     end
     if (!chosen_valid && (|class_ready)) begin
       chosen_valid = 1'b1;
-      if (class_ready[current_class]
-          && ((served < weight[current_class]) || !class_ready[!current_class])) begin
-        chosen_class = current_class;
+      if (served < weight[current_class]) begin
+        turn_class = current_class;
       end else begin
-        chosen_class = !current_class;
-        switch_class = 1'b1;
+        turn_class = !current_class;
       end
+      chosen_class = class_ready[turn_class] ? turn_class : !turn_class;
       chosen_queue = head_valid[FIRST_BASE+32'(chosen_class)] ? ($clog2(QUEUES))
           '(FIRST_BASE + 32'(chosen_class)) : ($clog2(QUEUES))'(ROUND_BASE + 32'(chosen_class));
     end
   end
 
-  assign load = chosen_valid && (!offer_valid || accept);
+  assign load = chosen_valid && (!offer_valid || accept || refuse);
 
   always_comb begin
     pop = '0;
@@ -163,29 +166,38 @@ module shn_rty
     end
   end
 
-  // Hold the offer and the class turn
+  // Hold the offer for one cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      offer_valid   <= 1'b0;
-      offer_agent   <= '0;
-      offer_qos     <= 1'b0;
+      offer_valid <= 1'b0;
+      offer_agent <= '0;
+      offer_qos   <= 1'b0;
+    end else if (load) begin
+      offer_valid <= 1'b1;
+      offer_agent <= head_agent[chosen_queue];
+      offer_qos   <= chosen_queue[0];
+    end else begin
+      offer_valid <= 1'b0;
+    end
+  end
+
+  // Count the class turn on taken grants
+  // A refused grant ends its class's turn, so the other class is offered after the next.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       current_class <= 1'b0;
       served        <= '0;
-    end else begin
-      if (load) begin
-        offer_valid <= 1'b1;
-        offer_agent <= head_agent[chosen_queue];
-        offer_qos   <= chosen_queue[0];
-        if (chosen_queue[0] != current_class) begin
-          current_class <= chosen_queue[0];
-          served        <= WEIGHT_W'(1);
-        end else if (switch_class || (served >= weight[current_class])) begin
-          served <= WEIGHT_W'(1);
-        end else begin
-          served <= served + 1'b1;
-        end
-      end else if (accept) begin
-        offer_valid <= 1'b0;
+    end else if (refuse) begin
+      current_class <= offer_qos;
+      served        <= weight[offer_qos];
+    end else if (accept) begin
+      if (offer_qos != current_class) begin
+        current_class <= offer_qos;
+        served        <= WEIGHT_W'(1);
+      end else if (served >= weight[current_class]) begin
+        served <= WEIGHT_W'(1);
+      end else begin
+        served <= served + 1'b1;
       end
     end
   end

@@ -12,16 +12,16 @@ module shn_rty_checker
     input logic                                              grant_qos,
     input logic                                              grant_ready,
     input logic [NUM_AGENTS-1:0][NUM_QOS-1:0][PENDING_W-1:0] pending,
-    input logic [NUM_AGENTS-1:0][NUM_QOS-1:0]                queued
+    input logic [NUM_AGENTS-1:0][NUM_QOS-1:0]                queued,
+    input logic [ 2*NUM_QOS-1:0]                             push_valid,
+    input logic [ 2*NUM_QOS-1:0][AGENT_W-1:0]                push_agent
 );
 
-  // Hold a grant offer until it is taken
-  grant_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) (grant && !grant_ready) |=> (grant && ($past(
-      grant_agent
-  ) == grant_agent) && ($past(
-      grant_qos
-  ) == grant_qos)));
+  // Requeue a refused agent at the round-robin tail of its class
+  refused_requeued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (grant && !grant_ready) |-> (push_valid[NUM_QOS+32'(grant_qos)]
+                                 && (push_agent[NUM_QOS+32'(grant_qos)] == grant_agent)));
 
   // Offer only agents with retries pending
   grant_has_pending :
@@ -52,5 +52,7 @@ bind shn_rty shn_rty_checker u_shn_rty_checker (
     .grant_qos  (rty.grant_qos),
     .grant_ready(rty.grant_ready),
     .pending    (pending),
-    .queued     (queued)
+    .queued     (queued),
+    .push_valid (push_valid),
+    .push_agent (push_agent)
 );

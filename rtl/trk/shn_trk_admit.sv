@@ -35,7 +35,6 @@ module shn_trk_admit
 );
 
   logic [   COUNT_W-1:0]              free_count;
-  logic [    OWED_W-1:0]              owed;
   logic [NUM_AGENTS-1:0][COUNT_W-1:0] held;
   logic [NUM_AGENTS-1:0][COUNT_W-1:0] reserved;
   logic [   COUNT_W-1:0]              free_next;
@@ -43,42 +42,55 @@ module shn_trk_admit
 
   logic [NUM_AGENTS-1:0][COUNT_W-1:0] held_next;
   logic [NUM_AGENTS-1:0][COUNT_W-1:0] reserved_next;
-  logic [ NUM_PARTS-1:0]              short_part;
-  logic [ NUM_PARTS-1:0]              short_next;
   logic [NUM_AGENTS-1:0]              agent_none;
 
+  // Slack is the free count less what is owed, kept as flags like the free count
+  logic                               slack_one;
+  logic                               slack_two;
+  logic                               free_one;
+  logic                               free_two;
+  logic [ NUM_PARTS-1:0]              short_one;
+  logic [ NUM_PARTS-1:0]              short_two;
+  logic [ NUM_PARTS-1:0]              short_one_next;
+  logic [ NUM_PARTS-1:0]              short_two_next;
+
+  logic [    PART_W-1:0]              grant_part;
   logic [    PART_W-1:0]              fresh_part;
   logic                               grant_relief;
+  logic                               grant_cost;
+  logic                               grant_short;
+  logic                               fresh_none;
+  logic                               fresh_short;
   logic                               fresh_relief;
-  logic [    OWED_W-1:0]              free_wide;
-  logic [    OWED_W-1:0]              free_after_grant;
-  logic [    OWED_W-1:0]              owed_after_grant;
 
-  // Flag agents holding nothing
+  // Flag agents holding and reserving nothing
   always_comb begin
     for (int unsigned agent = 0; agent < NUM_AGENTS; agent++) begin
       agent_none[agent] = (held[agent] == '0) && (reserved[agent] == '0);
     end
   end
 
+  assign grant_part = agent_part[grant_agent];
   assign fresh_part = agent_part[fresh_agent];
-  assign free_wide = OWED_W'(free_count);
 
   // Accept a grant while everything owed to others stays covered
-  // A reservation settles an idle agent's reserve but never counts towards a minimum.
-  assign grant_relief = agent_none[grant_agent];
-  // The owed figure is first valid one cycle after reset
-  assign grant_accept = grant_valid && primed
-                        && ((free_wide + OWED_W'(grant_relief)) >= (owed + OWED_W'(1)));
+  // A reservation that settles an idle agent's reserve or counts towards a short minimum
+  // takes any free tracker. While a raised minimum leaves more owed than is free, such
+  // requests are served from freed trackers first, and the others wait.
+  // The owed figure is first valid one cycle after reset.
+  assign grant_relief = agent_none[grant_agent] || short_one[grant_part];
+  assign grant_accept = grant_valid && primed && (slack_one || (grant_relief && free_one));
+  assign grant_cost = grant_accept && !grant_relief;
+  assign grant_short = grant_accept && !agent_none[grant_agent] && short_one[grant_part];
 
   // Admit a fresh request against what the grant left
-  // An agent's first tracker settles its reserve and later ones count towards the minimum.
-  assign free_after_grant = free_wide - OWED_W'(grant_accept);
-  assign owed_after_grant = owed - OWED_W'(grant_accept && grant_relief);
-  assign fresh_relief = (agent_none[fresh_agent] && !(grant_accept && (grant_agent == fresh_agent)))
-                        || ((held[fresh_agent] != '0) && short_part[fresh_part]);
+  assign fresh_none = agent_none[fresh_agent] && !(grant_accept && (grant_agent == fresh_agent));
+  assign fresh_short = (grant_short && (grant_part == fresh_part)) ? short_two[fresh_part]
+                                                                   : short_one[fresh_part];
+  assign fresh_relief = fresh_none || fresh_short;
   assign fresh_admit = fresh_valid && primed
-                       && ((free_after_grant + OWED_W'(fresh_relief)) >= (owed_after_grant + OWED_W'(1)));
+                       && ((grant_cost ? slack_two : slack_one)
+                           || (fresh_relief && (grant_accept ? free_two : free_one)));
 
   // Admit on a reservation
   assign resv_admit = resv_valid && (reserved[fresh_agent] != '0);
@@ -98,23 +110,27 @@ module shn_trk_admit
                      + COUNT_W'(release_valid);
 
   // Compute what the next cycle owes from the next counts
+  // An agent's first tracker, held or reserved, settles its reserve and every further one
+  // counts towards its partition's minimum.
   always_comb begin
     logic [NUM_PARTS-1:0][OWED_W-1:0] held_extra;
     logic [   OWED_W-1:0]             minimum;
+    logic [   OWED_W-1:0]             taken;
     owed_next  = '0;
     held_extra = '0;
     for (int unsigned agent = 0; agent < NUM_AGENTS; agent++) begin
-      if (held_next[agent] != '0) begin
-        held_extra[agent_part[agent]] = held_extra[agent_part[agent]]
-                                        + OWED_W'(held_next[agent]) - OWED_W'(1);
-      end else if (reserved_next[agent] == '0) begin
+      taken = OWED_W'(held_next[agent]) + OWED_W'(reserved_next[agent]);
+      if (taken != '0) begin
+        held_extra[agent_part[agent]] = held_extra[agent_part[agent]] + taken - OWED_W'(1);
+      end else begin
         owed_next = owed_next + OWED_W'(1);
       end
     end
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
-      minimum          = OWED_W'(trk_min[part]);
-      short_next[part] = minimum > held_extra[part];
-      if (short_next[part]) begin
+      minimum              = OWED_W'(trk_min[part]);
+      short_one_next[part] = minimum > held_extra[part];
+      short_two_next[part] = minimum > (held_extra[part] + OWED_W'(1));
+      if (short_one_next[part]) begin
         owed_next = owed_next + minimum - held_extra[part];
       end
     end
@@ -126,16 +142,24 @@ module shn_trk_admit
       held       <= '0;
       reserved   <= '0;
       free_count <= COUNT_W'(TRACKERS);
-      short_part <= '0;
-      owed       <= '0;
+      short_one  <= '0;
+      short_two  <= '0;
+      slack_one  <= 1'b0;
+      slack_two  <= 1'b0;
+      free_one   <= 1'b0;
+      free_two   <= 1'b0;
       primed     <= 1'b0;
     end else begin
       primed     <= 1'b1;
       held       <= held_next;
       reserved   <= reserved_next;
       free_count <= free_next;
-      short_part <= short_next;
-      owed       <= owed_next;
+      short_one  <= short_one_next;
+      short_two  <= short_two_next;
+      slack_one  <= OWED_W'(free_next) >= (owed_next + OWED_W'(1));
+      slack_two  <= OWED_W'(free_next) >= (owed_next + OWED_W'(2));
+      free_one   <= free_next >= COUNT_W'(1);
+      free_two   <= free_next >= COUNT_W'(2);
     end
   end
 

@@ -54,6 +54,7 @@ module shn_trk_checker
   int unsigned               reserved_total;
   int unsigned               busy_trackers;
   cfg_t                      cfg_last;
+  logic                      covered;
 
   // Find entries with a predecessor
   always_comb begin
@@ -110,6 +111,7 @@ module shn_trk_checker
 
   always_ff @(posedge clk) begin
     cfg_last <= cfg;
+    covered  <= OWED_W'(free_next) >= owed_next;
   end
 
   one_tail_per_line :
@@ -133,9 +135,12 @@ module shn_trk_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     resv_admit |-> (reserved[fresh_agent] != '0));
 
+  // Keep what is owed covered once it is
+  // A raised minimum can leave more owed than is free, and admissions then may not cover it.
   admission_covers_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ((fresh_admit || grant_accept) && (cfg == cfg_last)) |-> (OWED_W'(free_next) >= owed_next));
+    ((fresh_admit || grant_accept) && covered && (cfg == cfg_last))
+    |-> (OWED_W'(free_next) >= owed_next));
 
   rsp_send_has_credit :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_send |-> (rsp_credits != '0));

@@ -262,9 +262,9 @@ module shn_trk_tb;
       extra[part] = 0;
     end
     for (int agent = 0; agent < NUM_AGENTS; agent++) begin
-      if (model_held[agent] > 0) begin
-        extra[config_now.agent_part[agent]] += model_held[agent] - 1;
-      end else if (model_resv[agent] == 0) begin
+      if (model_held[agent] + model_resv[agent] > 0) begin
+        extra[config_now.agent_part[agent]] += model_held[agent] + model_resv[agent] - 1;
+      end else begin
         owed++;
       end
     end
@@ -277,9 +277,12 @@ module shn_trk_tb;
   endfunction
 
   // Judge one admission by taking the tracker and comparing free and owed
+  // A tracker that settles something owed may take any free tracker.
   function automatic bit admissible(int agent, bit reservation);
+    int owed_before;
     int owed_after;
     bit result;
+    owed_before = owed_of(cfg_last);
     model_free--;
     if (reservation) begin
       model_resv[agent]++;
@@ -287,7 +290,7 @@ module shn_trk_tb;
       model_held[agent]++;
     end
     owed_after = owed_of(cfg_last);
-    result = model_free >= owed_after;
+    result = (model_free >= owed_after) || ((owed_after < owed_before) && (model_free >= 0));
     model_free++;
     if (reservation) begin
       model_resv[agent]--;
