@@ -1668,8 +1668,10 @@ any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
      - ``OCC_TRK``\ *p*
      - RO
      - 0x0000_0000
-     - ``COUNT`` [7:0], trackers held by partition *p*, counted from
-       admission to the tracker's end
+     - ``COUNT`` [7:0], trackers held or reserved by partition *p*. A
+       tracker counts from the credit grant that reserves it, or from its
+       admission, to its end. A reservation counts under its agent's
+       current partition.
    * - 0x104 + 16 *p*
      - ``OCC_SF``\ *p*
      - RO
@@ -1712,9 +1714,9 @@ while a flush or a poisoned-way clear is running are refused.
    * - ``TRK_FREE``
      - [15:8]
      - 128
-     - trackers that hold no transaction. A tracker reserved by a credit
-       grant counts as free until the resent request takes it, so
-       ``TRK_FREE`` and the four ``OCC_TRK`` counts add up to 128.
+     - trackers that hold no transaction and are not reserved by a credit
+       grant, so ``TRK_FREE`` and the four ``OCC_TRK`` counts add up to
+       128
    * - ``VIC_FREE``
      - [20:16]
      - 16

@@ -5,6 +5,7 @@ module shn_trk
 #(
     parameter int unsigned TRACKERS = NUM_TRK,
     localparam int unsigned TRK_INDEX_W = $clog2(TRACKERS),
+    localparam int unsigned COUNT_W = $clog2(TRACKERS + 1),
     localparam int unsigned ERR_W = 6
 ) (
     input logic clk,
@@ -134,6 +135,7 @@ module shn_trk
   logic          [TRK_INDEX_W-1:0]              alloc_trk;
   logic          [     LINE_W-1:0]              req_line;
   logic                                         grant_accept;
+  logic          [ NUM_AGENTS-1:0][COUNT_W-1:0] reserved;
   rsp_out_flit_t                                retry_flit;
   rsp_out_flit_t                                grant_flit;
 
@@ -208,6 +210,7 @@ module shn_trk
       .grant_accept (grant_accept),
       .release_valid(end_valid),
       .release_agent(trk_agent[end_trk]),
+      .reserved     (reserved),
       .primed       (primed)
   );
 
@@ -221,6 +224,8 @@ module shn_trk
       .admit_part (cfg.agent_part[req.flit.src]),
       .end_valid  (end_valid),
       .end_part   (trk_part[end_trk]),
+      .agent_part (cfg.agent_part),
+      .reserved   (reserved),
       .held       (occupancy),
       .free_count (free_count)
   );

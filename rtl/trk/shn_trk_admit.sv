@@ -30,13 +30,13 @@ module shn_trk_admit
     input logic               release_valid,
     input logic [AGENT_W-1:0] release_agent,
 
-    // Counts valid
-    output logic primed
+    // Reservations per agent and counts valid
+    output logic [NUM_AGENTS-1:0][COUNT_W-1:0] reserved,
+    output logic                               primed
 );
 
   logic [   COUNT_W-1:0]              free_count;
   logic [NUM_AGENTS-1:0][COUNT_W-1:0] held;
-  logic [NUM_AGENTS-1:0][COUNT_W-1:0] reserved;
   logic [   COUNT_W-1:0]              free_next;
   logic [    OWED_W-1:0]              owed_next;
 

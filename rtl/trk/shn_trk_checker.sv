@@ -37,6 +37,10 @@ module shn_trk_checker
     input logic                               release_valid,
     input logic [   AGENT_W-1:0]              release_agent,
 
+    // Occupancy for the registers
+    input logic [NUM_PARTS-1:0][TRK_W:0] occupancy,
+    input logic [      TRK_W:0]          occupancy_free,
+
     // Outbound credits
     input logic [RSP_CREDIT_W-1:0] rsp_credits,
     input logic [DAT_CREDIT_W-1:0] dat_credits,
@@ -53,6 +57,7 @@ module shn_trk_checker
   int unsigned               held_total;
   int unsigned               reserved_total;
   int unsigned               busy_trackers;
+  int unsigned               occupancy_total;
   cfg_t                      cfg_last;
   logic                      covered;
 
@@ -107,6 +112,10 @@ module shn_trk_checker
     for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
       busy_trackers = busy_trackers + 32'(!free[trk]);
     end
+    occupancy_total = 32'(occupancy_free);
+    for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+      occupancy_total = occupancy_total + 32'(occupancy[part]);
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -126,6 +135,9 @@ module shn_trk_checker
 
   held_matches :
   assert property (@(posedge clk) disable iff (!rst_n) held_total == busy_trackers);
+
+  occupancy_adds_up :
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy_total == TRACKERS);
 
   release_not_negative :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -183,6 +195,8 @@ bind shn_trk shn_trk_checker #(
     .fresh_agent    (req.flit.src),
     .release_valid  (end_valid),
     .release_agent  (trk_agent[end_trk]),
+    .occupancy      (occupancy),
+    .occupancy_free (free_count),
     .rsp_credits    (u_out.rsp_credits),
     .dat_credits    (u_out.dat_credits),
     .rsp_send       (u_out.rsp_send),
