@@ -1939,8 +1939,9 @@ by ``make synth`` and ``make pnr``.
      - zero back-invalidations of partition A's lines while B streams four
        times its way capacity, A's trackers never below its minimum
      - victim snoops (``htid`` 128 to 143) are matched to the lines A
-       allocated. A's tracker count is sampled every cycle while A has
-       requests waiting.
+       allocated. ``OCC_TRK0`` (trackers held or reserved) is read back to
+       back, and every read taken while A has a retried request waiting is
+       a sample.
      - ``make test``
    * - throughput
      - filter-hit reads without snoop accepted at one per cycle, random

@@ -122,13 +122,16 @@ checked, because `make synth` at full size did not finish (see
 | Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,221 cycles | rand_sharing |
 | Data mismatches in random sharing, seeds 101 and 102 of 200,000 transactions each | 0 over 200,000 transactions | 0 in 320,846 checked loads | rand_sharing (`make scale`) |
 | Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,268 cycles | rand_sharing (`make scale`) |
-| Victim p99 wait from retry to grant, 15 agents saturating one class | at most 256 cycles | 19 cycles | perf_retry_fairness |
-| Largest deviation of a streaming agent's share from one sixteenth, 100,000 cycles | at most 10% | 1.6% | perf_stream_share |
+| Victim p99 wait from retry to grant, 15 agents saturating one class | at most 256 cycles | 190 cycles | perf_retry_fairness |
+| Largest deviation of a streaming agent's share from one sixteenth, 100,000 cycles | at most 10% | 1.5% | perf_stream_share |
 | Back-invalidations of partition A's lines while B streams four times its ways | 0 | 0 | uc_isolation |
-| Partition A's fewest trackers while A waits | at least its minimum (48) | 1 (missed) | uc_isolation |
+| Partition A's fewest trackers (held or reserved) while A waits | at least its minimum (48) | 42 (missed) | uc_isolation |
 
-The fairness figures were measured with 60 trackers owed to partition 3, which
-has no agents (`+keep_reserve`). At the reset configuration, streaming agents
+The fairness and isolation rows were measured again after the change to
+admission and grants, by `dv/run_tests.sh` with those tests alone, and the
+rest of the suite was not rerun for that change. The fairness figures were
+measured with 60 trackers owed to partition 3, which has no agents
+(`+keep_reserve`). At the reset configuration, streaming agents
 are never retried, because their request buffers stay full while fewer than
 95 trackers are in use (estimated from the ports), so the retry path is
 reached only with trackers withheld. `retry_storm` reaches it at the reset
@@ -155,11 +158,24 @@ Tests listed in `dv/known_issues.txt` run in every `make test` and do not
 fail CI, and each line there gives the reason. The release has these open
 points:
 
-- Partition A waited with one tracker while its minimum was 48 and 60 more
-  trackers were owed to an agentless partition (`uc_isolation`). The admission
-  and grant path has not been analysed. In the same configuration a request of
-  the victim agent in `perf_retry_fairness` took 1,774 cycles, close to the
-  2,000-cycle bound.
+- `uc_isolation` fails in two ways. Partition A's trackers (held or
+  reserved, as `OCC_TRK` counts them) fell to 42 against its minimum of 48 in
+  24 of 2,195 samples, spread over the run. Each time one to three of A's
+  requests waited for a grant while A's count fell by up to five within nine
+  cycles, and A's other requests had not yet reached admission. Which offers
+  the grant engine made in those cycles has not been traced. A's admitted
+  trackers alone (the port estimate) fell to 39. Also 43 of B's requests took
+  more than 2,000 cycles. They were sent while the home initialized, and once
+  the test owes 60 trackers to partition 3, B keeps only its agents' first
+  trackers for about 100 queued requests.
+- A refused grant moves its agent to the round-robin tail, so a victim agent
+  that holds a tracker and is refused waits behind the streaming agents. This
+  is the likely cause of the victim's p99 wait from retry to grant rising from
+  19 to 190 cycles (`perf_retry_fairness`, target 256), where an offer used
+  to be held until it was taken. The test's worst request took 1,753 cycles.
+- The admission rule retries a fresh request while another agent of its
+  partition waits for a grant of its class (Admission rule). The RTL does not
+  do this, and no test checks it.
 - Random memory reads return less than 0.45 lines per cycle
   (`perf_mem_rate`). A full write queue in any one of the four filter banks
   holds every lookup, and each read costs two lookups and two filter writes.
