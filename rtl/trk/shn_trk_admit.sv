@@ -44,7 +44,7 @@ module shn_trk_admit
   logic [NUM_AGENTS-1:0][COUNT_W-1:0] reserved_next;
   logic [NUM_AGENTS-1:0]              agent_none;
 
-  // Slack is the free count less what is owed, kept as flags like the free count
+  // Slack (free less owed) and free count as registered flags
   logic                               slack_one;
   logic                               slack_two;
   logic                               free_one;

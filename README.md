@@ -163,8 +163,11 @@ points:
   24 of 2,195 samples, spread over the run. Each time one to three of A's
   requests waited for a grant while A's count fell by up to five within nine
   cycles, and A's other requests had not yet reached admission. Which offers
-  the grant engine made in those cycles has not been traced. A's admitted
-  trackers alone (the port estimate) fell to 39. Also 43 of B's requests took
+  the grant engine made in those cycles has not been traced. A likely cause,
+  not measured, is that the request buffers share the admission slots
+  equally among the agents, and B's requests, most of which are retried,
+  take about half of them. A's admitted trackers alone (the port estimate)
+  fell to 39. Also 43 of B's requests took
   more than 2,000 cycles. They were sent while the home initialized, and once
   the test owes 60 trackers to partition 3, B keeps only its agents' first
   trackers for about 100 queued requests.
