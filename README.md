@@ -129,17 +129,14 @@ not been checked, because `make synth` at full size did not finish (see
 | Largest deviation of a streaming agent's share from one sixteenth, 100,000 cycles | at most 10% | 0.8% | perf_stream_share (`make scale`) |
 | Largest deviation of a streaming agent's share from one sixteenth, 40,000 cycles | at most 10% | 1.5% | perf_stream_share (`make test`) |
 | Back-invalidations of partition A's lines while B streams four times its ways | 0 | 0 | uc_isolation |
-| Partition A's fewest trackers while A waits | at least its minimum (48) | 1 (missed) | uc_isolation |
+| Partition A's fewest trackers (held or reserved) while A waits | at least its minimum (48) | 42 (missed) | uc_isolation |
 
 The fairness figures are measured at the reset configuration. Each
 saturating CA writes and reads 16 hot lines from 20 threads, so that requests
 wait in same-line chains on their trackers. In the victim run the trackers in
 use, read from `STATUS.TRK_FREE` every 64 cycles, averaged 101 and peaked at
 122, and in the 30,000-cycle window the streaming CAs were retried 3,653
-times and the victim 262 times. The admission rule keeps one tracker for
-each of the four idle I/O agents, `TRK_FREE` counts a tracker reserved by a
-credit grant as free, and a fresh request is retried while another agent of
-its partition waits for a grant, so the count in use stayed at 124 or below.
+times and the victim 262 times.
 
 Streams of misses to memory do not fill the trackers at the reset
 configuration. With eight miss threads and four hot-line writers per CA on 12
@@ -175,11 +172,27 @@ Tests listed in `dv/known_issues.txt` run in every `make test` and do not
 fail CI, and each line there gives the reason. The release has these open
 points:
 
-- Partition A waited with one tracker while its minimum was 48 and 60 more
-  trackers were owed to an agentless partition (`uc_isolation`). The admission
-  and grant path has not been analysed. In the same run the testbench checker
-  counted 463 errors, and the 20 it printed are all requests outstanding for
-  more than 2,000 cycles. The worst request took 10,946 cycles.
+- `uc_isolation` fails in two ways. Partition A's trackers (held or
+  reserved, as `OCC_TRK` counts them) fell to 42 against its minimum of 48 in
+  24 of 2,195 samples, spread over the run. Each time one to three of A's
+  requests waited for a grant while A's count fell by up to five within nine
+  cycles, and A's other requests had not yet reached admission. Which offers
+  the grant engine made in those cycles has not been traced. A likely cause,
+  not measured, is that the request buffers share the admission slots
+  equally among the agents, and B's requests, most of which are retried,
+  take about half of them. A's admitted trackers alone (the port estimate)
+  fell to 39. Also 43 of B's requests took
+  more than 2,000 cycles. They were sent while the home initialized, and once
+  the test owes 60 trackers to partition 3, B keeps only its agents' first
+  trackers for about 100 queued requests.
+- A refused grant moves its agent to the round-robin tail, so a victim agent
+  that holds a tracker and is refused waits behind the streaming agents. This
+  is the likely cause of the victim's p99 wait from retry to grant rising from
+  19 to 190 cycles (`perf_retry_fairness`, target 256), where an offer used
+  to be held until it was taken. The test's worst request took 1,753 cycles.
+- The admission rule retries a fresh request while another agent of its
+  partition waits for a grant of its class (Admission rule). The RTL does not
+  do this, and no test checks it.
 - Under the fair-sharing saturation at the reset configuration the worst
   request latency was 1,693 cycles in `perf_retry_fairness` and 1,768 cycles
   in `perf_stream_share`, close to the 2,000-cycle bound that the testbench
