@@ -10,7 +10,7 @@ DESIGN_F := rtl/shn_top.f
 CHECKERS_F := rtl/shn_checkers.f
 TB_F := dv/shn_tb.f
 
-.PHONY: all lint elab test scale model mutants clean
+.PHONY: all lint elab test scale model formal mutants clean
 
 # Share one compiler cache between the testbench builds of test, mutants and scale
 TB_CCACHE_DIR ?= $(if $(shell command -v ccache),$(abspath $(BUILD))/ccache)
@@ -51,6 +51,10 @@ scale:
 
 model:
 	bash model/run.sh $(BUILD)/model
+
+# Proofs at reduced sizes with SymbiYosys (outside CI)
+formal:
+	bash formal/run.sh $(BUILD)/formal
 
 mutants:
 	bash dv/mutants/run.sh $(BUILD)/mutants

@@ -12,6 +12,7 @@ for test in secded fifo; do
     secded) files="$root/rtl/common/shn_secded_enc.sv $root/rtl/common/shn_secded_dec.sv
                    $root/dv/unit/common/secded_width_test.sv $root/dv/unit/common/secded_tb.sv" ;;
     fifo) files="$root/rtl/common/shn_fifo.sv $root/rtl/common/shn_fifo_checker.sv
+                 $root/rtl/common/shn_fifo_order_checker.sv
                  $root/dv/unit/common/fifo_depth_test.sv $root/dv/unit/common/fifo_tb.sv" ;;
   esac
   verilator --binary --timing --assert -j 2 --top-module ${test}_tb -Mdir "$build/$test" $files > "$build/$test.build.log" 2>&1 \

@@ -13,7 +13,7 @@ MAKE_OPT="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 COMMON="$RTL/shn_pkg.sv $RTL/sf/shn_sf_pkg.sv $RTL/if/shn_fmp_if.sv
   $RTL/common/shn_ram_1p.sv $RTL/common/shn_ram_1r1w.sv
   $RTL/common/shn_secded_enc.sv $RTL/common/shn_secded_dec.sv
-  $RTL/fmp/shn_fmp.sv $RTL/fmp/shn_fmp_checker.sv"
+  $RTL/fmp/shn_fmp.sv $RTL/fmp/shn_fmp_checker.sv $RTL/fmp/shn_fmp_free_checker.sv"
 FILTER="$RTL/if/shn_look_if.sv $RTL/if/shn_busy_if.sv $RTL/if/shn_act_if.sv
   $RTL/if/shn_snpjob_if.sv $RTL/if/shn_vic_if.sv $RTL/if/shn_mrd_if.sv
   $RTL/sf/shn_plru16.sv $RTL/sf/shn_sf_row_dec.sv $RTL/sf/shn_sf_row_enc.sv

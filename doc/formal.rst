@@ -1,0 +1,136 @@
+Formal proofs
+=============
+
+The flop FIFO, the round-robin arbiter and the free list of the full-map pool
+are proved with SymbiYosys at reduced sizes. These are the places where an
+entry can be lost, duplicated or reordered, or a requester passed over,
+without any other sign for many cycles. You run the proofs with
+``make formal``, which calls ``formal/run.sh`` and builds into
+``build/formal`` (or the folder given as its first argument). The target is
+not part of CI.
+
+Each proved property is a concurrent assertion in a bound checker module, in
+the clocked single-expression form that Yosys reads. The same checkers are
+listed in ``rtl/shn_checkers.f`` and in the unit test scripts. Verilator
+compiles them in ``make lint`` and runs them in the unit tests and in the
+top-level testbench, where they check the full-size instances. A checker
+keeps a small reference of its own (a queue, a set of vectors in use, a count
+of grants waited) and asserts both the property and the invariants that make
+it provable by induction. A failure of either kind fails the proof and the
+simulation.
+
+The proof harnesses in ``formal/`` instantiate one unit at the parameters
+below, start it in reset and leave every input free except where the table
+says otherwise. Reset may assert again at any later cycle.
+
+Running the proofs
+------------------
+
+Every task of every ``.sby`` file in ``formal/`` is run, two at a time, with
+the ``smtbmc`` engine. A task passes only when SymbiYosys reports a successful
+proof by k-induction. A failed assertion, an induction that does not close
+(``UNKNOWN``), a time-out, an error or a missing tool fails the target. The
+script prints one line per task with its depth and run time, and
+``formal: PASS`` or ``formal: FAIL`` at the end.
+
+Yosys checks a clocked assertion one step after the values it samples, so an
+induction depth of 2 is the shortest that constrains the state. The base case
+is run to the same depth, which is chosen so that a fault near reset shows as
+a counterexample rather than only as an open induction.
+
+Proofs
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Unit and sizes
+     - Properties
+     - Inputs constrained
+     - Depth
+   * - ``shn_fifo_depth1``, ``shn_fifo_depth3``, ``shn_fifo_depth4``
+     - ``shn_fifo``, 3-bit data, depth 1, 3 and 4
+     - Data leaves in push order, none lost or duplicated. The count, full and
+       empty follow the accepted transfers. The stored entries and both
+       pointers match the reference queue.
+     - none
+     - 6
+   * - ``shn_rr_arb_n4``, ``shn_rr_arb_n5``
+     - ``shn_rr_arb``, 4 and 5 requesters
+     - At most one grant, only to a requester, and one whenever any requests.
+       A request that is held is granted before N grants go to others. The
+       grants waited plus the requester's distance from the pointer stay below
+       N.
+     - none
+     - 4
+   * - ``shn_fmp_vectors4``
+     - ``shn_fmp``, 4 vectors
+     - No vector is granted while it is in use. After the fill, the free list,
+       the read in flight and the prefetched heads hold every vector not in use
+       exactly once, so a released vector is never lost. The list pointers
+       match its count, and at most two heads are prefetched or in flight.
+     - A release names a vector that is in use.
+     - 10
+
+The arbiter's bound counts grants, not cycles. A requester that holds its
+request is granted within N cycles in which ``advance`` is asserted with a
+grant.
+
+The pool proof runs at 4 vectors only. At 8 vectors the induction took 35 to
+52 seconds with Bitwuzla and did not finish in two minutes with Yices,
+Boolector or ABC's PDR, which is too slow for the target. The pool proof covers the free list and the per-vector bookkeeping. It does
+not cover the per-partition limits, the vector store or its SECDED code,
+whose inputs are left free.
+
+Not proved
+----------
+
+The retry engine (``shn_rty``) and the tracker's hazard CAM (``shn_trk_cam``)
+have no proof.
+
+The retry engine's sizes come from the package (20 agents, four queues of
+20), so it cannot be reduced without a change to the RTL. Its property that
+every agent with retries pending sits exactly once in the queues of its class
+or in the grant offer is written in ``rtl/rty/shn_rty_queue_checker.sv`` and
+runs in simulation. At full size, k-induction at depth 2 did not finish in
+four minutes, and a bounded run from reset reached four cycles in 80 seconds,
+so the proof was dropped. The order of grants within one queue follows from
+the FIFO proof.
+
+The hazard CAM's chain properties (successors woken in arrival order, no two
+active owners of one line) depend on how the rest of the tracker ends entries,
+parks requests for a set reservation and hands a line on early. No harness
+that models those rules has been written, so these properties are checked only
+by the tracker's own assertions and the top-level tests.
+
+Results
+-------
+
+The last run of ``make formal`` printed these times on a machine shared with
+other builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Result
+     - Time
+   * - ``shn_fifo_depth1``
+     - proved
+     - 3 s
+   * - ``shn_fifo_depth3``
+     - proved
+     - 5 s
+   * - ``shn_fifo_depth4``
+     - proved
+     - 6 s
+   * - ``shn_rr_arb_n4``
+     - proved
+     - 3 s
+   * - ``shn_rr_arb_n5``
+     - proved
+     - 2 s
+   * - ``shn_fmp_vectors4``
+     - proved
+     - 6 s

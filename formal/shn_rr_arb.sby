@@ -1,0 +1,21 @@
+[tasks]
+n4 n4_param
+n5 n5_param
+
+[options]
+mode prove
+depth 4
+timeout 60
+
+[engines]
+smtbmc yices
+
+[script]
+n4_param: read_slang -G N=4 shn_rr_arb.sv shn_rr_arb_checker.sv shn_rr_arb_formal.sv --top shn_rr_arb_formal
+n5_param: read_slang -G N=5 shn_rr_arb.sv shn_rr_arb_checker.sv shn_rr_arb_formal.sv --top shn_rr_arb_formal
+prep -top shn_rr_arb_formal
+
+[files]
+../rtl/common/shn_rr_arb.sv
+../rtl/common/shn_rr_arb_checker.sv
+shn_rr_arb_formal.sv
