@@ -63,7 +63,7 @@ Proofs
        grants waited plus the requester's distance from the pointer stay below
        N.
      - none
-     - 4
+     - 8
    * - ``shn_fmp_vectors4``
      - ``shn_fmp``, 4 vectors
      - No vector is granted while it is in use. After the fill, the free list,
@@ -77,11 +77,11 @@ The arbiter's bound counts grants, not cycles. A requester that holds its
 request is granted within N cycles in which ``advance`` is asserted with a
 grant.
 
-The pool proof runs at 4 vectors only. At 8 vectors the induction took 35 to
-52 seconds with Bitwuzla and did not finish in two minutes with Yices,
-Boolector or ABC's PDR, which is too slow for the target. The pool proof covers the free list and the per-vector bookkeeping. It does
-not cover the per-partition limits, the vector store or its SECDED code,
-whose inputs are left free.
+The pool proof covers the free list and the per-vector bookkeeping. It does
+not cover the per-partition limits, the vector store or its SECDED code, whose
+inputs are left free. It runs at 4 vectors only. At 8 vectors the induction
+took 35 to 52 seconds with Bitwuzla and did not finish in two minutes with
+Yices, Boolector or ABC's PDR, which is too slow for this target.
 
 Not proved
 ----------
@@ -101,14 +101,15 @@ the FIFO proof.
 The hazard CAM's chain properties (successors woken in arrival order, no two
 active owners of one line) depend on how the rest of the tracker ends entries,
 parks requests for a set reservation and hands a line on early. No harness
-that models those rules has been written, so these properties are checked only
-by the tracker's own assertions and the top-level tests.
+that models those rules has been written. These properties are checked only in
+simulation, by the tracker checker's scan for a second tail or head on a line
+(one entry per cycle) and by the top-level tests.
 
 Results
 -------
 
-The last run of ``make formal`` printed these times on a machine shared with
-other builds.
+The last run of ``make formal`` took 10 seconds in all on a machine shared
+with other builds.
 
 .. list-table::
    :header-rows: 1
@@ -118,19 +119,19 @@ other builds.
      - Time
    * - ``shn_fifo_depth1``
      - proved
-     - 3 s
+     - 1 s
    * - ``shn_fifo_depth3``
      - proved
-     - 5 s
+     - 2 s
    * - ``shn_fifo_depth4``
      - proved
-     - 6 s
+     - 2 s
    * - ``shn_rr_arb_n4``
      - proved
-     - 3 s
+     - 1 s
    * - ``shn_rr_arb_n5``
      - proved
-     - 2 s
+     - 1 s
    * - ``shn_fmp_vectors4``
      - proved
-     - 6 s
+     - 2 s

@@ -4,7 +4,7 @@ n5 n5_param
 
 [options]
 mode prove
-depth 4
+depth 8
 timeout 60
 
 [engines]

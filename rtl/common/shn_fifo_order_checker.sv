@@ -20,7 +20,7 @@ module shn_fifo_order_checker #(
     input logic [POINTER_W-1:0] read_pointer
 );
 
-  // Reference queue with its head in slot 0
+  // Reference queue, head in slot 0
   logic [  WIDTH-1:0] model       [DEPTH];
   logic [  WIDTH-1:0] model_head;
   logic [COUNT_W-1:0] model_count;
@@ -90,6 +90,7 @@ module shn_fifo_order_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) count == model_count)
   else $error("shn_fifo count %0d, expected %0d", count, model_count);
 
+  // The bound is constant-true when DEPTH + 1 is a power of two.
   /* verilator lint_off CMPCONST */
   a_bound :
   assert property (@(posedge clk) disable iff (!rst_n) model_count <= COUNT_W'(DEPTH))
