@@ -1,7 +1,7 @@
 [tasks]
-depth1 depth1_param
-depth3 depth3_param
-depth4 depth4_param
+depth1
+depth3
+depth4
 
 [options]
 mode prove
@@ -12,9 +12,9 @@ timeout 60
 smtbmc yices
 
 [script]
-depth1_param: read_slang -G DEPTH=1 shn_fifo.sv shn_fifo_order_checker.sv shn_fifo_formal.sv --top shn_fifo_formal
-depth3_param: read_slang -G DEPTH=3 shn_fifo.sv shn_fifo_order_checker.sv shn_fifo_formal.sv --top shn_fifo_formal
-depth4_param: read_slang -G DEPTH=4 shn_fifo.sv shn_fifo_order_checker.sv shn_fifo_formal.sv --top shn_fifo_formal
+depth1: read_slang -G DEPTH=1 shn_fifo.sv shn_fifo_order_checker.sv shn_fifo_formal.sv --top shn_fifo_formal
+depth3: read_slang -G DEPTH=3 shn_fifo.sv shn_fifo_order_checker.sv shn_fifo_formal.sv --top shn_fifo_formal
+depth4: read_slang -G DEPTH=4 shn_fifo.sv shn_fifo_order_checker.sv shn_fifo_formal.sv --top shn_fifo_formal
 prep -top shn_fifo_formal
 
 [files]

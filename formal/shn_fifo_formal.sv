@@ -14,7 +14,7 @@ module shn_fifo_formal #(
 
   logic               push_ready;
   logic               pop_valid;
-  logic [WIDTH-1:0]   pop_data;
+  logic [  WIDTH-1:0] pop_data;
   logic [COUNT_W-1:0] count;
   logic               started = 1'b0;
 

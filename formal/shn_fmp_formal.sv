@@ -22,9 +22,9 @@ module shn_fmp_formal
     input logic [     PART_W-1:0] release_part
 );
 
-  logic [  FMP_EVENT_W-1:0]                  err_events;
-  logic [    NUM_PARTS-1:0][FMP_INDEX_W:0]   held;
-  logic                                      started = 1'b0;
+  logic [FMP_EVENT_W-1:0]                err_events;
+  logic [  NUM_PARTS-1:0][FMP_INDEX_W:0] held;
+  logic                                  started = 1'b0;
 
   shn_fmp_if fmp ();
 

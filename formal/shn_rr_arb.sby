@@ -1,6 +1,6 @@
 [tasks]
-n4 n4_param
-n5 n5_param
+n4
+n5
 
 [options]
 mode prove
@@ -11,8 +11,8 @@ timeout 60
 smtbmc yices
 
 [script]
-n4_param: read_slang -G N=4 shn_rr_arb.sv shn_rr_arb_checker.sv shn_rr_arb_formal.sv --top shn_rr_arb_formal
-n5_param: read_slang -G N=5 shn_rr_arb.sv shn_rr_arb_checker.sv shn_rr_arb_formal.sv --top shn_rr_arb_formal
+n4: read_slang -G N=4 shn_rr_arb.sv shn_rr_arb_checker.sv shn_rr_arb_formal.sv --top shn_rr_arb_formal
+n5: read_slang -G N=5 shn_rr_arb.sv shn_rr_arb_checker.sv shn_rr_arb_formal.sv --top shn_rr_arb_formal
 prep -top shn_rr_arb_formal
 
 [files]

@@ -21,7 +21,7 @@ module shn_fifo_order_checker #(
 );
 
   // Reference queue, head in slot 0
-  logic [  WIDTH-1:0] model       [DEPTH];
+  logic [  WIDTH-1:0] model          [DEPTH];
   logic [  WIDTH-1:0] model_head;
   logic [COUNT_W-1:0] model_count;
   logic               push;
@@ -30,7 +30,7 @@ module shn_fifo_order_checker #(
   logic               pointers_match;
 
   assign push = push_valid && push_ready;
-  assign pop  = pop_valid && pop_ready;
+  assign pop = pop_valid && pop_ready;
   assign model_head = model[0];
 
   // Count the accepted transfers

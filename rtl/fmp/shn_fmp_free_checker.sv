@@ -8,23 +8,23 @@ module shn_fmp_free_checker
     localparam int unsigned INDEX_W  = $clog2(VECTORS),
     localparam int unsigned COUNT_W  = FMP_INDEX_W + 1
 ) (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic                               alloc,
-    input logic                               alloc_ok,
-    input logic [        FMP_INDEX_W-1:0]     alloc_index,
-    input logic                               release_valid,
-    input logic [        FMP_INDEX_W-1:0]     release_index,
-    input logic                               init_done,
-    input logic [            INDEX_W-1:0]     init_index,
-    input logic [            INDEX_W-1:0]     free_head,
-    input logic [            INDEX_W-1:0]     free_tail,
-    input logic [            COUNT_W-1:0]     free_count,
-    input logic [            INDEX_W-1:0]     free_entries   [VECTORS],
-    input logic                               free_read_pending,
-    input logic [            INDEX_W-1:0]     free_read_data,
-    input logic [PREFETCH-1:0][INDEX_W-1:0]   prefetch,
-    input logic [                    1:0]     prefetch_count
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                alloc,
+    input logic                                alloc_ok,
+    input logic [FMP_INDEX_W-1:0]              alloc_index,
+    input logic                                release_valid,
+    input logic [FMP_INDEX_W-1:0]              release_index,
+    input logic                                init_done,
+    input logic [    INDEX_W-1:0]              init_index,
+    input logic [    INDEX_W-1:0]              free_head,
+    input logic [    INDEX_W-1:0]              free_tail,
+    input logic [    COUNT_W-1:0]              free_count,
+    input logic [    INDEX_W-1:0]              free_entries     [VECTORS],
+    input logic                                free_read_pending,
+    input logic [    INDEX_W-1:0]              free_read_data,
+    input logic [   PREFETCH-1:0][INDEX_W-1:0] prefetch,
+    input logic [            1:0]              prefetch_count
 );
 
   logic [VECTORS-1:0]      taken;
@@ -61,7 +61,7 @@ module shn_fmp_free_checker
     copies = '0;
     for (int unsigned slot = 0; slot < VECTORS; slot++) begin
       if (slot < 32'(free_count)) begin
-        vector = free_entries[INDEX_W'(32'(free_head) + slot)];
+        vector = free_entries[INDEX_W'(32'(free_head)+slot)];
         copies[vector] = add_copy(copies[vector]);
       end
     end
@@ -95,8 +95,7 @@ module shn_fmp_free_checker
 
   // Hold every vector not in use exactly once on the free side
   a_free_exact :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      exact)
+  assert property (@(posedge clk) disable iff (!rst_n) exact)
   else $error("shn_fmp free list lost or duplicated a vector");
 
   // Place the tail free_count entries after the head

@@ -8,16 +8,16 @@ module shn_rty_queue_checker
     localparam int unsigned COUNT_W   = $clog2(NUM_AGENTS + 1),
     localparam int unsigned POINTER_W = $clog2(NUM_AGENTS)
 ) (
-    input logic                                                clk,
-    input logic                                                rst_n,
-    input logic                                                grant,
-    input logic [     AGENT_W-1:0]                             grant_agent,
-    input logic                                                grant_qos,
-    input logic [  NUM_AGENTS-1:0][  NUM_QOS-1:0][PENDING_W-1:0] pending,
-    input logic [  NUM_AGENTS-1:0][  NUM_QOS-1:0]                queued,
-    input logic [     AGENT_W-1:0]                             queue_entries     [QUEUES][NUM_AGENTS],
-    input logic [      QUEUES-1:0][POINTER_W-1:0]              queue_read_pointer,
-    input logic [      QUEUES-1:0][  COUNT_W-1:0]              queue_count
+    input logic clk,
+    input logic rst_n,
+    input logic grant,
+    input logic [AGENT_W-1:0] grant_agent,
+    input logic grant_qos,
+    input logic [NUM_AGENTS-1:0][NUM_QOS-1:0][PENDING_W-1:0] pending,
+    input logic [NUM_AGENTS-1:0][NUM_QOS-1:0] queued,
+    input logic [AGENT_W-1:0] queue_entries[QUEUES][NUM_AGENTS],
+    input logic [QUEUES-1:0][POINTER_W-1:0] queue_read_pointer,
+    input logic [QUEUES-1:0][COUNT_W-1:0] queue_count
 );
 
   logic [NUM_AGENTS-1:0][NUM_QOS-1:0][1:0] copies;
@@ -86,29 +86,31 @@ bind shn_rty shn_rty_queue_checker #(
     .PENDING_W(PENDING_W),
     .QUEUES   (QUEUES)
 ) u_shn_rty_queue_checker (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .grant             (rty.grant),
-    .grant_agent       (rty.grant_agent),
-    .grant_qos         (rty.grant_qos),
-    .pending           (pending),
-    .queued            (queued),
-    .queue_entries     ('{
+    .clk(clk),
+    .rst_n(rst_n),
+    .grant(rty.grant),
+    .grant_agent(rty.grant_agent),
+    .grant_qos(rty.grant_qos),
+    .pending(pending),
+    .queued(queued),
+    .queue_entries(
+    '{
         g_queue[0].u_fifo.entries,
         g_queue[1].u_fifo.entries,
         g_queue[2].u_fifo.entries,
         g_queue[3].u_fifo.entries
-    }),
+    }
+    ),
     .queue_read_pointer({
-        g_queue[3].u_fifo.read_pointer,
-        g_queue[2].u_fifo.read_pointer,
-        g_queue[1].u_fifo.read_pointer,
-        g_queue[0].u_fifo.read_pointer
+      g_queue[3].u_fifo.read_pointer,
+      g_queue[2].u_fifo.read_pointer,
+      g_queue[1].u_fifo.read_pointer,
+      g_queue[0].u_fifo.read_pointer
     }),
-    .queue_count       ({
-        g_queue[3].u_fifo.count,
-        g_queue[2].u_fifo.count,
-        g_queue[1].u_fifo.count,
-        g_queue[0].u_fifo.count
+    .queue_count({
+      g_queue[3].u_fifo.count,
+      g_queue[2].u_fifo.count,
+      g_queue[1].u_fifo.count,
+      g_queue[0].u_fifo.count
     })
 );
