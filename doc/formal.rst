@@ -1,9 +1,10 @@
 Formal proofs
 =============
 
-The flop FIFO, the round-robin arbiter and the free list of the full-map pool
-are proved with SymbiYosys at reduced sizes. These are the places where an
-entry can be lost, duplicated or reordered, or a requester passed over,
+The flop FIFO, the round-robin arbiter, the free list of the full-map pool and
+the same-line chains of the tracker's hazard CAM are proved with SymbiYosys at
+reduced sizes. These are the places where an entry can be lost, duplicated or
+reordered, a requester passed over, or two transactions let onto one line,
 without any other sign for many cycles. You run the proofs with
 ``make formal``, which calls ``formal/run.sh`` and builds into
 ``build/formal`` (or the folder given as its first argument). The target is
@@ -15,7 +16,7 @@ listed in ``rtl/shn_checkers.f`` and in the unit test scripts. Verilator
 compiles them in ``make lint`` and runs them in the unit tests and in the
 top-level testbench, where they check the full-size instances. A checker
 keeps a small reference of its own (a queue, a set of vectors in use, a count
-of grants waited) and asserts both the property and the invariants that make
+of grants waited, an arrival rank per CAM entry) and asserts both the property and the invariants that make
 it provable by induction. A failure of either kind fails the proof and the
 simulation.
 
@@ -72,6 +73,18 @@ Proofs
        match its count, and at most two heads are prefetched or in flight.
      - A release names a vector that is in use.
      - 10
+   * - ``shn_trk_cam_trackers4``
+     - ``shn_trk_cam``, 4 trackers, 2 victim entries, lines 0 and 1
+     - A search matches at most one entry. Every link runs to a newer tracker
+       on the same line, and no tracker has two predecessors. A line has at
+       most one tail and one head, the head is older than every tracker on
+       the line, and each entry links to the next tracker to arrive on it. A
+       woken tracker is older than every other tracker left on its line.
+     - The set reservation is off. An entry enters only when it is free and
+       ends only when it has no predecessor. A victim that is not behind a
+       lookup enters only for a line with no tail and not for the line of a
+       request entering in the same cycle.
+     - 6
 
 The arbiter's bound counts grants, not cycles. A requester that holds its
 request is granted within N cycles in which ``advance`` is asserted with a
@@ -83,27 +96,27 @@ inputs are left free. It runs at 4 vectors only. At 8 vectors the induction
 took 35 to 52 seconds with Bitwuzla and did not finish in two minutes with
 Yices, Boolector or ABC's PDR, which is too slow for this target.
 
+The CAM proof takes its input rules from how ``shn_trk`` drives the CAM. They
+are assumed in the harness and not asserted in simulation. The early hand-off
+inputs are left free. The victim of a set reservation takes the parked request
+as its successor although the victim is newer, so the checker exempts that link
+and the parked request's second predecessor. Because the proof runs with the
+reservation off, these exemptions are covered only by simulation. At full
+size (144 entries) the checker compares one entry against all others per
+cycle, so in simulation a second tail or head, or an order fault, that lasts
+fewer than 144 cycles can pass unseen.
+
 Not proved
 ----------
 
-The retry engine (``shn_rty``) and the tracker's hazard CAM (``shn_trk_cam``)
-have no proof.
-
-The retry engine's sizes come from the package (20 agents, four queues of
-20), so it cannot be reduced without a change to the RTL. Its property that
-every agent with retries pending sits exactly once in the queues of its class
+The retry engine (``shn_rty``) has no proof. Its sizes come from the package
+(20 agents, four queues of 20), so it cannot be reduced without a change to
+the RTL. Its property that every agent with retries pending sits exactly once in the queues of its class
 or in the grant offer is written in ``rtl/rty/shn_rty_queue_checker.sv`` and
 runs in simulation. At full size, k-induction at depth 2 did not finish in
 four minutes, and a bounded run from reset reached four cycles in 80 seconds,
-so the proof was dropped. The order of grants within one queue follows from
-the FIFO proof.
-
-The hazard CAM's chain properties (successors woken in arrival order, no two
-active owners of one line) depend on how the rest of the tracker ends entries,
-parks requests for a set reservation and hands a line on early. No harness
-that models those rules has been written. These properties are checked only in
-simulation, by the tracker checker's scan for a second tail or head on a line
-(one entry per cycle) and by the top-level tests.
+so the proof was dropped. The order of grants within one queue rests on the
+FIFO proof.
 
 Results
 -------

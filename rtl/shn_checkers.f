@@ -5,6 +5,7 @@ rtl/rx/shn_rx_checker.sv
 rtl/rty/shn_rty_queue_checker.sv
 rtl/rty/shn_rty_checker.sv
 rtl/trk/shn_trk_checker.sv
+rtl/trk/shn_trk_cam_checker.sv
 rtl/sf/shn_sf_checker.sv
 rtl/fmp/shn_fmp_checker.sv
 rtl/fmp/shn_fmp_free_checker.sv

@@ -1,0 +1,26 @@
+[tasks]
+trackers4
+
+[options]
+mode prove
+depth 6
+timeout 120
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -f files.f --top shn_trk_cam_formal
+prep -top shn_trk_cam_formal
+
+[file files.f]
+shn_pkg.sv
+shn_trk_cam.sv
+shn_trk_cam_checker.sv
+shn_trk_cam_formal.sv
+
+[files]
+../rtl/shn_pkg.sv
+../rtl/trk/shn_trk_cam.sv
+../rtl/trk/shn_trk_cam_checker.sv
+shn_trk_cam_formal.sv

@@ -77,7 +77,7 @@ make lint elab test mutants
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` for the units in `dv/mutants/ci_units.txt`, each applied to a copy of the tree |
 | `make scale` | `rand_sharing` at 200,000 transactions on two fixed seeds (outside CI) |
 | `make model` | the Murphi models in `model/` with rumur (outside CI) |
-| `make formal` | SymbiYosys k-induction proofs of the FIFO, the round-robin arbiter and the pool free list at reduced sizes (outside CI, see `doc/formal.rst`) |
+| `make formal` | SymbiYosys k-induction proofs of the FIFO, the round-robin arbiter, the pool free list and the hazard CAM's line chains at reduced sizes (outside CI, see `doc/formal.rst`) |
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI, see `doc/implementation.rst`) |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, for the
@@ -199,11 +199,12 @@ points:
   paths named for pipelining (HP1 admission with the hazard CAM, the HP3
   compare with the busy-way mask and PLRU, the lowest-free-tracker pick, the
   retry engine's admission check) are not timed. `make pnr` has not been run.
-- `make formal` proves the FIFO, the round-robin arbiter and the pool free
-  list at reduced sizes. The retry engine has no proof, because its sizes are
-  fixed by the package and the induction did not finish at full size, so its
-  queue checker runs in simulation only. The tracker's hazard CAM has no proof
-  and no harness (`doc/formal.rst`).
+- `make formal` proves the FIFO, the round-robin arbiter, the pool free list
+  and the hazard CAM's line chains at reduced sizes. The retry engine has no
+  proof, because its sizes are fixed by the package and the induction did not
+  finish at full size, so its queue checker runs in simulation only. The CAM
+  proof runs with the set reservation off and assumes the tracker's rules for
+  entering and ending entries (`doc/formal.rst`).
 - The message model leaves out some combinations (retry with victims or
   errors, races between requests with pool exhaustion), and checks no
   liveness.
