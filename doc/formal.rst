@@ -16,9 +16,9 @@ listed in ``rtl/shn_checkers.f`` and in the unit test scripts. Verilator
 compiles them in ``make lint`` and runs them in the unit tests and in the
 top-level testbench, where they check the full-size instances. A checker
 keeps a small reference of its own (a queue, a set of vectors in use, a count
-of grants waited, an arrival rank per CAM entry) and asserts both the property and the invariants that make
-it provable by induction. A failure of either kind fails the proof and the
-simulation.
+of grants waited, an arrival rank per CAM entry) and asserts both the property
+and the invariants that make it provable by induction. A failure of either
+kind fails the proof and the simulation.
 
 The proof harnesses in ``formal/`` instantiate one unit at the parameters
 below, start it in reset and leave every input free except where the table
@@ -28,7 +28,7 @@ Running the proofs
 ------------------
 
 Every task of every ``.sby`` file in ``formal/`` is run, two at a time, with
-the ``smtbmc`` engine. A task passes only when SymbiYosys reports a successful
+the ``smtbmc`` engine and the solver that the file names (Yices or Bitwuzla). A task passes only when SymbiYosys reports a successful
 proof by k-induction. A failed assertion, an induction that does not close
 (``UNKNOWN``), a time-out, an error or a missing tool fails the target. The
 script prints one line per task with its depth and run time, and
@@ -97,7 +97,9 @@ took 35 to 52 seconds with Bitwuzla and did not finish in two minutes with
 Yices, Boolector or ABC's PDR, which is too slow for this target.
 
 The CAM proof takes its input rules from how ``shn_trk`` drives the CAM. They
-are assumed in the harness and not asserted in simulation. The early hand-off
+are assumed in the harness and not asserted in simulation. The harness also
+asserts that every stored line is 0 or 1 and that no request is parked, which
+holds with the reservation off and narrows the states the induction considers. The early hand-off
 inputs are left free. The victim of a set reservation takes the parked request
 as its successor although the victim is newer, so the checker exempts that link
 and the parked request's second predecessor. Because the proof runs with the
@@ -121,8 +123,8 @@ FIFO proof.
 Results
 -------
 
-The last run of ``make formal`` took 10 seconds in all on a machine shared
-with other builds.
+The last run of ``make formal`` took 58 seconds in all on a machine shared
+with other builds. The CAM proof took 20 seconds on a quieter machine.
 
 .. list-table::
    :header-rows: 1
@@ -132,19 +134,22 @@ with other builds.
      - Time
    * - ``shn_fifo_depth1``
      - proved
-     - 1 s
+     - 4 s
    * - ``shn_fifo_depth3``
      - proved
      - 2 s
    * - ``shn_fifo_depth4``
      - proved
-     - 2 s
+     - 3 s
    * - ``shn_rr_arb_n4``
      - proved
      - 1 s
    * - ``shn_rr_arb_n5``
      - proved
-     - 1 s
+     - 2 s
    * - ``shn_fmp_vectors4``
      - proved
-     - 2 s
+     - 3 s
+   * - ``shn_trk_cam_trackers4``
+     - proved
+     - 43 s
