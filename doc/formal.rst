@@ -7,8 +7,8 @@ reduced sizes. These are the places where an entry can be lost, duplicated or
 reordered, a requester passed over, or two transactions let onto one line,
 without any other sign for many cycles. You run the proofs with
 ``make formal``, which calls ``formal/run.sh`` and builds into
-``build/formal`` (or the folder given as its first argument). The target is
-not part of CI.
+``build/formal`` (or the folder given as its first argument). CI runs it
+after the mutants.
 
 Each proved property is a concurrent assertion in a bound checker module, in
 the clocked single-expression form that Yosys reads. The same checkers are

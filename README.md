@@ -66,7 +66,7 @@ sizes (sets, pool vectors, trackers, victims, AXI IDs, streams).
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint elab test mutants
+make lint elab test mutants formal
 ```
 
 | Target | What it runs |
@@ -77,7 +77,7 @@ make lint elab test mutants
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` for the units in `dv/mutants/ci_units.txt`, each applied to a copy of the tree |
 | `make scale` | `rand_sharing` at 200,000 transactions on two fixed seeds, and `perf_stream_share` over 100,000 cycles (outside CI) |
 | `make model` | the Murphi models in `model/` with rumur (outside CI) |
-| `make formal` | SymbiYosys k-induction proofs of the FIFO, the round-robin arbiter, the pool free list and the hazard CAM's line chains at reduced sizes (outside CI, see `doc/formal.rst`) |
+| `make formal` | SymbiYosys k-induction proofs of the FIFO, the round-robin arbiter, the pool free list and the hazard CAM's line chains at reduced sizes (see `doc/formal.rst`) |
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI, see `doc/implementation.rst`) |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, for the
