@@ -8,10 +8,19 @@ interface shn_datin_if;
   logic         ready_dbuf;
   logic         ready_wbb;
   logic         stray;
+  logic         discard;
 
   modport rx(output valid, output flit, input ready_dbuf, input ready_wbb);
   modport dbuf(input valid, input flit, output ready_dbuf, input ready_wbb, input stray);
-  modport wbb(input valid, input flit, input ready_dbuf, output ready_wbb);
+  modport wbb(input valid, input flit, input ready_dbuf, output ready_wbb, input discard);
   modport trk(input valid, input flit, input ready_dbuf, input ready_wbb, output stray);
   modport sink(input valid, input flit, input ready_dbuf, input ready_wbb, input stray);
+  modport snp(
+      input valid,
+      input flit,
+      input ready_dbuf,
+      input ready_wbb,
+      input stray,
+      output discard
+  );
 endinterface

@@ -24,7 +24,11 @@ module shn_wbb
   end
 
   assign datin.ready_wbb = running;
-  assign write = datin.valid && running && datin.flit.htid[HTID_W-1];
+
+  // Skip beats the snoop engine drops
+  // A clean answer that arrives after the dirty one of a broadcast victim is
+  // taken off the channel but must not overwrite the dirty line.
+  assign write = datin.valid && running && datin.flit.htid[HTID_W-1] && !datin.discard;
 
   // Store beats by slot and beat
   // Snoop data is always a full line, so byte enables are not applied.

@@ -19,7 +19,7 @@ module shn_snp
     shn_vic_if.snp     vic,
     shn_snpdone_if.snp snpdone,
     shn_rspin_if.sink  rspin,
-    shn_datin_if.sink  datin,
+    shn_datin_if.snp   datin,
     shn_mwr_if.req     mwr,
 
     // SNP channel
@@ -159,6 +159,7 @@ module shn_snp
       .victim_start(victim_valid),
       .victim_index(victim.vic[VICTIM_W-1:0]),
       .victim_targets(victim_inv | victim_home),
+      .victim_home(victim_home),
       .rspin(rspin),
       .datin(datin),
       .snpdone(snpdone),

@@ -38,6 +38,16 @@ module shn_snp_checker
     input logic [ENTRIES-1:0]             complete,
     input logic [ENTRIES-1:0]             retire,
 
+    // Victim data
+    input logic                                   datin_valid,
+    input dat_in_flit_t                           datin_flit,
+    input logic                                   discard,
+    input logic         [VICTIMS-1:0][NUM_CA-1:0] data_allowed,
+    input logic         [VICTIMS-1:0][NUM_CA-1:0] data_from,
+    input logic         [VICTIMS-1:0][NUM_CA-1:0] beat_low,
+    input logic         [VICTIMS-1:0][NUM_CA-1:0] beat_high,
+    input logic         [VICTIMS-1:0][       1:0] kept_dirty,
+
     // Victim buffer
     input logic                                             alloc,
     input victim_t                                          victim,
@@ -137,6 +147,43 @@ module shn_snp_checker
   a_retire_complete :
   assert property (@(posedge clk) disable iff (!rst_n) (retire & ~complete) == '0);
 
+  // Victim data
+
+  logic                      victim_beat;
+  logic                      victim_stored;
+  logic        [VICTIMS-1:0] answers_allowed;
+  int unsigned               victim_slot;
+
+  assign victim_beat   = datin_valid && datin_flit.htid[HTID_W-1];
+  assign victim_stored = victim_beat && !discard;
+  assign victim_slot   = int'(datin_flit.htid) - NUM_TRK;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < VICTIMS; slot++) begin
+      answers_allowed[slot] = ((data_from[slot] | beat_low[slot] | beat_high[slot])
+          & ~data_allowed[slot]) == '0;
+    end
+  end
+
+  a_discard_victim_only :
+  assert property (@(posedge clk) disable iff (!rst_n) discard |-> victim_beat);
+
+  // Data only from a CA sent SNP_INV_HOME
+  a_victim_data_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) answers_allowed == '1);
+
+  // Store only snoop beats of an active victim
+  a_victim_store_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    victim_stored |-> (victim_slot < VICTIMS) && (datin_flit.kind == DATI_SNOOP)
+        && active[TRACKERS+victim_slot]);
+
+  // Never overwrite a dirty beat with a clean one
+  a_victim_dirty_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    victim_stored && !datin_flit.dirty && (victim_slot < VICTIMS)
+        |-> !kept_dirty[victim_slot][datin_flit.beat]);
+
   // Victim buffer
 
   a_alloc_reserve :
@@ -197,6 +244,14 @@ bind shn_snp shn_snp_checker #(
     .outstanding(u_collect.outstanding),
     .complete(u_collect.complete),
     .retire(u_collect.retire),
+    .datin_valid(datin.valid),
+    .datin_flit(datin.flit),
+    .discard(datin.discard),
+    .data_allowed(u_collect.data_allowed),
+    .data_from(u_collect.data_from),
+    .beat_low(u_collect.beat_low),
+    .beat_high(u_collect.beat_high),
+    .kept_dirty(u_collect.kept_dirty),
     .alloc(vic.alloc),
     .victim(vic.victim),
     .avail(vic.avail),

@@ -24,10 +24,11 @@ module shn_snp_collect
     input logic                victim_start,
     input logic [VICTIM_W-1:0] victim_index,
     input logic [  NUM_CA-1:0] victim_targets,
+    input logic [  NUM_CA-1:0] victim_home,
 
     // Responses and snoop data
     shn_rspin_if.sink rspin,
-    shn_datin_if.sink datin,
+    shn_datin_if.snp  datin,
 
     // Tracker completion
     shn_snpdone_if.snp snpdone,
@@ -57,17 +58,30 @@ module shn_snp_collect
     return ENTRY_W'(TRACKERS) + ENTRY_W'(htid - HTID_W'(NUM_TRK));
   endfunction
 
-  logic [ENTRIES-1:0]             active;
-  logic [ENTRIES-1:0][NUM_CA-1:0] outstanding;
-  logic [ENTRIES-1:0]             fwd_valid;
-  logic [ENTRIES-1:0][  CA_W-1:0] fwd_target;
-  logic [ENTRIES-1:0]             data_seen;
-  logic [ENTRIES-1:0]             dirty;
-  logic [ENTRIES-1:0][       1:0] beats;
-  logic [ENTRIES-1:0]             complete;
-  logic [ENTRIES-1:0]             retire;
-  logic [ENTRY_W-1:0]             track_entry;
-  logic [ENTRY_W-1:0]             victim_entry;
+  function automatic logic [VICTIM_W-1:0] slot_of(input logic [HTID_W-1:0] htid);
+    return VICTIM_W'(htid - HTID_W'(NUM_TRK));
+  endfunction
+
+  logic [ ENTRIES-1:0]             active;
+  logic [ ENTRIES-1:0][NUM_CA-1:0] outstanding;
+  logic [ ENTRIES-1:0]             fwd_valid;
+  logic [ ENTRIES-1:0][  CA_W-1:0] fwd_target;
+  logic [ ENTRIES-1:0]             data_seen;
+  logic [ ENTRIES-1:0]             dirty;
+  logic [ ENTRIES-1:0]             complete;
+  logic [ ENTRIES-1:0]             retire;
+  logic [ ENTRY_W-1:0]             track_entry;
+  logic [ ENTRY_W-1:0]             victim_entry;
+
+  // Tracker beats, one data answer per job
+  logic [TRACKERS-1:0][       1:0] beats;
+
+  // Victim answers, one data answer per CA sent SNP_INV_HOME
+  logic [ VICTIMS-1:0][NUM_CA-1:0] data_allowed;
+  logic [ VICTIMS-1:0][NUM_CA-1:0] data_from;
+  logic [ VICTIMS-1:0][NUM_CA-1:0] beat_low;
+  logic [ VICTIMS-1:0][NUM_CA-1:0] beat_high;
+  logic [ VICTIMS-1:0][       1:0] kept_dirty;
 
   assign track_entry = ENTRY_W'(track_index);
   assign victim_entry = ENTRY_W'(TRACKERS) + ENTRY_W'(victim_index);
@@ -77,19 +91,27 @@ module shn_snp_collect
 
   // Match responses
 
-  rsp_in_flit_t               response;
-  logic                       response_snoop;
-  logic         [ENTRY_W-1:0] response_entry;
-  logic         [   CA_W-1:0] response_agent;
-  logic                       response_match;
+  rsp_in_flit_t                response;
+  logic                        response_snoop;
+  logic                        response_victim;
+  logic         [ ENTRY_W-1:0] response_entry;
+  logic         [VICTIM_W-1:0] response_slot;
+  logic         [    CA_W-1:0] response_agent;
+  logic                        response_match;
+  logic                        response_data;
 
   assign response = rspin.flit;
   assign response_snoop = rspin.valid
       && (response.opcode inside {RSPI_SNP_ACK, RSPI_SNP_FWD, RSPI_SNP_DATA});
+  assign response_victim = response.htid >= HTID_W'(NUM_TRK);
   assign response_entry = entry_of(response.htid);
+  assign response_slot = slot_of(response.htid);
   assign response_agent = response.src[CA_W-1:0];
 
   // Accept only an answer that a snoop of this job still owes
+  // A tracker job sends SNP_INV_HOME to one CA at most, so it takes one data
+  // answer. A victim takes one from every CA it sent SNP_INV_HOME, which is
+  // every CA for a broadcast entry.
   always_comb begin
     response_match = response_snoop && entry_ok(response.htid) && (response.src < AGENT_W'(NUM_CA))
         && active[response_entry] && outstanding[response_entry][response_agent];
@@ -98,9 +120,12 @@ module shn_snp_collect
           && (fwd_target[response_entry] == response_agent);
     end
     if (response.opcode == RSPI_SNP_DATA) begin
-      response_match = response_match && !data_seen[response_entry];
+      response_match = response_match && (response_victim
+          ? data_allowed[response_slot][response_agent] : !data_seen[response_entry]);
     end
   end
+
+  assign response_data = response_match && (response.opcode == RSPI_SNP_DATA);
 
   assign response_unmatched = response_snoop && !response_match;
 
@@ -108,29 +133,62 @@ module shn_snp_collect
 
   // verilator lint_off UNUSEDSIGNAL
   // Only the routing fields are read here, the beat itself goes to its sink.
-  dat_in_flit_t               beat_flit;
+  dat_in_flit_t                 beat_flit;
   // verilator lint_on UNUSEDSIGNAL
-  logic                       beat_taken;
-  logic         [ENTRY_W-1:0] beat_entry;
-  logic                       beat_match;
+  logic                         beat_taken;
+  logic                         beat_victim;
+  logic         [  ENTRY_W-1:0] beat_entry;
+  logic         [TRACKER_W-1:0] beat_tracker;
+  logic         [ VICTIM_W-1:0] beat_slot;
+  logic         [     CA_W-1:0] beat_agent;
+  logic                         beat_owed;
+  logic                         beat_match;
+  logic                         beat_store;
 
   assign beat_flit = datin.flit;
+  assign beat_victim = beat_flit.htid >= HTID_W'(NUM_TRK);
   assign beat_taken = datin.valid && (beat_flit.kind == DATI_SNOOP)
-      && ((beat_flit.htid < HTID_W'(NUM_TRK)) ? datin.ready_dbuf : datin.ready_wbb);
+      && (beat_victim ? datin.ready_wbb : datin.ready_dbuf);
   assign beat_entry = entry_of(beat_flit.htid);
-  assign beat_match = beat_taken && entry_ok(
-      beat_flit.htid
-  ) && active[beat_entry] && !beats[beat_entry][beat_flit.beat];
+  assign beat_tracker = TRACKER_W'(beat_flit.htid);
+  assign beat_slot = slot_of(beat_flit.htid);
+  assign beat_agent = beat_flit.src[CA_W-1:0];
+
+  // Take a victim beat from a CA that owes or gave a data answer
+  always_comb begin
+    if (beat_victim) begin
+      beat_owed = (beat_flit.src < AGENT_W'(NUM_CA)) && data_allowed[beat_slot][beat_agent]
+          && (outstanding[beat_entry][beat_agent] || data_from[beat_slot][beat_agent])
+          && !(beat_flit.beat ? beat_high[beat_slot][beat_agent] : beat_low[beat_slot][beat_agent]);
+    end else begin
+      beat_owed = !beats[beat_tracker][beat_flit.beat];
+    end
+  end
+
+  assign beat_match = beat_taken && entry_ok(beat_flit.htid) && active[beat_entry] && beat_owed;
 
   assign beat_unmatched = beat_taken && !beat_match;
 
+  // Keep a dirty line in the write-back buffer
+  // The answer's RSP_IN flit can arrive after its beats, so the beat's own
+  // copy of dirty decides. A clean beat is stored only while its half of
+  // the line holds no dirty beat, and every other victim beat is dropped.
+  assign beat_store = beat_match && beat_victim
+      && (beat_flit.dirty || !kept_dirty[beat_slot][beat_flit.beat]);
+
+  assign datin.discard = datin.valid && beat_flit.htid[HTID_W-1] && !beat_store;
+
   // Job table
 
-  // Finish once every snoop answered and any data has both beats
+  // Finish once every snoop answered and every data answer has both beats
   always_comb begin
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+    for (int unsigned entry = 0; entry < TRACKERS; entry++) begin
       complete[entry] = active[entry] && (outstanding[entry] == '0)
           && (!data_seen[entry] || (beats[entry] == 2'b11));
+    end
+    for (int unsigned slot = 0; slot < VICTIMS; slot++) begin
+      complete[TRACKERS+slot] = active[TRACKERS+slot] && (outstanding[TRACKERS+slot] == '0)
+          && ((data_from[slot] & ~(beat_low[slot] & beat_high[slot])) == '0);
     end
   end
 
@@ -149,6 +207,9 @@ module shn_snp_collect
     end
   end
 
+  // Record answers
+  // A victim is dirty once any answer is, so a clean answer after the dirty
+  // one changes nothing.
   always_ff @(posedge clk) begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       if (track_start && (track_entry == ENTRY_W'(entry))) begin
@@ -157,24 +218,55 @@ module shn_snp_collect
         fwd_target[entry]  <= track_fwd_target;
         data_seen[entry]   <= 1'b0;
         dirty[entry]       <= 1'b0;
-        beats[entry]       <= '0;
       end else if (victim_start && (victim_entry == ENTRY_W'(entry))) begin
         outstanding[entry] <= victim_targets;
         fwd_valid[entry]   <= 1'b0;
         fwd_target[entry]  <= '0;
         data_seen[entry]   <= 1'b0;
         dirty[entry]       <= 1'b0;
-        beats[entry]       <= '0;
+      end else if (response_match && (response_entry == ENTRY_W'(entry))) begin
+        outstanding[entry][response_agent] <= 1'b0;
+        if (response.opcode == RSPI_SNP_DATA) begin
+          data_seen[entry] <= 1'b1;
+          dirty[entry]     <= dirty[entry] || response.dirty;
+        end
+      end
+    end
+  end
+
+  // Record tracker beats
+  always_ff @(posedge clk) begin
+    for (int unsigned entry = 0; entry < TRACKERS; entry++) begin
+      if (track_start && (track_index == TRACKER_W'(entry))) begin
+        beats[entry] <= '0;
+      end else if (beat_match && !beat_victim && (beat_tracker == TRACKER_W'(entry))) begin
+        beats[entry][beat_flit.beat] <= 1'b1;
+      end
+    end
+  end
+
+  // Record victim data answers and beats
+  always_ff @(posedge clk) begin
+    for (int unsigned slot = 0; slot < VICTIMS; slot++) begin
+      if (victim_start && (victim_index == VICTIM_W'(slot))) begin
+        data_allowed[slot] <= victim_home;
+        data_from[slot]    <= '0;
+        beat_low[slot]     <= '0;
+        beat_high[slot]    <= '0;
+        kept_dirty[slot]   <= '0;
       end else begin
-        if (response_match && (response_entry == ENTRY_W'(entry))) begin
-          outstanding[entry][response_agent] <= 1'b0;
-          if (response.opcode == RSPI_SNP_DATA) begin
-            data_seen[entry] <= 1'b1;
-            dirty[entry]     <= response.dirty;
+        if (response_data && response_victim && (response_slot == VICTIM_W'(slot))) begin
+          data_from[slot][response_agent] <= 1'b1;
+        end
+        if (beat_match && beat_victim && (beat_slot == VICTIM_W'(slot))) begin
+          if (beat_flit.beat) begin
+            beat_high[slot][beat_agent] <= 1'b1;
+          end else begin
+            beat_low[slot][beat_agent] <= 1'b1;
           end
         end
-        if (beat_match && (beat_entry == ENTRY_W'(entry))) begin
-          beats[entry][beat_flit.beat] <= 1'b1;
+        if (beat_store && beat_flit.dirty && (beat_slot == VICTIM_W'(slot))) begin
+          kept_dirty[slot][beat_flit.beat] <= 1'b1;
         end
       end
     end
