@@ -243,7 +243,9 @@ inbound flits.
      - [288]
      - 1
      - snoop beats: copy of the ``dirty`` bit of ``RSPI_SNP_DATA``. Zero on
-       write beats. The home uses the RSP_IN copy.
+       write beats. The home uses the RSP_IN copy to decide whether memory
+       is written. It uses the beat's copy only to keep a dirty beat of a
+       victim when a second CA's clean beat arrives for it.
    * - ``be``
      - [287:256]
      - 32
