@@ -160,8 +160,8 @@ module shn_snp_checker
 
   always_comb begin
     for (int unsigned slot = 0; slot < VICTIMS; slot++) begin
-      answers_allowed[slot] = ((data_from[slot] | beat_low[slot] | beat_high[slot])
-          & ~data_allowed[slot]) == '0;
+      answers_allowed[slot] = !active[TRACKERS+slot]
+          || (((data_from[slot] | beat_low[slot] | beat_high[slot]) & ~data_allowed[slot]) == '0);
     end
   end
 
