@@ -223,8 +223,10 @@ and is run by ``make test``, but has not yet passed and is listed in
        answering with it set. A broadcast victim can then get data from two
        CAs, and it writes only the dirty answer and ends once every CA has
        answered. The specification's snoop-answer table and the testbench
-       agent model give this rule. The home drops the second data answer of
-       a sweep and never ends it, which evict_buffer_sweep shows.
+       agent model give this rule. A victim takes one data answer from every
+       CA it sent ``SNP_INV_HOME``, keeps a dirty beat in its write-back
+       buffer over a later clean one, and writes memory only when an answer
+       was dirty.
      - ``make model`` (runs ``msg_evict_buffer_dirty`` and
-       ``msg_errors_one_line``), evict_buffer_sweep (known issue),
+       ``msg_errors_one_line``), evict_buffer_sweep (passes),
        evict_buffer_sweep_written_back (passes)

@@ -413,12 +413,12 @@ sweep's only data answer. The specification's table of snoop answers now
 carries the eviction buffer data decision, and the testbench's caching-agent
 model follows it.
 
-Against the current home, ``evict_buffer_sweep`` fails. The sweep drops the
-Evict buffer's data answer, which follows the writer's, as an unexpected
-response and never ends, so the read behind it waits (see the known issues in
-the README). ``evict_buffer_sweep_written_back`` passes. Run once with a copy
-of the caching-agent model that answers with ``dirty`` set, it fails with
-stale data in memory and in every later read, as the counterexample predicts.
+Both tests pass against the current home. A home that took one data answer
+per victim dropped the Evict buffer's answer, which follows the writer's, as
+an unexpected response and never ended the sweep, so the read behind it
+waited. ``evict_buffer_sweep_written_back``, run once with a copy of the
+caching-agent model that answers with ``dirty`` set, fails with stale data in
+memory and in every later read, as the counterexample predicts.
 
 What the models leave out
 -------------------------

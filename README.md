@@ -171,13 +171,11 @@ points:
 - `doc/interface.rst` (Testbench access) gives no access path to the pool and
   data-buffer RAMs, so the pool and data-buffer error tests cannot inject
   (`dir_fmp_sbe`, `dir_fmp_dbe`, `dir_dbuf_dbe`).
-- A poisoned-way sweep that gets snoop data from two CAs, the writer of the
-  line and an Evict buffer whose `RSPO_COMP` is still on its way, drops the
-  second answer as a protocol error and never ends, so the read behind it
-  waits (`evict_buffer_sweep`). The specification has such a victim take
-  every answer and write only the dirty one. With one data answer the sweep
-  is right, and the Evict buffer's answer with the dirty flag clear leaves
-  memory with the newest write (`evict_buffer_sweep_written_back`).
+- A snoop beat that no snoop of its tracker owes (a beat sent twice, or data
+  for a job that has ended) is reported as error 14 but is still written into
+  the data buffer, where the specification has it change no line. Only write
+  beats are kept out of the data buffer, and beats for a victim are kept out
+  of the write-back buffer. No test sends such a beat.
 - The reference model settles full map against broadcast near a partition's
   pool limit from the first later snoop or answer, because the order of
   lookups of different lines is not visible at the port. This looser check has
