@@ -176,6 +176,11 @@ points:
   the data buffer, where the specification has it change no line. Only write
   beats are kept out of the data buffer, and beats for a victim are kept out
   of the write-back buffer. No test sends such a beat.
+- A victim takes the beats of a CA it sent `SNP_INV_HOME` before that CA
+  answers, so beats followed by `RSPI_SNP_ACK` are not reported as an error.
+  No test has a broadcast victim's clean answer arrive before the dirty one,
+  or beats arrive ahead of their `RSPI_SNP_DATA` (`evict_buffer_sweep` has the
+  dirty answer first).
 - The reference model settles full map against broadcast near a partition's
   pool limit from the first later snoop or answer, because the order of
   lookups of different lines is not visible at the port. This looser check has
