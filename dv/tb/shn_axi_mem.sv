@@ -111,6 +111,7 @@ module shn_axi_mem
   int unsigned pace_pct;
   int unsigned error_permille;
   bit block_on_response;
+  bit hold_write_data;
   logic [1:0] error_resp;
 
   // Queues
@@ -158,6 +159,9 @@ module shn_axi_mem
 
     // Refuse new transfers while a response waits, as a controller with a full response queue would
     block_on_response = $test$plusargs("axi_block_on_response");
+
+    // A test may hold WREADY low for a while
+    hold_write_data = 1'b0;
   end
 
   // Return a line from memory
@@ -526,7 +530,7 @@ module shn_axi_mem
       end else begin
         axi_arready <= !chance_pct(stall_pct);
         axi_awready <= !chance_pct(stall_pct);
-        axi_wready  <= !chance_pct(stall_pct);
+        axi_wready  <= !hold_write_data && !chance_pct(stall_pct);
       end
     end
   end

@@ -1041,8 +1041,13 @@ module shn_ref_model
       agent_fail($sformatf("request from agent %0d", flit.src));
       return;
     end
+
+    // Drop a request sent without a credit, which gets no credit back
+    if (req_held[flit.src] >= REQ_CREDITS) begin
+      agent_fail($sformatf("agent %0d sent a request without a credit", flit.src));
+      return;
+    end
     req_held[flit.src]++;
-    if (req_held[flit.src] > REQ_CREDITS) agent_fail($sformatf("agent %0d sent a request without a credit", flit.src));
 
     // Resend of a retried request
     if (!flit.allow_retry) begin
