@@ -61,6 +61,10 @@ tests=(
   "err_credit_return 82"
   "maint_flush_range 91"
   "maint_scrub_clear 92"
+  "err_req_no_credit 93"
+  "dir_victim_kept_entry 94"
+  "dir_write_beat_stall 95"
+  "dir_dat_in_stall 96 +axi_pace_pct=0"
 )
 if [ $# -gt 0 ]; then
   selected=()

@@ -709,6 +709,7 @@ module shn_tb
   `include "shn_fair_tests.svh"
   `include "shn_err_tests.svh"
   `include "shn_maint_tests.svh"
+  `include "shn_limit_tests.svh"
 
   // Finish with a verdict
   task automatic finish_test(input string reason);

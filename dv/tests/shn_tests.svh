@@ -826,6 +826,30 @@ task automatic run_test(input string name);
     "cc_partial_dirty": fork
       run_cc_partial_dirty();
     join
+    "err_req_no_credit": begin
+      watchdog_cycles = 100000;
+      fork
+        test_err_req_no_credit();
+      join
+    end
+    "dir_victim_kept_entry": begin
+      watchdog_cycles = 100000;
+      fork
+        test_dir_victim_kept_entry();
+      join
+    end
+    "dir_write_beat_stall": begin
+      watchdog_cycles = 200000;
+      fork
+        test_dir_write_beat_stall();
+      join
+    end
+    "dir_dat_in_stall": begin
+      watchdog_cycles = 300000;
+      fork
+        test_dir_dat_in_stall();
+      join
+    end
     default: run_err_test(name);
   endcase
 endtask
