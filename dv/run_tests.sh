@@ -64,7 +64,7 @@ tests=(
   "err_req_no_credit 93"
   "dir_victim_kept_entry 94"
   "dir_write_beat_stall 95"
-  "dir_dat_in_stall 96 +axi_pace_pct=0"
+  "dir_dat_in_stall 96 +axi_pace_pct=0 +stage_hold_w=150 +stage_slow_credit=150"
 )
 if [ $# -gt 0 ]; then
   selected=()
