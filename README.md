@@ -206,12 +206,16 @@ points:
   ten-minute aim. The top-level testbench build took 559 s of that with 8
   jobs, and the top-level simulations take about 1,300 CPU-seconds in all.
 - Mutants: 30 rows in `dv/mutants/mutants.tsv` (two more were removed because
-  they do not build). The rows of the tracker, registers, common cells, filter
-  and data buffer run in CI. Two tracker survivors are waived as reset-value
-  faults that cannot be observed, and one register survivor (m18) is proved
-  equivalent by eqy. The filter unit test checks the pseudo-LRU order, which
-  kills m32. The data buffer's two rows are caught by `cc_partial_dirty`,
-  because `rand_sharing` makes no partial writes. The ingress, snoop and
-  memory units stay out of CI. Of their six rows m25 (by `cc_backinv_race`)
-  and m27 (by `rand_sharing`) are killed, and `dv/mutants/ci_units.txt` says
-  what each survivor (m23, m24, m26, m28) escaped.
+  they do not build), and the rows of every unit run in CI. Two tracker
+  survivors are waived as reset-value faults that cannot be observed, and one
+  register survivor (m18) is proved equivalent by eqy. The filter unit test
+  checks the pseudo-LRU order, which kills m32. The data buffer's two rows are
+  caught by `cc_partial_dirty`, because `rand_sharing` makes no partial writes.
+  In the ingress, snoop and memory units m25 is caught by `cc_backinv_race`
+  and m27 by `rand_sharing`. The other four rows escaped the random tests and
+  each has a directed test: `err_req_no_credit` (m23, a request sent without
+  a credit), `dir_dat_in_stall` (m24, DAT_IN beats back to back under memory
+  and DAT_OUT load), `dir_victim_kept_entry` (m26, one partition fills the
+  victim buffer while another waits) and `dir_write_beat_stall` (m28,
+  write-backs queue while WREADY is held low). For m23, m24 and m28 a bound
+  assertion stops the simulation before the test's own checks are reached.
