@@ -189,6 +189,12 @@ points:
   in HP3 when it is taken can still take the reserved way.
 - With two lost state words in one row, a full-map entry's pool vector stays
   allocated until reset.
+- The scoreboard orders an I/O write when `RSPO_ORDER_ACK` reaches its agent.
+  The fabric model may deliver two agents' acknowledgments for one line in
+  the other order, so two IO agents writing one line at about the same time
+  can be recorded in the wrong order and a correct memory line reported as
+  stale. `dir_dat_in_stall` therefore gives each IO agent lines of its own
+  for partial writes.
 - Under saturated traffic a flush takes one pipeline slot in 64, and a set
   with a busy in-range way holds the walker until that way is idle. A flush,
   scrub or clear also evicts any idle way of its set with a lost word.
