@@ -293,6 +293,7 @@ module shn_ref_model
   bit trace;
   int unsigned errors;
   int unsigned agent_errors;
+  int unsigned announced_agent_faults;
   int unsigned transactions_checked;
   int unsigned finished_by_agent[NUM_AGENTS];
   int unsigned victims_checked;
@@ -307,7 +308,14 @@ module shn_ref_model
   endfunction
 
   // Flag a testbench agent fault
+  // A test that breaks a rule on purpose announces the fault beforehand, so that a run which stops at
+  // the first error does not end there.
   function automatic void agent_fail(string message);
+    if (announced_agent_faults > 0) begin
+      announced_agent_faults--;
+      $display("[%0t] REF AGENT RULE (announced) %s", $time, message);
+      return;
+    end
     errors++;
     agent_errors++;
     $display("[%0t] REF AGENT RULE %s", $time, message);
@@ -1628,6 +1636,7 @@ module shn_ref_model
 
   initial begin
     sweep_victims = 1'b0;
+    announced_agent_faults = 0;
     reset_cycles = 0;
     trace = $test$plusargs("ref_trace");
     foreach (finished_by_agent[agent]) finished_by_agent[agent] = 0;

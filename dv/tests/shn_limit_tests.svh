@@ -187,6 +187,7 @@ task automatic test_err_req_no_credit();
   if (stable < NO_CREDIT_STABLE_CYCLES) test_error("the agent's four buffer entries never stayed full");
 
   // Send one more request, lending the fabric model a credit so that it lets the flit through
+  u_ref.announced_agent_faults = 1;
   u_fabric.req_credits[NO_CREDIT_AGENT]++;
   send_raw_request(NO_CREDIT_AGENT, REQ_RD_SHARED, NO_CREDIT_TXN, addr_of(extra, 0), 1'b1, 3'd0);
   waited = 0;
@@ -204,9 +205,13 @@ task automatic test_err_req_no_credit();
                          no_credit_held_at_extra));
   end
 
+  // The reference model flagged the extra request as sent without a credit
+  if (u_ref.announced_agent_faults != 0) test_error("the reference model did not flag the request without a credit");
+  u_ref.announced_agent_faults = 0;
+
   // The reads complete once initialization has ended
   wait fork;
-  protocol_case("request without a credit", ERR_CODE_CREDIT, NO_CREDIT_AGENT, 1'b1, extra, 1, previous,
+  protocol_case("request without a credit", ERR_CODE_CREDIT, NO_CREDIT_AGENT, 1'b1, extra, 0, previous,
                 NO_CREDIT_AGENT, NO_CREDIT_TXN);
   if (no_credit_returned != no_credit_sent - 1) begin
     test_error($sformatf("%0d credits returned for %0d requests, one of them sent without a credit",
