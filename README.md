@@ -225,3 +225,6 @@ points:
   victim buffer while another waits) and `dir_write_beat_stall` (m28,
   write-backs queue while WREADY is held low). For m23, m24 and m28 a bound
   assertion stops the simulation before the test's own checks are reached.
+  In a one-off build without the bound checkers the three tests still failed
+  (m23 on the missing error log entry, m24 on the 2,000-cycle completion
+  check, m28 on the memory model's W burst check).
