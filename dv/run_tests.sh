@@ -63,6 +63,10 @@ tests=(
   "maint_scrub_clear 92"
   "evict_buffer_sweep 93"
   "evict_buffer_sweep_written_back 94"
+  "err_req_no_credit 95"
+  "dir_victim_kept_entry 96"
+  "dir_write_beat_stall 97"
+  "dir_dat_in_stall 98 +axi_pace_pct=0 +stage_hold_w=150 +stage_slow_credit=150"
 )
 if [ $# -gt 0 ]; then
   selected=()
