@@ -169,7 +169,7 @@ Pipeline model
 --------------
 
 ``model/shn_pipe.m`` steps the home pipeline one clock at a time from HP1 to
-HP4, as the architecture's home pipeline section describes it. Each rule is
+HP4, with the stalls and bypasses of the RTL. Each rule is
 one clock, with a nondeterministic choice of input (a new lookup, a replayed
 one or none), of the victim way and of whether a miss takes the pool vector.
 Trackers and the victim entry end between clocks at any time.
@@ -182,25 +182,27 @@ Trackers and the victim entry end between clocks at any time.
    * - Banks
      - 2, one set each
    * - Ways
-     - 1 per set
+     - 1 per set, 2 in the bank hold runs
    * - Lines
      - 3, two of them in set 0
    * - Trackers
      - 3
    * - Write queue
-     - 2 entries per bank
+     - 2 entries per bank, 1 in the bank hold runs
    * - Victim entries
      - 1
    * - Pool
      - 1 vector, read at HP3, written at HP4, with the same-index bypass
 
-HP1 reads the row from its bank. HP3 merges the row with the same-set bypass
-(the HP4 result of the same clock, then the queued writes, newest first),
-compares tags, forms the busy-way mask from the tracker records, the HP4
-lookup and the tags of the HP1 and HP2 lookups, and picks the victim way.
+HP1 reads the row from its bank. HP2 takes the newest copy of the row from
+the same-set bypass (the HP4 result of the same clock, then the queued writes,
+newest first, then the RAM read). HP3 takes the HP4 result of the same clock
+again, compares tags, forms the busy-way mask from the tracker records, the
+HP4 lookup and the tags of the HP1 and HP2 lookups, and picks the victim way.
 HP4 writes the whole row into the bank queue, moves an evicted line into the
 victim entry and records the tracker's set and way. A queued write drains in
-a clock when its bank is not read. A full queue holds the input.
+a clock when HP1 does not read its bank. A full queue holds the input while
+HP4 holds a lookup of its bank.
 
 The model keeps an abstract copy of every set that HP4 updates in one step.
 The properties are:
@@ -256,9 +258,17 @@ testbench as well.
        is no longer a copy, although it still answers snoops until the
        answer arrives.
    * - Row bypass
-     - A queued row write does not drain while HP2 holds a lookup of that
-       bank, so every row written after a lookup's read is still queued when
-       the lookup reaches HP3.
+     - The queued writes are searched at HP2, one clock after the RAM read.
+       A queue does not drain in the clock in which its bank is read, so
+       every row written before the read is in the RAM or still queued at
+       HP2, and every later row is the HP4 result that HP2 or HP3 takes from
+       the bypass.
+   * - Bank hold
+     - A full queue drains in every clock in which its bank is not read, so
+       it can only overflow when HP4 pushes a row while HP1 reads the bank.
+       The input is therefore held only while a queue is full and HP4 holds
+       a lookup of its bank. The RTL uses HP4's bank rather than its
+       decision to write, which comes late in the clock.
    * - Victim line
      - Lookups in HP1 to HP3 whose line equals a victim created at HP4 are
        replayed behind that victim. The hazard check at HP1 does not see a
@@ -278,7 +288,10 @@ checker threads each, one run at a time, on an 8-core machine whose load
 average was between 17 and 24 from other builds. Times on an idle machine are
 shorter. For a counterexample run, the states are those explored before the
 error. Settings are listed in Message model runs for the message model and in
-``model/run.sh`` for the pipeline model.
+``model/run.sh`` for the pipeline model. The five pipeline runs were run again
+after the bank hold and the HP2 queue search were written into the model, on
+the same machine at a load average of about 17. The message runs were not
+run again.
 
 .. list-table::
    :header-rows: 1
@@ -324,15 +337,23 @@ error. Settings are listed in Message model runs for the message model and in
      - 11 s
      - counterexample, as expected
    * - ``pipe``
-     - 97,428
-     - 3 s
+     - 77,206
+     - 4 s
      - pass
    * - ``pipe_no_victim_replay``
-     - 203
+     - 159
      - under 1 s
      - counterexample, as expected
    * - ``pipe_drain_in_hp2``
-     - 132
+     - 233
+     - under 1 s
+     - counterexample, as expected
+   * - ``pipe_bank_hold``
+     - 167,572
+     - 21 s
+     - pass
+   * - ``pipe_no_bank_hold``
+     - 651
      - under 1 s
      - counterexample, as expected
 
@@ -375,13 +396,22 @@ reproduce them at the top level are listed by name.
        its hazard check does not see the victim.
      - victim line
      - ``victim_line_race`` (not yet written)
-   * - ``DRAIN_AFTER_HP2=false``
+   * - ``SEARCH_AT_HP2=false``, ``DRAIN_AFTER_HP2=false`` (the queues
+       searched at HP3)
      - Line 0 misses and HP4 queues its row. Line 1 of the same set reads the
        RAM at HP1 before the row is written. One clock later the bank is
        idle and the row drains. At HP3 line 1 finds neither the queued row
        nor the new RAM contents, and HP4 would overwrite line 0's entry.
      - row bypass
      - ``bypass_drain_race`` (not yet written)
+   * - ``HOLD_INPUT=false``, two ways, one-entry queues
+     - Lines 0 and 1 of set 0 enter in consecutive clocks and both miss into
+       different ways. Line 0's row is queued at HP4. Its tracker ends, and
+       a new lookup of line 0 reads the bank in the clock in which line 1's
+       HP4 pushes its row, so the full queue cannot drain.
+     - bank hold
+     - none at the top level. The filter checker asserts in every test that
+       no write queue overflows.
    * - ``EVICT_BUFFER_CLEAN=false``, ``REQUESTS_IN_FLIGHT=2``,
        ``ERRORS=true``, one line
      - Agent 1 reads the line (E) and sends an Evict. Agent 2's read, looked
@@ -425,7 +455,10 @@ which covers every PLRU state), partitions and way masks, SECDED,
 maintenance operations, the speculative memory read, chained successors (a
 tracker that ends later covers a successor that inherits its way) and the
 starvation reservation of a set. With one way per set, the busy-way mask has
-a single bit. Because lookups of one line are never back to back and a newly
+a single bit. Two lookups of one set in the pipeline then never both write a
+row, and no queue of two entries ever fills (an added invariant that a queue
+is never full held over the whole ``pipe`` run), so the bank hold is checked
+only in the runs with two ways and one-entry queues. Because lookups of one line are never back to back and a newly
 allocated vector is written without being read, the pool's same-index bypass
 is never used in the model, so the pool property is met without it.
 

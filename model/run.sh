@@ -32,7 +32,9 @@ runs=(
   "msg_evict_buffer_dirty|shn_msg.m|LINE_COUNT=1 REQUESTS_IN_FLIGHT=2 ERRORS=true EVICT_BUFFER_CLEAN=false|every copy holds the latest value"
   "pipe|shn_pipe.m||pass"
   "pipe_no_victim_replay|shn_pipe.m|VICTIM_LINE_REPLAY=false|victim of a line with a lookup in HP1 to HP3"
-  "pipe_drain_in_hp2|shn_pipe.m|DRAIN_AFTER_HP2=false|HP4 decides from a stale row"
+  "pipe_drain_in_hp2|shn_pipe.m|SEARCH_AT_HP2=false DRAIN_AFTER_HP2=false|HP4 decides from a stale row"
+  "pipe_bank_hold|shn_pipe.m|WAY_COUNT=2 QUEUE_DEPTH=1|pass"
+  "pipe_no_bank_hold|shn_pipe.m|WAY_COUNT=2 QUEUE_DEPTH=1 HOLD_INPUT=false|bank write queue overflow"
 )
 
 failed=0

@@ -8,10 +8,11 @@ const
   QUEUE_DEPTH: 2;
   VERSION_COUNT: 2;
 
-  -- Plan rules under test, set by the run script
+  -- Pipeline rules under test, set by the run script
   VICTIM_LINE_REPLAY: true;
-  DRAIN_AFTER_HP2: true;
-  HOLD_ON_INFLIGHT: true;
+  SEARCH_AT_HP2: true;
+  DRAIN_AFTER_HP2: false;
+  HOLD_INPUT: true;
 
 type
   LineId: 0..LINE_COUNT - 1;
@@ -104,27 +105,13 @@ begin
   return exists t: TrackerId do tracker[t].phase = TRK_FREE end;
 end;
 
-function InFlightToSet(s: SetId): 0..3;
-var count: 0..3;
-begin
-  count := 0;
-  for i: Stage do
-    if stage[i].valid then
-      if SetOf(stage[i].line) = s then
-        count := count + 1;
-      end;
-    end;
-  end;
-  return count;
-end;
-
--- A full queue holds the input, or with the fix, queued plus in-flight writes of its bank do
+-- A full queue holds the input while HP4 has a lookup of its bank, which may push a row into it
 function InputHeld(l: LineId): boolean;
 begin
-  if HOLD_ON_INFLIGHT then
-    return queue[SetOf(l)].count + InFlightToSet(SetOf(l)) >= QUEUE_DEPTH;
-  end;
-  return exists s: SetId do queue[s].count = QUEUE_DEPTH end;
+  return HOLD_INPUT
+         & exists s: SetId do
+             queue[s].count = QUEUE_DEPTH & stage[4].valid & SetOf(stage[4].line) = s
+           end;
 end;
 
 function ReplayReady(t: TrackerId): boolean;
@@ -149,6 +136,7 @@ var hp4: Lookup;
     entering: boolean;
     s4: SetId;
     s3: SetId;
+    s2: SetId;
     update_valid: boolean;
     update_row: Row;
     update_set: SetId;
@@ -241,9 +229,11 @@ begin
   if hp3.valid then
     s3 := SetOf(hp3.line);
     view := hp3.row;
-    for i: 0..QUEUE_DEPTH - 1 do
-      if i < queue[s3].count then
-        view := queue[s3].row[i];
+    if !SEARCH_AT_HP2 then
+      for i: 0..QUEUE_DEPTH - 1 do
+        if i < queue[s3].count then
+          view := queue[s3].row[i];
+        end;
       end;
     end;
     if update_valid then
@@ -354,13 +344,26 @@ begin
     end;
   end;
 
+  -- HP2: take the HP4 row of this clock, else the newest queued row, else the RAM read
+  if SEARCH_AT_HP2 & stage[2].valid then
+    s2 := SetOf(stage[2].line);
+    if queue[s2].count > 0 then
+      stage[2].row := queue[s2].row[queue[s2].count - 1];
+    end;
+    if update_valid then
+      if update_set = s2 then
+        stage[2].row := update_row;
+      end;
+    end;
+  end;
+
   -- Drain one queued write per bank that is not read
   for s: SetId do
     if queue[s].count > 0
-       & !(entering & SetOf(l_in) = s)
+       & !(enter & SetOf(l_in) = s)
        & !(DRAIN_AFTER_HP2 & stage[2].valid & SetOf(stage[2].line) = s) then
       ram[s] := queue[s].row[0];
-      for i := 0 to QUEUE_DEPTH - 2 do
+      for i: 0..QUEUE_DEPTH - 1 do
         if i + 1 < queue[s].count then
           queue[s].row[i] := queue[s].row[i + 1];
         end;
