@@ -41,6 +41,7 @@ rtl/sf/shn_sf_row_enc.sv
 rtl/sf/shn_sf_match.sv
 rtl/sf/shn_sf_bank.sv
 rtl/sf/shn_sf_init.sv
+rtl/sf/shn_sf_set_walk.sv
 rtl/sf/shn_sf_walk.sv
 rtl/sf/shn_sf_maint_pick.sv
 rtl/sf/shn_sf_count.sv

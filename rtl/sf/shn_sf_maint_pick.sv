@@ -49,14 +49,7 @@ module shn_sf_maint_pick
   // A lost way is left to the error path, which runs ahead of the flush in HP4.
   assign candidates = in_range & ~busy & ~lost;
 
-  always_comb begin
-    flush_way = '0;
-    for (int way = SF_WAYS - 1; way >= 0; way--) begin
-      if (candidates[way]) begin
-        flush_way = WAY_W'(way);
-      end
-    end
-  end
+  assign flush_way = lowest_way(candidates);
 
   assign flush_valid   = candidates != '0;
   assign flush_pending = (in_range & (busy | lost)) != '0;

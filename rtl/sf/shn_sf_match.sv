@@ -12,9 +12,9 @@ module shn_sf_match
     input logic    [     SF_WAYS-1:0] busy_in,
 
     // Set reservation
-    input logic               reserved_here,
-    input logic               reserver,
-    input logic [WAY_W-1:0]   reserved_way,
+    input logic             reserved_here,
+    input logic             reserver,
+    input logic [WAY_W-1:0] reserved_way,
 
     // Lines of the younger lookups in the same set
     input logic                    hp1_same_set,
@@ -72,38 +72,24 @@ module shn_sf_match
   end
 
   // Find the hit way
-  always_comb begin
-    hit_way = '0;
-    for (int way = SF_WAYS - 1; way >= 0; way--) begin
-      if (match[way]) begin
-        hit_way = WAY_W'(way);
-      end
-    end
-  end
+  assign hit_way      = lowest_way(match);
 
-  assign hit        = match != '0;
-  assign own_error  = hit && lost[hit_way];
-  assign any_poison = poison != '0;
+  assign hit          = match != '0;
+  assign own_error    = hit && lost[hit_way];
+  assign any_poison   = poison != '0;
 
   // Pick an idle way with a lost word
-  assign errors     = lost & ~match & ~busy;
+  assign errors       = lost & ~match & ~busy;
 
-  always_comb begin
-    error_way = '0;
-    for (int way = SF_WAYS - 1; way >= 0; way--) begin
-      if (errors[way]) begin
-        error_way = WAY_W'(way);
-      end
-    end
-  end
+  assign error_way    = lowest_way(errors);
 
-  assign error_valid        = errors != '0;
+  assign error_valid  = errors != '0;
 
   // Choose the way for a new entry
   // Invalid ways in the mask go first; lost and poisoned ways are never chosen. Only the
   // reserving lookup may take a reserved way, and it takes no other unless that way is poisoned.
-  assign reserved_bit       = reserved_here ? (SF_WAYS'(1) << reserved_way) : '0;
-  assign open_ways          = way_mask & ~busy & ~poison & ~lost;
+  assign reserved_bit = reserved_here ? (SF_WAYS'(1) << reserved_way) : '0;
+  assign open_ways    = way_mask & ~busy & ~poison & ~lost;
 
   always_comb begin
     if (reserver && (reserved_bit & ~poison) != '0) begin
@@ -116,14 +102,7 @@ module shn_sf_match
   end
   assign invalid_candidates = candidates & ~valid;
 
-  always_comb begin
-    invalid_way = '0;
-    for (int way = SF_WAYS - 1; way >= 0; way--) begin
-      if (invalid_candidates[way]) begin
-        invalid_way = WAY_W'(way);
-      end
-    end
-  end
+  assign invalid_way = lowest_way(invalid_candidates);
 
   shn_plru16 u_plru (
       .mask        (candidates),

@@ -77,6 +77,18 @@ package shn_sf_pkg;
     return data_w + check + 1;
   endfunction
 
+  // Lowest way of a way vector, way 0 when none is set
+  function automatic logic [WAY_W-1:0] lowest_way(input logic [SF_WAYS-1:0] ways);
+    logic [WAY_W-1:0] lowest;
+    lowest = '0;
+    for (int way = SF_WAYS - 1; way >= 0; way--) begin
+      if (ways[way]) begin
+        lowest = WAY_W'(way);
+      end
+    end
+    return lowest;
+  endfunction
+
   // Rebuild a line address from its tag and set
   function automatic logic [LINE_W-1:0] line_of(
       input logic [SF_TAG_MAX_W-1:0] tag, input logic [SET_W-1:0] set, input int unsigned set_w);

@@ -169,14 +169,7 @@ module shn_sf_row_dec
   end
 
   // Name the lowest way with an error
-  always_comb begin
-    error_way = '0;
-    for (int way = SF_WAYS - 1; way >= 0; way--) begin
-      if (tag_single[way] || tag_double[way] || state_single[way] || state_double[way]) begin
-        error_way = WAY_W'(way);
-      end
-    end
-  end
+  assign error_way = lowest_way(tag_single | tag_double | state_single | state_double);
 
   // Report
   assign corrected    = (tag_single != '0) || (state_single != '0) || xor_single || state_xor_single;

@@ -50,7 +50,6 @@ module shn_sf_walk
   maint_kind_e                  outstanding_kind;
   logic        [    WAIT_W-1:0] wait_cycles;
   logic                         advance;
-  logic                         last_set;
 
   // Choose the next operation
   // Flush and clear never run together, because the registers refuse a start while either runs.
@@ -99,55 +98,31 @@ module shn_sf_walk
 
   assign advance = result_valid && outstanding && !result_again;
 
-  always_comb begin
-    case (outstanding_kind)
-      MAINT_FLUSH: last_set = flush_set == SET_BITS'(SETS - 1);
-      MAINT_CLEAR: last_set = clear_set == SET_BITS'(SETS - 1);
-      default: last_set = scrub_set == SET_BITS'(SETS - 1);
-    endcase
-  end
-
-  // Walk the flush range over every set
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      flush_active <= 1'b0;
-      flush_set    <= '0;
-      flush_done   <= 1'b0;
-    end else begin
-      flush_done <= 1'b0;
-      if (flush_start && !flush_active) begin
-        flush_active <= 1'b1;
-        flush_set    <= '0;
-      end else if (advance && outstanding_kind == MAINT_FLUSH) begin
-        flush_set <= flush_set + 1'b1;
-        if (last_set) begin
-          flush_active <= 1'b0;
-          flush_done   <= 1'b1;
-        end
-      end
-    end
-  end
+  // Walk every set for the flush range
+  shn_sf_set_walk #(
+      .SETS(SETS)
+  ) u_flush_walk (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .start (flush_start),
+      .step  (advance && outstanding_kind == MAINT_FLUSH),
+      .active(flush_active),
+      .set   (flush_set),
+      .done  (flush_done)
+  );
 
   // Walk every set for the poisoned-way clear
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      clear_active <= 1'b0;
-      clear_set    <= '0;
-      clear_done   <= 1'b0;
-    end else begin
-      clear_done <= 1'b0;
-      if (clear_start && !clear_active) begin
-        clear_active <= 1'b1;
-        clear_set    <= '0;
-      end else if (advance && outstanding_kind == MAINT_CLEAR) begin
-        clear_set <= clear_set + 1'b1;
-        if (last_set) begin
-          clear_active <= 1'b0;
-          clear_done   <= 1'b1;
-        end
-      end
-    end
-  end
+  shn_sf_set_walk #(
+      .SETS(SETS)
+  ) u_clear_walk (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .start (clear_start),
+      .step  (advance && outstanding_kind == MAINT_CLEAR),
+      .active(clear_active),
+      .set   (clear_set),
+      .done  (clear_done)
+  );
 
   // Visit one row per interval while scrub is enabled
   // An interval of zero acts as one cycle.

@@ -18,7 +18,8 @@ FILTER="$RTL/if/shn_look_if.sv $RTL/if/shn_busy_if.sv $RTL/if/shn_act_if.sv
   $RTL/if/shn_snpjob_if.sv $RTL/if/shn_vic_if.sv $RTL/if/shn_mrd_if.sv
   $RTL/sf/shn_plru16.sv $RTL/sf/shn_sf_row_dec.sv $RTL/sf/shn_sf_row_enc.sv
   $RTL/sf/shn_sf_bank.sv $RTL/sf/shn_sf_init.sv $RTL/sf/shn_sf_match.sv
-  $RTL/sf/shn_sf_walk.sv $RTL/sf/shn_sf_maint_pick.sv $RTL/sf/shn_sf_count.sv
+  $RTL/sf/shn_sf_set_walk.sv $RTL/sf/shn_sf_walk.sv $RTL/sf/shn_sf_maint_pick.sv
+  $RTL/sf/shn_sf_count.sv
   $RTL/sf/shn_sf_decide.sv $RTL/sf/shn_sf.sv $RTL/sf/shn_sf_checker.sv"
 
 echo "tb_fmp, tb_sf: building in $BUILD"
