@@ -104,7 +104,9 @@ that takes many minutes to compile.
 The figures below were printed by the last full run of the top-level tests
 (`make test`, fixed seeds) on the integrated design, except the rows marked
 `make scale`, which ran on the design before the registers, maintenance,
-early wake and set reservation were merged. The clock target has not been
+early wake and set reservation were merged, and the memory read rate, which
+`perf_mem_rate` printed when run on its own after the filter input hold was
+narrowed to the bank that HP4 writes. The clock target has not been
 checked, because `make synth` at full size did not finish (see
 `doc/implementation.rst`), and `make pnr` has not been run.
 
@@ -115,7 +117,7 @@ checked, because `make synth` at full size did not finish (see
 | Filter-hit lookups spread over the banks, per cycle | 1 | 1.00 | unit sf |
 | Forwarding snoop after acceptance, idle | at most 8 cycles | 5 cycles | perf_fwd_latency |
 | Forwarding snoop after acceptance, under snoop load | at most 8 cycles | 7 cycles | perf_fwd_latency |
-| Random memory reads returned per cycle | at least 0.45 lines | 0.440 lines (missed) | perf_mem_rate |
+| Random memory reads returned per cycle | at least 0.45 lines | 0.463 lines | perf_mem_rate |
 | Worst same-line atomic chain latency | at most 2,000 cycles | 383 cycles | dir_amo_chain_latency |
 | Worst miss in a set whose four masked ways are held by hot lines | at most 2,000 cycles | 251 cycles | dir_busy_way_starve |
 | Data mismatches in random sharing, seeds 11 and 12 of 30,000 transactions each | 0 over 200,000 transactions | 0 in 47,936 checked loads | rand_sharing |
@@ -160,9 +162,6 @@ points:
   and grant path has not been analysed. In the same configuration a request of
   the victim agent in `perf_retry_fairness` took 1,774 cycles, close to the
   2,000-cycle bound.
-- Random memory reads return less than 0.45 lines per cycle
-  (`perf_mem_rate`). A full write queue in any one of the four filter banks
-  holds every lookup, and each read costs two lookups and two filter writes.
 - The error log gives no line for an AXI error, no line for protocol errors
   that name only an agent, and no set or way for pool errors
   (`err_log_protocol` fails on the AXI read error's line).
