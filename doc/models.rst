@@ -458,9 +458,10 @@ starvation reservation of a set. With one way per set, the busy-way mask has
 a single bit. Two lookups of one set in the pipeline then never both write a
 row, and no queue of two entries ever fills (an added invariant that a queue
 is never full held over the whole ``pipe`` run), so the bank hold is checked
-only in the runs with two ways and one-entry queues. Because lookups of one line are never back to back and a newly
-allocated vector is written without being read, the pool's same-index bypass
-is never used in the model, so the pool property is met without it.
+only in the runs with two ways and one-entry queues. Because lookups of one
+line are never back to back and a newly allocated vector is written without
+being read, the pool's same-index bypass is never used in the model, so the
+pool property is met without it.
 
 Open points for the specification
 ---------------------------------
