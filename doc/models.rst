@@ -201,8 +201,7 @@ again, compares tags, forms the busy-way mask from the tracker records, the
 HP4 lookup and the tags of the HP1 and HP2 lookups, and picks the victim way.
 HP4 writes the whole row into the bank queue, moves an evicted line into the
 victim entry and records the tracker's set and way. A queued write drains in
-a clock when HP1 does not read its bank. A full queue holds the input while
-HP4 holds a lookup of its bank.
+a clock when HP1 does not read its bank. A full queue holds the input.
 
 The model keeps an abstract copy of every set that HP4 updates in one step.
 The properties are:
@@ -264,11 +263,12 @@ testbench as well.
        HP2, and every later row is the HP4 result that HP2 or HP3 takes from
        the bypass.
    * - Bank hold
-     - A full queue drains in every clock in which its bank is not read, so
-       it can only overflow when HP4 pushes a row while HP1 reads the bank.
-       The input is therefore held only while a queue is full and HP4 holds
-       a lookup of its bank. The RTL uses HP4's bank rather than its
-       decision to write, which comes late in the clock.
+     - Any full queue holds the input. A full queue drains in every clock in
+       which its bank is not read, so it can only overflow when HP4 pushes a
+       row while HP1 reads the bank. Holding the input only while a queue is
+       full and HP4 holds a lookup of its bank is therefore enough as well.
+       The model checks that narrower rule with ``HOLD_ON_HP4_BANK``, but the
+       RTL does not use it.
    * - Victim line
      - Lookups in HP1 to HP3 whose line equals a victim created at HP4 are
        replayed behind that victim. The hazard check at HP1 does not see a
@@ -288,9 +288,9 @@ checker threads each, one run at a time, on an 8-core machine whose load
 average was between 17 and 24 from other builds. Times on an idle machine are
 shorter. For a counterexample run, the states are those explored before the
 error. Settings are listed in Message model runs for the message model and in
-``model/run.sh`` for the pipeline model. The five pipeline runs were run again
-after the bank hold and the HP2 queue search were written into the model, on
-the same machine at a load average of about 17. The message runs were not
+``model/run.sh`` for the pipeline model. The six pipeline runs were run again
+after the HP2 queue search and the bank hold runs were written into the model,
+on the same machine at a load average of about 17. The message runs were not
 run again.
 
 .. list-table::
@@ -338,22 +338,26 @@ run again.
      - counterexample, as expected
    * - ``pipe``
      - 77,206
-     - 4 s
+     - 1 s
      - pass
    * - ``pipe_no_victim_replay``
-     - 159
+     - 240
      - under 1 s
      - counterexample, as expected
    * - ``pipe_drain_in_hp2``
-     - 233
+     - 229
      - under 1 s
      - counterexample, as expected
    * - ``pipe_bank_hold``
+     - 109,486
+     - 3 s
+     - pass
+   * - ``pipe_hp4_bank_hold``
      - 167,572
-     - 21 s
+     - 7 s
      - pass
    * - ``pipe_no_bank_hold``
-     - 651
+     - 245
      - under 1 s
      - counterexample, as expected
 
@@ -405,10 +409,11 @@ reproduce them at the top level are listed by name.
      - row bypass
      - ``bypass_drain_race`` (not yet written)
    * - ``HOLD_INPUT=false``, two ways, one-entry queues
-     - Lines 0 and 1 of set 0 enter in consecutive clocks and both miss into
-       different ways. Line 0's row is queued at HP4. Its tracker ends, and
-       a new lookup of line 0 reads the bank in the clock in which line 1's
-       HP4 pushes its row, so the full queue cannot drain.
+     - The two lines of set 0 enter in consecutive clocks and miss into
+       different ways. The first one's row is queued at HP4. Its tracker
+       ends, and a new lookup of the same line reads the bank in the clock in
+       which the second line's HP4 pushes its row, so the full queue cannot
+       drain.
      - bank hold
      - none at the top level. The filter checker asserts in every test that
        no write queue overflows.

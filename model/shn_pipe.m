@@ -13,6 +13,7 @@ const
   SEARCH_AT_HP2: true;
   DRAIN_AFTER_HP2: false;
   HOLD_INPUT: true;
+  HOLD_ON_HP4_BANK: false;
 
 type
   LineId: 0..LINE_COUNT - 1;
@@ -105,13 +106,18 @@ begin
   return exists t: TrackerId do tracker[t].phase = TRK_FREE end;
 end;
 
--- A full queue holds the input while HP4 has a lookup of its bank, which may push a row into it
+-- A full queue holds the input, or with HOLD_ON_HP4_BANK only while HP4 has a lookup of its bank
 function InputHeld(l: LineId): boolean;
 begin
-  return HOLD_INPUT
-         & exists s: SetId do
+  if !HOLD_INPUT then
+    return false;
+  end;
+  if HOLD_ON_HP4_BANK then
+    return exists s: SetId do
              queue[s].count = QUEUE_DEPTH & stage[4].valid & SetOf(stage[4].line) = s
            end;
+  end;
+  return exists s: SetId do queue[s].count = QUEUE_DEPTH end;
 end;
 
 function ReplayReady(t: TrackerId): boolean;

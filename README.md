@@ -104,9 +104,7 @@ that takes many minutes to compile.
 The figures below were printed by the last full run of the top-level tests
 (`make test`, fixed seeds) on the integrated design, except the rows marked
 `make scale`, which ran on the design before the registers, maintenance,
-early wake and set reservation were merged, and the memory read rate, which
-`perf_mem_rate` printed when run on its own after the filter input hold was
-narrowed to the bank that HP4 writes. The clock target has not been
+early wake and set reservation were merged. The clock target has not been
 checked, because `make synth` at full size did not finish (see
 `doc/implementation.rst`), and `make pnr` has not been run.
 
@@ -117,7 +115,7 @@ checked, because `make synth` at full size did not finish (see
 | Filter-hit lookups spread over the banks, per cycle | 1 | 1.00 | unit sf |
 | Forwarding snoop after acceptance, idle | at most 8 cycles | 5 cycles | perf_fwd_latency |
 | Forwarding snoop after acceptance, under snoop load | at most 8 cycles | 7 cycles | perf_fwd_latency |
-| Random memory reads returned per cycle | at least 0.45 lines | 0.463 lines | perf_mem_rate |
+| Random memory reads returned per cycle | at least 0.45 lines | 0.440 lines (missed) | perf_mem_rate |
 | Worst same-line atomic chain latency | at most 2,000 cycles | 383 cycles | dir_amo_chain_latency |
 | Worst miss in a set whose four masked ways are held by hot lines | at most 2,000 cycles | 251 cycles | dir_busy_way_starve |
 | Data mismatches in random sharing, seeds 11 and 12 of 30,000 transactions each | 0 over 200,000 transactions | 0 in 47,936 checked loads | rand_sharing |
@@ -162,6 +160,18 @@ points:
   and grant path has not been analysed. In the same configuration a request of
   the victim agent in `perf_retry_fairness` took 1,774 cycles, close to the
   2,000-cycle bound.
+- Random memory reads return less than 0.45 lines per cycle
+  (`perf_mem_rate`). A full write queue in any one of the four filter banks
+  holds every lookup, and each read costs two lookups and two filter writes.
+  In this test the filter input is held in about one cycle in ten, and a full
+  queue is the only cause. Holding the input only while HP4 has a lookup of
+  the full queue's bank keeps the queues from overflowing (pipeline model run
+  `pipe_hp4_bank_hold`) and measured 0.463 lines per cycle, but it makes
+  `cc_pool_exhaust` fail, so it is not in the design. In that test a lookup
+  is decided under a pool limit of 0 two cycles before a new limit takes
+  effect, and the reference model applies the new limit to it. The
+  specification does not say which limit a lookup in flight during a
+  `POOL_LIMIT` write uses.
 - The error log gives no line for an AXI error, no line for protocol errors
   that name only an agent, and no set or way for pool errors
   (`err_log_protocol` fails on the AXI read error's line).
