@@ -203,6 +203,15 @@ points:
 - Random memory reads return less than 0.45 lines per cycle
   (`perf_mem_rate`). A full write queue in any one of the four filter banks
   holds every lookup, and each read costs two lookups and two filter writes.
+  In this test the filter input is held in about one cycle in ten, and a full
+  queue is the only cause. Holding the input only while HP4 has a lookup of
+  the full queue's bank keeps the queues from overflowing (pipeline model run
+  `pipe_hp4_bank_hold`) and measured 0.463 lines per cycle, but it makes
+  `cc_pool_exhaust` fail, so it is not in the design. In that test a lookup
+  is decided under a pool limit of 0 two cycles before a new limit takes
+  effect, and the reference model applies the new limit to it. The
+  specification does not say which limit a lookup in flight during a
+  `POOL_LIMIT` write uses.
 - The error log gives no line for protocol errors that name only an agent
   (codes 13 and 14) and for pool and data-buffer double-bit errors, and no set
   or way for pool errors, as `doc/interface.rst` (Registers) specifies.
