@@ -16,25 +16,29 @@ module shn_ram_1p #(
 `ifdef SHN_ASAP7
   localparam bit USE_MACRO = WIDTH * DEPTH > 4096;
 
-  // Macro shapes, cheapest tiling in bits wins
+  // Macro shapes and placed footprints
   localparam int unsigned SHAPES = 9;
   localparam int unsigned SHAPE_DEPTH[SHAPES] = '{64, 64, 64, 64, 128, 256, 256, 256, 2048};
   localparam int unsigned SHAPE_WIDTH[SHAPES] = '{21, 25, 28, 256, 64, 32, 34, 256, 39};
+  localparam int unsigned SHAPE_FOOTPRINT[SHAPES] = '{145, 171, 186, 1892, 530, 569, 595, 3278, 4151};
 
-  // Pick the shape with the fewest tiled bits
+  // Pick the tiling with the smallest placed footprint
+  // A footprint is the macro's outline plus the 2 um placement halo on each side, in square
+  // micrometres. Counting halos keeps a wide array from being tiled into hundreds of small
+  // macros, whose shared address nets and halos cost more than the bits a larger shape wastes.
   function automatic int unsigned best_shape();
     int unsigned best;
-    int unsigned best_bits;
-    int unsigned bits;
+    int unsigned best_area;
+    int unsigned area;
     best = 0;
-    best_bits = '1;
+    best_area = '1;
     for (int unsigned shape = 0; shape < SHAPES; shape++) begin
-      bits = ((DEPTH + SHAPE_DEPTH[shape] - 1) / SHAPE_DEPTH[shape])
+      area = ((DEPTH + SHAPE_DEPTH[shape] - 1) / SHAPE_DEPTH[shape])
            * ((WIDTH + SHAPE_WIDTH[shape] - 1) / SHAPE_WIDTH[shape])
-           * (SHAPE_DEPTH[shape] * SHAPE_WIDTH[shape]);
-      if (bits <= best_bits) begin
+           * SHAPE_FOOTPRINT[shape];
+      if (area <= best_area) begin
         best = shape;
-        best_bits = bits;
+        best_area = area;
       end
     end
     return best;
