@@ -65,15 +65,21 @@ wrappers place every array over 4,096 bits in ``fakeram7_*`` (one port) or
 listed from the platform folder. The flow runs with ``SYNTH_ARGS = -noabc
 -noshare`` and with no adder map file.
 
-Synthesis is flat (the flow's default, ``SYNTH_HIERARCHICAL`` unset). The
-``-noshare`` argument skips Yosys's SAT-based resource sharing, which merges
-operators that are never active together to save area. On the flat full-size
-design that pass ran for more than 25 minutes without finishing, so it is left
-out. The netlist can be larger than with sharing, but no path is longer,
-because sharing puts multiplexers in front of the operators it merges.
-Hierarchical synthesis was not used, because the flow's hierarchical mode runs
-its first coarse pass without ``SYNTH_ARGS``, so the sharing pass would still
-run on every kept module.
+Synthesis is hierarchical (``SYNTH_HIERARCHICAL = 1``). Modules above the
+platform's minimum keep size of 1,000 NAND2 equivalents keep their
+boundaries, and ABC maps each of them alone. Flat synthesis of the full-size
+design handed about 520,000 generic gates to ABC in one piece and had not
+finished after more than two hours. The ``-noshare`` argument skips Yosys's
+SAT-based resource sharing in the flattening pass, where it ran for more than
+25 minutes on the flat design. The flow's first, per-module coarse pass still
+shares resources, and it finishes in minutes.
+
+The flow's synthesis script runs through ``syn/synth.tcl``, which replaces
+only the mapping script of the flow's ``abc`` call with
+``syn/abc_map.script``. That script maps for delay and then buffers and sizes
+as the flow's scripts do, but it skips ABC's choice computation (``dch``). On
+the data buffer alone (296,000 AND nodes) ``dch`` ran for more than ten
+minutes without finishing, where mapping without it took about three.
 
 Timing is checked at two corners. WC uses the slow (SS) libraries and BC the
 fast (FF) ones, with the macro libraries at both. Setup is reported at WC and
@@ -133,10 +139,9 @@ Sizes
 Results
 =======
 
-No result of ``make synth`` or ``make pnr`` has been recorded yet, so this
-table has no figures. The whole design now elaborates (``make elab``), and a
-full-size ``make synth`` run with the settings above had not finished when
-this was written (see Run time).
+The full-size figures below were printed by ``make synth`` on the design at
+the commit that added ``make formal`` to CI, before the RAM tiling by
+footprint. ``make pnr`` has not been run.
 
 .. list-table:: Results
    :header-rows: 1
@@ -148,19 +153,19 @@ this was written (see Run time).
    * - Cells, full size
      - ``make synth``
      - none
-     - not run
-   * - Area, full size
+     - 1,100,961
+   * - Area, full size, macros included
      - ``make synth``
      - none
-     - not run
+     - 254,346 um2
    * - Worst setup slack at WC, full size
      - ``make synth``
      - 0 ps or more
-     - not run
+     - -19,630 ps (missed)
    * - Worst hold slack at BC, full size
      - ``make synth``
      - 0 ps or more
-     - not run
+     - -1.9 ps (missed)
    * - Unrouted nets and router violations
      - ``make pnr``
      - 0
@@ -174,39 +179,52 @@ this was written (see Run time).
      - all
      - not run
 
+The netlist is timed before placement, so no net between modules or into a
+macro is buffered. The worst setup path ends on the read address of a filter
+bank, whose one net drove all 328 macros of the bank in that run, and most of
+its 22 ns is that net's slew. The hold miss is the operand RAM of the atomic
+unit, written straight from a flop, which the layout flow's hold repair
+would pad.
+
+The table lists the worst path of each failing family, timed to flop data
+pins at WC from the same netlist. None of these paths has been pipelined yet.
+
+.. list-table:: Failing path families after synthesis
+   :header-rows: 1
+
+   * - Path
+     - Worst slack
+     - Cause
+   * - Tracker end arbitration, hazard CAM and admission, into the admission
+       flags (``shn_trk_admit``)
+     - -7,301 ps
+     - what the next cycle owes is summed over 20 agents and four partitions
+       in series, from the counts of this cycle's admissions
+   * - The same admission, into the read row of a filter bank RAM
+     - -7,676 ps
+     - the admission path, then the unbuffered bank address net
+   * - The same admission, into the pool's same-index bypass
+     - -3,452 ps
+     - the admission path
+   * - Pool vector read to the filter decision (bank write queue entries,
+       HP3 and HP4 rows)
+     - -2,245 ps
+     - pool RAM read, SECDED decode and the transition table in one cycle
+   * - Tracker entries through the 128-way output and end arbiters into the
+       CAM links, snoop collection, ingress RAM count and data-buffer mask
+     - -441 ps to -853 ps
+     - a tracker's state feeds a 128-way pick and the unit it selects in the
+       same cycle
+   * - Retry FIFOs
+     - +1,211 ps
+     - met
+
 Run time
 --------
 
-Synthesis is the slow step here. With the flow settings above, a trial
-synthesis of an earlier, incomplete revision of the design at full size was
-still in ABC mapping after 48 minutes and was stopped. At the layout sizes the
-same revision spent more than 50 minutes in ABC mapping with the flow's speed
-script. Both trials ran on 2 cores of a shared machine under heavy load.
-
-The latest full-size run, flat and without resource sharing, runs on the same
-shared machine at a load average of 15 to 29 on its 8 cores.
-
-.. list-table:: Full-size synthesis run time
-   :header-rows: 1
-
-   * - Step
-     - Wall time
-     - Result
-   * - Front end, coarse and fine passes, flip-flop mapping
-     - 40 minutes
-     - 520,670 generic gates handed to ABC
-   * - ABC mapping, speed script
-     - more than 2 hours (76 minutes of processor time)
-     - stopped unfinished, with no netlist
-
-ABC runs on one core whatever ``SYN_CORES`` is. The flow's area script
-(``ABC_AREA = 1``) does much less work per gate than the speed script, but it
-has not been tried at full size. Expect ``make synth`` at full size to take
-well over an hour on a loaded machine.
-
-Layout of the whole block at the sizes above has not been started, so routing
-time and memory are not known. The flow's macro placement alone took about
-6 minutes for one unit with seven register-file macros.
+The full-size ``make synth`` above took 29.5 minutes in Yosys and ABC on one
+core, with 2.3 GB of memory at most, on an 8-core machine at a load average of
+about 6. Timing the netlist took about 4 minutes more.
 
 Gate-level reset check
 ======================

@@ -109,8 +109,8 @@ and the rows marked `make scale`. The random sharing rows of `make scale` ran
 on the design before the registers, maintenance, early wake and set
 reservation were merged. The fairness rows were printed by
 `perf_retry_fairness` and `perf_stream_share` run alone on the current design,
-each with the arguments that its make target gives it. The clock target has
-not been checked, because `make synth` at full size did not finish (see
+each with the arguments that its make target gives it. The synthesis rows
+were printed by `make synth` at full size, timed before placement (see
 `doc/implementation.rst`), and `make pnr` has not been run.
 
 | Figure | Target | Measured | Test |
@@ -132,6 +132,10 @@ not been checked, because `make synth` at full size did not finish (see
 | Largest deviation of a streaming agent's share from one sixteenth, 40,000 cycles | at most 10% | 1.5% | perf_stream_share (`make test`) |
 | Back-invalidations of partition A's lines while B streams four times its ways | 0 | 0 | uc_isolation |
 | Partition A's fewest trackers (held or reserved) while A waits | at least its minimum (48) | 42 (missed) | uc_isolation |
+| Cells at full size, macros included | none | 1,100,961 | `make synth` |
+| Area at full size, macros included | none | 254,346 um2 | `make synth` |
+| Worst setup slack at WC, 360 MHz, before placement | 0 ps or more | -19,630 ps (missed) | `make synth` |
+| Worst hold slack at BC, before placement | 0 ps or more | -1.9 ps (missed) | `make synth` |
 
 The fairness figures are measured at the reset configuration. Each
 saturating CA writes and reads 16 hot lines from 20 threads, so that requests
@@ -251,11 +255,16 @@ points:
 - Under saturated traffic a flush takes one pipeline slot in 64, and a set
   with a busy in-range way holds the walker until that way is idle. A flush,
   scrub or clear also evicts any idle way of its set with a lost word.
-- `make synth` at full size did not finish (more than two hours in ABC
-  mapping on a loaded machine), so 360 MHz on ASAP7 is not shown, and the
-  paths named for pipelining (HP1 admission with the hazard CAM, the HP3
-  compare with the busy-way mask and PLRU, the lowest-free-tracker pick, the
-  retry engine's admission check) are not timed. `make pnr` has not been run.
+- The design misses 360 MHz on ASAP7 after synthesis (`make synth`, worst
+  setup slack -19,630 ps at WC before placement). The admission path (tracker
+  end arbitration, hazard CAM, and an owed count summed over 20 agents and
+  four partitions in series) arrives after about 10 ns, the pool vector read
+  feeds the filter decision in the same cycle (-2,245 ps), and tracker
+  entries feed 128-way arbiters and the selected unit in one cycle (-441 to
+  -853 ps). None of these paths has been pipelined yet. The filter bank RAMs
+  were tiled into 328 small macros each, whose one address net dominates the
+  worst slack; the RAM wrappers now tile by placed footprint, and that
+  netlist has not been timed. `make pnr` has not been run.
 - `make formal` proves the FIFO, the round-robin arbiter, the pool free list
   and the hazard CAM's line chains at reduced sizes. The retry engine has no
   proof, because its sizes are fixed by the package and the induction did not
