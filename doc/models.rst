@@ -202,7 +202,8 @@ again, compares tags, forms the busy-way mask from the tracker records, the
 HP4 lookup and the tags of the HP1 and HP2 lookups, and picks the victim way.
 HP4 writes the whole row into the bank queue, moves an evicted line into the
 victim entry and records the tracker's set and way. A queued write drains in
-a clock when HP1 does not read its bank. A full queue holds the input.
+a clock when HP1 does not read its bank. A full queue holds the input while
+HP4 holds a lookup of its bank.
 
 The model keeps an abstract copy of every set that HP4 updates in one step.
 The properties are:
@@ -267,12 +268,13 @@ testbench as well.
        HP2, and every later row is the HP4 result that HP2 or HP3 takes from
        the bypass.
    * - Bank hold
-     - Any full queue holds the input. A full queue drains in every clock in
-       which its bank is not read, so it can only overflow when HP4 pushes a
-       row while HP1 reads the bank. Holding the input only while a queue is
-       full and HP4 holds a lookup of its bank is therefore enough as well.
-       The model checks that narrower rule with ``HOLD_ON_HP4_BANK``, but the
-       RTL does not use it.
+     - A full queue drains in every clock in which its bank is not read, so
+       it can only overflow when HP4 pushes a row while HP1 reads the bank.
+       The input is therefore held only while a queue is full and HP4 holds
+       a lookup of its bank. The RTL uses HP4's bank rather than its
+       decision to write, which comes late in the clock. The run
+       ``pipe_any_bank_hold`` checks the wider rule, in which any full queue
+       holds the input (``HOLD_ON_HP4_BANK=false``).
    * - Victim line
      - Lookups in HP1 to HP3 whose line equals a victim created at HP4 are
        replayed behind that victim. The hazard check at HP1 does not see a
@@ -298,6 +300,8 @@ to run with the order in which the two threads explore. Settings are listed in M
 message model and in ``model/run.sh`` for the pipeline model. The six pipeline
 runs were run again after the HP2 queue search and the bank hold runs were
 written into the model, on the same machine at a load average of about 17.
+The two bank hold runs were run again, at a load average of about 5, after
+the narrower hold became the model's default.
 
 .. list-table::
    :header-rows: 1
@@ -355,12 +359,12 @@ written into the model, on the same machine at a load average of about 17.
      - under 1 s
      - counterexample, as expected
    * - ``pipe_bank_hold``
+     - 167,572
+     - 6 s
+     - pass
+   * - ``pipe_any_bank_hold``
      - 109,486
      - 3 s
-     - pass
-   * - ``pipe_hp4_bank_hold``
-     - 167,572
-     - 7 s
      - pass
    * - ``pipe_no_bank_hold``
      - 245

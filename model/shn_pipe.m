@@ -13,7 +13,7 @@ const
   SEARCH_AT_HP2: true;
   DRAIN_AFTER_HP2: false;
   HOLD_INPUT: true;
-  HOLD_ON_HP4_BANK: false;
+  HOLD_ON_HP4_BANK: true;
 
 type
   LineId: 0..LINE_COUNT - 1;
@@ -106,7 +106,7 @@ begin
   return exists t: TrackerId do tracker[t].phase = TRK_FREE end;
 end;
 
--- A full queue holds the input, or with HOLD_ON_HP4_BANK only while HP4 has a lookup of its bank
+-- A full queue holds the input while HP4 has a lookup of its bank, or always without HOLD_ON_HP4_BANK
 function InputHeld(l: LineId): boolean;
 begin
   if !HOLD_INPUT then

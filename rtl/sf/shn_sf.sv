@@ -251,7 +251,10 @@ module shn_sf
   // Select the pipeline input
   // A maintenance operation takes a slot that no lookup uses, and after a long wait the
   // walker holds lookups back for one cycle.
-  assign look_ready_base = !init_active && fmp.ready && bank_full == '0;
+  // A full queue drains in every cycle in which its bank is not read, so the input is held only
+  // while HP4 may push into a full queue. HP4's bank is used, not its late write decision.
+  assign look_ready_base = !init_active && fmp.ready
+                        && !(hp4_valid && bank_full[hp4.set[BANK_W-1:0]]);
   assign look.ready = look_ready_base && !walk_urgent;
   assign look_take = look.valid && look.ready;
   assign maint_take = walk_valid && look_ready_base && !look_take;
