@@ -1253,6 +1253,10 @@ Operations that meet on a set or a resource
        cannot tell in advance which entry gets a vector. The snoops and
        answers of the entry's next unique request, write or victim show the
        mode it got.
+   * - pool vector
+     - a ``POOL_LIMIT`` write and requests in flight
+     - a request in flight may get a vector under either limit (see
+       Registers)
    * - write stream
      - writes of one stream
      - stream order, as above
@@ -1667,7 +1671,8 @@ any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
      - RW
      - 0x0000_0400
      - ``LIMIT`` [10:0], pool vectors partition *p* may hold. Values above
-       1,024 act as 1,024.
+       1,024 act as 1,024. Requests in flight may use the old value, as
+       described after the register tables.
    * - 0x080
      - ``FLUSH_BASE_LO``
      - RW
@@ -1886,9 +1891,20 @@ install until its eviction, invalidation or flush. A poisoned way stays in the
 count of the partition it keeps until the poisoned-way clear returns it to
 invalid.
 
-A change of the partition map, minimums or masks applies from the next
-admission or lookup. Each tracker and filter entry keeps the partition it was
-given, and occupancy counts follow the recorded partition.
+A change of the partition map applies from the next admission or lookup.
+Each tracker and filter entry keeps the partition it was given, and occupancy
+counts follow the recorded partition.
+
+A write to ``TRK_MIN``, ``WAY_MASK`` or ``POOL_LIMIT`` can meet requests that
+are already on their way. Let T be the cycle of the write's access phase, in
+which ``apb_psel``, ``apb_penable`` and ``apb_pwrite`` are high. The new value
+applies to every request that arrives on the REQ channel in cycle T + 4 or
+later. A request whose first snoop or answer leaves in cycle T or earlier was
+decided under the old value. Any other request that arrived before cycle T + 4
+is in flight, and the home may decide its admission, victim way or pool vector
+under either the old or the new value. For a pool vector you can tell which
+from the snoops and answers of the line's next unique request, write or
+victim, as near a pool limit.
 
 Maintenance
 -----------
