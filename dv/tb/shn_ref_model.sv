@@ -4,7 +4,8 @@ module shn_ref_model
   import shn_pkg::*;
   import shn_sb_pkg::*;
 #(
-  parameter int unsigned POOL_VECTORS = FMP_VECTORS
+  parameter int unsigned POOL_VECTORS = FMP_VECTORS,
+  parameter int unsigned LIMIT_WINDOW = 4
 ) (
   input logic clk,
   input logic rst_n,
@@ -252,6 +253,10 @@ module shn_ref_model
   int unsigned pool_limit[NUM_PARTS];
   bit sweep_victims;
 
+  // Last pool limit write of each partition
+  bit limit_written[NUM_PARTS];
+  longint unsigned limit_cycle[NUM_PARTS];
+
   // Lines whose write data a test damaged in the data buffer
   bit buffer_error_lines[line_t];
 
@@ -274,6 +279,7 @@ module shn_ref_model
   bit partial_last[line_t];
   bit atomic_chain[line_t];
   int unsigned serial_next;
+  txn_c deciding;
 
   // Memory reads
   longint unsigned last_read[line_t];
@@ -343,6 +349,16 @@ module shn_ref_model
   // Set the pool limit of a partition
   function automatic void ref_set_pool_limit(int part, int unsigned limit);
     pool_limit[part] = limit;
+    limit_written[part] = 1'b1;
+    limit_cycle[part] = cycle;
+  endfunction
+
+  // Tell whether the request being decided was in flight during a pool limit write
+  // It arrived before the new limit had to apply and begins after the write, so the home may have
+  // decided it under either limit.
+  function automatic bit limit_in_flight(int part);
+    if (deciding == null || deciding.victim || !limit_written[part]) return 1'b0;
+    return deciding.arrival < limit_cycle[part] + LIMIT_WINDOW;
   endfunction
 
   // Accept broadcast sweep victims on any line
@@ -442,6 +458,7 @@ module shn_ref_model
           && pool_used[entry.part] < pool_limit[entry.part] + slack) begin
         entry.flexible = 1'b1;
       end
+      if (limit_in_flight(entry.part)) entry.flexible = 1'b1;
       if (pool_total < POOL_VECTORS && pool_used[entry.part] < pool_limit[entry.part]) begin
         entry.mode = MODE_MAP;
         pool_used[entry.part]++;
@@ -726,8 +743,10 @@ module shn_ref_model
     txn.expect_comp_ack = 1'b0;
     foreach (pool_used[part]) txn.pool_delta[part] = -int'(pool_used[part]);
     txn.total_delta = -int'(pool_total);
+    deciding = txn;
     if (txn.victim) decide_victim(txn);
     else decide(txn);
+    deciding = null;
     note_pool_delta(txn);
     cover_snooped(txn);
     publish(txn.line);
@@ -812,7 +831,9 @@ module shn_ref_model
     txn.identified = 1'b1;
     txn.chain_successor = partial_last.exists(txn.line);
     take_snapshot(txn);
+    deciding = txn;
     decide(txn);
+    deciding = null;
     note_pool_delta(txn);
     if (trace) begin
       $display("[%0t] REF TRACE begin %s as %s inv 0x%04h inv_home 0x%04h fwd %0d", $time, name_of(txn),
@@ -1614,6 +1635,9 @@ module shn_ref_model
   function automatic void clear_state();
     agent_part = '0;
     foreach (pool_limit[part]) pool_limit[part] = POOL_VECTORS;
+    foreach (limit_written[part]) limit_written[part] = 1'b0;
+    foreach (limit_cycle[part]) limit_cycle[part] = 0;
+    deciding = null;
     foreach (pool_used[part]) pool_used[part] = 0;
     pool_total = 0;
     foreach (directory[line]) sb_dir_cover(line, '0);
