@@ -109,9 +109,12 @@ and the rows marked `make scale`. The random sharing rows of `make scale` ran
 on the design before the registers, maintenance, early wake and set
 reservation were merged. The fairness rows were printed by
 `perf_retry_fairness` and `perf_stream_share` run alone on the current design,
-each with the arguments that its make target gives it. The clock target has
-not been checked, because `make synth` at full size did not finish (see
-`doc/implementation.rst`), and `make pnr` has not been run.
+each with the arguments that its make target gives it. The memory read rate
+was printed by `perf_mem_rate`, a test of `make test`, run alone with its
+`make test` arguments after the filter input hold was narrowed to the bank
+that HP4 writes. The clock target has not been checked, because `make synth`
+at full size did not finish (see `doc/implementation.rst`), and `make pnr` has
+not been run.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -120,7 +123,7 @@ not been checked, because `make synth` at full size did not finish (see
 | Filter-hit lookups spread over the banks, per cycle | 1 | 1.00 | unit sf |
 | Forwarding snoop after acceptance, idle | at most 8 cycles | 5 cycles | perf_fwd_latency |
 | Forwarding snoop after acceptance, under snoop load | at most 8 cycles | 7 cycles | perf_fwd_latency |
-| Random memory reads returned per cycle | at least 0.45 lines | 0.440 lines (missed) | perf_mem_rate |
+| Random memory reads returned per cycle | at least 0.45 lines | 0.460 lines | perf_mem_rate |
 | Worst same-line atomic chain latency | at most 2,000 cycles | 383 cycles | dir_amo_chain_latency |
 | Worst miss in a set whose four masked ways are held by hot lines | at most 2,000 cycles | 251 cycles | dir_busy_way_starve |
 | Data mismatches in random sharing, seeds 11 and 12 of 30,000 transactions each | 0 over 200,000 transactions | 0 in 47,936 checked loads | rand_sharing |
@@ -200,18 +203,10 @@ points:
   in `perf_stream_share`, close to the 2,000-cycle bound that the testbench
   checks for every request. The requests wait in same-line chains of up to 16
   requests, and the latency has not been broken down further.
-- Random memory reads return less than 0.45 lines per cycle
-  (`perf_mem_rate`). A full write queue in any one of the four filter banks
-  holds every lookup, and each read costs two lookups and two filter writes.
-  In this test the filter input is held in about one cycle in ten, and a full
-  queue is the only cause. Holding the input only while HP4 has a lookup of
-  the full queue's bank keeps the queues from overflowing (pipeline model run
-  `pipe_hp4_bank_hold`) and measured 0.463 lines per cycle, but it makes
-  `cc_pool_exhaust` fail, so it is not in the design. In that test a lookup
-  is decided under a pool limit of 0 two cycles before a new limit takes
-  effect, and the reference model applies the new limit to it. The
-  specification does not say which limit a lookup in flight during a
-  `POOL_LIMIT` write uses.
+- Random memory reads return 0.460 lines per cycle (`perf_mem_rate` in
+  `make test`), close to the 0.45 target. Each read costs two lookups and two
+  filter writes (its own and its eviction's), and the filter input is held
+  while a bank's write queue is full and HP4 holds a lookup of that bank.
 - The error log gives no line for protocol errors that name only an agent
   (codes 13 and 14) and for pool and data-buffer double-bit errors, and no set
   or way for pool errors, as `doc/interface.rst` (Registers) specifies.
