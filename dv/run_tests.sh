@@ -46,6 +46,7 @@ tests=(
   "cc_backinv_race 68"
   "cc_upgrade_lost 69"
   "cc_pool_exhaust 70"
+  "cc_pool_exhaust 103"
   "cc_partial_dirty 71"
   "perf_stream_share 72 +fair_cycles=40000"
   "dir_sf_sbe 72"
