@@ -35,43 +35,55 @@ module shn_trk_admit
     output logic                               primed
 );
 
-  logic [   COUNT_W-1:0]              free_count;
-  logic [NUM_AGENTS-1:0][COUNT_W-1:0] held;
-  logic [   COUNT_W-1:0]              free_next;
-  logic [    OWED_W-1:0]              owed_next;
+  localparam int unsigned DEFICIT_W = OWED_W + 1;
 
-  logic [NUM_AGENTS-1:0][COUNT_W-1:0] held_next;
-  logic [NUM_AGENTS-1:0][COUNT_W-1:0] reserved_next;
-  logic [NUM_AGENTS-1:0]              agent_none;
+  logic [   COUNT_W-1:0]                       free_count;
+  logic [NUM_AGENTS-1:0][ COUNT_W-1:0]         held;
+  logic [   COUNT_W-1:0]                       free_next;
+  logic [    OWED_W-1:0]                       owed_next;
+
+  logic [NUM_AGENTS-1:0][ COUNT_W-1:0]         held_next;
+  logic [NUM_AGENTS-1:0][ COUNT_W-1:0]         reserved_next;
+
+  // Trackers held or reserved per agent, and whether that is none
+  logic [NUM_AGENTS-1:0][ COUNT_W-1:0]         taken;
+  logic [NUM_AGENTS-1:0][ COUNT_W-1:0]         taken_next;
+  logic [NUM_AGENTS-1:0]                       agent_none;
+  logic [NUM_AGENTS-1:0]                       none_next;
+
+  // Partition shortfall split into a part known at the start of the cycle and a late part
+  logic [ NUM_PARTS-1:0][NUM_AGENTS-1:0]       member;
+  logic [ NUM_PARTS-1:0][DEFICIT_W-1:0]        deficit_base;
+  logic [ NUM_PARTS-1:0][DEFICIT_W-1:0]        deficit_next;
+  logic [ NUM_PARTS-1:0][DEFICIT_W-1:0]        gained;
+  logic [ NUM_PARTS-1:0]                       lost;
+  logic [ NUM_PARTS-1:0][   OWED_W-1:0]        owed_part;
+  logic [    OWED_W-1:0]                       owed_idle;
 
   // Slack (free less owed) and free count as registered flags
-  logic                               slack_one;
-  logic                               slack_two;
-  logic                               free_one;
-  logic                               free_two;
-  logic [ NUM_PARTS-1:0]              short_one;
-  logic [ NUM_PARTS-1:0]              short_two;
-  logic [ NUM_PARTS-1:0]              short_one_next;
-  logic [ NUM_PARTS-1:0]              short_two_next;
+  logic                                        slack_one;
+  logic                                        slack_two;
+  logic                                        free_one;
+  logic                                        free_two;
+  logic [ NUM_PARTS-1:0]                       short_one;
+  logic [ NUM_PARTS-1:0]                       short_two;
+  logic [ NUM_PARTS-1:0]                       short_one_next;
+  logic [ NUM_PARTS-1:0]                       short_two_next;
 
-  logic [    PART_W-1:0]              grant_part;
-  logic [    PART_W-1:0]              fresh_part;
-  logic                               grant_relief;
-  logic                               grant_cost;
-  logic                               grant_short;
-  logic                               fresh_none;
-  logic                               fresh_short;
-  logic                               fresh_relief;
+  logic [    PART_W-1:0]                       grant_part;
+  logic [    PART_W-1:0]                       fresh_part;
+  logic [    PART_W-1:0]                       release_part;
+  logic                                        grant_relief;
+  logic                                        grant_cost;
+  logic                                        grant_short;
+  logic                                        fresh_none;
+  logic                                        fresh_short;
+  logic                                        fresh_relief;
+  logic                                        fresh_take;
 
-  // Flag agents holding and reserving nothing
-  always_comb begin
-    for (int unsigned agent = 0; agent < NUM_AGENTS; agent++) begin
-      agent_none[agent] = (held[agent] == '0) && (reserved[agent] == '0);
-    end
-  end
-
-  assign grant_part = agent_part[grant_agent];
-  assign fresh_part = agent_part[fresh_agent];
+  assign grant_part   = agent_part[grant_agent];
+  assign fresh_part   = agent_part[fresh_agent];
+  assign release_part = agent_part[release_agent];
 
   // Accept a grant while everything owed to others stays covered
   // A reservation that settles an idle agent's reserve or counts towards a short minimum
@@ -96,51 +108,85 @@ module shn_trk_admit
   assign resv_admit = resv_valid && (reserved[fresh_agent] != '0);
 
   // Update per-agent counts
+  // A request admitted on its reservation moves a tracker from reserved to held, so only a
+  // fresh admission without one adds to what the agent has taken.
+  assign fresh_take = fresh_admit && !resv_admit;
+
   always_comb begin
     for (int unsigned agent = 0; agent < NUM_AGENTS; agent++) begin
+      logic take_fresh;
+      logic take_grant;
+      logic give_back;
+      take_fresh = fresh_take && (fresh_agent == AGENT_W'(agent));
+      take_grant = grant_accept && (grant_agent == AGENT_W'(agent));
+      give_back = release_valid && (release_agent == AGENT_W'(agent));
       held_next[agent] = held[agent]
                          + COUNT_W'((fresh_admit || resv_admit) && (fresh_agent == AGENT_W'(agent)))
-                         - COUNT_W'(release_valid && (release_agent == AGENT_W'(agent)));
+                         - COUNT_W'(give_back);
       reserved_next[agent] = reserved[agent]
-                             + COUNT_W'(grant_accept && (grant_agent == AGENT_W'(agent)))
+                             + COUNT_W'(take_grant)
                              - COUNT_W'(resv_admit && (fresh_agent == AGENT_W'(agent)));
+      taken_next[agent] = taken[agent] + COUNT_W'(take_fresh) + COUNT_W'(take_grant)
+                          - COUNT_W'(give_back);
+
+      // Decide from flags instead of the new count to keep this off the adder
+      none_next[agent] = give_back ? ((taken[agent] == COUNT_W'(1)) && !take_fresh && !take_grant)
+                                     || (agent_none[agent] && (take_fresh != take_grant))
+                                   : agent_none[agent] && !take_fresh && !take_grant;
     end
   end
   assign free_next = free_count - COUNT_W'(fresh_admit) - COUNT_W'(grant_accept)
                      + COUNT_W'(release_valid);
 
-  // Compute what the next cycle owes from the next counts
+  // Sum the registered counts per partition
   // An agent's first tracker, held or reserved, settles its reserve and every further one
-  // counts towards its partition's minimum.
+  // counts towards its partition's minimum. The base counts one tracker for every member,
+  // and the late sum puts one back for each member left idle.
   always_comb begin
-    logic [NUM_PARTS-1:0][OWED_W-1:0] held_extra;
-    logic [   OWED_W-1:0]             minimum;
-    logic [   OWED_W-1:0]             taken;
-    owed_next  = '0;
-    held_extra = '0;
-    for (int unsigned agent = 0; agent < NUM_AGENTS; agent++) begin
-      taken = OWED_W'(held_next[agent]) + OWED_W'(reserved_next[agent]);
-      if (taken != '0) begin
-        held_extra[agent_part[agent]] = held_extra[agent_part[agent]] + taken - OWED_W'(1);
-      end else begin
-        owed_next = owed_next + OWED_W'(1);
-      end
-    end
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
-      minimum              = OWED_W'(trk_min[part]);
-      short_one_next[part] = minimum > held_extra[part];
-      short_two_next[part] = minimum > (held_extra[part] + OWED_W'(1));
-      if (short_one_next[part]) begin
-        owed_next = owed_next + minimum - held_extra[part];
+      logic [DEFICIT_W-1:0] members_taken;
+      members_taken = '0;
+      for (int unsigned agent = 0; agent < NUM_AGENTS; agent++) begin
+        member[part][agent] = agent_part[agent] == PART_W'(part);
+        members_taken = members_taken
+                        + (member[part][agent] ? DEFICIT_W'(taken[agent]) - DEFICIT_W'(1) : '0);
       end
+      deficit_base[part] = DEFICIT_W'(trk_min[part]) - members_taken;
     end
   end
+
+  // Apply this cycle's changes to each shortfall
+  always_comb begin
+    for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+      gained[part] = DEFICIT_W'(fresh_take && (fresh_part == PART_W'(part)))
+                     + DEFICIT_W'(grant_accept && (grant_part == PART_W'(part)));
+      for (int unsigned agent = 0; agent < NUM_AGENTS; agent++) begin
+        gained[part] = gained[part] + DEFICIT_W'(none_next[agent] && member[part][agent]);
+      end
+      lost[part]         = release_valid && (release_part == PART_W'(part));
+      deficit_next[part] = deficit_base[part] - gained[part] + DEFICIT_W'(lost[part]);
+      short_one_next[part] = $signed(deficit_next[part]) > $signed(DEFICIT_W'(0));
+      short_two_next[part] = $signed(deficit_next[part]) > $signed(DEFICIT_W'(1));
+      owed_part[part] = short_one_next[part] ? OWED_W'(deficit_next[part]) : '0;
+    end
+  end
+
+  // Total what the next cycle owes
+  always_comb begin
+    owed_idle = '0;
+    for (int unsigned agent = 0; agent < NUM_AGENTS; agent++) begin
+      owed_idle = owed_idle + OWED_W'(none_next[agent]);
+    end
+  end
+  assign owed_next = owed_idle + owed_part[0] + owed_part[1] + owed_part[2] + owed_part[3];
 
   // Hold the counts
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held       <= '0;
       reserved   <= '0;
+      taken      <= '0;
+      agent_none <= '1;
       free_count <= COUNT_W'(TRACKERS);
       short_one  <= '0;
       short_two  <= '0;
@@ -153,6 +199,8 @@ module shn_trk_admit
       primed     <= 1'b1;
       held       <= held_next;
       reserved   <= reserved_next;
+      taken      <= taken_next;
+      agent_none <= none_next;
       free_count <= free_next;
       short_one  <= short_one_next;
       short_two  <= short_two_next;
