@@ -35,54 +35,55 @@ module shn_trk_admit
     output logic                               primed
 );
 
-  localparam int unsigned DEFICIT_W = OWED_W + 1;
+  localparam int unsigned DEFICIT_W = COUNT_W + 2;
+  localparam int unsigned TALLY_W = $clog2(NUM_AGENTS + 3);
 
-  logic [   COUNT_W-1:0]                       free_count;
-  logic [NUM_AGENTS-1:0][ COUNT_W-1:0]         held;
-  logic [   COUNT_W-1:0]                       free_next;
-  logic [    OWED_W-1:0]                       owed_next;
+  logic [   COUNT_W-1:0]                 free_count;
+  logic [NUM_AGENTS-1:0][   COUNT_W-1:0] held;
+  logic [   COUNT_W-1:0]                 free_next;
+  logic [    OWED_W-1:0]                 owed_next;
 
-  logic [NUM_AGENTS-1:0][ COUNT_W-1:0]         held_next;
-  logic [NUM_AGENTS-1:0][ COUNT_W-1:0]         reserved_next;
+  logic [NUM_AGENTS-1:0][   COUNT_W-1:0] held_next;
+  logic [NUM_AGENTS-1:0][   COUNT_W-1:0] reserved_next;
 
   // Trackers held or reserved per agent, and whether that is none
-  logic [NUM_AGENTS-1:0][ COUNT_W-1:0]         taken;
-  logic [NUM_AGENTS-1:0][ COUNT_W-1:0]         taken_next;
-  logic [NUM_AGENTS-1:0]                       agent_none;
-  logic [NUM_AGENTS-1:0]                       none_next;
+  logic [NUM_AGENTS-1:0][   COUNT_W-1:0] taken;
+  logic [NUM_AGENTS-1:0][   COUNT_W-1:0] taken_next;
+  logic [NUM_AGENTS-1:0]                 agent_none;
+  logic [NUM_AGENTS-1:0]                 none_next;
 
   // Partition shortfall split into a part known at the start of the cycle and a late part
-  logic [ NUM_PARTS-1:0][NUM_AGENTS-1:0]       member;
-  logic [ NUM_PARTS-1:0][DEFICIT_W-1:0]        deficit_base;
-  logic [ NUM_PARTS-1:0][DEFICIT_W-1:0]        deficit_next;
-  logic [ NUM_PARTS-1:0][DEFICIT_W-1:0]        gained;
-  logic [ NUM_PARTS-1:0]                       lost;
-  logic [ NUM_PARTS-1:0][   OWED_W-1:0]        owed_part;
-  logic [    OWED_W-1:0]                       owed_idle;
+  logic [ NUM_PARTS-1:0][NUM_AGENTS-1:0] member;
+  logic [ NUM_PARTS-1:0][ DEFICIT_W-1:0] deficit_base;
+  logic [ NUM_PARTS-1:0][ DEFICIT_W-1:0] deficit_next;
+  logic [ NUM_PARTS-1:0][   TALLY_W-1:0] gained;
+  logic [ NUM_PARTS-1:0]                 lost;
+  logic [ NUM_PARTS-1:0][    OWED_W-1:0] owed_part;
+  logic [   TALLY_W-1:0]                 owed_idle;
 
   // Slack (free less owed) and free count as registered flags
-  logic                                        slack_one;
-  logic                                        slack_two;
-  logic                                        free_one;
-  logic                                        free_two;
-  logic [ NUM_PARTS-1:0]                       short_one;
-  logic [ NUM_PARTS-1:0]                       short_two;
-  logic [ NUM_PARTS-1:0]                       short_one_next;
-  logic [ NUM_PARTS-1:0]                       short_two_next;
+  logic                                  slack_one;
+  logic                                  slack_two;
+  logic                                  free_one;
+  logic                                  free_two;
+  logic [ NUM_PARTS-1:0]                 short_one;
+  logic [ NUM_PARTS-1:0]                 short_two;
+  logic [ NUM_PARTS-1:0]                 short_one_next;
+  logic [ NUM_PARTS-1:0]                 short_two_next;
 
-  logic [    PART_W-1:0]                       grant_part;
-  logic [    PART_W-1:0]                       fresh_part;
-  logic [    PART_W-1:0]                       release_part;
-  logic                                        grant_relief;
-  logic                                        grant_cost;
-  logic                                        grant_short;
-  logic                                        fresh_none;
-  logic                                        fresh_short;
-  logic                                        fresh_relief;
-  logic                                        fresh_take;
+  logic [    PART_W-1:0]                 grant_part;
+  logic [    PART_W-1:0]                 fresh_part;
+  logic [    PART_W-1:0]                 release_part;
+  logic                                  grant_relief;
+  logic                                  grant_cost;
+  logic                                  grant_short;
+  logic                                  fresh_none;
+  logic                                  fresh_short;
+  logic                                  fresh_relief;
+  logic                                  fresh_take;
 
-  assign grant_part   = agent_part[grant_agent];
-  assign fresh_part   = agent_part[fresh_agent];
+  assign grant_part = agent_part[grant_agent];
+  assign fresh_part = agent_part[fresh_agent];
   assign release_part = agent_part[release_agent];
 
   // Accept a grant while everything owed to others stays covered
@@ -145,29 +146,31 @@ module shn_trk_admit
   always_comb begin
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
       logic [DEFICIT_W-1:0] members_taken;
+      logic [  TALLY_W-1:0] members;
       members_taken = '0;
+      members       = '0;
       for (int unsigned agent = 0; agent < NUM_AGENTS; agent++) begin
         member[part][agent] = agent_part[agent] == PART_W'(part);
-        members_taken = members_taken
-                        + (member[part][agent] ? DEFICIT_W'(taken[agent]) - DEFICIT_W'(1) : '0);
+        members_taken = members_taken + (member[part][agent] ? DEFICIT_W'(taken[agent]) : '0);
+        members = members + TALLY_W'(member[part][agent]);
       end
-      deficit_base[part] = DEFICIT_W'(trk_min[part]) - members_taken;
+      deficit_base[part] = DEFICIT_W'(trk_min[part]) + DEFICIT_W'(members) - members_taken;
     end
   end
 
   // Apply this cycle's changes to each shortfall
   always_comb begin
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
-      gained[part] = DEFICIT_W'(fresh_take && (fresh_part == PART_W'(part)))
-                     + DEFICIT_W'(grant_accept && (grant_part == PART_W'(part)));
+      gained[part] = TALLY_W'(fresh_take && (fresh_part == PART_W'(part)))
+                     + TALLY_W'(grant_accept && (grant_part == PART_W'(part)));
       for (int unsigned agent = 0; agent < NUM_AGENTS; agent++) begin
-        gained[part] = gained[part] + DEFICIT_W'(none_next[agent] && member[part][agent]);
+        gained[part] = gained[part] + TALLY_W'(none_next[agent] && member[part][agent]);
       end
-      lost[part]         = release_valid && (release_part == PART_W'(part));
-      deficit_next[part] = deficit_base[part] - gained[part] + DEFICIT_W'(lost[part]);
+      lost[part]           = release_valid && (release_part == PART_W'(part));
+      deficit_next[part]   = deficit_base[part] - DEFICIT_W'(gained[part]) + DEFICIT_W'(lost[part]);
       short_one_next[part] = $signed(deficit_next[part]) > $signed(DEFICIT_W'(0));
       short_two_next[part] = $signed(deficit_next[part]) > $signed(DEFICIT_W'(1));
-      owed_part[part] = short_one_next[part] ? OWED_W'(deficit_next[part]) : '0;
+      owed_part[part]      = short_one_next[part] ? OWED_W'(deficit_next[part]) : '0;
     end
   end
 
@@ -175,10 +178,10 @@ module shn_trk_admit
   always_comb begin
     owed_idle = '0;
     for (int unsigned agent = 0; agent < NUM_AGENTS; agent++) begin
-      owed_idle = owed_idle + OWED_W'(none_next[agent]);
+      owed_idle = owed_idle + TALLY_W'(none_next[agent]);
     end
   end
-  assign owed_next = owed_idle + owed_part[0] + owed_part[1] + owed_part[2] + owed_part[3];
+  assign owed_next = OWED_W'(owed_idle) + owed_part[0] + owed_part[1] + owed_part[2] + owed_part[3];
 
   // Hold the counts
   always_ff @(posedge clk) begin
