@@ -181,7 +181,13 @@ module shn_trk_admit
       owed_idle = owed_idle + TALLY_W'(none_next[agent]);
     end
   end
-  assign owed_next = OWED_W'(owed_idle) + owed_part[0] + owed_part[1] + owed_part[2] + owed_part[3];
+
+  always_comb begin
+    owed_next = OWED_W'(owed_idle);
+    for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+      owed_next = owed_next + owed_part[part];
+    end
+  end
 
   // Hold the counts
   always_ff @(posedge clk) begin

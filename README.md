@@ -271,8 +271,9 @@ points:
   also building and running another copy of the testbench, well over its
   ten-minute aim. The top-level testbench build took 559 s of that with 8
   jobs, and the top-level simulations take about 1,300 CPU-seconds in all.
-- Mutants: 30 rows in `dv/mutants/mutants.tsv` (two more were removed because
-  they do not build), and the rows of every unit run in CI. Two tracker
+- Mutants: 29 rows in `dv/mutants/mutants.tsv` (two more were removed because
+  they do not build, and m13 because the admission sums it changed were
+  rewritten), and the rows of every unit run in CI. Two tracker
   survivors are waived as reset-value faults that cannot be observed, and one
   register survivor (m18) is proved equivalent by eqy. The filter unit test
   checks the pseudo-LRU order, which kills m32. The data buffer's two rows are
