@@ -140,8 +140,9 @@ Results
 =======
 
 The full-size figures below were printed by ``make synth`` on the design at
-the commit that added ``make formal`` to CI, before the RAM tiling by
-footprint. ``make pnr`` has not been run.
+the commit that tiles the RAMs by footprint, before the filter input hold was
+narrowed and before the admission sums were rewritten. ``make pnr`` has not
+been run.
 
 .. list-table:: Results
    :header-rows: 1
@@ -150,22 +151,22 @@ footprint. ``make pnr`` has not been run.
      - Target
      - Target value
      - Measured
-   * - Cells, full size
+   * - Cells, full size, macros included
      - ``make synth``
      - none
-     - 1,100,961
+     - 1,028,911
    * - Area, full size, macros included
      - ``make synth``
      - none
-     - 254,346 um2
+     - 242,156 um2
    * - Worst setup slack at WC, full size
      - ``make synth``
      - 0 ps or more
-     - -19,630 ps (missed)
+     - -7,301 ps (missed)
    * - Worst hold slack at BC, full size
      - ``make synth``
      - 0 ps or more
-     - -1.9 ps (missed)
+     - -2.0 ps (missed)
    * - Unrouted nets and router violations
      - ``make pnr``
      - 0
@@ -180,14 +181,16 @@ footprint. ``make pnr`` has not been run.
      - not run
 
 The netlist is timed before placement, so no net between modules or into a
-macro is buffered. The worst setup path ends on the read address of a filter
-bank, whose one net drove all 328 macros of the bank in that run, and most of
-its 22 ns is that net's slew. The hold miss is the operand RAM of the atomic
-unit, written straight from a flop, which the layout flow's hold repair
-would pad.
+macro is buffered. The RAMs take 87 macros: 40 of ``fakeram7_256x256`` for
+the filter banks, 34 of ``fakeregfile_128x64`` and 13 of
+``fakeregfile_32x46``. Before the wrappers counted the placement halo, the
+filter banks were tiled into 1,312 macros of ``fakeram7_64x28``, one address
+net drove 328 of them, and the worst setup slack was -19,630 ps. The hold miss
+is the operand RAM of the atomic unit, written straight from a flop, which the
+layout flow's hold repair would pad.
 
 The table lists the worst path of each failing family, timed to flop data
-pins at WC from the same netlist. None of these paths has been pipelined yet.
+pins and macro inputs at WC on the same netlist.
 
 .. list-table:: Failing path families after synthesis
    :header-rows: 1
@@ -198,32 +201,40 @@ pins at WC from the same netlist. None of these paths has been pipelined yet.
    * - Tracker end arbitration, hazard CAM and admission, into the admission
        flags (``shn_trk_admit``)
      - -7,301 ps
-     - what the next cycle owes is summed over 20 agents and four partitions
-       in series, from the counts of this cycle's admissions
-   * - The same admission, into the read row of a filter bank RAM
-     - -7,676 ps
-     - the admission path, then the unbuffered bank address net
+     - what the next cycle owes was summed over 20 agents and four
+       partitions in series, from this cycle's admissions
    * - The same admission, into the pool's same-index bypass
-     - -3,452 ps
+     - -2,439 ps
      - the admission path
-   * - Pool vector read to the filter decision (bank write queue entries,
-       HP3 and HP4 rows)
-     - -2,245 ps
-     - pool RAM read, SECDED decode and the transition table in one cycle
+   * - The same admission, into the pool RAM read address
+     - -2,260 ps
+     - the admission path
    * - Tracker entries through the 128-way output and end arbiters into the
-       CAM links, snoop collection, ingress RAM count and data-buffer mask
-     - -441 ps to -853 ps
+       CAM links, snoop collection, ingress RAM count, data-buffer mask and
+       filter bank write queue
+     - -390 ps to -855 ps
      - a tracker's state feeds a 128-way pick and the unit it selects in the
        same cycle
+   * - Pool vector read to the HP3 and HP4 rows
+     - -35 ps
+     - pool RAM read, SECDED decode and the transition table in one cycle
    * - Retry FIFOs
-     - +1,211 ps
+     - +1,207 ps
      - met
+
+The admission sums were then rewritten, so that this cycle's admission,
+grant and release only adjust shortfalls summed from registered counts. Alone
+in a standalone Yosys and OpenSTA run at the slow corner, with every input
+arriving at the clock edge, the module's worst path fell from 8,441 ps to
+3,231 ps (slack -482 ps). In the block about 2.1 ns of end arbitration and
+hazard CAM still comes first, so the admission path is expected to miss by
+about 1.8 ns. The full design has not been synthesized again since.
 
 Run time
 --------
 
-The full-size ``make synth`` above took 29.5 minutes in Yosys and ABC on one
-core, with 2.3 GB of memory at most, on an 8-core machine at a load average of
+The full-size ``make synth`` above took 26 minutes in Yosys and ABC on one
+core, with 2.2 GB of memory at most, on an 8-core machine at a load average of
 about 6. Timing the netlist took about 4 minutes more.
 
 Gate-level reset check

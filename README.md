@@ -132,10 +132,10 @@ were printed by `make synth` at full size, timed before placement (see
 | Largest deviation of a streaming agent's share from one sixteenth, 40,000 cycles | at most 10% | 1.5% | perf_stream_share (`make test`) |
 | Back-invalidations of partition A's lines while B streams four times its ways | 0 | 0 | uc_isolation |
 | Partition A's fewest trackers (held or reserved) while A waits | at least its minimum (48) | 42 (missed) | uc_isolation |
-| Cells at full size, macros included | none | 1,100,961 | `make synth` |
-| Area at full size, macros included | none | 254,346 um2 | `make synth` |
-| Worst setup slack at WC, 360 MHz, before placement | 0 ps or more | -19,630 ps (missed) | `make synth` |
-| Worst hold slack at BC, before placement | 0 ps or more | -1.9 ps (missed) | `make synth` |
+| Cells at full size, macros included | none | 1,028,911 | `make synth` |
+| Area at full size, macros included | none | 242,156 um2 | `make synth` |
+| Worst setup slack at WC, 360 MHz, before placement | 0 ps or more | -7,301 ps (missed) | `make synth` |
+| Worst hold slack at BC, before placement | 0 ps or more | -2.0 ps (missed) | `make synth` |
 
 The fairness figures are measured at the reset configuration. Each
 saturating CA writes and reads 16 hot lines from 20 threads, so that requests
@@ -248,15 +248,17 @@ points:
   with a busy in-range way holds the walker until that way is idle. A flush,
   scrub or clear also evicts any idle way of its set with a lost word.
 - The design misses 360 MHz on ASAP7 after synthesis (`make synth`, worst
-  setup slack -19,630 ps at WC before placement). The admission path (tracker
-  end arbitration, hazard CAM, and an owed count summed over 20 agents and
-  four partitions in series) arrives after about 10 ns, the pool vector read
-  feeds the filter decision in the same cycle (-2,245 ps), and tracker
-  entries feed 128-way arbiters and the selected unit in one cycle (-441 to
-  -853 ps). None of these paths has been pipelined yet. The filter bank RAMs
-  were tiled into 328 small macros each, whose one address net dominates the
-  worst slack; the RAM wrappers now tile by placed footprint, and that
-  netlist has not been timed. `make pnr` has not been run.
+  setup slack -7,301 ps at WC before placement, on the design before the
+  filter input hold was narrowed and the admission sums were rewritten). The
+  admission path (tracker end arbitration, hazard CAM, and an owed count then
+  summed over 20 agents and four partitions in series) is the worst. The
+  rewritten sums cut the admission module's own path from 8,441 ps to
+  3,231 ps in a standalone run, but with the arbitration and CAM in front it
+  is still expected to miss by about 1.8 ns, and the full design has not been
+  synthesized again. Tracker entries feed 128-way arbiters and the selected
+  unit in one cycle (-390 to -855 ps), and the admission also reaches the
+  pool's bypass and RAM address (-2,439 ps). No path has been pipelined.
+  `make pnr` has not been run.
 - `make formal` proves the FIFO, the round-robin arbiter, the pool free list
   and the hazard CAM's line chains at reduced sizes. The retry engine has no
   proof, because its sizes are fixed by the package and the induction did not
