@@ -103,15 +103,15 @@ that takes many minutes to compile.
 
 ## Measured results
 
-The figures below were printed by the last full run of the top-level tests
-(`make test`, fixed seeds) on the integrated design, except the fairness rows
-and the rows marked `make scale`. The random sharing rows of `make scale` ran
-on the design before the registers, maintenance, early wake and set
-reservation were merged. The fairness rows were printed by
-`perf_retry_fairness` and `perf_stream_share` run alone on the current design,
-each with the arguments that its make target gives it. The synthesis rows
-were printed by `make synth` at full size, timed before placement (see
-`doc/implementation.rst`), and `make pnr` has not been run.
+The figures below were printed by `make test` (fixed seeds) in the last CI
+rehearsal of `.ci/run` on the current design, except the rows marked
+`make scale` and `make synth`. The random sharing rows of `make scale` ran on
+the design before the registers, maintenance, early wake and set reservation
+were merged, and the 100,000-cycle share row ran before the last admission
+and grant changes. The synthesis rows were printed by `make synth` at full
+size, timed before placement, on the design before the narrower filter input
+hold and the rewritten admission sums (see `doc/implementation.rst`).
+`make pnr` has not been run.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -121,17 +121,17 @@ were printed by `make synth` at full size, timed before placement (see
 | Forwarding snoop after acceptance, idle | at most 8 cycles | 5 cycles | perf_fwd_latency |
 | Forwarding snoop after acceptance, under snoop load | at most 8 cycles | 7 cycles | perf_fwd_latency |
 | Random memory reads returned per cycle | at least 0.45 lines | 0.460 lines | perf_mem_rate |
-| Worst same-line atomic chain latency | at most 2,000 cycles | 383 cycles | dir_amo_chain_latency |
-| Worst miss in a set whose four masked ways are held by hot lines | at most 2,000 cycles | 251 cycles | dir_busy_way_starve |
-| Data mismatches in random sharing, seeds 11 and 12 of 30,000 transactions each | 0 over 200,000 transactions | 0 in 47,936 checked loads | rand_sharing |
-| Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,221 cycles | rand_sharing |
+| Worst same-line atomic chain latency | at most 2,000 cycles | 387 cycles | dir_amo_chain_latency |
+| Worst miss in a set whose four masked ways are held by hot lines | at most 2,000 cycles | 249 cycles | dir_busy_way_starve |
+| Data mismatches in random sharing, seeds 11 and 12 of 30,000 transactions each | 0 over 200,000 transactions | 0 in 48,155 checked loads | rand_sharing |
+| Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,260 cycles | rand_sharing |
 | Data mismatches in random sharing, seeds 101 and 102 of 200,000 transactions each | 0 over 200,000 transactions | 0 in 320,846 checked loads | rand_sharing (`make scale`) |
 | Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,268 cycles | rand_sharing (`make scale`) |
-| Victim p99 wait from retry to grant, 15 agents saturating one class | at most 256 cycles | 22 cycles | perf_retry_fairness (`make test`) |
+| Victim p99 wait from retry to grant, 15 agents saturating one class | at most 256 cycles | 44 cycles | perf_retry_fairness (`make test`) |
 | Largest deviation of a streaming agent's share from one sixteenth, 100,000 cycles | at most 10% | 0.8% | perf_stream_share (`make scale`) |
-| Largest deviation of a streaming agent's share from one sixteenth, 40,000 cycles | at most 10% | 1.5% | perf_stream_share (`make test`) |
+| Largest deviation of a streaming agent's share from one sixteenth, 40,000 cycles | at most 10% | 2.5% | perf_stream_share (`make test`) |
 | Back-invalidations of partition A's lines while B streams four times its ways | 0 | 0 | uc_isolation |
-| Partition A's fewest trackers (held or reserved) while A waits | at least its minimum (48) | 42 (missed) | uc_isolation |
+| Partition A's fewest trackers (held or reserved) while A waits | at least its minimum (48) | 43 (missed) | uc_isolation |
 | Cells at full size, macros included | none | 1,028,911 | `make synth` |
 | Area at full size, macros included | none | 242,156 um2 | `make synth` |
 | Worst setup slack at WC, 360 MHz, before placement | 0 ps or more | -7,301 ps (missed) | `make synth` |
@@ -140,9 +140,9 @@ were printed by `make synth` at full size, timed before placement (see
 The fairness figures are measured at the reset configuration. Each
 saturating CA writes and reads 16 hot lines from 20 threads, so that requests
 wait in same-line chains on their trackers. In the victim run the trackers in
-use, read from `STATUS.TRK_FREE` every 64 cycles, averaged 101 and peaked at
-122, and in the 30,000-cycle window the streaming CAs were retried 3,653
-times and the victim 262 times.
+use, read from `STATUS.TRK_FREE` every 64 cycles, averaged 121 and peaked at
+124, and in the 30,000-cycle window the streaming CAs were retried 3,659
+times and the victim 263 times.
 
 Streams of misses to memory do not fill the trackers at the reset
 configuration. With eight miss threads and four hot-line writers per CA on 12
@@ -179,28 +179,28 @@ fail CI, and each line there gives the reason. The release has these open
 points:
 
 - `uc_isolation` fails in two ways. Partition A's trackers (held or
-  reserved, as `OCC_TRK` counts them) fell to 42 against its minimum of 48 in
-  24 of 2,195 samples, spread over the run. Each time one to three of A's
+  reserved, as `OCC_TRK` counts them) fell to 43 against its minimum of 48 in
+  48 of 3,146 samples in the CI rehearsal, spread over the run. Each time one to three of A's
   requests waited for a grant while A's count fell by up to five within nine
   cycles, and A's other requests had not yet reached admission. Which offers
   the grant engine made in those cycles has not been traced. A likely cause,
   not measured, is that the request buffers share the admission slots
   equally among the agents, and B's requests, most of which are retried,
   take about half of them. A's admitted trackers alone (the port estimate)
-  fell to 39. Also 43 of B's requests took
-  more than 2,000 cycles. They were sent while the home initialized, and once
+  fell to 39. Also, 47 of B's requests (agents 8 to 15) took more than
+  2,000 cycles in the CI rehearsal. They were sent while the home initialized, and once
   the test owes 60 trackers to partition 3, B keeps only its agents' first
   trackers for about 100 queued requests.
 - A refused grant moves its agent to the round-robin tail, so a victim agent
   that holds a tracker and is refused waits behind the streaming agents. This
-  is the likely cause of the victim's p99 wait from retry to grant rising from
-  19 to 190 cycles (`perf_retry_fairness`, target 256), where an offer used
-  to be held until it was taken. The test's worst request took 1,753 cycles.
+  is the likely cause of the victim's p99 wait from retry to grant rising
+  (44 cycles in `perf_retry_fairness`, target 256), where an offer used to be
+  held until it was taken.
 - The admission rule retries a fresh request while another agent of its
   partition waits for a grant of its class (Admission rule). The RTL does not
   do this, and no test checks it.
 - Under the fair-sharing saturation at the reset configuration the worst
-  request latency was 1,693 cycles in `perf_retry_fairness` and 1,768 cycles
+  request latency was 1,631 cycles in `perf_retry_fairness` and 1,652 cycles
   in `perf_stream_share`, close to the 2,000-cycle bound that the testbench
   checks for every request. The requests wait in same-line chains of up to 16
   requests, and the latency has not been broken down further.
