@@ -187,8 +187,9 @@ points:
   not measured, is that the request buffers share the admission slots
   equally among the agents, and B's requests, most of which are retried,
   take about half of them. A's admitted trackers alone (the port estimate)
-  fell to 39. Also, 47 of B's requests (agents 8 to 15) took more than
-  2,000 cycles in the CI rehearsal. They were sent while the home initialized, and once
+  fell to 39. In the CI rehearsal the testbench checker also counted 47
+  errors, and the 20 it printed are all requests of B's agents outstanding
+  for more than 2,000 cycles. They were sent while the home initialized, and once
   the test owes 60 trackers to partition 3, B keeps only its agents' first
   trackers for about 100 queued requests.
 - A refused grant moves its agent to the round-robin tail, so a victim agent
