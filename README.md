@@ -269,11 +269,12 @@ points:
 - The message model leaves out some combinations (retry with victims or
   errors, races between requests with pool exhaustion), and checks no
   liveness.
-- CI has not been timed on two cores. A rehearsal of `.ci/run` on a clean
-  clone with an empty HOME took 23.5 minutes on an 8-core machine that was
-  also building and running another copy of the testbench, well over its
-  ten-minute aim. The top-level testbench build took 559 s of that with 8
-  jobs, and the top-level simulations take about 1,300 CPU-seconds in all.
+- CI has not been timed on two cores here. The last rehearsal of `.ci/run`
+  on a clean clone with an empty HOME (lint, elab, test, mutants and formal)
+  took 21 minutes on an 8-core machine that was also running a synthesis,
+  using 96 CPU-minutes. That meets the half-hour aim the requirements set
+  once every unit runs at the top level, on that machine. Coverage, which
+  that aim includes, is not built.
 - Mutants: 29 rows in `dv/mutants/mutants.tsv` (two more were removed because
   they do not build, and m13 because the admission sums it changed were
   rewritten), and the rows of every unit run in CI. Two tracker
