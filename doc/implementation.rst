@@ -139,10 +139,8 @@ Sizes
 Results
 =======
 
-The full-size figures below were printed by ``make synth`` on the design at
-the commit that tiles the RAMs by footprint, before the filter input hold was
-narrowed and before the admission sums were rewritten. ``make pnr`` has not
-been run.
+The full-size figures below were printed by ``make synth`` on the current
+design. ``make pnr`` has not been run.
 
 .. list-table:: Results
    :header-rows: 1
@@ -154,15 +152,15 @@ been run.
    * - Cells, full size, macros included
      - ``make synth``
      - none
-     - 1,028,911
+     - 1,017,238
    * - Area, full size, macros included
      - ``make synth``
      - none
-     - 242,156 um2
+     - 241,022 um2
    * - Worst setup slack at WC, full size
      - ``make synth``
      - 0 ps or more
-     - -7,301 ps (missed)
+     - -2,416 ps (missed)
    * - Worst hold slack at BC, full size
      - ``make synth``
      - 0 ps or more
@@ -189,8 +187,13 @@ net drove 328 of them, and the worst setup slack was -19,630 ps. The hold miss
 is the operand RAM of the atomic unit, written straight from a flop, which the
 layout flow's hold repair would pad.
 
+The worst setup paths of the current netlist run from a tracker's state
+through the end arbitration, hazard CAM and admission into the pool's
+same-index bypass (-2,416 ps) and the pool RAM read address (-2,237 ps).
+
 The table lists the worst path of each failing family, timed to flop data
-pins and macro inputs at WC on the same netlist.
+pins and macro inputs at WC on the netlist before the filter input hold was
+narrowed and the admission sums were rewritten.
 
 .. list-table:: Failing path families after synthesis
    :header-rows: 1
@@ -223,19 +226,19 @@ pins and macro inputs at WC on the same netlist.
      - met
 
 The admission sums were then rewritten, so that this cycle's admission,
-grant and release only adjust shortfalls summed from registered counts. Alone
-in a standalone Yosys and OpenSTA run at the slow corner, with every input
-arriving at the clock edge, the module's worst path fell from 8,441 ps to
-3,231 ps (slack -482 ps). In the block about 2.1 ns of end arbitration and
-hazard CAM still comes first, so the admission path is expected to miss by
-about 1.8 ns. The full design has not been synthesized again since.
+grant and release only adjust shortfalls summed from registered counts. In a
+standalone Yosys and OpenSTA run at the slow corner, with every input arriving
+at the clock edge, the module's worst path fell from 8,441 ps to 3,231 ps. In
+the current netlist the admission flags are no longer among the 40 worst
+endpoints, which all lie at -2,237 ps or below, so their own slack was not
+read.
 
 Run time
 --------
 
-The full-size ``make synth`` above took 26 minutes in Yosys and ABC on one
-core, with 2.2 GB of memory at most, on an 8-core machine at a load average of
-about 6. Timing the netlist took about 4 minutes more.
+The full-size ``make synth`` above took 31 minutes in Yosys and ABC on one
+core, with 2.2 GB of memory at most, on an 8-core machine that was also
+running CI. Timing the netlist took about 4 minutes more.
 
 Gate-level reset check
 ======================

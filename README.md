@@ -109,8 +109,8 @@ rehearsal of `.ci/run` on the current design, except the rows marked
 the design before the registers, maintenance, early wake and set reservation
 were merged, and the 100,000-cycle share row ran before the last admission
 and grant changes. The synthesis rows were printed by `make synth` at full
-size, timed before placement, on the design before the narrower filter input
-hold and the rewritten admission sums (see `doc/implementation.rst`).
+size on the current design, timed before placement (see
+`doc/implementation.rst`).
 `make pnr` has not been run.
 
 | Figure | Target | Measured | Test |
@@ -132,9 +132,9 @@ hold and the rewritten admission sums (see `doc/implementation.rst`).
 | Largest deviation of a streaming agent's share from one sixteenth, 40,000 cycles | at most 10% | 2.5% | perf_stream_share (`make test`) |
 | Back-invalidations of partition A's lines while B streams four times its ways | 0 | 0 | uc_isolation |
 | Partition A's fewest trackers (held or reserved) while A waits | at least its minimum (48) | 43 (missed) | uc_isolation |
-| Cells at full size, macros included | none | 1,028,911 | `make synth` |
-| Area at full size, macros included | none | 242,156 um2 | `make synth` |
-| Worst setup slack at WC, 360 MHz, before placement | 0 ps or more | -7,301 ps (missed) | `make synth` |
+| Cells at full size, macros included | none | 1,017,238 | `make synth` |
+| Area at full size, macros included | none | 241,022 um2 | `make synth` |
+| Worst setup slack at WC, 360 MHz, before placement | 0 ps or more | -2,416 ps (missed) | `make synth` |
 | Worst hold slack at BC, before placement | 0 ps or more | -2.0 ps (missed) | `make synth` |
 
 The fairness figures are measured at the reset configuration. Each
@@ -249,17 +249,14 @@ points:
   with a busy in-range way holds the walker until that way is idle. A flush,
   scrub or clear also evicts any idle way of its set with a lost word.
 - The design misses 360 MHz on ASAP7 after synthesis (`make synth`, worst
-  setup slack -7,301 ps at WC before placement, on the design before the
-  filter input hold was narrowed and the admission sums were rewritten). The
-  admission path (tracker end arbitration, hazard CAM, and an owed count then
-  summed over 20 agents and four partitions in series) is the worst. The
-  rewritten sums cut the admission module's own path from 8,441 ps to
-  3,231 ps in a standalone run, but with the arbitration and CAM in front it
-  is still expected to miss by about 1.8 ns, and the full design has not been
-  synthesized again. Tracker entries feed 128-way arbiters and the selected
-  unit in one cycle (-390 to -855 ps), and the admission also reaches the
-  pool's bypass and RAM address (-2,439 ps). No path has been pipelined.
-  `make pnr` has not been run.
+  setup slack -2,416 ps at WC before placement). The worst paths run from a
+  tracker's state through the end arbitration, hazard CAM and admission into
+  the pool's same-index bypass and the pool RAM read address (-2,237 ps).
+  Rewriting the admission sums took the admission flags from -7,301 ps off
+  the list of the 40 worst endpoints. On the netlist before that rewrite,
+  tracker entries fed 128-way arbiters and the selected unit in one cycle
+  (-390 to -855 ps). No path has been pipelined, and `make pnr` has not been
+  run.
 - `make formal` proves the FIFO, the round-robin arbiter, the pool free list
   and the hazard CAM's line chains at reduced sizes. The retry engine has no
   proof, because its sizes are fixed by the package and the induction did not
