@@ -229,8 +229,8 @@ The admission sums were then rewritten, so that this cycle's admission,
 grant and release only adjust shortfalls summed from registered counts. In a
 standalone Yosys and OpenSTA run at the slow corner, with every input arriving
 at the clock edge, the module's worst path fell from 8,441 ps to 3,231 ps. In
-the current netlist the admission flags are no longer among the 40 worst
-endpoints, which all lie at -2,237 ps or below, so their own slack was not
+the current netlist the 40 worst endpoints all have a slack of -2,237 ps or
+worse, and the admission flags are not among them. Their own slack was not
 read.
 
 Run time
