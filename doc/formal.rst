@@ -62,7 +62,8 @@ Proofs
      - At most one grant, only to a requester, and one whenever any requests.
        A request that is held is granted before N grants go to others. The
        grants waited plus the requester's distance from the pointer stay below
-       N.
+       N. The pointer mask is one run of ones up to the top requester, and the
+       grant and pointer equal those of a model that scans from a pointer.
      - none
      - 8
    * - ``shn_fmp_vectors4``

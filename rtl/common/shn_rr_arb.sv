@@ -1,8 +1,7 @@
 // Round-robin arbiter
 
 module shn_rr_arb #(
-    parameter int unsigned N = 4,
-    localparam int unsigned INDEX_W = (N > 1) ? $clog2(N) : 1
+    parameter int unsigned N = 4
 ) (
     input  logic         clk,
     input  logic         rst_n,
@@ -12,43 +11,51 @@ module shn_rr_arb #(
     output logic         grant_valid
 );
 
-  logic [INDEX_W-1:0] pointer;
-  logic [INDEX_W-1:0] granted_index;
-
+  logic [N-1:0] eligible;
+  logic [N-1:0] eligible_next;
   logic [N-1:0] upper;
-  logic [N-1:0] upper_first;
-  logic [N-1:0] any_first;
+  logic [N-1:0] upper_seen;
+  logic [N-1:0] upper_before;
+  logic [N-1:0] any_seen;
+  logic [N-1:0] any_before;
+  logic         upper_valid;
+
+  // OR each bit with every bit below it
+  // The doubling spans keep the depth at log2(N) gates, where an isolation by x & -x or a scan
+  // in a loop is mapped as a ripple through all N bits.
+  function automatic logic [N-1:0] prefix_or(input logic [N-1:0] bits);
+    logic [N-1:0] result;
+    result = bits;
+    for (int unsigned span = 1; span < N; span = span * 2) begin
+      result = result | (result << span);
+    end
+    return result;
+  endfunction
 
   // Keep requesters at or after the pointer
-  always_comb begin
-    for (int unsigned index = 0; index < N; index++) begin
-      upper[index] = req[index] && (INDEX_W'(index) >= pointer);
-    end
-  end
+  assign upper         = req & eligible;
 
-  // Isolate the lowest set bit
-  assign upper_first = upper & (~upper + 1'b1);
-  assign any_first   = req & (~req + 1'b1);
-  assign grant       = (upper != '0) ? upper_first : any_first;
+  // Find the first requester in each half of the rotation
+  assign upper_seen    = prefix_or(upper);
+  assign any_seen      = prefix_or(req);
+  assign upper_before  = upper_seen << 1;
+  assign any_before    = any_seen << 1;
+  assign upper_valid   = upper_seen[N-1];
+  assign grant_valid   = any_seen[N-1];
 
-  // Encode the winner
-  always_comb begin
-    granted_index = '0;
-    for (int unsigned index = 0; index < N; index++) begin
-      if (grant[index]) begin
-        granted_index = INDEX_W'(index);
-      end
-    end
-  end
-
-  assign grant_valid = |req;
+  // Grant the first requester at or after the pointer, or the first of all
+  assign grant         = upper_valid ? (upper & ~upper_before) : (req & ~any_before);
 
   // Move the pointer past the winner
+  // The mask holds the positions after the winner, or every position when the winner is the
+  // last one.
+  assign eligible_next = (upper_valid ? upper_before : any_before) | {N{grant[N-1]}};
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pointer <= '0;
+      eligible <= '1;
     end else if (advance && grant_valid) begin
-      pointer <= (granted_index == INDEX_W'(N - 1)) ? '0 : granted_index + 1'b1;
+      eligible <= eligible_next;
     end
   end
 

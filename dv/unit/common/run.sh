@@ -6,7 +6,7 @@ build=${1:-build/unit_common}
 mkdir -p "$build"
 status=0
 
-for test in secded fifo; do
+for test in secded fifo rr_arb; do
   echo "unit/common: building ${test}_tb"
   case $test in
     secded) files="$root/rtl/common/shn_secded_enc.sv $root/rtl/common/shn_secded_dec.sv
@@ -14,6 +14,8 @@ for test in secded fifo; do
     fifo) files="$root/rtl/common/shn_fifo.sv $root/rtl/common/shn_fifo_checker.sv
                  $root/rtl/common/shn_fifo_order_checker.sv
                  $root/dv/unit/common/fifo_depth_test.sv $root/dv/unit/common/fifo_tb.sv" ;;
+    rr_arb) files="$root/rtl/common/shn_rr_arb.sv $root/rtl/common/shn_rr_arb_checker.sv
+                   $root/dv/unit/common/rr_arb_tb.sv" ;;
   esac
   verilator --binary --timing --assert -j 2 --top-module ${test}_tb -Mdir "$build/$test" $files > "$build/$test.build.log" 2>&1 \
     || { echo "FAIL ${test}_tb: build, see $build/$test.build.log"; status=1; continue; }
