@@ -131,12 +131,14 @@ module shn_trk_cam
   assign release_wake = resv_release && parked_valid && parked_free;
 
   // Encode the predecessor
+  // Each index bit is one OR reduction, so it maps as a balanced tree rather than a chain.
   always_comb begin
-    pred = '0;
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      if (hit[entry]) begin
-        pred = pred | ENTRY_W'(entry);
+    logic [ENTRIES-1:0] column;
+    for (int unsigned position = 0; position < ENTRY_W; position++) begin
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        column[entry] = hit[entry] && entry[position];
       end
+      pred[position] = |column;
     end
   end
 

@@ -117,13 +117,15 @@ module shn_trk_seq
   logic                vic_recent;
 
   // Encode a one-hot tracker vector
+  // Each index bit is one OR reduction, so it maps as a balanced tree rather than a chain.
   function automatic logic [TRK_INDEX_W-1:0] encode(input logic [TRACKERS-1:0] onehot);
     logic [TRK_INDEX_W-1:0] index;
-    index = '0;
-    for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
-      if (onehot[trk]) begin
-        index = index | TRK_INDEX_W'(trk);
+    logic [   TRACKERS-1:0] column;
+    for (int unsigned position = 0; position < TRK_INDEX_W; position++) begin
+      for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
+        column[trk] = onehot[trk] && trk[position];
       end
+      index[position] = |column;
     end
     return index;
   endfunction
