@@ -231,12 +231,21 @@ module shn_trk
   );
 
   // Take the lowest free tracker
+  // A prefix OR isolates it and OR reductions encode it, so both map as balanced trees.
   always_comb begin
-    alloc_trk = '0;
-    for (int trk = TRACKERS - 1; trk >= 0; trk--) begin
-      if (free[trk]) begin
-        alloc_trk = TRK_INDEX_W'(trk);
+    logic [TRACKERS-1:0] seen;
+    logic [TRACKERS-1:0] first;
+    logic [TRACKERS-1:0] column;
+    seen = free;
+    for (int unsigned span = 1; span < TRACKERS; span = span * 2) begin
+      seen = seen | (seen << span);
+    end
+    first = free & ~(seen << 1);
+    for (int unsigned position = 0; position < TRK_INDEX_W; position++) begin
+      for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
+        column[trk] = first[trk] && trk[position];
       end
+      alloc_trk[position] = |column;
     end
   end
 

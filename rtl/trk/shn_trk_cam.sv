@@ -172,15 +172,24 @@ module shn_trk_cam
     end
   end
 
+  // Take the lowest candidate
+  // A prefix OR isolates it and OR reductions encode it, so both map as balanced trees.
   always_comb begin
-    handoff_valid  = 1'b0;
-    handoff_source = '0;
-    for (int trk = TRACKERS - 1; trk >= 0; trk--) begin
-      if (handoff_candidate[trk]) begin
-        handoff_valid  = 1'b1;
-        handoff_source = TRK_INDEX_W'(trk);
-      end
+    logic [TRACKERS-1:0] seen;
+    logic [TRACKERS-1:0] first;
+    logic [TRACKERS-1:0] column;
+    seen = handoff_candidate;
+    for (int unsigned span = 1; span < TRACKERS; span = span * 2) begin
+      seen = seen | (seen << span);
     end
+    first = handoff_candidate & ~(seen << 1);
+    for (int unsigned position = 0; position < TRK_INDEX_W; position++) begin
+      for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
+        column[trk] = first[trk] && trk[position];
+      end
+      handoff_source[position] = |column;
+    end
+    handoff_valid = seen[TRACKERS-1];
   end
   assign handoff_target = succ[handoff_source];
   assign handoff        = handoff_valid && handoff_ready;
@@ -298,12 +307,15 @@ module shn_trk_cam
   end
 
   // Compare the queried set against every record
+  // Each way is one OR reduction over the trackers, so it maps as a balanced tree.
   always_comb begin
-    busy = '0;
-    for (int unsigned index = 0; index < TRACKERS; index++) begin
-      if (record_valid[index] && (record_set[index] == query_set)) begin
-        busy[record_way[index]] = 1'b1;
+    logic [TRACKERS-1:0] holds;
+    for (int unsigned way = 0; way < SF_WAYS; way++) begin
+      for (int unsigned index = 0; index < TRACKERS; index++) begin
+        holds[index] = record_valid[index] && (record_set[index] == query_set)
+                       && (record_way[index] == WAY_W'(way));
       end
+      busy[way] = |holds;
     end
   end
 
