@@ -104,7 +104,10 @@ module shn_trk_seq
   logic [TRACKERS-1:0] ready;
   logic [TRACKERS-1:0] done;
   logic [TRACKERS-1:0] ready_pick;
+  logic [TRACKERS-1:0] end_request;
   logic [TRACKERS-1:0] end_pick;
+  logic                end_pick_valid;
+  logic [TRACKERS-1:0] end_onehot;
   logic [TRACKERS-1:0] entry_ack_error;
   logic [TRACKERS-1:0] entry_write_error;
   logic [TRACKERS-1:0] entry_event_error;
@@ -141,20 +144,35 @@ module shn_trk_seq
       .grant      (ready_pick),
       .grant_valid(ready_valid)
   );
-  assign ready_trk = encode(ready_pick);
+  assign ready_trk   = encode(ready_pick);
 
   // End one finished tracker per cycle
+  // The pick is registered, so the tracker ends a cycle after it is picked. Until then it still
+  // reports done and is kept out of the next pick.
+  assign end_request = done & ~end_onehot;
+
   shn_rr_arb #(
       .N(TRACKERS)
   ) u_end_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (done),
+      .req        (end_request),
       .advance    (1'b1),
       .grant      (end_pick),
-      .grant_valid(end_valid)
+      .grant_valid(end_pick_valid)
   );
-  assign end_trk = encode(end_pick);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      end_onehot <= '0;
+      end_valid  <= 1'b0;
+      end_trk    <= '0;
+    end else begin
+      end_onehot <= end_pick;
+      end_valid  <= end_pick_valid;
+      end_trk    <= encode(end_pick);
+    end
+  end
 
   // Pick the next atomic to execute
   shn_rr_arb #(
@@ -227,7 +245,7 @@ module shn_trk_seq
         .dat_taken       (dat_taken && (dat_taken_trk == TRK_INDEX_W'(trk))),
         .dat_sent        (dat_sent && (dat_sent_trk == TRK_INDEX_W'(trk))),
         .mwr_taken       (mwr_taken && (mwr_taken_trk == TRK_INDEX_W'(trk))),
-        .ended           (end_pick[trk]),
+        .ended           (end_onehot[trk]),
         .free            (free[trk]),
         .ready           (ready[trk]),
         .done            (done[trk]),
