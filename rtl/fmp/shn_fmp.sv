@@ -24,32 +24,35 @@ module shn_fmp
   localparam int unsigned PREFETCH = 2;
 
   // Vector store
-  logic [FMP_CODE_W-1:0]              write_code;
-  logic [FMP_CODE_W-1:0]              read_code;
-  logic                               read_pending;
-  logic                               bypass_valid;
-  logic [    NUM_CA-1:0]              bypass_vector;
-  logic [    NUM_CA-1:0]              decoded_vector;
-  logic                               decoded_single;
-  logic                               decoded_double;
+  logic [ FMP_CODE_W-1:0]              write_code;
+  logic [ FMP_CODE_W-1:0]              read_code;
+  logic                                read_pending;
+  logic                                write_pending;
+  logic [FMP_INDEX_W-1:0]              last_read_index;
+  logic [FMP_INDEX_W-1:0]              last_write_index;
+  logic                                bypass_valid;
+  logic [     NUM_CA-1:0]              bypass_vector;
+  logic [     NUM_CA-1:0]              decoded_vector;
+  logic                                decoded_single;
+  logic                                decoded_double;
 
   // Free list
-  logic                               init_done;
-  logic [   INDEX_W-1:0]              init_index;
-  logic [   INDEX_W-1:0]              free_head;
-  logic [   INDEX_W-1:0]              free_tail;
-  logic [   COUNT_W-1:0]              free_count;
-  logic                               free_write;
-  logic                               release_direct;
-  logic [   INDEX_W-1:0]              free_write_index;
-  logic                               free_read;
-  logic [   INDEX_W-1:0]              free_read_data;
-  logic                               free_read_pending;
-  logic [  PREFETCH-1:0][INDEX_W-1:0] prefetch;
-  logic [           1:0]              prefetch_count;
-  logic [           1:0]              prefetch_kept;
-  logic                               consume;
-  logic [ NUM_PARTS-1:0][COUNT_W-1:0] part_count;
+  logic                                init_done;
+  logic [    INDEX_W-1:0]              init_index;
+  logic [    INDEX_W-1:0]              free_head;
+  logic [    INDEX_W-1:0]              free_tail;
+  logic [    COUNT_W-1:0]              free_count;
+  logic                                free_write;
+  logic                                release_direct;
+  logic [    INDEX_W-1:0]              free_write_index;
+  logic                                free_read;
+  logic [    INDEX_W-1:0]              free_read_data;
+  logic                                free_read_pending;
+  logic [   PREFETCH-1:0][INDEX_W-1:0] prefetch;
+  logic [            1:0]              prefetch_count;
+  logic [            1:0]              prefetch_kept;
+  logic                                consume;
+  logic [  NUM_PARTS-1:0][COUNT_W-1:0] part_count;
 
   // Encode and store a vector
   shn_secded_enc #(
@@ -82,20 +85,25 @@ module shn_fmp
   );
 
   // Bypass a write to the index being read
-  // The RAM returns old data when both ports meet on one index.
+  // The RAM returns old data when both ports meet on one index. Both indices are registered and
+  // compared in the next cycle, which keeps the compare off the late read address.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_pending <= 1'b0;
-      bypass_valid <= 1'b0;
+      read_pending  <= 1'b0;
+      write_pending <= 1'b0;
     end else begin
-      read_pending <= fmp.read;
-      bypass_valid <= fmp.read && fmp.write && fmp.read_index == fmp.write_index;
+      read_pending  <= fmp.read;
+      write_pending <= fmp.write;
     end
   end
 
   always_ff @(posedge clk) begin
+    last_read_index <= fmp.read_index;
+    last_write_index <= fmp.write_index;
     bypass_vector <= fmp.write_vector;
   end
+
+  assign bypass_valid = read_pending && write_pending && last_read_index == last_write_index;
 
   assign fmp.read_vector = bypass_valid ? bypass_vector : decoded_vector;
   assign fmp.read_err    = read_pending && !bypass_valid && decoded_double;
