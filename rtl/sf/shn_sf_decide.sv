@@ -60,9 +60,10 @@ module shn_sf_decide
   logic                 many_sharers;
   sf_ptr_t              low_pointer;
   sf_ptr_t              high_pointer;
-  logic                 reads_line;
   logic    [NUM_CA-1:0] pointer_sharers;
   logic                 pointer_kept;
+  logic                 reads_early;
+  logic                 entry_kept;
 
   // Classify the requester against the entry
   assign requester_ca  = agent < AGENT_W'(NUM_CA);
@@ -105,11 +106,9 @@ module shn_sf_decide
     empties     = 1'b0;
     new_owner   = hit ? state.owner : '0;
     new_sharers = sharers;
-    reads_line  = 1'b0;
 
     case (opcode)
       REQ_RD_SHARED: begin
-        reads_line = 1'b1;
         if (!hit) begin
           kind        = ACT_READ_MEM;
           grant       = ST_E;
@@ -129,7 +128,6 @@ module shn_sf_decide
       end
 
       REQ_RD_UNIQUE, REQ_UPGRADE: begin
-        reads_line = 1'b1;
         empties    = 1'b1;
         if (as_unique) begin
           inv_mask = (broadcast ? '1 : listed) & ~requester_bit & ~owner_bit;
@@ -266,13 +264,21 @@ module shn_sf_decide
   assign many_sharers  = $countones(new_sharers) > 2;
   assign new_broadcast = broadcast && !empties && !invalidate;
 
+  // Keep the entry's presence off the pool vector
+  // The opcode decode is repeated here because allocate and invalidate above sit behind the
+  // vector's sharer compare, which would put the pool read on the HP3 bypass path.
+  assign reads_early = opcode == REQ_RD_SHARED || opcode == REQ_RD_UNIQUE || opcode == REQ_UPGRADE;
+  assign entry_kept = !(opcode == REQ_WR_FULL || opcode == REQ_WR_PARTIAL || opcode == REQ_ATOMIC)
+                   && ((!hit && reads_early)
+                       || (hit && (state.mode != MODE_PTR || pointer_kept)));
+
   // Build the new entry
   // A third sharer takes a pool vector; with none left the entry becomes broadcast.
   always_comb begin
     entry_state = '0;
     entry_state.owner = new_owner;
     entry_state.part = hit ? state.part : part;
-    entry_valid = !invalidate && (allocate || (hit && (state.mode != MODE_PTR || pointer_kept)));
+    entry_valid = entry_kept;
     want_alloc = 1'b0;
     vector_write = 1'b0;
     vector_data = new_sharers;
@@ -297,7 +303,7 @@ module shn_sf_decide
     end
     vector_release = hit && state.mode == MODE_MAP
                   && (pool_err || !entry_valid || entry_state.mode != MODE_MAP);
-    touch = reads_line && entry_valid;
+    touch = reads_early && entry_kept;
   end
 
 endmodule
