@@ -136,8 +136,11 @@ module shn_sf
 
   // HP3
   sf_row_t                                       hp3_row;
-  sf_row_t                                       hp3_fast_row;
   logic       [     SF_WAYS-1:0]                 record_busy;
+  logic                                          update_same_set;
+  logic       [     SF_WAYS-1:0]                 update_freed;
+  logic       [     SF_WAYS-1:0]                 update_written;
+  logic                                          update_touch;
   logic                                          match_hit;
   logic       [       WAY_W-1:0]                 match_hit_way;
   logic                                          match_own_error;
@@ -151,9 +154,13 @@ module shn_sf
   logic       [       WAY_W-1:0]                 match_target_way;
   logic       [      PLRU_W-1:0]                 match_touched_plru;
   logic       [     SF_WAYS-1:0]                 match_busy;
-  sf_mode_e                                      pool_mode;
-  logic       [ FMP_INDEX_W-1:0]                 pool_index;
-  logic                                          pool_state_lost;
+  logic       [     SF_WAYS-1:0]                 match_busy_early;
+  logic       [     SF_WAYS-1:0]                 match_poison;
+  logic       [     SF_WAYS-1:0]                 match_lost;
+  logic                                          match_target_map;
+  logic       [ FMP_INDEX_W-1:0]                 match_target_index;
+  logic                                          pick_flush_map;
+  logic       [ FMP_INDEX_W-1:0]                 pick_flush_index;
 
   // HP4
   sf_state_t                                     hit_state;
@@ -196,6 +203,9 @@ module shn_sf
   logic                                          victim_own;
   logic                                          error_victim;
   logic                                          write_row;
+  logic       [     SF_WAYS-1:0]                 row_freed;
+  logic       [     SF_WAYS-1:0]                 row_written;
+  logic                                          row_touch;
   sf_row_t                                       early_row;
   sf_row_t                                       new_row;
   logic                                          release_valid;
@@ -377,17 +387,18 @@ module shn_sf
   end
 
   // Take the HP4 update of the same set
-  // The compare uses the early row, whose only stale word is the state of the way HP4 updates.
-  // That way is busy for this lookup, which never reads its state.
-  assign hp3_row      = (hp4_valid && write_row && hp4.set == hp3.set) ? new_row : hp3_row_reg;
-  assign hp3_fast_row = (hp4_valid && write_row && hp4.set == hp3.set) ? early_row : hp3_row_reg;
+  // Only HP4 itself takes the whole new row. The way choice below works on the row as read and
+  // takes the update as per-way masks, which keeps the HP4 decision off the compare and the walk.
+  assign update_same_set = hp4_valid && hp4.set == hp3.set;
+  assign hp3_row         = (update_same_set && write_row) ? new_row : hp3_row_reg;
+  assign update_freed    = update_same_set ? row_freed : '0;
+  assign update_written  = update_same_set ? row_written : '0;
+  assign update_touch    = update_same_set && row_touch;
 
-  // Mark ways recorded by HP4 but not yet by the trackers
+  // Mark ways recorded by the previous HP4 but not yet by the trackers
+  // The way that HP4 records in this cycle is a written way of the update.
   always_comb begin
     record_busy = hp3_trk_busy;
-    if (record_now && hp4.set == hp3.set) begin
-      record_busy[hp4_target_way] = 1'b1;
-    end
     if (record_prev_valid && record_prev_set == hp3.set) begin
       record_busy[record_prev_way] = 1'b1;
     end
@@ -396,7 +407,7 @@ module shn_sf
   assign hp3_maint = hp3.maint != MAINT_NONE;
 
   shn_sf_match u_match (
-      .row         (hp3_fast_row),
+      .row         (hp3_row_reg),
       .lookup      (!hp3_maint),
       .tag         (hp3.tag),
       .opcode      (hp3.look.opcode),
@@ -409,6 +420,11 @@ module shn_sf
       .hp1_tag     (hp1_tag),
       .hp2_same_set(hp2_valid && hp2.maint == MAINT_NONE && hp2.set == hp3.set),
       .hp2_tag     (hp2.tag),
+      .freed       (update_freed),
+      .written     (update_written),
+      .update_way  (hp4_target_way),
+      .touch       (update_touch),
+      .touched_in  (hp4_touched_plru),
       .hit         (match_hit),
       .hit_way     (match_hit_way),
       .own_error   (match_own_error),
@@ -420,8 +436,13 @@ module shn_sf
       .evicts      (match_evicts),
       .target_valid(match_target_valid),
       .target_way  (match_target_way),
+      .target_map  (match_target_map),
+      .target_index(match_target_index),
       .touched_plru(match_touched_plru),
       .busy        (match_busy),
+      .busy_early  (match_busy_early),
+      .poison      (match_poison),
+      .lost        (match_lost),
       .reserve_valid(match_reserve_valid),
       .reserve_way (match_reserve_way)
   );
@@ -430,13 +451,21 @@ module shn_sf
   shn_sf_maint_pick #(
       .SETS(SETS)
   ) u_pick (
-      .row          (hp3_fast_row),
+      .row          (hp3_row_reg),
       .set          (hp3.set),
-      .busy         (match_busy),
       .base         (maint.flush_base),
       .limit        (maint.flush_limit),
+      .busy_early   (match_busy_early),
+      .busy         (match_busy),
+      .poison       (match_poison),
+      .lost         (match_lost),
+      .freed        (update_freed),
+      .written      (update_written),
+      .update_way   (hp4_target_way),
       .flush_valid  (pick_flush_valid),
       .flush_way    (pick_flush_way),
+      .flush_map    (pick_flush_map),
+      .flush_index  (pick_flush_index),
       .flush_pending(pick_flush_pending),
       .clear_mask   (pick_clear_mask),
       .poison_found (pick_poison_found)
@@ -444,13 +473,11 @@ module shn_sf
 
   // Read the pool vector of the hit way, the victim or the flushed way
   assign pool_way = hp3_maint ? pick_flush_way : match_target_way;
-  assign pool_mode = hp3_fast_row.way[pool_way].state.mode;
-  assign pool_index = hp3_fast_row.way[pool_way].state.payload[FMP_INDEX_W-1:0];
-  assign pool_state_lost = hp3_fast_row.way[pool_way].state_lost;
-  assign fmp.read = hp3_valid && !pool_state_lost && pool_mode == MODE_MAP
-                 && (hp3_maint ? hp3.maint == MAINT_FLUSH && pick_flush_valid
-                               : match_target_valid && (match_hit || match_evicts));
-  assign fmp.read_index = pool_index;
+  assign fmp.read = hp3_valid
+                 && (hp3_maint ? hp3.maint == MAINT_FLUSH && pick_flush_valid && pick_flush_map
+                               : match_target_valid && (match_hit || match_evicts)
+                                 && match_target_map);
+  assign fmp.read_index = hp3_maint ? pick_flush_index : match_target_index;
 
   // Advance HP3 to HP4
   always_ff @(posedge clk) begin
@@ -576,7 +603,9 @@ module shn_sf
     victim_own       = 1'b0;
     error_victim     = 1'b0;
     write_row        = 1'b0;
-    early_row        = hp4_row;
+    row_freed        = '0;
+    row_written      = '0;
+    row_touch        = 1'b0;
     release_valid    = 1'b0;
     release_index    = target_state.payload[FMP_INDEX_W-1:0];
     release_part     = target_state.part;
@@ -606,7 +635,7 @@ module shn_sf
         victim_own                 = 1'b1;
         error_victim               = 1'b1;
         write_row                  = 1'b1;
-        early_row.way[hp4_hit_way] = '0;
+        row_freed[hp4_hit_way]     = 1'b1;
         release_valid              = hit_state_known && hit_state.mode == MODE_MAP;
         release_index              = hit_state.payload[FMP_INDEX_W-1:0];
         release_part               = hit_state.part;
@@ -632,7 +661,7 @@ module shn_sf
         victim_alloc                 = 1'b1;
         error_victim                 = 1'b1;
         write_row                    = 1'b1;
-        early_row.way[hp4_error_way] = '0;
+        row_freed[hp4_error_way]     = 1'b1;
         release_valid                = error_state_known && error_state.mode == MODE_MAP;
         release_index                = error_state.payload[FMP_INDEX_W-1:0];
         release_part                 = error_state.part;
@@ -647,7 +676,7 @@ module shn_sf
           if (hp4_flush_valid && vic.avail[target_part]) begin
             victim_alloc                  = 1'b1;
             write_row                     = 1'b1;
-            early_row.way[hp4_target_way] = '0;
+            row_freed[hp4_target_way]     = 1'b1;
             release_valid                 = target_state.mode == MODE_MAP;
           end
         end
@@ -655,11 +684,7 @@ module shn_sf
         // Return idle poisoned ways to invalid
         MAINT_CLEAR: begin
           write_row = hp4_clear_mask != '0;
-          for (int unsigned way = 0; way < SF_WAYS; way++) begin
-            if (hp4_clear_mask[way]) begin
-              early_row.way[way] = '0;
-            end
-          end
+          row_freed = hp4_clear_mask;
         end
 
         // Write back a corrected row or a newly poisoned way
@@ -686,20 +711,10 @@ module shn_sf
 
       // Write the entry and its age
       if (hp4_target_valid) begin
-        if (decide_entry_valid) begin
-          early_row.way[hp4_target_way].tag_word.valid = 1'b1;
-          early_row.way[hp4_target_way].tag_word.part  = hp4_hit ? hit_part : hp4.look.part;
-          early_row.way[hp4_target_way].tag_word.tag   = hp4.tag;
-          early_row.way[hp4_target_way].tag_lost       = 1'b0;
-          early_row.way[hp4_target_way].state_lost     = 1'b0;
-          early_row.way[hp4_target_way].state_rebuilt  = 1'b0;
-        end else begin
-          early_row.way[hp4_target_way] = '0;
-        end
+        row_written[hp4_target_way] = decide_entry_valid;
+        row_freed[hp4_target_way]   = !decide_entry_valid;
       end
-      if (decide_touch) begin
-        early_row.plru = hp4_touched_plru;
-      end
+      row_touch = decide_touch;
     end
 
     // Replay lookups of the victim's line behind it
@@ -710,9 +725,28 @@ module shn_sf
     victim.behind_lookup = victim_own || mark_hp1 || mark_hp2 || mark_hp3;
   end
 
+  // Apply the way updates
+  always_comb begin
+    early_row = hp4_row;
+    for (int unsigned way = 0; way < SF_WAYS; way++) begin
+      if (row_freed[way]) begin
+        early_row.way[way] = '0;
+      end else if (row_written[way]) begin
+        early_row.way[way].tag_word.valid = 1'b1;
+        early_row.way[way].tag_word.part  = hp4_hit ? hit_part : hp4.look.part;
+        early_row.way[way].tag_word.tag   = hp4.tag;
+        early_row.way[way].tag_lost       = 1'b0;
+        early_row.way[way].state_lost     = 1'b0;
+        early_row.way[way].state_rebuilt  = 1'b0;
+      end
+    end
+    if (row_touch) begin
+      early_row.plru = hp4_touched_plru;
+    end
+  end
+
   // Add the new state word
-  // The state waits for the pool vector; everything HP3 compares is in the early row.
-  // A written poisoned way is no longer new.
+  // The state waits for the pool vector. A written poisoned way is no longer new.
   always_comb begin
     new_row = early_row;
     if (proceed && hp4_target_valid && decide_entry_valid) begin

@@ -38,7 +38,19 @@ module shn_sf_checker
     input logic [   WAY_W-1:0] resv_way,
     input logic                hp4_flush,
     input logic                maint_take,
-    input logic                maint_result
+    input logic                maint_result,
+
+    // HP3 way choice against the HP4 update of the same set
+    input logic                                update_same_set,
+    input shn_sf_pkg::sf_row_t                 hp3_row,
+    input shn_sf_pkg::sf_row_t                 hp4_row,
+    input logic                                hp3_lookup,
+    input logic                                hp3_hit,
+    input logic [                 WAY_W-1:0]   hp3_hit_way,
+    input logic [               SF_WAYS-1:0]   update_changed,
+    input logic [               SF_WAYS-1:0]   update_written,
+    input logic [shn_sf_pkg::SF_TAG_MAX_W-1:0] hp3_tag,
+    input logic [shn_sf_pkg::SF_TAG_MAX_W-1:0] hp4_tag
 );
 
   // One action per lookup, three cycles after acceptance
@@ -79,6 +91,16 @@ module shn_sf_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     vic_alloc && hp3_valid && hp3_line == victim_line && !victim_own |=> hp4_ahead);
 
+  // HP3 reads the row that HP4 updates
+  // The way choice runs on the row as read and takes HP4's update as masks. That is only exact
+  // while both stages hold the same row and HP4 never changes the way that HP3 hits.
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hp3_valid && update_same_set |-> hp3_row == hp4_row);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hp3_valid && hp3_lookup && hp3_hit |-> !update_changed[hp3_hit_way]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hp3_valid && hp3_lookup && update_written != '0 |-> hp3_tag != hp4_tag);
+
 endmodule
 
 bind shn_sf shn_sf_checker u_checker (
@@ -117,5 +139,15 @@ bind shn_sf shn_sf_checker u_checker (
     .resv_way     (resv_way),
     .hp4_flush    (hp4.maint == shn_sf_pkg::MAINT_FLUSH),
     .maint_take   (maint_take),
-    .maint_result (hp4_valid && hp4_maint)
+    .maint_result (hp4_valid && hp4_maint),
+    .update_same_set(update_same_set),
+    .hp3_row      (hp3_row_reg),
+    .hp4_row      (hp4_row),
+    .hp3_lookup   (!hp3_maint),
+    .hp3_hit      (match_hit),
+    .hp3_hit_way  (match_hit_way),
+    .update_changed(update_freed | update_written),
+    .update_written(update_written),
+    .hp3_tag      (hp3.tag),
+    .hp4_tag      (hp4.tag)
 );
