@@ -111,6 +111,15 @@ module shn_sf
   logic                                          decode_error;
   logic       [       WAY_W-1:0]                 decode_error_way;
 
+  // Input register
+  logic                                          look_accept;
+  logic                                          in_valid;
+  look_t                                         in_look;
+  logic                                          in_ahead;
+  logic       [       VIC_W-1:0]                 in_ahead_vic;
+  logic                                          hold_next;
+  logic       [    SF_BANKS-1:0]                 bank_full_next;
+
   // HP1
   logic                                          init_active;
   logic       [ ROW_INDEX_W-1:0]                 init_index;
@@ -213,6 +222,7 @@ module shn_sf
   logic       [      PART_W-1:0]                 release_part;
   logic       [      NUM_CA-1:0]                 target_sharers;
   logic                                          target_broadcast;
+  logic                                          mark_in;
   logic                                          mark_hp1;
   logic                                          mark_hp2;
   logic                                          mark_hp3;
@@ -258,29 +268,50 @@ module shn_sf
       .clear_done    (status.poison_clear_done)
   );
 
-  // Select the pipeline input
-  // A maintenance operation takes a slot that no lookup uses, and after a long wait the
-  // walker holds lookups back for one cycle.
-  // A full queue drains in every cycle in which its bank is not read, so the input is held only
-  // while HP4 may push into a full queue. HP4's bank is used, not its late write decision.
+  // Accept a lookup into the input register
+  // A full queue drains in every cycle in which its bank is not read, so a read can only
+  // overflow a queue that HP4 pushes in the same cycle. A lookup accepted now reads its bank in
+  // the next cycle, when HP3's lookup is in HP4, so the input is held while the queue of HP3's
+  // bank may be full in the next cycle. After a long wait the walker holds lookups back for one
+  // cycle, which leaves HP1 free for it.
+  assign hold_next = hp3_valid && bank_full_next[hp3.set[BANK_W-1:0]];
+  assign look.ready = !init_active && fmp.ready && !walk_urgent && !hold_next;
+  assign look_accept = look.valid && look.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid <= 1'b0;
+    end else begin
+      in_valid <= look_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    in_look      <= look.look;
+    in_ahead     <= mark_in;
+    in_ahead_vic <= vic.next_vic;
+  end
+
+  // Select the HP1 operation
+  // The registered lookup always reads its bank. A maintenance operation takes a slot that no
+  // lookup uses, and only while HP4 cannot push into a full queue.
   assign look_ready_base = !init_active && fmp.ready
                         && !(hp4_valid && bank_full[hp4.set[BANK_W-1:0]]);
-  assign look.ready = look_ready_base && !walk_urgent;
-  assign look_take = look.valid && look.ready;
+  assign look_take = in_valid;
   assign maint_take = walk_valid && look_ready_base && !look_take;
   assign hp1_valid = look_take || maint_take;
 
   assign hp1_set = maint_take ? walk_set
-                 : SET_W'(SET_BITS'(look.look.line) ^ SET_BITS'(look.look.line >> SET_BITS));
-  assign hp1_tag = SF_TAG_MAX_W'(look.look.line >> SET_BITS);
+                 : SET_W'(SET_BITS'(in_look.line) ^ SET_BITS'(in_look.line >> SET_BITS));
+  assign hp1_tag = SF_TAG_MAX_W'(in_look.line >> SET_BITS);
 
   always_comb begin
     hp1           = '0;
-    hp1.look      = look.look;
+    hp1.look      = in_look;
     hp1.set       = hp1_set;
     hp1.tag       = hp1_tag;
-    hp1.ahead     = mark_hp1;
-    hp1.ahead_vic = vic.next_vic;
+    hp1.ahead     = in_ahead || mark_hp1;
+    hp1.ahead_vic = in_ahead ? in_ahead_vic : vic.next_vic;
     if (maint_take) begin
       hp1.maint = maint_kind_e'(walk_kind);
       hp1.look  = '0;
@@ -301,12 +332,14 @@ module shn_sf
         .init_write  (init_active),
         .init_index  (init_index),
         .push        (hp4_valid && write_row && hp4.set[BANK_W-1:0] == BANK_W'(bank)),
+        .push_expected(hp4_valid && hp4.set[BANK_W-1:0] == BANK_W'(bank)),
         .push_index  (hp4.set[BANK_W+:ROW_INDEX_W]),
         .push_row    (new_row),
         .search_index(hp2.set[BANK_W+:ROW_INDEX_W]),
         .search_hit  (bank_search_hit[bank]),
         .search_row  (bank_search_row[bank]),
         .full        (bank_full[bank]),
+        .full_next   (bank_full_next[bank]),
         .overflow    (bank_overflow[bank])
     );
   end
@@ -718,11 +751,12 @@ module shn_sf
     end
 
     // Replay lookups of the victim's line behind it
-    mark_hp1 = victim_alloc && hp4_valid && look_take && look.look.line == victim.line;
+    mark_in = victim_alloc && hp4_valid && look_accept && look.look.line == victim.line;
+    mark_hp1 = victim_alloc && hp4_valid && look_take && in_look.line == victim.line;
     mark_hp2 = victim_alloc && hp4_valid && hp2_valid && hp2.maint == MAINT_NONE
             && hp2.look.line == victim.line;
     mark_hp3 = victim_alloc && hp4_valid && hp3_valid && !hp3_maint && hp3.look.line == victim.line;
-    victim.behind_lookup = victim_own || mark_hp1 || mark_hp2 || mark_hp3;
+    victim.behind_lookup = victim_own || mark_in || mark_hp1 || mark_hp2 || mark_hp3;
   end
 
   // Apply the way updates

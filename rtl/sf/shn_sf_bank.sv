@@ -27,6 +27,7 @@ module shn_sf_bank
 
     // Row update from HP4
     input logic                      push,
+    input logic                      push_expected,
     input logic    [ROW_INDEX_W-1:0] push_index,
     input sf_row_t                   push_row,
 
@@ -37,6 +38,7 @@ module shn_sf_bank
 
     // Queue state
     output logic full,
+    output logic full_next,
     output logic overflow
 );
 
@@ -56,6 +58,11 @@ module shn_sf_bank
   assign write    = drain || init_write;
 
   assign full     = entry_valid[DEPTH-1];
+
+  // Predict a full queue in the next cycle
+  // A push that may still be cancelled counts as made.
+  assign full_next = drain ? push_expected && entry_valid[1]
+                           : entry_valid[1] || (push_expected && entry_valid[0]);
   assign overflow = push && full && !drain;
 
   // Shift the queue

@@ -8,6 +8,10 @@ module shn_sf_checker
     input logic                accepted,
     input logic [   TRK_W-1:0] look_trk,
     input logic [  LINE_W-1:0] look_line,
+    input logic                hp1_lookup,
+    input logic [  LINE_W-1:0] hp1_line,
+    input logic                hp1_ahead,
+    input logic                hp1_free,
     input logic                act_valid,
     input logic [   TRK_W-1:0] act_trk,
     input logic [SF_BANKS-1:0] bank_overflow,
@@ -53,13 +57,16 @@ module shn_sf_checker
     input logic [shn_sf_pkg::SF_TAG_MAX_W-1:0] hp4_tag
 );
 
-  // One action per lookup, three cycles after acceptance
-  assert property (@(posedge clk) disable iff (!rst_n) accepted |-> ##3 act_valid);
+  // One action per lookup, four cycles after acceptance
+  assert property (@(posedge clk) disable iff (!rst_n) accepted |-> ##4 act_valid);
   assert property (@(posedge clk) disable iff (!rst_n) act_valid |-> $past(
-      accepted, 3
+      accepted, 4
   ) && act_trk == $past(
-      look_trk, 3
+      look_trk, 4
   ));
+
+  // The registered lookup never meets a held bank read
+  assert property (@(posedge clk) disable iff (!rst_n) hp1_lookup |-> hp1_free);
 
   // Write queues never overflow
   assert property (@(posedge clk) disable iff (!rst_n) bank_overflow == '0);
@@ -79,13 +86,15 @@ module shn_sf_checker
   // Maintenance takes only idle ways and keeps one operation in flight
   assert property (@(posedge clk) disable iff (!rst_n)
     hp4_valid && hp4_flush && victim_alloc && !error_victim |-> !busy_ways[target_way]);
-  assert property (@(posedge clk) disable iff (!rst_n) maint_take |-> !accepted);
+  assert property (@(posedge clk) disable iff (!rst_n) maint_take |-> !hp1_lookup);
   assert property (@(posedge clk) disable iff (!rst_n) maint_take |-> ##3 maint_result);
   assert property (@(posedge clk) disable iff (!rst_n) maint_take |=> !maint_take [* 3]);
 
   // Younger lookups of a victim's line are replayed behind it
   assert property (@(posedge clk) disable iff (!rst_n)
-    vic_alloc && accepted && look_line == victim_line |=> hp2_ahead);
+    vic_alloc && accepted && look_line == victim_line |=> hp1_ahead);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    vic_alloc && hp1_lookup && hp1_line == victim_line |=> hp2_ahead);
   assert property (@(posedge clk) disable iff (!rst_n)
     vic_alloc && hp2_valid && hp2_line == victim_line |=> hp3_ahead);
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -106,9 +115,13 @@ endmodule
 bind shn_sf shn_sf_checker u_checker (
     .clk          (clk),
     .rst_n        (rst_n),
-    .accepted     (look_take),
+    .accepted     (look_accept),
     .look_trk     (look.look.trk),
     .look_line    (look.look.line),
+    .hp1_lookup   (in_valid),
+    .hp1_line     (in_look.line),
+    .hp1_ahead    (hp1.ahead),
+    .hp1_free     (look_ready_base),
     .act_valid    (act.valid),
     .act_trk      (act.act.trk),
     .bank_overflow(bank_overflow),

@@ -289,7 +289,7 @@ module tb_sf;
 
   // A line is busy for a lookup whose act is at cycle now
   function automatic bit line_busy(input int line, input int now);
-    if (last_accept[line] >= now - 2 && last_accept[line] <= now - 1) return 1'b1;
+    if (last_accept[line] >= now - 3 && last_accept[line] <= now - 2) return 1'b1;
     if (rec_start[line] <= now && rec_end[line] > now - 2) return 1'b1;
     return 1'b0;
   endfunction
@@ -364,7 +364,7 @@ module tb_sf;
       bit behind;
       behind = 1'b0;
       foreach (flight[index]) begin
-        if (flight[index].look.line == line_addr[line] && flight[index].accepted >= cycle - 2) begin
+        if (flight[index].look.line == line_addr[line] && flight[index].accepted >= cycle - 3) begin
           flight[index].ahead = 1'b1;
           flight[index].ahead_vic = vic_index;
           behind = 1'b1;
@@ -1051,7 +1051,7 @@ module tb_sf;
       bit expect_issue;
       expect_issue = 1'b0;
       foreach (flight[index]) begin
-        if (flight[index].accepted == cycle - 1 && speculates(flight[index].look.opcode)) begin
+        if (flight[index].accepted == cycle - 2 && speculates(flight[index].look.opcode)) begin
           expect_issue = 1'b1;
           if (mrd.issue_trk != flight[index].look.trk || mrd.issue_line != flight[index].look.line) begin
             fail("speculative read fields");
@@ -1062,11 +1062,11 @@ module tb_sf;
     end
 
     // Check the action of HP4
-    if (flight.size() > 0 && flight[0].accepted == cycle - 3) begin
+    if (flight.size() > 0 && flight[0].accepted == cycle - 4) begin
       flight_t entry;
       entry = flight.pop_front();
       if (!act.valid) begin
-        fail("action missing three cycles after acceptance");
+        fail("action missing four cycles after acceptance");
       end else begin
         process_act(entry);
       end
