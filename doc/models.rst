@@ -169,8 +169,8 @@ run names after the build folder to run only those.
 Pipeline model
 --------------
 
-``model/shn_pipe.m`` steps the home pipeline one clock at a time from HP1 to
-HP4, with the stalls and bypasses of the RTL. Each rule is
+``model/shn_pipe.m`` steps the home pipeline one clock at a time from the
+input register through HP1 to HP4, with the stalls and bypasses of the RTL. Each rule is
 one clock, with a nondeterministic choice of input (a new lookup, a replayed
 one or none), of the victim way and of whether a miss takes the pool vector.
 Trackers and the victim entry end between clocks at any time.
@@ -185,35 +185,46 @@ Trackers and the victim entry end between clocks at any time.
    * - Ways
      - 1 per set, 2 in the bank hold runs
    * - Lines
-     - 3, two of them in set 0
+     - 3, two of them in set 0 (4, three in set 0, in the bank hold runs)
    * - Trackers
      - 3
    * - Write queue
      - 2 entries per bank, 1 in the bank hold runs
+   * - Row versions
+     - 2, 1 in the bank hold runs (four lines with two did not finish within
+       five minutes)
    * - Victim entries
      - 1
    * - Pool
      - 1 vector, read at HP3, written at HP4, with the same-index bypass
 
-HP1 reads the row from its bank. HP2 takes the newest copy of the row from
-the same-set bypass (the HP4 result of the same clock, then the queued writes,
-newest first, then the RAM read). HP3 takes the HP4 result of the same clock
-again, compares tags, forms the busy-way mask from the tracker records, the
-HP4 lookup and the tags of the HP1 and HP2 lookups, and picks the victim way.
+An accepted lookup waits one clock in the input register, and HP1 then reads
+the row from its bank. HP2 takes the newest copy of the row from the same-set
+bypass (the HP4 result of the same clock, then the queued writes, newest
+first, then the RAM read). HP3 takes the HP4 result of the same clock again,
+compares tags, forms the busy-way mask from the tracker records, the HP4
+lookup and the tags of the HP1 and HP2 lookups, and picks the victim way.
 HP4 writes the whole row into the bank queue, moves an evicted line into the
 victim entry and records the tracker's set and way. A queued write drains in
-a clock when HP1 does not read its bank. A full queue holds the input while
-HP4 holds a lookup of its bank.
+a clock when HP1 does not read its bank. The input is held while the queue of
+HP3's bank may be full in the next clock, when that lookup writes at HP4.
+
+The RTL does not switch HP3 to the HP4 result. It compares and chooses on the
+row as read and takes HP4's update as way masks, which is exact only while
+HP3 and HP4 hold the same copy of a set and HP4 never changes the way that
+HP3 hits. The model checks both.
 
 The model keeps an abstract copy of every set that HP4 updates in one step.
 The properties are:
 
 * the lookup at HP4 decides from a row equal to the abstract set;
+* HP3 holds the same row as HP4 when both have a lookup of one set, and HP4
+  never changes the way that HP3 hits;
 * the newest queued row, or the RAM when the queue is empty, equals the
   abstract set;
 * HP4 uses a pool vector equal to the abstract one;
 * when a victim is created, no tracker is active on its line and no lookup of
-  its line is in HP1 to HP3;
+  its line is in the input register or HP1 to HP3;
 * no bank write queue overflows.
 
 Decisions
@@ -270,15 +281,19 @@ testbench as well.
    * - Bank hold
      - A full queue drains in every clock in which its bank is not read, so
        it can only overflow when HP4 pushes a row while HP1 reads the bank.
-       The input is therefore held only while a queue is full and HP4 holds
-       a lookup of its bank. The RTL uses HP4's bank rather than its
-       decision to write, which comes late in the clock. The run
-       ``pipe_any_bank_hold`` checks the wider rule, in which any full queue
-       holds the input (``HOLD_ON_HP4_BANK=false``).
+       A lookup accepted now reads its bank one clock later, when the lookup
+       now in HP3 is in HP4. The input is therefore held while HP3 holds a
+       lookup of a bank whose queue may be full in the next clock, counting
+       this clock's HP4 write as made and HP1's read as stopping the drain.
+       The RTL uses HP4's bank rather than its decision to write, which comes
+       late in the clock. The run ``pipe_any_bank_hold`` checks the wider
+       rule, in which any queue that may be full holds the input
+       (``HOLD_ON_HP4_BANK=false``).
    * - Victim line
-     - Lookups in HP1 to HP3 whose line equals a victim created at HP4 are
-       replayed behind that victim. The hazard check at HP1 does not see a
-       victim created in the same clock.
+     - Lookups in the input register and HP1 to HP3 whose line equals a
+       victim created at HP4 are replayed behind that victim, and so is a
+       lookup accepted in that clock, because the hazard check at admission
+       does not see a victim created in the same clock.
    * - Victim entry
      - A miss that needs a victim while the victim entry is taken replays at
        HP4 and writes nothing.
@@ -301,7 +316,8 @@ message model and in ``model/run.sh`` for the pipeline model. The six pipeline
 runs were run again after the HP2 queue search and the bank hold runs were
 written into the model, on the same machine at a load average of about 17.
 The two bank hold runs were run again, at a load average of about 5, after
-the narrower hold became the model's default.
+the narrower hold became the model's default. All six were run again after
+the input register was added, at a load average of about 27.
 
 .. list-table::
    :header-rows: 1
@@ -347,27 +363,27 @@ the narrower hold became the model's default.
      - 36 s
      - counterexample, as expected
    * - ``pipe``
-     - 77,206
-     - 1 s
+     - 86,429
+     - 11 s
      - pass
    * - ``pipe_no_victim_replay``
-     - 240
+     - 449
      - under 1 s
      - counterexample, as expected
    * - ``pipe_drain_in_hp2``
-     - 229
+     - 2,034
      - under 1 s
      - counterexample, as expected
    * - ``pipe_bank_hold``
-     - 167,572
-     - 6 s
+     - 563,752
+     - 145 s
      - pass
    * - ``pipe_any_bank_hold``
-     - 109,486
-     - 3 s
+     - 357,688
+     - 82 s
      - pass
    * - ``pipe_no_bank_hold``
-     - 245
+     - 1,202
      - under 1 s
      - counterexample, as expected
 
@@ -418,12 +434,12 @@ reproduce them at the top level are listed by name.
        nor the new RAM contents, and HP4 would overwrite line 0's entry.
      - row bypass
      - ``bypass_drain_race`` (not yet written)
-   * - ``HOLD_INPUT=false``, two ways, one-entry queues
-     - The two lines of set 0 enter in consecutive clocks and miss into
-       different ways. The first one's row is queued at HP4. Its tracker
-       ends, and a new lookup of the same line reads the bank in the clock in
-       which the second line's HP4 pushes its row, so the full queue cannot
-       drain.
+   * - ``HOLD_INPUT=false``, two ways, one-entry queues, four lines
+     - Lines 0 and 1 of set 0 are accepted in consecutive clocks and miss
+       into different ways. In the clock in which line 0's row is queued at
+       HP4, a lookup of line 2, the third line of set 0, is accepted. It
+       reads the bank in the next clock, in which line 1's HP4 pushes its
+       row, so the full queue cannot drain.
      - bank hold
      - none at the top level. The filter checker asserts in every test that
        no write queue overflows.
@@ -488,8 +504,10 @@ tracker that ends later covers a successor that inherits its way) and the
 starvation reservation of a set. With one way per set, the busy-way mask has
 a single bit. Two lookups of one set in the pipeline then never both write a
 row, and no queue of two entries ever fills (an added invariant that a queue
-is never full held over the whole ``pipe`` run), so the bank hold is checked
-only in the runs with two ways and one-entry queues. Because lookups of one
+is never full held over the whole ``pipe`` run before the input register was
+added), so the bank hold is checked only in the runs with two ways and
+one-entry queues. Since the input register, an overflow needs three lookups
+of one bank in flight, so those runs have four lines, three of them in set 0. Because lookups of one
 line are never back to back and a newly allocated vector is written without
 being read, the pool's same-index bypass is never used in the model, so the
 pool property is met without it.

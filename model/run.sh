@@ -33,9 +33,9 @@ runs=(
   "pipe|shn_pipe.m||pass"
   "pipe_no_victim_replay|shn_pipe.m|VICTIM_LINE_REPLAY=false|victim of a line with a lookup in HP1 to HP3"
   "pipe_drain_in_hp2|shn_pipe.m|SEARCH_AT_HP2=false DRAIN_AFTER_HP2=false|HP4 decides from a stale row"
-  "pipe_bank_hold|shn_pipe.m|WAY_COUNT=2 QUEUE_DEPTH=1|pass"
-  "pipe_any_bank_hold|shn_pipe.m|WAY_COUNT=2 QUEUE_DEPTH=1 HOLD_ON_HP4_BANK=false|pass"
-  "pipe_no_bank_hold|shn_pipe.m|WAY_COUNT=2 QUEUE_DEPTH=1 HOLD_INPUT=false|bank write queue overflow"
+  "pipe_bank_hold|shn_pipe.m|WAY_COUNT=2 QUEUE_DEPTH=1 LINE_COUNT=4 VERSION_COUNT=1|pass"
+  "pipe_any_bank_hold|shn_pipe.m|WAY_COUNT=2 QUEUE_DEPTH=1 LINE_COUNT=4 VERSION_COUNT=1 HOLD_ON_HP4_BANK=false|pass"
+  "pipe_no_bank_hold|shn_pipe.m|WAY_COUNT=2 QUEUE_DEPTH=1 LINE_COUNT=4 VERSION_COUNT=1 HOLD_INPUT=false|bank write queue overflow"
 )
 
 failed=0

@@ -22,7 +22,7 @@ type
   TrackerId: 0..TRACKER_COUNT - 1;
   QueueCount: 0..QUEUE_DEPTH;
   Version: 0..VERSION_COUNT - 1;
-  Stage: 2..4;
+  Stage: 1..4;
 
   Way: record
     valid: boolean;
@@ -106,7 +106,26 @@ begin
   return exists t: TrackerId do tracker[t].phase = TRK_FREE end;
 end;
 
--- A full queue holds the input while HP4 has a lookup of its bank, or always without HOLD_ON_HP4_BANK
+-- Queue length of a set's bank in the next clock if HP4 writes now
+-- HP1 reads its bank now, and HP4's write counts as made.
+function NextCount(s: SetId): 0..QUEUE_DEPTH + 1;
+var count: 0..QUEUE_DEPTH + 1;
+begin
+  count := queue[s].count;
+  if count > 0
+     & !(stage[1].valid & SetOf(stage[1].line) = s)
+     & !(DRAIN_AFTER_HP2 & stage[2].valid & SetOf(stage[2].line) = s) then
+    count := count - 1;
+  end;
+  if stage[4].valid & SetOf(stage[4].line) = s then
+    count := count + 1;
+  end;
+  return count;
+end;
+
+-- A lookup accepted now reads its bank in the next clock, when HP3's lookup is in HP4
+-- The input is held while the queue of HP3's bank may be full then, or while any queue may be
+-- full without HOLD_ON_HP4_BANK.
 function InputHeld(l: LineId): boolean;
 begin
   if !HOLD_INPUT then
@@ -114,10 +133,10 @@ begin
   end;
   if HOLD_ON_HP4_BANK then
     return exists s: SetId do
-             queue[s].count = QUEUE_DEPTH & stage[4].valid & SetOf(stage[4].line) = s
+             NextCount(s) >= QUEUE_DEPTH & stage[3].valid & SetOf(stage[3].line) = s
            end;
   end;
-  return exists s: SetId do queue[s].count = QUEUE_DEPTH end;
+  return exists s: SetId do NextCount(s) >= QUEUE_DEPTH end;
 end;
 
 function ReplayReady(t: TrackerId): boolean;
@@ -125,7 +144,7 @@ begin
   return tracker[t].phase = TRK_REPLAY & !victim_busy;
 end;
 
--- Cycle step: the input is in HP1, stage[i] holds the lookup in HPi
+-- Cycle step: the input enters the input register, stage[i] holds the lookup in HPi
 
 procedure Replay(t: TrackerId; l: LineId);
 begin
@@ -154,10 +173,19 @@ var hp4: Lookup;
     w: WayId;
     pool_in: Version;
     pool_read: Version;
+    hp1_reads: boolean;
+    hp1_bank: SetId;
 begin
   update_valid := false;
   created_victim := false;
   entering := enter;
+
+  -- HP1 reads its bank even when its lookup is marked for replay below
+  hp1_reads := stage[1].valid;
+  undefine hp1_bank;
+  if hp1_reads then
+    hp1_bank := SetOf(stage[1].line);
+  end;
   undefine update_row;
   undefine update_set;
   undefine new_victim_line;
@@ -235,6 +263,13 @@ begin
   if hp3.valid then
     s3 := SetOf(hp3.line);
     view := hp3.row;
+
+    -- The RTL chooses from the row as read and takes HP4's update as way masks
+    if SEARCH_AT_HP2 & update_valid then
+      if update_set = s3 & hp3.row != hp4.row then
+        error "HP3 and HP4 hold different rows of one set";
+      end;
+    end;
     if !SEARCH_AT_HP2 then
       for i: 0..QUEUE_DEPTH - 1 do
         if i < queue[s3].count then
@@ -255,6 +290,11 @@ begin
           hp3.hit := true;
           hp3.way := v;
         end;
+      end;
+    end;
+    if hp3.hit & update_valid then
+      if update_set = s3 & update_row[hp3.way] != hp4.row[hp3.way] then
+        error "HP4 changes the way that HP3 hits";
       end;
     end;
 
@@ -279,8 +319,10 @@ begin
             busy[v] := true;
           end;
         end;
-        if enter & l_in = view[v].line then
-          busy[v] := true;
+        if stage[1].valid then
+          if stage[1].line = view[v].line then
+            busy[v] := true;
+          end;
         end;
       end;
     end;
@@ -314,7 +356,7 @@ begin
     end;
   end;
 
-  -- Victim creation: lookups of its line in HP1 to HP3 replay behind it
+  -- Victim creation: lookups of its line in the input register and HP1 to HP3 replay behind it
   if created_victim then
     victim_busy := true;
     victim_line := new_victim_line;
@@ -331,6 +373,12 @@ begin
           ClearLookup(stage[2]);
         end;
       end;
+      if stage[1].valid then
+        if stage[1].line = new_victim_line then
+          Replay(stage[1].tracker, stage[1].line);
+          ClearLookup(stage[1]);
+        end;
+      end;
       if entering & l_in = new_victim_line then
         Replay(t_in, l_in);
         entering := false;
@@ -345,6 +393,7 @@ begin
     end;
     if (hp3.valid & hp3.line = new_victim_line)
        | (stage[2].valid & stage[2].line = new_victim_line)
+       | (stage[1].valid & stage[1].line = new_victim_line)
        | (entering & l_in = new_victim_line) then
       error "victim of a line with a lookup in HP1 to HP3";
     end;
@@ -366,7 +415,7 @@ begin
   -- Drain one queued write per bank that is not read
   for s: SetId do
     if queue[s].count > 0
-       & !(enter & SetOf(l_in) = s)
+       & !(hp1_reads & hp1_bank = s)
        & !(DRAIN_AFTER_HP2 & stage[2].valid & SetOf(stage[2].line) = s) then
       ram[s] := queue[s].row[0];
       for i: 0..QUEUE_DEPTH - 1 do
@@ -391,12 +440,15 @@ begin
   -- Advance the stages, HP1 reads its bank
   stage[4] := hp3;
   stage[3] := stage[2];
-  ClearLookup(stage[2]);
+  stage[2] := stage[1];
+  if stage[2].valid then
+    stage[2].row := ram[SetOf(stage[2].line)];
+  end;
+  ClearLookup(stage[1]);
   if entering then
-    stage[2].valid := true;
-    stage[2].tracker := t_in;
-    stage[2].line := l_in;
-    stage[2].row := ram[SetOf(l_in)];
+    stage[1].valid := true;
+    stage[1].tracker := t_in;
+    stage[1].line := l_in;
     tracker[t_in].phase := TRK_PIPE;
     tracker[t_in].line := l_in;
     undefine tracker[t_in].set;
