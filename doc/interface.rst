@@ -1006,7 +1006,8 @@ Back-invalidation
   line when it is created. Requests for its line that arrive later wait until
   every snoop is answered and the dirty data has its AXI write response, and
   then miss. A lookup of the same line that is already in the first three
-  pipeline stages when the victim is created is replayed behind the victim.
+  pipeline stages when the victim is created, or enters the pipeline in that
+  cycle, is replayed behind the victim.
 
 Poisoned way
   A lookup that misses every other way of a set that holds a poisoned way
@@ -1189,6 +1190,7 @@ the chain answered.
        made. If the victim was made first the request waits for it to end and
        then misses, reading the line after the victim's write.
    * - a victim and a lookup of its line in the first three pipeline stages
+       or entering the pipeline in that cycle
      - the lookup is replayed behind the victim
    * - a broadcast sweep victim (poisoned way) and its request
      - the victim runs first, the request then proceeds as a true miss

@@ -169,8 +169,8 @@ run names after the build folder to run only those.
 Pipeline model
 --------------
 
-``model/shn_pipe.m`` steps the home pipeline one clock at a time from the
-input register through HP1 to HP4, with the stalls and bypasses of the RTL. Each rule is
+``model/shn_pipe.m`` steps the home pipeline one clock at a time from
+acceptance through HP1 to HP4, with the stalls and bypasses of the RTL. Each rule is
 one clock, with a nondeterministic choice of input (a new lookup, a replayed
 one or none), of the victim way and of whether a miss takes the pool vector.
 Trackers and the victim entry end between clocks at any time.
@@ -198,8 +198,8 @@ Trackers and the victim entry end between clocks at any time.
    * - Pool
      - 1 vector, read at HP3, written at HP4, with the same-index bypass
 
-An accepted lookup waits one clock in the input register, and HP1 then reads
-the row from its bank. HP2 takes the newest copy of the row from the same-set
+An accepted lookup is registered and reaches HP1 in the next clock, where it
+reads the row from its bank. HP2 takes the newest copy of the row from the same-set
 bypass (the HP4 result of the same clock, then the queued writes, newest
 first, then the RAM read). HP3 takes the HP4 result of the same clock again,
 compares tags, forms the busy-way mask from the tracker records, the HP4
@@ -224,7 +224,7 @@ The properties are:
   abstract set;
 * HP4 uses a pool vector equal to the abstract one;
 * when a victim is created, no tracker is active on its line and no lookup of
-  its line is in the input register or HP1 to HP3;
+  its line is in HP1 to HP3 or accepted in that clock;
 * no bank write queue overflows.
 
 Decisions
@@ -290,10 +290,10 @@ testbench as well.
        rule, in which any queue that may be full holds the input
        (``HOLD_ON_HP4_BANK=false``).
    * - Victim line
-     - Lookups in the input register and HP1 to HP3 whose line equals a
-       victim created at HP4 are replayed behind that victim, and so is a
-       lookup accepted in that clock, because the hazard check at admission
-       does not see a victim created in the same clock.
+     - Lookups in HP1 to HP3 whose line equals a victim created at HP4 are
+       replayed behind that victim, and so is a lookup accepted in that
+       clock, because the hazard check at admission does not see a victim
+       created in the same clock.
    * - Victim entry
      - A miss that needs a victim while the victim entry is taken replays at
        HP4 and writes nothing.

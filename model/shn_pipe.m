@@ -144,7 +144,7 @@ begin
   return tracker[t].phase = TRK_REPLAY & !victim_busy;
 end;
 
--- Cycle step: the input enters the input register, stage[i] holds the lookup in HPi
+-- Cycle step: an accepted input is registered into HP1, stage[i] holds the lookup in HPi
 
 procedure Replay(t: TrackerId; l: LineId);
 begin
@@ -356,7 +356,7 @@ begin
     end;
   end;
 
-  -- Victim creation: lookups of its line in the input register and HP1 to HP3 replay behind it
+  -- Victim creation: lookups of its line in HP1 to HP3, and one accepted now, replay behind it
   if created_victim then
     victim_busy := true;
     victim_line := new_victim_line;

@@ -46,7 +46,7 @@ is `include/shn_regs.h`.
 | Fabric port with seven credited channels, request buffers, QoS arbitration with aging (`shn_rx`) | built |
 | 128 trackers, physical-count admission with agent reserves and partition minimums, hazard CAM, same-line chains (`shn_trk`) | built |
 | Retry FIFOs per class and credit grants (`shn_rty`) | built |
-| Filter pipeline HP1 to HP4, four one-port banks with write queues and same-set bypass, SECDED with tag and state XOR rebuild, PLRU under way masks, busy-way mask, replay (`shn_sf`) | built |
+| Filter pipeline with an input register and HP1 to HP4, four one-port banks with write queues and same-set bypass, SECDED with tag and state XOR rebuild, PLRU under way masks, busy-way mask, replay (`shn_sf`) | built |
 | Set reservation for lookups starved by busy ways, one held at a time (`shn_sf`, `shn_trk`) | built |
 | Full-map pool with free list and broadcast fallback (`shn_fmp`) | built |
 | Forwarding lane, multicast snoop queues per partition, response collection, 16-entry victim buffer (`shn_snp`) | built |
@@ -208,7 +208,7 @@ points:
 - Random memory reads return 0.460 lines per cycle (`perf_mem_rate` in
   `make test`), close to the 0.45 target. Each read costs two lookups and two
   filter writes (its own and its eviction's), and the filter input is held
-  while a bank's write queue is full and HP4 holds a lookup of that bank.
+  while the write queue of HP3's bank may be full in the next cycle.
 - The error log gives no line for protocol errors that name only an agent
   (codes 13 and 14) and for pool and data-buffer double-bit errors, and no set
   or way for pool errors, as `doc/interface.rst` (Registers) specifies.
