@@ -8,6 +8,10 @@ module shn_sf_checker
     input logic                accepted,
     input logic [   TRK_W-1:0] look_trk,
     input logic [  LINE_W-1:0] look_line,
+    input logic                hp1_lookup,
+    input logic [  LINE_W-1:0] hp1_line,
+    input logic                hp1_ahead,
+    input logic                hp1_free,
     input logic                act_valid,
     input logic [   TRK_W-1:0] act_trk,
     input logic [SF_BANKS-1:0] bank_overflow,
@@ -38,16 +42,31 @@ module shn_sf_checker
     input logic [   WAY_W-1:0] resv_way,
     input logic                hp4_flush,
     input logic                maint_take,
-    input logic                maint_result
+    input logic                maint_result,
+
+    // HP3 way choice against the HP4 update of the same set
+    input logic                                update_same_set,
+    input shn_sf_pkg::sf_row_t                 hp3_row,
+    input shn_sf_pkg::sf_row_t                 hp4_row,
+    input logic                                hp3_lookup,
+    input logic                                hp3_hit,
+    input logic [                 WAY_W-1:0]   hp3_hit_way,
+    input logic [               SF_WAYS-1:0]   update_changed,
+    input logic [               SF_WAYS-1:0]   update_written,
+    input logic [shn_sf_pkg::SF_TAG_MAX_W-1:0] hp3_tag,
+    input logic [shn_sf_pkg::SF_TAG_MAX_W-1:0] hp4_tag
 );
 
-  // One action per lookup, three cycles after acceptance
-  assert property (@(posedge clk) disable iff (!rst_n) accepted |-> ##3 act_valid);
+  // One action per lookup, four cycles after acceptance
+  assert property (@(posedge clk) disable iff (!rst_n) accepted |-> ##4 act_valid);
   assert property (@(posedge clk) disable iff (!rst_n) act_valid |-> $past(
-      accepted, 3
+      accepted, 4
   ) && act_trk == $past(
-      look_trk, 3
+      look_trk, 4
   ));
+
+  // The registered lookup never meets a held bank read
+  assert property (@(posedge clk) disable iff (!rst_n) hp1_lookup |-> hp1_free);
 
   // Write queues never overflow
   assert property (@(posedge clk) disable iff (!rst_n) bank_overflow == '0);
@@ -67,26 +86,42 @@ module shn_sf_checker
   // Maintenance takes only idle ways and keeps one operation in flight
   assert property (@(posedge clk) disable iff (!rst_n)
     hp4_valid && hp4_flush && victim_alloc && !error_victim |-> !busy_ways[target_way]);
-  assert property (@(posedge clk) disable iff (!rst_n) maint_take |-> !accepted);
+  assert property (@(posedge clk) disable iff (!rst_n) maint_take |-> !hp1_lookup);
   assert property (@(posedge clk) disable iff (!rst_n) maint_take |-> ##3 maint_result);
   assert property (@(posedge clk) disable iff (!rst_n) maint_take |=> !maint_take [* 3]);
 
   // Younger lookups of a victim's line are replayed behind it
   assert property (@(posedge clk) disable iff (!rst_n)
-    vic_alloc && accepted && look_line == victim_line |=> hp2_ahead);
+    vic_alloc && accepted && look_line == victim_line |=> hp1_ahead);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    vic_alloc && hp1_lookup && hp1_line == victim_line |=> hp2_ahead);
   assert property (@(posedge clk) disable iff (!rst_n)
     vic_alloc && hp2_valid && hp2_line == victim_line |=> hp3_ahead);
   assert property (@(posedge clk) disable iff (!rst_n)
     vic_alloc && hp3_valid && hp3_line == victim_line && !victim_own |=> hp4_ahead);
+
+  // HP3 reads the row that HP4 updates
+  // The way choice runs on the row as read and takes HP4's update as masks. That is only exact
+  // while both stages hold the same row and HP4 never changes the way that HP3 hits.
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hp3_valid && update_same_set |-> hp3_row == hp4_row);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hp3_valid && hp3_lookup && hp3_hit |-> !update_changed[hp3_hit_way]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hp3_valid && hp3_lookup && update_written != '0 |-> hp3_tag != hp4_tag);
 
 endmodule
 
 bind shn_sf shn_sf_checker u_checker (
     .clk          (clk),
     .rst_n        (rst_n),
-    .accepted     (look_take),
+    .accepted     (look_accept),
     .look_trk     (look.look.trk),
     .look_line    (look.look.line),
+    .hp1_lookup   (in_valid),
+    .hp1_line     (in_look.line),
+    .hp1_ahead    (hp1.ahead),
+    .hp1_free     (look_ready_base),
     .act_valid    (act.valid),
     .act_trk      (act.act.trk),
     .bank_overflow(bank_overflow),
@@ -117,5 +152,15 @@ bind shn_sf shn_sf_checker u_checker (
     .resv_way     (resv_way),
     .hp4_flush    (hp4.maint == shn_sf_pkg::MAINT_FLUSH),
     .maint_take   (maint_take),
-    .maint_result (hp4_valid && hp4_maint)
+    .maint_result (hp4_valid && hp4_maint),
+    .update_same_set(update_same_set),
+    .hp3_row      (hp3_row_reg),
+    .hp4_row      (hp4_row),
+    .hp3_lookup   (!hp3_maint),
+    .hp3_hit      (match_hit),
+    .hp3_hit_way  (match_hit_way),
+    .update_changed(update_freed | update_written),
+    .update_written(update_written),
+    .hp3_tag      (hp3.tag),
+    .hp4_tag      (hp4.tag)
 );
