@@ -420,6 +420,11 @@ package shn_pkg;
     logic              poison_clear_start;
   } maint_t;
 
+  // Tell victim entries from trackers by home transaction ID
+  function automatic logic htid_is_victim(input logic [HTID_W-1:0] htid);
+    return htid >= HTID_W'(NUM_TRK);
+  endfunction
+
   // Set index hash and tag, each reading only part of the line address
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [SET_W-1:0] set_of(input logic [LINE_W-1:0] line);

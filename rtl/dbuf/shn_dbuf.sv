@@ -118,7 +118,8 @@ module shn_dbuf
   // Describe the write sources
   // A stray agent beat is taken off the channel and dropped without touching the line.
   always_comb begin
-    write_valid[SOURCE_DATIN]  = datin.valid && !datin.flit.htid[HTID_W-1] && !amo.claim && !datin.stray;
+    write_valid[SOURCE_DATIN] = datin.valid && !htid_is_victim(datin.flit.htid) && !amo.claim &&
+        !datin.stray;
     write_line[SOURCE_DATIN] = LINE_INDEX_W'(datin.flit.htid);
     write_beat[SOURCE_DATIN] = datin.flit.beat;
     write_data[SOURCE_DATIN] = datin.flit.data;

@@ -182,7 +182,7 @@ module shn_mem_wr
   // Read beats of the head write
   // Reads are issued only while the beat queue can take every beat in flight.
   assign room          = 32'(beat_count) + 32'(dbuf_pending || wbb_pending) < BEAT_QUEUE_DEPTH - 1;
-  assign read_from_wbb = order_htid[HTID_W-1];
+  assign read_from_wbb = htid_is_victim(order_htid);
   assign mem_rd.valid  = order_valid && !read_from_wbb && room;
   assign mem_rd.line   = TRK_W'(order_htid);
   assign mem_rd.beat   = next_beat;
@@ -319,8 +319,8 @@ module shn_mem_wr
       data_error    <= 1'b0;
       unexpected_id <= 1'b0;
     end else begin
-      trk_wr.done   <= b_handshake && !id_htid[bid][HTID_W-1];
-      vic_wr.done   <= b_handshake && id_htid[bid][HTID_W-1];
+      trk_wr.done   <= b_handshake && !htid_is_victim(id_htid[bid]);
+      vic_wr.done   <= b_handshake && htid_is_victim(id_htid[bid]);
       write_error   <= b_handshake && axi_bresp[1];
       data_error    <= dbuf_pending && mem_rd.rsp_err;
       unexpected_id <= axi_bvalid && axi_bready && !b_known;

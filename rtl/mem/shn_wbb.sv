@@ -28,7 +28,7 @@ module shn_wbb
   // Skip beats the snoop engine drops
   // A clean answer that arrives after the dirty one of a broadcast victim is
   // taken off the channel but must not overwrite the dirty line.
-  assign write = datin.valid && running && datin.flit.htid[HTID_W-1] && !datin.discard;
+  assign write = datin.valid && running && htid_is_victim(datin.flit.htid) && !datin.discard;
 
   // Store beats by slot and beat
   // Snoop data is always a full line, so byte enables are not applied.

@@ -356,9 +356,9 @@ module shn_rx
   );
 
   // Steer the beat to its sink
-  assign head_htid_ok = (stage_head.htid < HTID_W'(TRACKERS))
-      || ((stage_head.htid >= HTID_W'(NUM_TRK)) && (stage_head.htid < HTID_W'(NUM_TRK + VICTIMS)));
-  assign head_to_dbuf = stage_head.htid < HTID_W'(NUM_TRK);
+  assign head_to_dbuf = !htid_is_victim(stage_head.htid);
+  assign head_htid_ok = head_to_dbuf ? (stage_head.htid < HTID_W'(TRACKERS))
+                                     : (stage_head.htid < HTID_W'(NUM_TRK + VICTIMS));
   assign sink_ready = head_to_dbuf ? datin.ready_dbuf : datin.ready_wbb;
   assign beat_discard = stage_valid && !head_htid_ok;
   assign beat_pop = beat_discard || (stage_valid && sink_ready);

@@ -64,7 +64,7 @@ module shn_snp_checker
 
   // Map a home transaction ID to a table entry
   function automatic int unsigned entry_of(input logic [HTID_W-1:0] htid);
-    if (htid < HTID_W'(NUM_TRK)) begin
+    if (!htid_is_victim(htid)) begin
       return int'(htid);
     end
     return TRACKERS + int'(htid) - NUM_TRK;
@@ -154,7 +154,7 @@ module shn_snp_checker
   logic        [VICTIMS-1:0] answers_allowed;
   int unsigned               victim_slot;
 
-  assign victim_beat   = datin_valid && datin_flit.htid[HTID_W-1];
+  assign victim_beat   = datin_valid && htid_is_victim(datin_flit.htid);
   assign victim_stored = victim_beat && !discard;
   assign victim_slot   = int'(datin_flit.htid) - NUM_TRK;
 

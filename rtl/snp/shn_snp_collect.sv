@@ -47,12 +47,11 @@ module shn_snp_collect
 
   // Map a home transaction ID to a table entry
   function automatic logic entry_ok(input logic [HTID_W-1:0] htid);
-    return (htid < HTID_W'(TRACKERS))
-        || ((htid >= HTID_W'(NUM_TRK)) && (htid < HTID_W'(NUM_TRK + VICTIMS)));
+    return htid_is_victim(htid) ? (htid < HTID_W'(NUM_TRK + VICTIMS)) : (htid < HTID_W'(TRACKERS));
   endfunction
 
   function automatic logic [ENTRY_W-1:0] entry_of(input logic [HTID_W-1:0] htid);
-    if (htid < HTID_W'(NUM_TRK)) begin
+    if (!htid_is_victim(htid)) begin
       return ENTRY_W'(htid);
     end
     return ENTRY_W'(TRACKERS) + ENTRY_W'(htid - HTID_W'(NUM_TRK));
@@ -103,7 +102,7 @@ module shn_snp_collect
   assign response = rspin.flit;
   assign response_snoop = rspin.valid
       && (response.opcode inside {RSPI_SNP_ACK, RSPI_SNP_FWD, RSPI_SNP_DATA});
-  assign response_victim = response.htid >= HTID_W'(NUM_TRK);
+  assign response_victim = htid_is_victim(response.htid);
   assign response_entry = entry_of(response.htid);
   assign response_slot = slot_of(response.htid);
   assign response_agent = response.src[CA_W-1:0];
@@ -146,7 +145,7 @@ module shn_snp_collect
   logic                         beat_store;
 
   assign beat_flit = datin.flit;
-  assign beat_victim = beat_flit.htid >= HTID_W'(NUM_TRK);
+  assign beat_victim = htid_is_victim(beat_flit.htid);
   assign beat_taken = datin.valid && (beat_flit.kind == DATI_SNOOP)
       && (beat_victim ? datin.ready_wbb : datin.ready_dbuf);
   assign beat_entry = entry_of(beat_flit.htid);
@@ -176,7 +175,7 @@ module shn_snp_collect
   assign beat_store = beat_match && beat_victim
       && (beat_flit.dirty || !kept_dirty[beat_slot][beat_flit.beat]);
 
-  assign datin.discard = datin.valid && beat_flit.htid[HTID_W-1] && !beat_store;
+  assign datin.discard = datin.valid && beat_victim && !beat_store;
 
   // Job table
 

@@ -92,6 +92,8 @@ module shn_snp_victim
   logic                write_valid;
   logic                write_load;
   logic [VICTIM_W-1:0] write_index;
+  logic                response_victim;
+  logic                response_entry;
   logic                response_hit;
   logic [VICTIM_W-1:0] response_index;
 
@@ -140,8 +142,9 @@ module shn_snp_victim
 
   // Match the write response to its entry
   assign response_index = VICTIM_W'(mwr.done_htid - HTID_W'(NUM_TRK));
-  assign response_hit = mwr.done && (mwr.done_htid >= HTID_W'(NUM_TRK))
-      && (mwr.done_htid < HTID_W'(NUM_TRK + VICTIMS)) && (state[response_index] == VIC_WAIT_B);
+  assign response_victim = htid_is_victim(mwr.done_htid);
+  assign response_entry = response_victim && (mwr.done_htid < HTID_W'(NUM_TRK + VICTIMS));
+  assign response_hit = mwr.done && response_entry && (state[response_index] == VIC_WAIT_B);
 
   assign write_error = response_hit && mwr.done_err;
   assign write_unexpected = mwr.done && !response_hit;
