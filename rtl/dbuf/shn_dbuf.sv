@@ -116,10 +116,11 @@ module shn_dbuf
   logic                                               amo_beat;
 
   // Describe the write sources
-  // A stray agent beat is taken off the channel and dropped without touching the line.
+  // A stray agent beat or an unowed snoop beat is taken off the channel and dropped
+  // without touching the line.
   always_comb begin
     write_valid[SOURCE_DATIN] = datin.valid && !htid_is_victim(datin.flit.htid) && !amo.claim &&
-        !datin.stray;
+        !datin.stray && !datin.discard;
     write_line[SOURCE_DATIN] = LINE_INDEX_W'(datin.flit.htid);
     write_beat[SOURCE_DATIN] = datin.flit.beat;
     write_data[SOURCE_DATIN] = datin.flit.data;
@@ -369,7 +370,8 @@ module shn_dbuf
     end
   end
 
-  assign datin.ready_dbuf = write_accept[SOURCE_DATIN] || (datin.valid && (amo.claim || datin.stray));
+  assign datin.ready_dbuf = write_accept[SOURCE_DATIN]
+      || (datin.valid && (amo.claim || datin.stray || datin.discard));
   assign fill.ready = write_accept[SOURCE_FILL];
   assign copy_accept = write_accept[SOURCE_COPY];
 

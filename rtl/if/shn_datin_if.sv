@@ -11,7 +11,14 @@ interface shn_datin_if;
   logic         discard;
 
   modport rx(output valid, output flit, input ready_dbuf, input ready_wbb);
-  modport dbuf(input valid, input flit, output ready_dbuf, input ready_wbb, input stray);
+  modport dbuf(
+      input valid,
+      input flit,
+      output ready_dbuf,
+      input ready_wbb,
+      input stray,
+      input discard
+  );
   modport wbb(input valid, input flit, input ready_dbuf, output ready_wbb, input discard);
   modport trk(input valid, input flit, input ready_dbuf, input ready_wbb, output stray);
   modport sink(input valid, input flit, input ready_dbuf, input ready_wbb, input stray);

@@ -154,6 +154,7 @@ module shn_snp
       .track_start(job_valid),
       .track_index(job.htid[TRACKER_W-1:0]),
       .track_targets(job.inv_mask | job.home_mask | job_fwd_bit),
+      .track_home(job.home_mask),
       .track_fwd_valid(job.fwd_valid),
       .track_fwd_target(job.fwd_target),
       .victim_start(victim_valid),

@@ -165,8 +165,10 @@ module shn_snp_checker
     end
   end
 
-  a_discard_victim_only :
-  assert property (@(posedge clk) disable iff (!rst_n) discard |-> victim_beat);
+  // Drop only victim beats and snoop beats
+  a_discard_snoop_or_victim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    discard |-> victim_beat || (datin_flit.kind == DATI_SNOOP));
 
   // Data only from a CA sent SNP_INV_HOME
   a_victim_data_allowed :

@@ -17,6 +17,7 @@ module shn_snp_collect
     input logic                 track_start,
     input logic [TRACKER_W-1:0] track_index,
     input logic [   NUM_CA-1:0] track_targets,
+    input logic [   NUM_CA-1:0] track_home,
     input logic                 track_fwd_valid,
     input logic [     CA_W-1:0] track_fwd_target,
 
@@ -72,8 +73,12 @@ module shn_snp_collect
   logic [ ENTRY_W-1:0]             track_entry;
   logic [ ENTRY_W-1:0]             victim_entry;
 
-  // Tracker beats, one data answer per job
+  // Tracker beats, one data answer per job from its SNP_INV_HOME target
   logic [TRACKERS-1:0][       1:0] beats;
+  logic [TRACKERS-1:0]             home_valid;
+  logic [TRACKERS-1:0][  CA_W-1:0] home_agent;
+  logic                            track_home_valid;
+  logic [    CA_W-1:0]             track_home_agent;
 
   // Victim answers, one data answer per CA sent SNP_INV_HOME
   logic [ VICTIMS-1:0][NUM_CA-1:0] data_allowed;
@@ -87,6 +92,17 @@ module shn_snp_collect
 
   assign start_conflict = (track_start && active[track_entry])
       || (victim_start && active[victim_entry]);
+
+  // Encode the one CA a tracker job sends SNP_INV_HOME
+  always_comb begin
+    track_home_valid = track_home != '0;
+    track_home_agent = '0;
+    for (int unsigned agent = 0; agent < NUM_CA; agent++) begin
+      if (track_home[agent]) begin
+        track_home_agent = CA_W'(agent);
+      end
+    end
+  end
 
   // Match responses
 
@@ -120,7 +136,9 @@ module shn_snp_collect
     end
     if (response.opcode == RSPI_SNP_DATA) begin
       response_match = response_match && (response_victim
-          ? data_allowed[response_slot][response_agent] : !data_seen[response_entry]);
+          ? data_allowed[response_slot][response_agent]
+          : (home_valid[TRACKER_W'(response.htid)] && !data_seen[response_entry]
+             && (home_agent[TRACKER_W'(response.htid)] == response_agent)));
     end
   end
 
@@ -129,42 +147,52 @@ module shn_snp_collect
   assign response_unmatched = response_snoop && !response_match;
 
   // Match snoop data beats
+  // A tracker beat that no snoop owes is dropped here, so it never reaches the data buffer.
+  // Victim beats of either kind are judged here, tracker write beats by the trackers.
 
   // verilator lint_off UNUSEDSIGNAL
   // Only the routing fields are read here, the beat itself goes to its sink.
   dat_in_flit_t                 beat_flit;
   // verilator lint_on UNUSEDSIGNAL
-  logic                         beat_taken;
+  logic                         beat_snoop;
   logic                         beat_victim;
+  logic                         beat_taken;
   logic         [  ENTRY_W-1:0] beat_entry;
   logic         [TRACKER_W-1:0] beat_tracker;
   logic         [ VICTIM_W-1:0] beat_slot;
   logic         [     CA_W-1:0] beat_agent;
   logic                         beat_owed;
   logic                         beat_match;
+  logic                         beat_accepted;
   logic                         beat_store;
 
   assign beat_flit = datin.flit;
+  assign beat_snoop = beat_flit.kind == DATI_SNOOP;
   assign beat_victim = htid_is_victim(beat_flit.htid);
-  assign beat_taken = datin.valid && (beat_flit.kind == DATI_SNOOP)
-      && (beat_victim ? datin.ready_wbb : datin.ready_dbuf);
+  assign beat_taken = datin.valid
+      && (beat_victim ? datin.ready_wbb : (beat_snoop && datin.ready_dbuf));
   assign beat_entry = entry_of(beat_flit.htid);
   assign beat_tracker = TRACKER_W'(beat_flit.htid);
   assign beat_slot = slot_of(beat_flit.htid);
   assign beat_agent = beat_flit.src[CA_W-1:0];
 
-  // Take a victim beat from a CA that owes or gave a data answer
+  // Owe a beat to a CA that owes or gave a data answer
   always_comb begin
     if (beat_victim) begin
-      beat_owed = (beat_flit.src < AGENT_W'(NUM_CA)) && data_allowed[beat_slot][beat_agent]
+      beat_owed = data_allowed[beat_slot][beat_agent]
           && (outstanding[beat_entry][beat_agent] || data_from[beat_slot][beat_agent])
           && !(beat_flit.beat ? beat_high[beat_slot][beat_agent] : beat_low[beat_slot][beat_agent]);
     end else begin
-      beat_owed = !beats[beat_tracker][beat_flit.beat];
+      beat_owed = home_valid[beat_tracker] && (home_agent[beat_tracker] == beat_agent)
+          && (outstanding[beat_entry][beat_agent] || data_seen[beat_entry])
+          && !beats[beat_tracker][beat_flit.beat];
     end
   end
 
-  assign beat_match = beat_taken && entry_ok(beat_flit.htid) && active[beat_entry] && beat_owed;
+  assign beat_match = datin.valid && beat_snoop && (beat_flit.src < AGENT_W'(NUM_CA)) && entry_ok(
+      beat_flit.htid
+  ) && active[beat_entry] && beat_owed;
+  assign beat_accepted = beat_taken && beat_match;
 
   assign beat_unmatched = beat_taken && !beat_match;
 
@@ -175,7 +203,7 @@ module shn_snp_collect
   assign beat_store = beat_match && beat_victim
       && (beat_flit.dirty || !kept_dirty[beat_slot][beat_flit.beat]);
 
-  assign datin.discard = datin.valid && beat_victim && !beat_store;
+  assign datin.discard = datin.valid && (beat_victim ? !beat_store : (beat_snoop && !beat_match));
 
   // Job table
 
@@ -237,8 +265,10 @@ module shn_snp_collect
   always_ff @(posedge clk) begin
     for (int unsigned entry = 0; entry < TRACKERS; entry++) begin
       if (track_start && (track_index == TRACKER_W'(entry))) begin
-        beats[entry] <= '0;
-      end else if (beat_match && !beat_victim && (beat_tracker == TRACKER_W'(entry))) begin
+        beats[entry]      <= '0;
+        home_valid[entry] <= track_home_valid;
+        home_agent[entry] <= track_home_agent;
+      end else if (beat_accepted && !beat_victim && (beat_tracker == TRACKER_W'(entry))) begin
         beats[entry][beat_flit.beat] <= 1'b1;
       end
     end
@@ -257,14 +287,14 @@ module shn_snp_collect
         if (response_data && response_victim && (response_slot == VICTIM_W'(slot))) begin
           data_from[slot][response_agent] <= 1'b1;
         end
-        if (beat_match && beat_victim && (beat_slot == VICTIM_W'(slot))) begin
+        if (beat_accepted && beat_victim && (beat_slot == VICTIM_W'(slot))) begin
           if (beat_flit.beat) begin
             beat_high[slot][beat_agent] <= 1'b1;
           end else begin
             beat_low[slot][beat_agent] <= 1'b1;
           end
         end
-        if (beat_store && beat_flit.dirty && (beat_slot == VICTIM_W'(slot))) begin
+        if (beat_accepted && beat_store && beat_flit.dirty && (beat_slot == VICTIM_W'(slot))) begin
           kept_dirty[slot][beat_flit.beat] <= 1'b1;
         end
       end

@@ -217,11 +217,6 @@ points:
   in `ERR_COUNT5` and sets `OVERFLOW`, while the log keeps the memory master's
   event with the line. This was found by reading the RTL, and no test covers
   it.
-- A snoop beat that no snoop of its tracker owes (a beat sent twice, or data
-  for a job that has ended) is reported as error 14 but is still written into
-  the data buffer, where the specification has it change no line. Only write
-  beats are kept out of the data buffer, and beats for a victim are kept out
-  of the write-back buffer. No test sends such a beat.
 - A victim takes the beats of a CA it sent `SNP_INV_HOME` before that CA
   answers, so beats followed by `RSPI_SNP_ACK` are not reported as an error.
   No test has a broadcast victim's clean answer arrive before the dirty one,
