@@ -245,7 +245,7 @@ inbound flits.
      - snoop beats: copy of the ``dirty`` bit of ``RSPI_SNP_DATA``. Zero on
        write beats. The home uses the RSP_IN copy to decide whether memory
        is written. It uses the beat's copy only to keep a dirty beat of a
-       victim when a second CA's clean beat arrives for it.
+       victim when another CA's beat arrives for it (see Transactions).
    * - ``be``
      - [287:256]
      - 32
@@ -545,10 +545,10 @@ a checker in the testbench should flag any breach.
    to M silently, and nothing else silently. The buffer of a ``REQ_EVICT``
    is never written, so its line is never newer than memory, also after it
    has forwarded the line and holds it in O.
-#. A CA answers every snoop without waiting for any of its own requests, as
-   in the table below. A snoop of a line that the CA has requested but not yet
-   received is answered at once from the current state (I for a read, S or O
-   for an upgrade).
+#. A CA answers every snoop without waiting for any of its own requests or
+   for DAT_IN credits, as in the table below. A snoop of a line that the CA
+   has requested but not yet received is answered at once from the current
+   state (I for a read, S or O for an upgrade).
 #. An agent always sinks RSP_OUT, DAT_OUT and forwarded data, and the fabric
    returns their credits whatever the state of the inbound channels.
 #. An agent sends ``RSPI_COMP_ACK`` (with the ``htid`` it received) after it
@@ -945,6 +945,15 @@ the owner's copy or a write-back buffer can be newer than memory, so at most
 one answer has ``dirty`` 1. The home writes the line of that answer to memory
 and discards clean data, whichever order the answers arrive in, and the victim
 ends once every CA has answered.
+
+A CA's snoop beats can arrive before its answer, and the home takes them while
+the answer is owed. If the answer is then ``RSPI_SNP_ACK``, the beats were
+unexpected. They are logged as code 14 with the answering CA when the
+acknowledgment arrives, and they change no line. A victim keeps the first
+dirty beat of each half of its line and never replaces it. A dirty beat from a
+second CA waits in the DAT_IN buffer until the CA whose beat is kept has
+answered. It takes the kept beat's place if that answer is ``RSPI_SNP_ACK``,
+and it is dropped otherwise.
 
 Cases worth a directed test
 ---------------------------

@@ -9,6 +9,7 @@ interface shn_datin_if;
   logic         ready_wbb;
   logic         stray;
   logic         discard;
+  logic         hold;
 
   modport rx(output valid, output flit, input ready_dbuf, input ready_wbb);
   modport dbuf(
@@ -19,7 +20,14 @@ interface shn_datin_if;
       input stray,
       input discard
   );
-  modport wbb(input valid, input flit, input ready_dbuf, output ready_wbb, input discard);
+  modport wbb(
+      input valid,
+      input flit,
+      input ready_dbuf,
+      output ready_wbb,
+      input discard,
+      input hold
+  );
   modport trk(input valid, input flit, input ready_dbuf, input ready_wbb, output stray);
   modport sink(input valid, input flit, input ready_dbuf, input ready_wbb, input stray);
   modport snp(
@@ -28,6 +36,7 @@ interface shn_datin_if;
       input ready_dbuf,
       input ready_wbb,
       input stray,
-      output discard
+      output discard,
+      output hold
   );
 endinterface

@@ -23,7 +23,7 @@ module shn_wbb
     running <= rst_n;
   end
 
-  assign datin.ready_wbb = running;
+  assign datin.ready_wbb = running && !datin.hold;
 
   // Skip beats the snoop engine drops
   // A clean answer that arrives after the dirty one of a broadcast victim is

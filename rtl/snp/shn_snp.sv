@@ -5,7 +5,7 @@ module shn_snp
 #(
     parameter int unsigned TRACKERS = NUM_TRK,
     parameter int unsigned VICTIMS = NUM_VIC,
-    localparam int unsigned ERR_W = 6
+    localparam int unsigned ERR_W = 7
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,6 +37,7 @@ module shn_snp
   localparam int unsigned ERR_WRITE = 3;
   localparam int unsigned ERR_WRITE_UNEXPECTED = 4;
   localparam int unsigned ERR_CREDIT_EXCESS = 5;
+  localparam int unsigned ERR_BEATS_DISOWNED = 6;
 
   localparam int unsigned TRACKER_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
   localparam int unsigned VICTIM_W = (VICTIMS > 1) ? $clog2(VICTIMS) : 1;
@@ -170,6 +171,7 @@ module shn_snp
       .victim_retire(victim_retire),
       .response_unmatched(errors[ERR_RSP_UNMATCHED]),
       .beat_unmatched(errors[ERR_BEAT_UNMATCHED]),
+      .beats_disowned(errors[ERR_BEATS_DISOWNED]),
       .start_conflict(errors[ERR_JOB_CONFLICT])
   );
 

@@ -20,7 +20,7 @@ module shn_snp_checker
     input logic                     send,
     input logic                     mc_take,
     input logic                     snp_crd_rtn,
-    input logic      [         5:0] err_events,
+    input logic      [         6:0] err_events,
     input logic                     snp_valid,
     input snp_flit_t                snp_flit,
 
@@ -180,11 +180,10 @@ module shn_snp_checker
     victim_stored |-> (victim_slot < VICTIMS) && (datin_flit.kind == DATI_SNOOP)
         && active[TRACKERS+victim_slot]);
 
-  // Never overwrite a dirty beat with a clean one
+  // Never overwrite a kept dirty beat
   a_victim_dirty_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-    victim_stored && !datin_flit.dirty && (victim_slot < VICTIMS)
-        |-> !kept_dirty[victim_slot][datin_flit.beat]);
+    victim_stored && (victim_slot < VICTIMS) |-> !kept_dirty[victim_slot][datin_flit.beat]);
 
   // Victim buffer
 

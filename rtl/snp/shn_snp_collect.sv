@@ -43,6 +43,7 @@ module shn_snp_collect
     // Events
     output logic response_unmatched,
     output logic beat_unmatched,
+    output logic beats_disowned,
     output logic start_conflict
 );
 
@@ -62,30 +63,31 @@ module shn_snp_collect
     return VICTIM_W'(htid - HTID_W'(NUM_TRK));
   endfunction
 
-  logic [ ENTRIES-1:0]             active;
-  logic [ ENTRIES-1:0][NUM_CA-1:0] outstanding;
-  logic [ ENTRIES-1:0]             fwd_valid;
-  logic [ ENTRIES-1:0][  CA_W-1:0] fwd_target;
-  logic [ ENTRIES-1:0]             data_seen;
-  logic [ ENTRIES-1:0]             dirty;
-  logic [ ENTRIES-1:0]             complete;
-  logic [ ENTRIES-1:0]             retire;
-  logic [ ENTRY_W-1:0]             track_entry;
-  logic [ ENTRY_W-1:0]             victim_entry;
+  logic [ ENTRIES-1:0]                       active;
+  logic [ ENTRIES-1:0][NUM_CA-1:0]           outstanding;
+  logic [ ENTRIES-1:0]                       fwd_valid;
+  logic [ ENTRIES-1:0][  CA_W-1:0]           fwd_target;
+  logic [ ENTRIES-1:0]                       data_seen;
+  logic [ ENTRIES-1:0]                       dirty;
+  logic [ ENTRIES-1:0]                       complete;
+  logic [ ENTRIES-1:0]                       retire;
+  logic [ ENTRY_W-1:0]                       track_entry;
+  logic [ ENTRY_W-1:0]                       victim_entry;
 
   // Tracker beats, one data answer per job from its SNP_INV_HOME target
-  logic [TRACKERS-1:0][       1:0] beats;
-  logic [TRACKERS-1:0]             home_valid;
-  logic [TRACKERS-1:0][  CA_W-1:0] home_agent;
-  logic                            track_home_valid;
-  logic [    CA_W-1:0]             track_home_agent;
+  logic [TRACKERS-1:0][       1:0]           beats;
+  logic [TRACKERS-1:0]                       home_valid;
+  logic [TRACKERS-1:0][  CA_W-1:0]           home_agent;
+  logic                                      track_home_valid;
+  logic [    CA_W-1:0]                       track_home_agent;
 
   // Victim answers, one data answer per CA sent SNP_INV_HOME
-  logic [ VICTIMS-1:0][NUM_CA-1:0] data_allowed;
-  logic [ VICTIMS-1:0][NUM_CA-1:0] data_from;
-  logic [ VICTIMS-1:0][NUM_CA-1:0] beat_low;
-  logic [ VICTIMS-1:0][NUM_CA-1:0] beat_high;
-  logic [ VICTIMS-1:0][       1:0] kept_dirty;
+  logic [ VICTIMS-1:0][NUM_CA-1:0]           data_allowed;
+  logic [ VICTIMS-1:0][NUM_CA-1:0]           data_from;
+  logic [ VICTIMS-1:0][NUM_CA-1:0]           beat_low;
+  logic [ VICTIMS-1:0][NUM_CA-1:0]           beat_high;
+  logic [ VICTIMS-1:0][       1:0]           kept_dirty;
+  logic [ VICTIMS-1:0][       1:0][CA_W-1:0] kept_agent;
 
   assign track_entry = ENTRY_W'(track_index);
   assign victim_entry = ENTRY_W'(TRACKERS) + ENTRY_W'(victim_index);
@@ -114,6 +116,8 @@ module shn_snp_collect
   logic         [    CA_W-1:0] response_agent;
   logic                        response_match;
   logic                        response_data;
+  logic                        response_ack;
+  logic                        response_had_beats;
 
   assign response = rspin.flit;
   assign response_snoop = rspin.valid
@@ -143,6 +147,23 @@ module shn_snp_collect
   end
 
   assign response_data = response_match && (response.opcode == RSPI_SNP_DATA);
+  assign response_ack  = response_match && (response.opcode == RSPI_SNP_ACK);
+
+  // Report beats that came ahead of an answer without data
+  // Such beats were taken while the answer was still owed, so the answer
+  // reports them.
+  always_comb begin
+    if (response_victim) begin
+      response_had_beats = beat_low[response_slot][response_agent]
+          || beat_high[response_slot][response_agent];
+    end else begin
+      response_had_beats = home_valid[TRACKER_W'(response.htid)]
+          && (home_agent[TRACKER_W'(response.htid)] == response_agent)
+          && (beats[TRACKER_W'(response.htid)] != '0);
+    end
+  end
+
+  assign beats_disowned = response_ack && response_had_beats;
 
   assign response_unmatched = response_snoop && !response_match;
 
@@ -161,7 +182,10 @@ module shn_snp_collect
   logic         [TRACKER_W-1:0] beat_tracker;
   logic         [ VICTIM_W-1:0] beat_slot;
   logic         [     CA_W-1:0] beat_agent;
+  logic                         beat_known;
   logic                         beat_owed;
+  logic                         beat_acked_now;
+  logic                         beat_kept_owed;
   logic                         beat_match;
   logic                         beat_accepted;
   logic                         beat_store;
@@ -177,6 +201,10 @@ module shn_snp_collect
   assign beat_agent = beat_flit.src[CA_W-1:0];
 
   // Owe a beat to a CA that owes or gave a data answer
+  // A beat that meets its CA's acknowledgment in one cycle is owed nothing.
+  assign beat_acked_now = response_ack && (response_entry == beat_entry)
+      && (response_agent == beat_agent);
+
   always_comb begin
     if (beat_victim) begin
       beat_owed = data_allowed[beat_slot][beat_agent]
@@ -189,19 +217,27 @@ module shn_snp_collect
     end
   end
 
-  assign beat_match = datin.valid && beat_snoop && (beat_flit.src < AGENT_W'(NUM_CA)) && entry_ok(
-      beat_flit.htid
-  ) && active[beat_entry] && beat_owed;
+  assign beat_known = (beat_flit.src < AGENT_W'(NUM_CA)) && entry_ok(beat_flit.htid);
+  assign beat_match = datin.valid && beat_snoop && beat_known && active[beat_entry] && beat_owed
+      && !beat_acked_now;
   assign beat_accepted = beat_taken && beat_match;
 
   assign beat_unmatched = beat_taken && !beat_match;
 
   // Keep a dirty line in the write-back buffer
   // The answer's RSP_IN flit can arrive after its beats, so the beat's own
-  // copy of dirty decides. A clean beat is stored only while its half of
-  // the line holds no dirty beat, and every other victim beat is dropped.
-  assign beat_store = beat_match && beat_victim
-      && (beat_flit.dirty || !kept_dirty[beat_slot][beat_flit.beat]);
+  // copy of dirty decides. A beat is stored only while its half of the line
+  // holds no dirty beat. A dirty beat is never replaced, because only one
+  // CA may answer dirty. A CA that then acknowledges without data frees the
+  // half it took.
+  assign beat_store = beat_match && beat_victim && !kept_dirty[beat_slot][beat_flit.beat];
+
+  // Hold a second dirty beat while the CA of the kept one has not answered
+  // Either that CA acknowledges, and the held beat takes the half, or it
+  // answers with data, and the held beat is dropped.
+  assign beat_kept_owed = outstanding[beat_entry][kept_agent[beat_slot][beat_flit.beat]];
+  assign datin.hold = beat_match && beat_victim && beat_flit.dirty
+      && kept_dirty[beat_slot][beat_flit.beat] && beat_kept_owed;
 
   assign datin.discard = datin.valid && (beat_victim ? !beat_store : (beat_snoop && !beat_match));
 
@@ -296,6 +332,13 @@ module shn_snp_collect
         end
         if (beat_accepted && beat_store && beat_flit.dirty && (beat_slot == VICTIM_W'(slot))) begin
           kept_dirty[slot][beat_flit.beat] <= 1'b1;
+          kept_agent[slot][beat_flit.beat] <= beat_agent;
+        end
+        for (int half = 0; half < 2; half++) begin
+          if (response_ack && response_victim && (response_slot == VICTIM_W'(slot))
+              && kept_dirty[slot][half] && (kept_agent[slot][half] == response_agent)) begin
+            kept_dirty[slot][half] <= 1'b0;
+          end
         end
       end
     end

@@ -217,11 +217,12 @@ points:
   in `ERR_COUNT5` and sets `OVERFLOW`, while the log keeps the memory master's
   event with the line. This was found by reading the RTL, and no test covers
   it.
-- A victim takes the beats of a CA it sent `SNP_INV_HOME` before that CA
-  answers, so beats followed by `RSPI_SNP_ACK` are not reported as an error.
-  No test has a broadcast victim's clean answer arrive before the dirty one,
-  or beats arrive ahead of their `RSPI_SNP_DATA` (`evict_buffer_sweep` has the
-  dirty answer first).
+- A tracker's `SNP_INV_HOME` target that answers `RSPI_SNP_ACK` leaves its
+  transaction (a partial write, an atomic, or an upgrade under a broadcast
+  entry with an owner) without data. The speculative read was cancelled at
+  lookup, so the tracker waits for data that never comes. The acknowledgment
+  is logged only when the same CA sent snoop beats before it. This was found
+  by reading the RTL, and no test covers it.
 - The reference model settles full map against broadcast near a partition's
   pool limit from the first later snoop or answer, because the order of
   lookups of different lines is not visible at the port. This looser check has
