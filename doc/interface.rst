@@ -1886,7 +1886,7 @@ that it takes. Clearing the log clears ``OVERFLOW`` too.
      - 5
    * - 5
      - snoops and victims
-     - 8, 9, 13, 14
+     - 10, 13, 14
    * - 6
      - data buffer
      - 6, 15

@@ -5,7 +5,7 @@ module shn_snp
 #(
     parameter int unsigned TRACKERS = NUM_TRK,
     parameter int unsigned VICTIMS = NUM_VIC,
-    localparam int unsigned ERR_W = 7
+    localparam int unsigned ERR_W = 5
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,10 +34,8 @@ module shn_snp
   localparam int unsigned ERR_RSP_UNMATCHED = 0;
   localparam int unsigned ERR_BEAT_UNMATCHED = 1;
   localparam int unsigned ERR_JOB_CONFLICT = 2;
-  localparam int unsigned ERR_WRITE = 3;
-  localparam int unsigned ERR_WRITE_UNEXPECTED = 4;
-  localparam int unsigned ERR_CREDIT_EXCESS = 5;
-  localparam int unsigned ERR_BEATS_DISOWNED = 6;
+  localparam int unsigned ERR_CREDIT_EXCESS = 3;
+  localparam int unsigned ERR_BEATS_DISOWNED = 4;
 
   localparam int unsigned TRACKER_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
   localparam int unsigned VICTIM_W = (VICTIMS > 1) ? $clog2(VICTIMS) : 1;
@@ -188,9 +186,7 @@ module shn_snp
       .dirty(victim_dirty),
       .retire(victim_retire),
       .victim_line(victim_line),
-      .mwr(mwr),
-      .write_error(errors[ERR_WRITE]),
-      .write_unexpected(errors[ERR_WRITE_UNEXPECTED])
+      .mwr(mwr)
   );
 
   // SNP port

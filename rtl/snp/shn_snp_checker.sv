@@ -20,7 +20,7 @@ module shn_snp_checker
     input logic                     send,
     input logic                     mc_take,
     input logic                     snp_crd_rtn,
-    input logic      [         6:0] err_events,
+    input logic      [         4:0] err_events,
     input logic                     snp_valid,
     input snp_flit_t                snp_flit,
 
@@ -58,7 +58,9 @@ module shn_snp_checker
     input logic                                             mwr_valid,
     input logic                                             mwr_ready,
     input logic    [        HTID_W-1:0]                     mwr_htid,
-    input logic    [        LINE_W-1:0]                     mwr_line
+    input logic    [        LINE_W-1:0]                     mwr_line,
+    input logic                                             mwr_done,
+    input logic                                             mwr_response_hit
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -84,7 +86,7 @@ module shn_snp_checker
   // A return beyond the initial count is dropped and reported
   a_credit_return_excess :
   assert property (@(posedge clk) disable iff (!rst_n)
-    snp_crd_rtn && credits == CREDIT_W'(SNP_CREDITS) && !send |=> err_events[5]);
+    snp_crd_rtn && credits == CREDIT_W'(SNP_CREDITS) && !send |=> err_events[3]);
 
   // Jobs
 
@@ -220,6 +222,10 @@ module shn_snp_checker
       mwr_line
   ));
 
+  // Every write response the memory master passes on finds its entry waiting
+  a_write_response_waited :
+  assert property (@(posedge clk) disable iff (!rst_n) mwr_done |-> mwr_response_hit);
+
 endmodule
 
 bind shn_snp shn_snp_checker #(
@@ -262,5 +268,7 @@ bind shn_snp shn_snp_checker #(
     .mwr_valid(mwr.valid),
     .mwr_ready(mwr.ready),
     .mwr_htid(mwr.htid),
-    .mwr_line(mwr.line)
+    .mwr_line(mwr.line),
+    .mwr_done(mwr.done),
+    .mwr_response_hit(u_victim.response_hit)
 );

@@ -20,11 +20,9 @@ module shn_snp_victim
     output logic [VICTIMS-1:0][LINE_W-1:0] victim_line,
 
     // Memory write of dirty data
-    shn_mwr_if.req mwr,
-
-    // Events
-    output logic write_error,
-    output logic write_unexpected
+    // The memory master reports a failed or unexpected write response, so
+    // the victim buffer only waits for it.
+    shn_mwr_if.req mwr
 );
 
   localparam int unsigned COUNT_W = $clog2(VICTIMS + 1);
@@ -145,9 +143,6 @@ module shn_snp_victim
   assign response_victim = htid_is_victim(mwr.done_htid);
   assign response_entry = response_victim && (mwr.done_htid < HTID_W'(NUM_TRK + VICTIMS));
   assign response_hit = mwr.done && response_entry && (state[response_index] == VIC_WAIT_B);
-
-  assign write_error = response_hit && mwr.done_err;
-  assign write_unexpected = mwr.done && !response_hit;
 
   // Release
 

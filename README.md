@@ -212,11 +212,6 @@ points:
 - The error log gives no line for protocol errors that name only an agent
   (codes 13 and 14) and for pool and data-buffer double-bit errors, and no set
   or way for pool errors, as `doc/interface.rst` (Registers) specifies.
-- An AXI write error on a victim's write-back is reported by the memory master
-  and again, one cycle later, by the victim buffer. It therefore counts twice
-  in `ERR_COUNT5` and sets `OVERFLOW`, while the log keeps the memory master's
-  event with the line. This was found by reading the RTL, and no test covers
-  it.
 - A tracker's `SNP_INV_HOME` target that answers `RSPI_SNP_ACK` leaves its
   transaction (a partial write, an atomic, or an upgrade under a broadcast
   entry with an owner) without data. The speculative read was cancelled at
