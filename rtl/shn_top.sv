@@ -166,6 +166,11 @@ module shn_top
   logic [0:0] amo_err_events;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic mem_arvalid;
+  logic mem_rready;
+  logic mem_awvalid;
+  logic mem_wvalid;
+  logic mem_bready;
   logic rx_crd_valid;
   logic rx_rsp_in_crd_rtn;
   logic rx_dat_in_crd_rtn;
@@ -177,14 +182,20 @@ module shn_top
   dat_out_flit_t dat_out_flit_struct;
   snp_flit_t     snp_flit_struct;
 
-  // Silence the fabric outputs while rst_n is low
-  // The units clear these registers on the first reset edge, one cycle after rst_n falls.
+  // Silence the valid outputs and AXI readies while rst_n is low
+  // The units clear their registers on the first reset edge, one cycle after rst_n falls. R and B
+  // are taken from the first cycle after reset.
   assign crd_valid = rx_crd_valid && rst_n;
   assign rsp_in_crd_rtn = rx_rsp_in_crd_rtn && rst_n;
   assign dat_in_crd_rtn = rx_dat_in_crd_rtn && rst_n;
   assign snp_valid = snp_out_valid && rst_n;
   assign rsp_out_valid = trk_rsp_out_valid && rst_n;
   assign dat_out_valid = trk_dat_out_valid && rst_n;
+  assign axi_arvalid = mem_arvalid && rst_n;
+  assign axi_rready = mem_rready && rst_n;
+  assign axi_awvalid = mem_awvalid && rst_n;
+  assign axi_wvalid = mem_wvalid && rst_n;
+  assign axi_bready = mem_bready && rst_n;
 
   assign rsp_out_flit = rsp_out_flit_struct;
   assign dat_out_flit = dat_out_flit_struct;
@@ -362,7 +373,7 @@ module shn_top
     .vic_wr     (vic_write_bus),
     .mem_rd     (mem_read_bus),
     .datin      (datin_bus),
-    .axi_awvalid(axi_awvalid),
+    .axi_awvalid(mem_awvalid),
     .axi_awready(axi_awready),
     .axi_awid   (axi_awid),
     .axi_awaddr (axi_awaddr),
@@ -371,16 +382,16 @@ module shn_top
     .axi_awburst(axi_awburst),
     .axi_awcache(axi_awcache),
     .axi_awprot (axi_awprot),
-    .axi_wvalid (axi_wvalid),
+    .axi_wvalid (mem_wvalid),
     .axi_wready (axi_wready),
     .axi_wdata  (axi_wdata),
     .axi_wstrb  (axi_wstrb),
     .axi_wlast  (axi_wlast),
     .axi_bvalid (axi_bvalid),
-    .axi_bready (axi_bready),
+    .axi_bready (mem_bready),
     .axi_bid    (axi_bid),
     .axi_bresp  (axi_bresp),
-    .axi_arvalid(axi_arvalid),
+    .axi_arvalid(mem_arvalid),
     .axi_arready(axi_arready),
     .axi_arid   (axi_arid),
     .axi_araddr (axi_araddr),
@@ -390,7 +401,7 @@ module shn_top
     .axi_arcache(axi_arcache),
     .axi_arprot (axi_arprot),
     .axi_rvalid (axi_rvalid),
-    .axi_rready (axi_rready),
+    .axi_rready (mem_rready),
     .axi_rid    (axi_rid),
     .axi_rdata  (axi_rdata),
     .axi_rresp  (axi_rresp),

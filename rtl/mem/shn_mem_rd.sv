@@ -206,8 +206,7 @@ module shn_mem_rd
     end
   end
 
-  // The register clears one edge after rst_n falls, so rst_n holds AR low in that first cycle.
-  assign axi_arvalid = ar_pending && rst_n;
+  assign axi_arvalid = ar_pending;
 
   always_ff @(posedge clk) begin
     if (stage_send) begin
@@ -230,8 +229,7 @@ module shn_mem_rd
   assign fill.beat     = id_second[rid];
   assign fill.data     = axi_rdata;
 
-  // Take R from the first cycle after reset, never while rst_n is low
-  assign axi_rready    = rst_n && (!r_known || id_discard[rid] || fill.ready);
+  assign axi_rready    = !r_known || id_discard[rid] || fill.ready;
   assign r_handshake   = axi_rvalid && axi_rready && r_known;
   assign r_error       = axi_rresp[1];
 

@@ -144,8 +144,7 @@ module shn_mem_wr
     end
   end
 
-  // The registers clear one edge after rst_n falls, so rst_n holds AW and W low in that first cycle.
-  assign axi_awvalid = aw_pending && rst_n;
+  assign axi_awvalid = aw_pending;
 
   always_ff @(posedge clk) begin
     if (accept) begin
@@ -263,7 +262,7 @@ module shn_mem_wr
     end
   end
 
-  assign axi_wvalid  = beat_valid && (aw_ahead != '0) && rst_n;
+  assign axi_wvalid  = beat_valid && (aw_ahead != '0);
   assign beat_take   = axi_wvalid && axi_wready;
 
   assign axi_wdata   = beat_pop_data[BEAT_W-1:0];
@@ -271,8 +270,7 @@ module shn_mem_wr
   assign axi_wstrb   = '1;
 
   // Take B and free the ID
-  // Take B from the first cycle after reset, never while rst_n is low
-  assign axi_bready  = rst_n;
+  assign axi_bready  = 1'b1;
   assign bid         = ID_INDEX_W'(axi_bid);
   assign b_known     = id_busy[bid] && 32'(axi_bid) < WRITE_IDS;
   assign b_handshake = axi_bvalid && axi_bready && b_known;
