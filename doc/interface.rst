@@ -1856,6 +1856,13 @@ burst for codes 7 and 8 reported by the memory master (``SOURCE`` 7), the line
 of the request for an error caused by a REQ flit (codes 10 to 12), and zero
 for every other code.
 
+Codes 13 and 14 therefore name only the agent. An RSP_IN or DAT_IN flit
+carries no address, and when the flit is unexpected, the tracker or victim
+that its ``htid`` names may hold another line or none. The pool (code 5) and
+the data buffer (codes 6 and 15) find their errors in a vector or a tracker's
+line slot, which they address by number, so these codes log no line, set or
+way.
+
 The counts take every event, so events of one unit in one cycle are each
 counted. The log keeps one of them, the event of the lowest source and, within
 a source, its lowest event. ``OVERFLOW`` is set when an error arrives that the

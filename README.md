@@ -209,9 +209,6 @@ points:
   `make test`), close to the 0.45 target. Each read costs two lookups and two
   filter writes (its own and its eviction's), and the filter input is held
   while a bank's write queue is full and HP4 holds a lookup of that bank.
-- The error log gives no line for protocol errors that name only an agent
-  (codes 13 and 14) and for pool and data-buffer double-bit errors, and no set
-  or way for pool errors, as `doc/interface.rst` (Registers) specifies.
 - A tracker's `SNP_INV_HOME` target that answers `RSPI_SNP_ACK` leaves its
   transaction (a partial write, an atomic, or an upgrade under a broadcast
   entry with an owner) without data. The speculative read was cancelled at
