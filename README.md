@@ -260,15 +260,16 @@ points:
   using 96 CPU-minutes. That meets the half-hour aim the requirements set
   once every unit runs at the top level, on that machine. Coverage, which
   that aim includes, is not built.
-- Mutants: 29 rows in `dv/mutants/mutants.tsv` (two more were removed because
-  they do not build, and m13 because the admission sums it changed were
-  rewritten), and the rows of every unit run in CI. Two tracker
+- Mutants: 28 rows in `dv/mutants/mutants.tsv` (two more were removed because
+  they do not build, m13 because the admission sums it changed were
+  rewritten, and m25 because the victim buffer no longer reports write
+  responses), and the rows of every unit run in CI. Two tracker
   survivors are waived as reset-value faults that cannot be observed, and one
   register survivor (m18) is proved equivalent by eqy. The filter unit test
   checks the pseudo-LRU order, which kills m32. The data buffer's two rows are
   caught by `cc_partial_dirty`, because `rand_sharing` makes no partial writes.
-  In the ingress, snoop and memory units m25 is caught by `cc_backinv_race`
-  and m27 by `rand_sharing`. The other four rows escaped the random tests and
+  In the ingress, snoop and memory units m27 is caught by `rand_sharing`.
+  The other four rows escaped the random tests and
   each has a directed test: `err_req_no_credit` (m23, a request sent without
   a credit), `dir_dat_in_stall` (m24, DAT_IN beats back to back under memory
   and DAT_OUT load), `dir_victim_kept_entry` (m26, one partition fills the
