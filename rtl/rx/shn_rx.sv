@@ -51,7 +51,7 @@ module shn_rx
   localparam int unsigned REQ_COUNT_W = $clog2(REQ_CREDITS + 1);
   localparam int unsigned DAT_COUNT_W = $clog2(DAT_IN_CREDITS + 1);
   localparam int unsigned DAT_POINTER_W = $clog2(DAT_IN_CREDITS);
-  localparam int unsigned DAT_STAGE_DEPTH = 2;
+  localparam int unsigned DAT_STAGE_DEPTH = 3;
   localparam int unsigned DAT_STAGE_COUNT_W = $clog2(DAT_STAGE_DEPTH + 1);
 
   logic      [     ERR_W-1:0]                  errors;
@@ -280,6 +280,8 @@ module shn_rx
   // DAT in
 
   logic         [      DAT_COUNT_W-1:0] beats_held;
+  logic         [      DAT_COUNT_W-1:0] beats_kept;
+  logic                                 beat_popped;
   logic         [      DAT_COUNT_W-1:0] ram_count;
   logic         [    DAT_POINTER_W-1:0] write_pointer;
   logic         [    DAT_POINTER_W-1:0] read_pointer;
@@ -300,7 +302,10 @@ module shn_rx
   logic                                 beat_pop;
   logic                                 beat_discard;
 
-  assign beat_accept = dat_in_valid && (beats_held < DAT_COUNT_W'(DAT_IN_CREDITS));
+  // Count the beats held from registers alone
+  // The count takes a pop one cycle late, so the pop of the last cycle is subtracted here.
+  assign beats_kept = beats_held - DAT_COUNT_W'(beat_popped);
+  assign beat_accept = dat_in_valid && (beats_kept < DAT_COUNT_W'(DAT_IN_CREDITS));
 
   assign errors[ERR_DAT_NO_CREDIT] = dat_in_valid && !beat_accept;
 
@@ -319,10 +324,11 @@ module shn_rx
   );
 
   // Read ahead into the output stage
-  // The pop term keeps one beat per cycle with a two-entry stage.
+  // Three stage entries keep one beat per cycle without looking at this cycle's pop, whose
+  // ready comes late from the sinks.
   assign read_issue = (ram_count != '0)
       && ((DAT_STAGE_COUNT_W + 1)'(stage_count) + (DAT_STAGE_COUNT_W + 1)'(read_inflight)
-          < (DAT_STAGE_COUNT_W + 1)'(DAT_STAGE_DEPTH) + (DAT_STAGE_COUNT_W + 1)'(beat_pop));
+          < (DAT_STAGE_COUNT_W + 1)'(DAT_STAGE_DEPTH));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -331,12 +337,14 @@ module shn_rx
       ram_count     <= '0;
       read_inflight <= 1'b0;
       beats_held    <= '0;
+      beat_popped   <= 1'b0;
     end else begin
       write_pointer <= write_pointer + DAT_POINTER_W'(beat_accept);
       read_pointer  <= read_pointer + DAT_POINTER_W'(read_issue);
       ram_count     <= ram_count + DAT_COUNT_W'(beat_accept) - DAT_COUNT_W'(read_issue);
       read_inflight <= read_issue;
-      beats_held    <= beats_held + DAT_COUNT_W'(beat_accept) - DAT_COUNT_W'(beat_pop);
+      beats_held    <= beats_kept + DAT_COUNT_W'(beat_accept);
+      beat_popped   <= beat_pop;
     end
   end
 
