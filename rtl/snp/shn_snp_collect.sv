@@ -63,31 +63,34 @@ module shn_snp_collect
     return VICTIM_W'(htid - HTID_W'(NUM_TRK));
   endfunction
 
-  logic [ ENTRIES-1:0]                       active;
-  logic [ ENTRIES-1:0][NUM_CA-1:0]           outstanding;
-  logic [ ENTRIES-1:0]                       fwd_valid;
-  logic [ ENTRIES-1:0][  CA_W-1:0]           fwd_target;
-  logic [ ENTRIES-1:0]                       data_seen;
-  logic [ ENTRIES-1:0]                       dirty;
-  logic [ ENTRIES-1:0]                       complete;
-  logic [ ENTRIES-1:0]                       retire;
-  logic [ ENTRY_W-1:0]                       track_entry;
-  logic [ ENTRY_W-1:0]                       victim_entry;
+  logic [  ENTRIES-1:0]                       active;
+  logic [  ENTRIES-1:0][NUM_CA-1:0]           outstanding;
+  logic [  ENTRIES-1:0]                       fwd_valid;
+  logic [  ENTRIES-1:0][  CA_W-1:0]           fwd_target;
+  logic [  ENTRIES-1:0]                       data_seen;
+  logic [  ENTRIES-1:0]                       dirty;
+  logic [  ENTRIES-1:0]                       complete;
+  logic [  ENTRIES-1:0]                       retire;
+  logic [  ENTRY_W-1:0]                       track_entry;
+  logic [  ENTRY_W-1:0]                       victim_entry;
 
   // Tracker beats, one data answer per job from its SNP_INV_HOME target
-  logic [TRACKERS-1:0][       1:0]           beats;
-  logic [TRACKERS-1:0]                       home_valid;
-  logic [TRACKERS-1:0][  CA_W-1:0]           home_agent;
-  logic                                      track_home_valid;
-  logic [    CA_W-1:0]                       track_home_agent;
+  logic [ TRACKERS-1:0][       1:0]           beats;
+  logic [ TRACKERS-1:0]                       home_valid;
+  logic [ TRACKERS-1:0][  CA_W-1:0]           home_agent;
+  logic                                       track_home_valid;
+  logic [     CA_W-1:0]                       track_home_agent;
+  logic                                       record_valid;
+  logic [TRACKER_W-1:0]                       record_tracker;
+  logic                                       record_beat;
 
   // Victim answers, one data answer per CA sent SNP_INV_HOME
-  logic [ VICTIMS-1:0][NUM_CA-1:0]           data_allowed;
-  logic [ VICTIMS-1:0][NUM_CA-1:0]           data_from;
-  logic [ VICTIMS-1:0][NUM_CA-1:0]           beat_low;
-  logic [ VICTIMS-1:0][NUM_CA-1:0]           beat_high;
-  logic [ VICTIMS-1:0][       1:0]           kept_dirty;
-  logic [ VICTIMS-1:0][       1:0][CA_W-1:0] kept_agent;
+  logic [  VICTIMS-1:0][NUM_CA-1:0]           data_allowed;
+  logic [  VICTIMS-1:0][NUM_CA-1:0]           data_from;
+  logic [  VICTIMS-1:0][NUM_CA-1:0]           beat_low;
+  logic [  VICTIMS-1:0][NUM_CA-1:0]           beat_high;
+  logic [  VICTIMS-1:0][       1:0]           kept_dirty;
+  logic [  VICTIMS-1:0][       1:0][CA_W-1:0] kept_agent;
 
   assign track_entry = ENTRY_W'(track_index);
   assign victim_entry = ENTRY_W'(TRACKERS) + ENTRY_W'(victim_index);
@@ -159,7 +162,8 @@ module shn_snp_collect
     end else begin
       response_had_beats = home_valid[TRACKER_W'(response.htid)]
           && (home_agent[TRACKER_W'(response.htid)] == response_agent)
-          && (beats[TRACKER_W'(response.htid)] != '0);
+          && ((beats[TRACKER_W'(response.htid)] != '0)
+              || (record_valid && (record_tracker == TRACKER_W'(response.htid))));
     end
   end
 
@@ -187,18 +191,37 @@ module shn_snp_collect
   logic                         beat_acked_now;
   logic                         beat_kept_owed;
   logic                         beat_match;
-  logic                         beat_accepted;
+  logic                         victim_accepted;
+  logic                         tracker_accepted;
+  logic                         tracker_seen;
   logic                         beat_store;
 
   assign beat_flit = datin.flit;
   assign beat_snoop = beat_flit.kind == DATI_SNOOP;
   assign beat_victim = htid_is_victim(beat_flit.htid);
-  assign beat_taken = datin.valid
-      && (beat_victim ? datin.ready_wbb : (beat_snoop && datin.ready_dbuf));
+  assign beat_taken = (datin.valid && beat_victim && datin.ready_wbb)
+      || (datin.valid && !beat_victim && beat_snoop && datin.ready_dbuf);
   assign beat_entry = entry_of(beat_flit.htid);
   assign beat_tracker = TRACKER_W'(beat_flit.htid);
   assign beat_slot = slot_of(beat_flit.htid);
   assign beat_agent = beat_flit.src[CA_W-1:0];
+
+  // Record a tracker beat a cycle late, and see it meanwhile in the record
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_valid <= 1'b0;
+    end else begin
+      record_valid <= tracker_accepted;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    record_tracker <= beat_tracker;
+    record_beat    <= beat_flit.beat;
+  end
+
+  assign tracker_seen = beats[beat_tracker][beat_flit.beat]
+      || (record_valid && (record_tracker == beat_tracker) && (record_beat == beat_flit.beat));
 
   // Owe a beat to a CA that owes or gave a data answer
   // A beat that meets its CA's acknowledgment in one cycle is owed nothing.
@@ -213,14 +236,17 @@ module shn_snp_collect
     end else begin
       beat_owed = home_valid[beat_tracker] && (home_agent[beat_tracker] == beat_agent)
           && (outstanding[beat_entry][beat_agent] || data_seen[beat_entry])
-          && !beats[beat_tracker][beat_flit.beat];
+          && !tracker_seen;
     end
   end
 
   assign beat_known = (beat_flit.src < AGENT_W'(NUM_CA)) && entry_ok(beat_flit.htid);
   assign beat_match = datin.valid && beat_snoop && beat_known && active[beat_entry] && beat_owed
       && !beat_acked_now;
-  assign beat_accepted = beat_taken && beat_match;
+
+  // Take the sink's ready last, because it arrives late
+  assign victim_accepted = beat_match && beat_victim && datin.ready_wbb;
+  assign tracker_accepted = beat_match && !beat_victim && datin.ready_dbuf;
 
   assign beat_unmatched = beat_taken && !beat_match;
 
@@ -304,8 +330,8 @@ module shn_snp_collect
         beats[entry]      <= '0;
         home_valid[entry] <= track_home_valid;
         home_agent[entry] <= track_home_agent;
-      end else if (beat_accepted && !beat_victim && (beat_tracker == TRACKER_W'(entry))) begin
-        beats[entry][beat_flit.beat] <= 1'b1;
+      end else if (record_valid && (record_tracker == TRACKER_W'(entry))) begin
+        beats[entry][record_beat] <= 1'b1;
       end
     end
   end
@@ -323,14 +349,14 @@ module shn_snp_collect
         if (response_data && response_victim && (response_slot == VICTIM_W'(slot))) begin
           data_from[slot][response_agent] <= 1'b1;
         end
-        if (beat_accepted && beat_victim && (beat_slot == VICTIM_W'(slot))) begin
+        if (victim_accepted && (beat_slot == VICTIM_W'(slot))) begin
           if (beat_flit.beat) begin
             beat_high[slot][beat_agent] <= 1'b1;
           end else begin
             beat_low[slot][beat_agent] <= 1'b1;
           end
         end
-        if (beat_accepted && beat_store && beat_flit.dirty && (beat_slot == VICTIM_W'(slot))) begin
+        if (victim_accepted && beat_store && beat_flit.dirty && (beat_slot == VICTIM_W'(slot))) begin
           kept_dirty[slot][beat_flit.beat] <= 1'b1;
           kept_agent[slot][beat_flit.beat] <= beat_agent;
         end
