@@ -90,6 +90,19 @@ module shn_mem_rd
   logic                  r_handshake;
   logic                  r_error;
   logic                  r_burst_error;
+  logic                  r_keep;
+
+  // R beat buffer, two entries
+  logic [           1:0] slot_valid;
+  logic [           1:0] slot_drop;
+  logic [           1:0] slot_beat;
+  logic [           1:0] slot_last;
+  logic [           1:0] slot_error;
+  logic [ TRACKER_W-1:0] slot_trk         [       2];
+  logic [AXI_DATA_W-1:0] slot_data        [       2];
+  logic                  slot_head;
+  logic                  slot_tail;
+  logic                  slot_pop;
 
   logic [ TRACKER_W-1:0] issue_trk;
   logic [ TRACKER_W-1:0] cancel_trk;
@@ -215,23 +228,62 @@ module shn_mem_rd
     end
   end
 
-  assign axi_arlen     = BURST_LEN;
-  assign axi_arsize    = BURST_SIZE;
-  assign axi_arburst   = BURST_INCR;
-  assign axi_arcache   = CACHE_NORMAL;
-  assign axi_arprot    = PROT_DATA;
+  assign axi_arlen   = BURST_LEN;
+  assign axi_arsize  = BURST_SIZE;
+  assign axi_arburst = BURST_INCR;
+  assign axi_arcache = CACHE_NORMAL;
+  assign axi_arprot  = PROT_DATA;
 
-  // Route R beats to the fill port
-  assign rid           = ID_INDEX_W'(axi_rid);
-  assign r_known       = id_busy[rid] && 32'(axi_rid) < READ_IDS;
-  assign fill.valid    = axi_rvalid && r_known && !id_discard[rid];
-  assign fill.line     = TRK_W'(id_trk[rid]);
-  assign fill.beat     = id_second[rid];
-  assign fill.data     = axi_rdata;
+  // Take R beats into the buffer
+  // The buffer keeps R ready off the data buffer's fill ready, which arrives late.
+  assign rid         = ID_INDEX_W'(axi_rid);
+  assign r_known     = id_busy[rid] && 32'(axi_rid) < READ_IDS;
+  assign axi_rready  = !r_known || id_discard[rid] || !slot_valid[slot_tail];
+  assign r_handshake = axi_rvalid && axi_rready && r_known;
+  assign r_keep      = r_handshake && !id_discard[rid];
+  assign r_error     = axi_rresp[1];
 
-  assign axi_rready    = !r_known || id_discard[rid] || fill.ready;
-  assign r_handshake   = axi_rvalid && axi_rready && r_known;
-  assign r_error       = axi_rresp[1];
+  // Drop buffered beats of a read cancelled meanwhile
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_valid <= '0;
+      slot_head  <= 1'b0;
+      slot_tail  <= 1'b0;
+    end else begin
+      for (int slot = 0; slot < 2; slot++) begin
+        if (slot_pop && (slot_head == 1'(slot))) begin
+          slot_valid[slot] <= 1'b0;
+        end
+        if (r_keep && (slot_tail == 1'(slot))) begin
+          slot_valid[slot] <= 1'b1;
+        end
+      end
+      slot_head <= slot_head ^ slot_pop;
+      slot_tail <= slot_tail ^ r_keep;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < 2; slot++) begin
+      if (r_keep && (slot_tail == 1'(slot))) begin
+        slot_drop[slot]  <= mrd.cancel && (cancel_trk == id_trk[rid]);
+        slot_beat[slot]  <= id_second[rid];
+        slot_last[slot]  <= axi_rlast;
+        slot_error[slot] <= id_error[rid] || r_error;
+        slot_trk[slot]   <= id_trk[rid];
+        slot_data[slot]  <= axi_rdata;
+      end else if (mrd.cancel && (cancel_trk == slot_trk[slot])) begin
+        slot_drop[slot] <= 1'b1;
+      end
+    end
+  end
+
+  // Fill the data buffer from the oldest beat
+  assign fill.valid    = slot_valid[slot_head] && !slot_drop[slot_head];
+  assign fill.line     = TRK_W'(slot_trk[slot_head]);
+  assign fill.beat     = slot_beat[slot_head];
+  assign fill.data     = slot_data[slot_head];
+  assign slot_pop      = slot_valid[slot_head] && (slot_drop[slot_head] || fill.ready);
 
   // Report an error once per burst, on its last beat
   assign r_burst_error = r_handshake && axi_rlast && (id_error[rid] || r_error);
@@ -305,18 +357,16 @@ module shn_mem_rd
       read_error    <= 1'b0;
       unexpected_id <= 1'b0;
     end else begin
-      mrd.done      <= r_handshake && axi_rlast && !id_discard[rid]
-          && !(mrd.cancel && cancel_trk == id_trk[rid]);
+      mrd.done <= fill.valid && slot_last[slot_head]
+          && !(mrd.cancel && (cancel_trk == slot_trk[slot_head])) && fill.ready;
       read_error <= r_burst_error;
       unexpected_id <= axi_rvalid && axi_rready && !r_known;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (r_handshake && axi_rlast) begin
-      mrd.done_trk <= TRK_W'(id_trk[rid]);
-      mrd.done_err <= id_error[rid] || r_error;
-    end
+    mrd.done_trk <= TRK_W'(slot_trk[slot_head]);
+    mrd.done_err <= slot_error[slot_head];
   end
 
 endmodule
