@@ -39,6 +39,7 @@ module shn_io
   logic                                          release_is_tail;
   logic                                          admit_links;
   logic [   TRK_INDEX_W-1:0]                     beat_trk;
+  logic                                          full_bytes_wrong;
   logic                                          full_bytes_error;
 
   assign admit_trk = io.admit_trk[TRK_INDEX_W-1:0];
@@ -102,10 +103,12 @@ module shn_io
   end
 
   // Check that a full write sets every byte enable
+  // The data buffer's ready arrives late, so it is taken last.
   assign beat_trk = datin.flit.htid[TRK_INDEX_W-1:0];
-  assign full_bytes_error = datin.valid && datin.ready_dbuf && !datin.stray && (datin.flit.kind == DATI_WRITE)
+  assign full_bytes_wrong = datin.valid && !datin.stray && (datin.flit.kind == DATI_WRITE)
                             && (datin.flit.htid < HTID_W'(TRACKERS)) && live[beat_trk]
                             && full[beat_trk] && (datin.flit.be != '1);
+  assign full_bytes_error = full_bytes_wrong && datin.ready_dbuf;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
