@@ -245,7 +245,7 @@ inbound flits.
      - snoop beats: copy of the ``dirty`` bit of ``RSPI_SNP_DATA``. Zero on
        write beats. The home uses the RSP_IN copy to decide whether memory
        is written. It uses the beat's copy only to keep a dirty beat of a
-       victim when a second CA's clean beat arrives for it.
+       victim when another CA's beat arrives for it (see Transactions).
    * - ``be``
      - [287:256]
      - 32
@@ -545,10 +545,10 @@ a checker in the testbench should flag any breach.
    to M silently, and nothing else silently. The buffer of a ``REQ_EVICT``
    is never written, so its line is never newer than memory, also after it
    has forwarded the line and holds it in O.
-#. A CA answers every snoop without waiting for any of its own requests, as
-   in the table below. A snoop of a line that the CA has requested but not yet
-   received is answered at once from the current state (I for a read, S or O
-   for an upgrade).
+#. A CA answers every snoop without waiting for any of its own requests or
+   for DAT_IN credits, as in the table below. A snoop of a line that the CA
+   has requested but not yet received is answered at once from the current
+   state (I for a read, S or O for an upgrade).
 #. An agent always sinks RSP_OUT, DAT_OUT and forwarded data, and the fabric
    returns their credits whatever the state of the inbound channels.
 #. An agent sends ``RSPI_COMP_ACK`` (with the ``htid`` it received) after it
@@ -945,6 +945,15 @@ the owner's copy or a write-back buffer can be newer than memory, so at most
 one answer has ``dirty`` 1. The home writes the line of that answer to memory
 and discards clean data, whichever order the answers arrive in, and the victim
 ends once every CA has answered.
+
+A CA's snoop beats can arrive before its answer, and the home takes them while
+the answer is owed. If the answer is then ``RSPI_SNP_ACK``, the beats were
+unexpected. They are logged as one code 14 event with the answering CA when
+the acknowledgment arrives, and they change no line. A victim keeps the first
+dirty beat of each half of its line and never replaces it. A dirty beat from a
+second CA waits in the DAT_IN buffer until the CA whose beat is kept has
+answered. It takes the kept beat's place if that answer is ``RSPI_SNP_ACK``,
+and it is dropped otherwise.
 
 Cases worth a directed test
 ---------------------------
@@ -1849,6 +1858,13 @@ burst for codes 7 and 8 reported by the memory master (``SOURCE`` 7), the line
 of the request for an error caused by a REQ flit (codes 10 to 12), and zero
 for every other code.
 
+Codes 13 and 14 therefore name only the agent. An RSP_IN or DAT_IN flit
+carries no address, and when the flit is unexpected, the tracker or victim
+that its ``htid`` names may hold another line or none. The pool (code 5) and
+the data buffer (codes 6 and 15) find their errors in a vector or a tracker's
+line slot, which they address by number, so these codes log no line, set or
+way.
+
 The counts take every event, so events of one unit in one cycle are each
 counted. The log keeps one of them, the event of the lowest source and, within
 a source, its lowest event. ``OVERFLOW`` is set when an error arrives that the
@@ -1879,7 +1895,7 @@ that it takes. Clearing the log clears ``OVERFLOW`` too.
      - 5
    * - 5
      - snoops and victims
-     - 8, 9, 13, 14
+     - 10, 13, 14
    * - 6
      - data buffer
      - 6, 15

@@ -144,8 +144,7 @@ module shn_mem_wr
     end
   end
 
-  // The registers clear one edge after rst_n falls, so rst_n holds AW and W low in that first cycle.
-  assign axi_awvalid = aw_pending && rst_n;
+  assign axi_awvalid = aw_pending;
 
   always_ff @(posedge clk) begin
     if (accept) begin
@@ -182,7 +181,7 @@ module shn_mem_wr
   // Read beats of the head write
   // Reads are issued only while the beat queue can take every beat in flight.
   assign room          = 32'(beat_count) + 32'(dbuf_pending || wbb_pending) < BEAT_QUEUE_DEPTH - 1;
-  assign read_from_wbb = order_htid[HTID_W-1];
+  assign read_from_wbb = htid_is_victim(order_htid);
   assign mem_rd.valid  = order_valid && !read_from_wbb && room;
   assign mem_rd.line   = TRK_W'(order_htid);
   assign mem_rd.beat   = next_beat;
@@ -263,7 +262,7 @@ module shn_mem_wr
     end
   end
 
-  assign axi_wvalid  = beat_valid && (aw_ahead != '0) && rst_n;
+  assign axi_wvalid  = beat_valid && (aw_ahead != '0);
   assign beat_take   = axi_wvalid && axi_wready;
 
   assign axi_wdata   = beat_pop_data[BEAT_W-1:0];
@@ -271,8 +270,7 @@ module shn_mem_wr
   assign axi_wstrb   = '1;
 
   // Take B and free the ID
-  // Take B from the first cycle after reset, never while rst_n is low
-  assign axi_bready  = rst_n;
+  assign axi_bready  = 1'b1;
   assign bid         = ID_INDEX_W'(axi_bid);
   assign b_known     = id_busy[bid] && 32'(axi_bid) < WRITE_IDS;
   assign b_handshake = axi_bvalid && axi_bready && b_known;
@@ -319,8 +317,8 @@ module shn_mem_wr
       data_error    <= 1'b0;
       unexpected_id <= 1'b0;
     end else begin
-      trk_wr.done   <= b_handshake && !id_htid[bid][HTID_W-1];
-      vic_wr.done   <= b_handshake && id_htid[bid][HTID_W-1];
+      trk_wr.done   <= b_handshake && !htid_is_victim(id_htid[bid]);
+      vic_wr.done   <= b_handshake && htid_is_victim(id_htid[bid]);
       write_error   <= b_handshake && axi_bresp[1];
       data_error    <= dbuf_pending && mem_rd.rsp_err;
       unexpected_id <= axi_bvalid && axi_bready && !b_known;

@@ -23,12 +23,12 @@ module shn_wbb
     running <= rst_n;
   end
 
-  assign datin.ready_wbb = running;
+  assign datin.ready_wbb = running && !datin.hold;
 
   // Skip beats the snoop engine drops
   // A clean answer that arrives after the dirty one of a broadcast victim is
   // taken off the channel but must not overwrite the dirty line.
-  assign write = datin.valid && running && datin.flit.htid[HTID_W-1] && !datin.discard;
+  assign write = datin.valid && running && htid_is_victim(datin.flit.htid) && !datin.discard;
 
   // Store beats by slot and beat
   // Snoop data is always a full line, so byte enables are not applied.

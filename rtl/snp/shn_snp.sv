@@ -5,7 +5,7 @@ module shn_snp
 #(
     parameter int unsigned TRACKERS = NUM_TRK,
     parameter int unsigned VICTIMS = NUM_VIC,
-    localparam int unsigned ERR_W = 6
+    localparam int unsigned ERR_W = 5
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,9 +34,8 @@ module shn_snp
   localparam int unsigned ERR_RSP_UNMATCHED = 0;
   localparam int unsigned ERR_BEAT_UNMATCHED = 1;
   localparam int unsigned ERR_JOB_CONFLICT = 2;
-  localparam int unsigned ERR_WRITE = 3;
-  localparam int unsigned ERR_WRITE_UNEXPECTED = 4;
-  localparam int unsigned ERR_CREDIT_EXCESS = 5;
+  localparam int unsigned ERR_CREDIT_EXCESS = 3;
+  localparam int unsigned ERR_BEATS_DISOWNED = 4;
 
   localparam int unsigned TRACKER_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
   localparam int unsigned VICTIM_W = (VICTIMS > 1) ? $clog2(VICTIMS) : 1;
@@ -154,6 +153,7 @@ module shn_snp
       .track_start(job_valid),
       .track_index(job.htid[TRACKER_W-1:0]),
       .track_targets(job.inv_mask | job.home_mask | job_fwd_bit),
+      .track_home(job.home_mask),
       .track_fwd_valid(job.fwd_valid),
       .track_fwd_target(job.fwd_target),
       .victim_start(victim_valid),
@@ -169,6 +169,7 @@ module shn_snp
       .victim_retire(victim_retire),
       .response_unmatched(errors[ERR_RSP_UNMATCHED]),
       .beat_unmatched(errors[ERR_BEAT_UNMATCHED]),
+      .beats_disowned(errors[ERR_BEATS_DISOWNED]),
       .start_conflict(errors[ERR_JOB_CONFLICT])
   );
 
@@ -185,9 +186,7 @@ module shn_snp
       .dirty(victim_dirty),
       .retire(victim_retire),
       .victim_line(victim_line),
-      .mwr(mwr),
-      .write_error(errors[ERR_WRITE]),
-      .write_unexpected(errors[ERR_WRITE_UNEXPECTED])
+      .mwr(mwr)
   );
 
   // SNP port

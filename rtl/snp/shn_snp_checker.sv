@@ -20,7 +20,7 @@ module shn_snp_checker
     input logic                     send,
     input logic                     mc_take,
     input logic                     snp_crd_rtn,
-    input logic      [         5:0] err_events,
+    input logic      [         4:0] err_events,
     input logic                     snp_valid,
     input snp_flit_t                snp_flit,
 
@@ -58,13 +58,15 @@ module shn_snp_checker
     input logic                                             mwr_valid,
     input logic                                             mwr_ready,
     input logic    [        HTID_W-1:0]                     mwr_htid,
-    input logic    [        LINE_W-1:0]                     mwr_line
+    input logic    [        LINE_W-1:0]                     mwr_line,
+    input logic                                             mwr_done,
+    input logic                                             mwr_response_hit
     // verilator lint_on UNUSEDSIGNAL
 );
 
   // Map a home transaction ID to a table entry
   function automatic int unsigned entry_of(input logic [HTID_W-1:0] htid);
-    if (htid < HTID_W'(NUM_TRK)) begin
+    if (!htid_is_victim(htid)) begin
       return int'(htid);
     end
     return TRACKERS + int'(htid) - NUM_TRK;
@@ -84,7 +86,7 @@ module shn_snp_checker
   // A return beyond the initial count is dropped and reported
   a_credit_return_excess :
   assert property (@(posedge clk) disable iff (!rst_n)
-    snp_crd_rtn && credits == CREDIT_W'(SNP_CREDITS) && !send |=> err_events[5]);
+    snp_crd_rtn && credits == CREDIT_W'(SNP_CREDITS) && !send |=> err_events[3]);
 
   // Jobs
 
@@ -154,7 +156,7 @@ module shn_snp_checker
   logic        [VICTIMS-1:0] answers_allowed;
   int unsigned               victim_slot;
 
-  assign victim_beat   = datin_valid && datin_flit.htid[HTID_W-1];
+  assign victim_beat   = datin_valid && htid_is_victim(datin_flit.htid);
   assign victim_stored = victim_beat && !discard;
   assign victim_slot   = int'(datin_flit.htid) - NUM_TRK;
 
@@ -165,8 +167,10 @@ module shn_snp_checker
     end
   end
 
-  a_discard_victim_only :
-  assert property (@(posedge clk) disable iff (!rst_n) discard |-> victim_beat);
+  // Drop only victim beats and snoop beats
+  a_discard_snoop_or_victim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    discard |-> victim_beat || (datin_flit.kind == DATI_SNOOP));
 
   // Data only from a CA sent SNP_INV_HOME
   a_victim_data_allowed :
@@ -178,11 +182,10 @@ module shn_snp_checker
     victim_stored |-> (victim_slot < VICTIMS) && (datin_flit.kind == DATI_SNOOP)
         && active[TRACKERS+victim_slot]);
 
-  // Never overwrite a dirty beat with a clean one
+  // Never overwrite a kept dirty beat
   a_victim_dirty_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-    victim_stored && !datin_flit.dirty && (victim_slot < VICTIMS)
-        |-> !kept_dirty[victim_slot][datin_flit.beat]);
+    victim_stored && (victim_slot < VICTIMS) |-> !kept_dirty[victim_slot][datin_flit.beat]);
 
   // Victim buffer
 
@@ -218,6 +221,10 @@ module shn_snp_checker
   ) && $stable(
       mwr_line
   ));
+
+  // Every write response the memory master passes on finds its entry waiting
+  a_write_response_waited :
+  assert property (@(posedge clk) disable iff (!rst_n) mwr_done |-> mwr_response_hit);
 
 endmodule
 
@@ -261,5 +268,7 @@ bind shn_snp shn_snp_checker #(
     .mwr_valid(mwr.valid),
     .mwr_ready(mwr.ready),
     .mwr_htid(mwr.htid),
-    .mwr_line(mwr.line)
+    .mwr_line(mwr.line),
+    .mwr_done(mwr.done),
+    .mwr_response_hit(u_victim.response_hit)
 );

@@ -17,6 +17,7 @@ module shn_snp_collect
     input logic                 track_start,
     input logic [TRACKER_W-1:0] track_index,
     input logic [   NUM_CA-1:0] track_targets,
+    input logic [   NUM_CA-1:0] track_home,
     input logic                 track_fwd_valid,
     input logic [     CA_W-1:0] track_fwd_target,
 
@@ -42,17 +43,17 @@ module shn_snp_collect
     // Events
     output logic response_unmatched,
     output logic beat_unmatched,
+    output logic beats_disowned,
     output logic start_conflict
 );
 
   // Map a home transaction ID to a table entry
   function automatic logic entry_ok(input logic [HTID_W-1:0] htid);
-    return (htid < HTID_W'(TRACKERS))
-        || ((htid >= HTID_W'(NUM_TRK)) && (htid < HTID_W'(NUM_TRK + VICTIMS)));
+    return htid_is_victim(htid) ? (htid < HTID_W'(NUM_TRK + VICTIMS)) : (htid < HTID_W'(TRACKERS));
   endfunction
 
   function automatic logic [ENTRY_W-1:0] entry_of(input logic [HTID_W-1:0] htid);
-    if (htid < HTID_W'(NUM_TRK)) begin
+    if (!htid_is_victim(htid)) begin
       return ENTRY_W'(htid);
     end
     return ENTRY_W'(TRACKERS) + ENTRY_W'(htid - HTID_W'(NUM_TRK));
@@ -62,32 +63,51 @@ module shn_snp_collect
     return VICTIM_W'(htid - HTID_W'(NUM_TRK));
   endfunction
 
-  logic [ ENTRIES-1:0]             active;
-  logic [ ENTRIES-1:0][NUM_CA-1:0] outstanding;
-  logic [ ENTRIES-1:0]             fwd_valid;
-  logic [ ENTRIES-1:0][  CA_W-1:0] fwd_target;
-  logic [ ENTRIES-1:0]             data_seen;
-  logic [ ENTRIES-1:0]             dirty;
-  logic [ ENTRIES-1:0]             complete;
-  logic [ ENTRIES-1:0]             retire;
-  logic [ ENTRY_W-1:0]             track_entry;
-  logic [ ENTRY_W-1:0]             victim_entry;
+  logic [  ENTRIES-1:0]                       active;
+  logic [  ENTRIES-1:0][NUM_CA-1:0]           outstanding;
+  logic [  ENTRIES-1:0]                       fwd_valid;
+  logic [  ENTRIES-1:0][  CA_W-1:0]           fwd_target;
+  logic [  ENTRIES-1:0]                       data_seen;
+  logic [  ENTRIES-1:0]                       dirty;
+  logic [  ENTRIES-1:0]                       complete;
+  logic [  ENTRIES-1:0]                       retire;
+  logic [  ENTRY_W-1:0]                       track_entry;
+  logic [  ENTRY_W-1:0]                       victim_entry;
 
-  // Tracker beats, one data answer per job
-  logic [TRACKERS-1:0][       1:0] beats;
+  // Tracker beats, one data answer per job from its SNP_INV_HOME target
+  logic [ TRACKERS-1:0][       1:0]           beats;
+  logic [ TRACKERS-1:0]                       home_valid;
+  logic [ TRACKERS-1:0][  CA_W-1:0]           home_agent;
+  logic                                       track_home_valid;
+  logic [     CA_W-1:0]                       track_home_agent;
+  logic                                       record_valid;
+  logic [TRACKER_W-1:0]                       record_tracker;
+  logic                                       record_beat;
 
   // Victim answers, one data answer per CA sent SNP_INV_HOME
-  logic [ VICTIMS-1:0][NUM_CA-1:0] data_allowed;
-  logic [ VICTIMS-1:0][NUM_CA-1:0] data_from;
-  logic [ VICTIMS-1:0][NUM_CA-1:0] beat_low;
-  logic [ VICTIMS-1:0][NUM_CA-1:0] beat_high;
-  logic [ VICTIMS-1:0][       1:0] kept_dirty;
+  logic [  VICTIMS-1:0][NUM_CA-1:0]           data_allowed;
+  logic [  VICTIMS-1:0][NUM_CA-1:0]           data_from;
+  logic [  VICTIMS-1:0][NUM_CA-1:0]           beat_low;
+  logic [  VICTIMS-1:0][NUM_CA-1:0]           beat_high;
+  logic [  VICTIMS-1:0][       1:0]           kept_dirty;
+  logic [  VICTIMS-1:0][       1:0][CA_W-1:0] kept_agent;
 
   assign track_entry = ENTRY_W'(track_index);
   assign victim_entry = ENTRY_W'(TRACKERS) + ENTRY_W'(victim_index);
 
   assign start_conflict = (track_start && active[track_entry])
       || (victim_start && active[victim_entry]);
+
+  // Encode the one CA a tracker job sends SNP_INV_HOME
+  always_comb begin
+    track_home_valid = track_home != '0;
+    track_home_agent = '0;
+    for (int unsigned agent = 0; agent < NUM_CA; agent++) begin
+      if (track_home[agent]) begin
+        track_home_agent = CA_W'(agent);
+      end
+    end
+  end
 
   // Match responses
 
@@ -99,11 +119,13 @@ module shn_snp_collect
   logic         [    CA_W-1:0] response_agent;
   logic                        response_match;
   logic                        response_data;
+  logic                        response_ack;
+  logic                        response_had_beats;
 
   assign response = rspin.flit;
   assign response_snoop = rspin.valid
       && (response.opcode inside {RSPI_SNP_ACK, RSPI_SNP_FWD, RSPI_SNP_DATA});
-  assign response_victim = response.htid >= HTID_W'(NUM_TRK);
+  assign response_victim = htid_is_victim(response.htid);
   assign response_entry = entry_of(response.htid);
   assign response_slot = slot_of(response.htid);
   assign response_agent = response.src[CA_W-1:0];
@@ -121,62 +143,129 @@ module shn_snp_collect
     end
     if (response.opcode == RSPI_SNP_DATA) begin
       response_match = response_match && (response_victim
-          ? data_allowed[response_slot][response_agent] : !data_seen[response_entry]);
+          ? data_allowed[response_slot][response_agent]
+          : (home_valid[TRACKER_W'(response.htid)] && !data_seen[response_entry]
+             && (home_agent[TRACKER_W'(response.htid)] == response_agent)));
     end
   end
 
   assign response_data = response_match && (response.opcode == RSPI_SNP_DATA);
+  assign response_ack  = response_match && (response.opcode == RSPI_SNP_ACK);
+
+  // Report beats that came ahead of an answer without data
+  // Such beats were taken while the answer was still owed, so the answer
+  // reports them.
+  always_comb begin
+    if (response_victim) begin
+      response_had_beats = beat_low[response_slot][response_agent]
+          || beat_high[response_slot][response_agent];
+    end else begin
+      response_had_beats = home_valid[TRACKER_W'(response.htid)]
+          && (home_agent[TRACKER_W'(response.htid)] == response_agent)
+          && ((beats[TRACKER_W'(response.htid)] != '0)
+              || (record_valid && (record_tracker == TRACKER_W'(response.htid))));
+    end
+  end
+
+  assign beats_disowned = response_ack && response_had_beats;
 
   assign response_unmatched = response_snoop && !response_match;
 
   // Match snoop data beats
+  // A tracker beat that no snoop owes is dropped here, so it never reaches the data buffer.
+  // Victim beats of either kind are judged here, tracker write beats by the trackers.
 
   // verilator lint_off UNUSEDSIGNAL
   // Only the routing fields are read here, the beat itself goes to its sink.
   dat_in_flit_t                 beat_flit;
   // verilator lint_on UNUSEDSIGNAL
-  logic                         beat_taken;
+  logic                         beat_snoop;
   logic                         beat_victim;
+  logic                         beat_taken;
   logic         [  ENTRY_W-1:0] beat_entry;
   logic         [TRACKER_W-1:0] beat_tracker;
   logic         [ VICTIM_W-1:0] beat_slot;
   logic         [     CA_W-1:0] beat_agent;
+  logic                         beat_known;
   logic                         beat_owed;
+  logic                         beat_acked_now;
+  logic                         beat_kept_owed;
   logic                         beat_match;
+  logic                         victim_accepted;
+  logic                         tracker_accepted;
+  logic                         tracker_seen;
   logic                         beat_store;
 
   assign beat_flit = datin.flit;
-  assign beat_victim = beat_flit.htid >= HTID_W'(NUM_TRK);
-  assign beat_taken = datin.valid && (beat_flit.kind == DATI_SNOOP)
-      && (beat_victim ? datin.ready_wbb : datin.ready_dbuf);
+  assign beat_snoop = beat_flit.kind == DATI_SNOOP;
+  assign beat_victim = htid_is_victim(beat_flit.htid);
+  assign beat_taken = (datin.valid && beat_victim && datin.ready_wbb)
+      || (datin.valid && !beat_victim && beat_snoop && datin.ready_dbuf);
   assign beat_entry = entry_of(beat_flit.htid);
   assign beat_tracker = TRACKER_W'(beat_flit.htid);
   assign beat_slot = slot_of(beat_flit.htid);
   assign beat_agent = beat_flit.src[CA_W-1:0];
 
-  // Take a victim beat from a CA that owes or gave a data answer
-  always_comb begin
-    if (beat_victim) begin
-      beat_owed = (beat_flit.src < AGENT_W'(NUM_CA)) && data_allowed[beat_slot][beat_agent]
-          && (outstanding[beat_entry][beat_agent] || data_from[beat_slot][beat_agent])
-          && !(beat_flit.beat ? beat_high[beat_slot][beat_agent] : beat_low[beat_slot][beat_agent]);
+  // Record a tracker beat a cycle late, and see it meanwhile in the record
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_valid <= 1'b0;
     end else begin
-      beat_owed = !beats[beat_tracker][beat_flit.beat];
+      record_valid <= tracker_accepted;
     end
   end
 
-  assign beat_match = beat_taken && entry_ok(beat_flit.htid) && active[beat_entry] && beat_owed;
+  always_ff @(posedge clk) begin
+    record_tracker <= beat_tracker;
+    record_beat    <= beat_flit.beat;
+  end
+
+  assign tracker_seen = beats[beat_tracker][beat_flit.beat]
+      || (record_valid && (record_tracker == beat_tracker) && (record_beat == beat_flit.beat));
+
+  // Owe a beat to a CA that owes or gave a data answer
+  // A beat that meets its CA's acknowledgment in one cycle is owed nothing.
+  assign beat_acked_now = response_ack && (response_entry == beat_entry)
+      && (response_agent == beat_agent);
+
+  always_comb begin
+    if (beat_victim) begin
+      beat_owed = data_allowed[beat_slot][beat_agent]
+          && (outstanding[beat_entry][beat_agent] || data_from[beat_slot][beat_agent])
+          && !(beat_flit.beat ? beat_high[beat_slot][beat_agent] : beat_low[beat_slot][beat_agent]);
+    end else begin
+      beat_owed = home_valid[beat_tracker] && (home_agent[beat_tracker] == beat_agent)
+          && (outstanding[beat_entry][beat_agent] || data_seen[beat_entry])
+          && !tracker_seen;
+    end
+  end
+
+  assign beat_known = (beat_flit.src < AGENT_W'(NUM_CA)) && entry_ok(beat_flit.htid);
+  assign beat_match = datin.valid && beat_snoop && beat_known && active[beat_entry] && beat_owed
+      && !beat_acked_now;
+
+  // Take the sink's ready last, because it arrives late
+  assign victim_accepted = beat_match && beat_victim && datin.ready_wbb;
+  assign tracker_accepted = beat_match && !beat_victim && datin.ready_dbuf;
 
   assign beat_unmatched = beat_taken && !beat_match;
 
   // Keep a dirty line in the write-back buffer
   // The answer's RSP_IN flit can arrive after its beats, so the beat's own
-  // copy of dirty decides. A clean beat is stored only while its half of
-  // the line holds no dirty beat, and every other victim beat is dropped.
-  assign beat_store = beat_match && beat_victim
-      && (beat_flit.dirty || !kept_dirty[beat_slot][beat_flit.beat]);
+  // copy of dirty decides. A beat is stored only while its half of the line
+  // holds no dirty beat. A dirty beat is never replaced, because only one
+  // CA may answer dirty. A CA that then acknowledges without data frees the
+  // half it took.
+  assign beat_store = beat_match && beat_victim && !kept_dirty[beat_slot][beat_flit.beat];
 
-  assign datin.discard = datin.valid && beat_flit.htid[HTID_W-1] && !beat_store;
+  // Hold a second dirty beat while the CA of the kept one has not answered
+  // Either that CA acknowledges, and the held beat takes the half, or it
+  // answers with data, and the held beat is dropped.
+  assign beat_kept_owed = outstanding[beat_entry][kept_agent[beat_slot][beat_flit.beat]];
+  assign datin.hold = beat_match && beat_victim && beat_flit.dirty
+      && kept_dirty[beat_slot][beat_flit.beat] && beat_kept_owed;
+
+  assign datin.discard = datin.valid && (beat_victim ? !beat_store : (beat_snoop && !beat_match));
 
   // Job table
 
@@ -238,9 +327,11 @@ module shn_snp_collect
   always_ff @(posedge clk) begin
     for (int unsigned entry = 0; entry < TRACKERS; entry++) begin
       if (track_start && (track_index == TRACKER_W'(entry))) begin
-        beats[entry] <= '0;
-      end else if (beat_match && !beat_victim && (beat_tracker == TRACKER_W'(entry))) begin
-        beats[entry][beat_flit.beat] <= 1'b1;
+        beats[entry]      <= '0;
+        home_valid[entry] <= track_home_valid;
+        home_agent[entry] <= track_home_agent;
+      end else if (record_valid && (record_tracker == TRACKER_W'(entry))) begin
+        beats[entry][record_beat] <= 1'b1;
       end
     end
   end
@@ -258,15 +349,22 @@ module shn_snp_collect
         if (response_data && response_victim && (response_slot == VICTIM_W'(slot))) begin
           data_from[slot][response_agent] <= 1'b1;
         end
-        if (beat_match && beat_victim && (beat_slot == VICTIM_W'(slot))) begin
+        if (victim_accepted && (beat_slot == VICTIM_W'(slot))) begin
           if (beat_flit.beat) begin
             beat_high[slot][beat_agent] <= 1'b1;
           end else begin
             beat_low[slot][beat_agent] <= 1'b1;
           end
         end
-        if (beat_store && beat_flit.dirty && (beat_slot == VICTIM_W'(slot))) begin
+        if (victim_accepted && beat_store && beat_flit.dirty && (beat_slot == VICTIM_W'(slot))) begin
           kept_dirty[slot][beat_flit.beat] <= 1'b1;
+          kept_agent[slot][beat_flit.beat] <= beat_agent;
+        end
+        for (int half = 0; half < 2; half++) begin
+          if (response_ack && response_victim && (response_slot == VICTIM_W'(slot))
+              && kept_dirty[slot][half] && (kept_agent[slot][half] == response_agent)) begin
+            kept_dirty[slot][half] <= 1'b0;
+          end
         end
       end
     end

@@ -209,24 +209,12 @@ points:
   `make test`), close to the 0.45 target. Each read costs two lookups and two
   filter writes (its own and its eviction's), and the filter input is held
   while the write queue of HP3's bank may be full in the next cycle.
-- The error log gives no line for protocol errors that name only an agent
-  (codes 13 and 14) and for pool and data-buffer double-bit errors, and no set
-  or way for pool errors, as `doc/interface.rst` (Registers) specifies.
-- An AXI write error on a victim's write-back is reported by the memory master
-  and again, one cycle later, by the victim buffer. It therefore counts twice
-  in `ERR_COUNT5` and sets `OVERFLOW`, while the log keeps the memory master's
-  event with the line. This was found by reading the RTL, and no test covers
-  it.
-- A snoop beat that no snoop of its tracker owes (a beat sent twice, or data
-  for a job that has ended) is reported as error 14 but is still written into
-  the data buffer, where the specification has it change no line. Only write
-  beats are kept out of the data buffer, and beats for a victim are kept out
-  of the write-back buffer. No test sends such a beat.
-- A victim takes the beats of a CA it sent `SNP_INV_HOME` before that CA
-  answers, so beats followed by `RSPI_SNP_ACK` are not reported as an error.
-  No test has a broadcast victim's clean answer arrive before the dirty one,
-  or beats arrive ahead of their `RSPI_SNP_DATA` (`evict_buffer_sweep` has the
-  dirty answer first).
+- A tracker's `SNP_INV_HOME` target that answers `RSPI_SNP_ACK` leaves its
+  transaction (a partial write, an atomic, or an upgrade under a broadcast
+  entry with an owner) without data. The speculative read was cancelled at
+  lookup, so the tracker waits for data that never comes. The acknowledgment
+  is logged only when the same CA sent snoop beats before it. This was found
+  by reading the RTL, and no test covers it.
 - The reference model settles full map against broadcast near a partition's
   pool limit from the first later snoop or answer, because the order of
   lookups of different lines is not visible at the port. This looser check has
@@ -272,15 +260,16 @@ points:
   using 96 CPU-minutes. That meets the half-hour aim the requirements set
   once every unit runs at the top level, on that machine. Coverage, which
   that aim includes, is not built.
-- Mutants: 29 rows in `dv/mutants/mutants.tsv` (two more were removed because
-  they do not build, and m13 because the admission sums it changed were
-  rewritten), and the rows of every unit run in CI. Two tracker
+- Mutants: 28 rows in `dv/mutants/mutants.tsv` (two more were removed because
+  they do not build, m13 because the admission sums it changed were
+  rewritten, and m25 because the victim buffer no longer reports write
+  responses), and the rows of every unit run in CI. Two tracker
   survivors are waived as reset-value faults that cannot be observed, and one
   register survivor (m18) is proved equivalent by eqy. The filter unit test
   checks the pseudo-LRU order, which kills m32. The data buffer's two rows are
   caught by `cc_partial_dirty`, because `rand_sharing` makes no partial writes.
-  In the ingress, snoop and memory units m25 is caught by `cc_backinv_race`
-  and m27 by `rand_sharing`. The other four rows escaped the random tests and
+  In the ingress, snoop and memory units m27 is caught by `rand_sharing`.
+  The other four rows escaped the random tests and
   each has a directed test: `err_req_no_credit` (m23, a request sent without
   a credit), `dir_dat_in_stall` (m24, DAT_IN beats back to back under memory
   and DAT_OUT load), `dir_victim_kept_entry` (m26, one partition fills the
