@@ -237,6 +237,11 @@ points:
   one line still makes one serialized write each, and no test covers that.
 - Only one set reservation is held in the home at a time, and a lookup already
   in HP3 when it is taken can still take the reserved way.
+- A tracker ends one cycle after the end arbiter picks it, so a request that
+  reaches HP1 in that cycle chains behind the tracker instead of passing it,
+  and waits about two cycles more. `perf_fwd_latency` (seed 33) measured the
+  idle forwarding snoop at 7 cycles against the target of 8, where it
+  measured 5 before the end was registered.
 - With two lost state words in one row, a full-map entry's pool vector stays
   allocated until reset.
 - The scoreboard orders an I/O write when `RSPO_ORDER_ACK` reaches its agent.
