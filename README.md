@@ -118,9 +118,9 @@ size on the current design, timed before placement (see
 | Filter-hit reads without snoop accepted per cycle | 1 | 1.00 | perf_hit_rate |
 | Full-map filter hits accepted per cycle | 1 | 1.00 | perf_fullmap_hits |
 | Filter-hit lookups spread over the banks, per cycle | 1 | 1.00 | unit sf |
-| Forwarding snoop after acceptance, idle | at most 8 cycles | 5 cycles | perf_fwd_latency |
-| Forwarding snoop after acceptance, under snoop load | at most 8 cycles | 7 cycles | perf_fwd_latency |
-| Random memory reads returned per cycle | at least 0.45 lines | 0.460 lines | perf_mem_rate |
+| Forwarding snoop after acceptance, idle | at most 8 cycles | 6 cycles | perf_fwd_latency |
+| Forwarding snoop after acceptance, under snoop load | at most 8 cycles | 8 cycles | perf_fwd_latency |
+| Random memory reads returned per cycle | at least 0.45 lines | 0.456 lines | perf_mem_rate |
 | Worst same-line atomic chain latency | at most 2,000 cycles | 387 cycles | dir_amo_chain_latency |
 | Worst miss in a set whose four masked ways are held by hot lines | at most 2,000 cycles | 249 cycles | dir_busy_way_starve |
 | Data mismatches in random sharing, seeds 11 and 12 of 30,000 transactions each | 0 over 200,000 transactions | 0 in 48,155 checked loads | rand_sharing |
@@ -205,10 +205,14 @@ points:
   in `perf_stream_share`, close to the 2,000-cycle bound that the testbench
   checks for every request. The requests wait in same-line chains of up to 16
   requests, and the latency has not been broken down further.
-- Random memory reads return 0.460 lines per cycle (`perf_mem_rate` in
+- Random memory reads return 0.456 lines per cycle (`perf_mem_rate` in
   `make test`), close to the 0.45 target. Each read costs two lookups and two
   filter writes (its own and its eviction's), and the filter input is held
   while the write queue of HP3's bank may be full in the next cycle.
+- A forwarding snoop under snoop load leaves 8 cycles after acceptance
+  (`perf_fwd_latency`), exactly at the 8-cycle bound. The filter's input
+  register added one cycle to every lookup (6 cycles idle, 5 before), so no
+  further cycle can be added on that path.
 - The error log gives no line for protocol errors that name only an agent
   (codes 13 and 14) and for pool and data-buffer double-bit errors, and no set
   or way for pool errors, as `doc/interface.rst` (Registers) specifies.
