@@ -152,15 +152,15 @@ design. ``make pnr`` has not been run.
    * - Cells, full size, macros included
      - ``make synth``
      - none
-     - 1,017,238
+     - 997,729
    * - Area, full size, macros included
      - ``make synth``
      - none
-     - 241,022 um2
+     - 239,468 um2
    * - Worst setup slack at WC, full size
      - ``make synth``
      - 0 ps or more
-     - -2,416 ps (missed)
+     - -1,836 ps (missed)
    * - Worst hold slack at BC, full size
      - ``make synth``
      - 0 ps or more
@@ -188,8 +188,42 @@ is the operand RAM of the atomic unit, written straight from a flop, which the
 layout flow's hold repair would pad.
 
 The worst setup paths of the current netlist run from a tracker's state
-through the end arbitration, hazard CAM and admission into the pool's
-same-index bypass (-2,416 ps) and the pool RAM read address (-2,237 ps).
+through the end arbitration, hazard CAM and admission into the admission
+flags (-1,836 ps) and the partition occupancy counts (-1,832 ps).
+
+On the netlist before the filter was pipelined, the same admission path ran
+on through the filter's HP3 tag compare, pseudo-LRU walk and victim choice
+into the pool's same-index bypass (-2,416 ps) and the pool RAM read address
+(-2,237 ps). The filter now takes the lookup into an input register, chooses
+the HP3 way from the row as read with HP4's update applied as way masks, and
+compares the pool's read and write indices a cycle after the access. The
+worst endpoints of the filter and the pool are listed below.
+
+.. list-table:: Filter and pool endpoints after pipelining (``make synth``, WC)
+   :header-rows: 1
+
+   * - Endpoint
+     - Worst slack
+     - Cause
+   * - Victim mark of the input register
+     - -133 ps
+     - the tracker's lookup line arrives late
+   * - Bank write queue rows
+     - -122 ps
+     - pool read, SECDED decode and the transition table in HP4
+   * - Pool free count
+     - -74 ps
+     - the same HP4 path into the vector release
+   * - Valid bit of the input register
+     - -73 ps
+     - the tracker's lookup valid arrives late
+   * - Pool free list tail
+     - -14 ps
+     - the same HP4 path into the vector release
+   * - Pool read address and indices, HP3 and HP4 stage registers, bank RAM
+       addresses
+     - +16 ps or more
+     - met
 
 The table lists the worst path of each failing family, timed to flop data
 pins and macro inputs at WC on the netlist before the filter input hold was
@@ -229,9 +263,8 @@ The admission sums were then rewritten, so that this cycle's admission,
 grant and release only adjust shortfalls summed from registered counts. In a
 standalone Yosys and OpenSTA run at the slow corner, with every input arriving
 at the clock edge, the module's worst path fell from 8,441 ps to 3,231 ps. In
-the current netlist the 40 worst endpoints all have a slack of -2,237 ps or
-worse, and the admission flags are not among them. Their own slack was not
-read.
+the current netlist the admission flags are again the worst endpoints
+(-1,836 ps), because the filter paths that were worse have been pipelined.
 
 Run time
 --------

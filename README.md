@@ -132,9 +132,9 @@ size on the current design, timed before placement (see
 | Largest deviation of a streaming agent's share from one sixteenth, 40,000 cycles | at most 10% | 2.5% | perf_stream_share (`make test`) |
 | Back-invalidations of partition A's lines while B streams four times its ways | 0 | 0 | uc_isolation |
 | Partition A's fewest trackers (held or reserved) while A waits | at least its minimum (48) | 43 (missed) | uc_isolation |
-| Cells at full size, macros included | none | 1,017,238 | `make synth` |
-| Area at full size, macros included | none | 241,022 um2 | `make synth` |
-| Worst setup slack at WC, 360 MHz, before placement | 0 ps or more | -2,416 ps (missed) | `make synth` |
+| Cells at full size, macros included | none | 997,729 | `make synth` |
+| Area at full size, macros included | none | 239,468 um2 | `make synth` |
+| Worst setup slack at WC, 360 MHz, before placement | 0 ps or more | -1,836 ps (missed) | `make synth` |
 | Worst hold slack at BC, before placement | 0 ps or more | -2.0 ps (missed) | `make synth` |
 
 The fairness figures are measured at the reset configuration. Each
@@ -253,14 +253,15 @@ points:
   with a busy in-range way holds the walker until that way is idle. A flush,
   scrub or clear also evicts any idle way of its set with a lost word.
 - The design misses 360 MHz on ASAP7 after synthesis (`make synth`, worst
-  setup slack -2,416 ps at WC before placement). The worst paths run from a
+  setup slack -1,836 ps at WC before placement). The worst paths run from a
   tracker's state through the end arbitration, hazard CAM and admission into
-  the pool's same-index bypass and the pool RAM read address (-2,237 ps).
-  Rewriting the admission sums took the admission flags from -7,301 ps off
-  the list of the 40 worst endpoints. On the netlist before that rewrite,
-  tracker entries fed 128-way arbiters and the selected unit in one cycle
-  (-390 to -855 ps). No path has been pipelined, and `make pnr` has not been
-  run.
+  the admission flags and the partition occupancy counts. The filter was
+  pipelined (an input register, the HP3 way choice on the row as read, the
+  pool's same-index compare a cycle later), and its worst endpoints are now
+  the input register's victim mark (-133 ps) and valid bit (-73 ps), which
+  the tracker's late lookup reaches, and the bank write queues (-122 ps) and
+  the pool free list (-74 ps), behind the pool read, its SECDED decode and
+  the transition table in HP4. `make pnr` has not been run.
 - `make formal` proves the FIFO, the round-robin arbiter, the pool free list
   and the hazard CAM's line chains at reduced sizes. The retry engine has no
   proof, because its sizes are fixed by the package and the induction did not
