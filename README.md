@@ -118,9 +118,9 @@ size on the current design, timed before placement (see
 | Filter-hit reads without snoop accepted per cycle | 1 | 1.00 | perf_hit_rate |
 | Full-map filter hits accepted per cycle | 1 | 1.00 | perf_fullmap_hits |
 | Filter-hit lookups spread over the banks, per cycle | 1 | 1.00 | unit sf |
-| Forwarding snoop after acceptance, idle | at most 8 cycles | 5 cycles | perf_fwd_latency |
-| Forwarding snoop after acceptance, under snoop load | at most 8 cycles | 7 cycles | perf_fwd_latency |
-| Random memory reads returned per cycle | at least 0.45 lines | 0.460 lines | perf_mem_rate |
+| Forwarding snoop after acceptance, idle | at most 8 cycles | 6 cycles | perf_fwd_latency |
+| Forwarding snoop after acceptance, under snoop load | at most 8 cycles | 8 cycles | perf_fwd_latency |
+| Random memory reads returned per cycle | at least 0.45 lines | 0.456 lines | perf_mem_rate |
 | Worst same-line atomic chain latency | at most 2,000 cycles | 387 cycles | dir_amo_chain_latency |
 | Worst miss in a set whose four masked ways are held by hot lines | at most 2,000 cycles | 249 cycles | dir_busy_way_starve |
 | Data mismatches in random sharing, seeds 11 and 12 of 30,000 transactions each | 0 over 200,000 transactions | 0 in 48,155 checked loads | rand_sharing |
@@ -132,9 +132,9 @@ size on the current design, timed before placement (see
 | Largest deviation of a streaming agent's share from one sixteenth, 40,000 cycles | at most 10% | 2.5% | perf_stream_share (`make test`) |
 | Back-invalidations of partition A's lines while B streams four times its ways | 0 | 0 | uc_isolation |
 | Partition A's fewest trackers (held or reserved) while A waits | at least its minimum (48) | 43 (missed) | uc_isolation |
-| Cells at full size, macros included | none | 1,017,238 | `make synth` |
-| Area at full size, macros included | none | 241,022 um2 | `make synth` |
-| Worst setup slack at WC, 360 MHz, before placement | 0 ps or more | -2,416 ps (missed) | `make synth` |
+| Cells at full size, macros included | none | 997,729 | `make synth` |
+| Area at full size, macros included | none | 239,468 um2 | `make synth` |
+| Worst setup slack at WC, 360 MHz, before placement | 0 ps or more | -1,836 ps (missed) | `make synth` |
 | Worst hold slack at BC, before placement | 0 ps or more | -2.0 ps (missed) | `make synth` |
 
 The fairness figures are measured at the reset configuration. Each
@@ -205,7 +205,7 @@ points:
   in `perf_stream_share`, close to the 2,000-cycle bound that the testbench
   checks for every request. The requests wait in same-line chains of up to 16
   requests, and the latency has not been broken down further.
-- Random memory reads return 0.460 lines per cycle (`perf_mem_rate` in
+- Random memory reads return 0.456 lines per cycle (`perf_mem_rate` in
   `make test`), close to the 0.45 target. Each read costs two lookups and two
   filter writes (its own and its eviction's), and the filter input is held
   while the write queue of HP3's bank may be full in the next cycle.
@@ -215,6 +215,10 @@ points:
   lookup, so the tracker waits for data that never comes. The acknowledgment
   is logged only when the same CA sent snoop beats before it. This was found
   by reading the RTL, and no test covers it.
+- A forwarding snoop under snoop load leaves 8 cycles after acceptance
+  (`perf_fwd_latency`), exactly at the 8-cycle bound. The filter's input
+  register added one cycle to every lookup (6 cycles idle, 5 before), so no
+  further cycle can be added on that path.
 - The reference model settles full map against broadcast near a partition's
   pool limit from the first later snoop or answer, because the order of
   lookups of different lines is not visible at the port. This looser check has
@@ -242,14 +246,15 @@ points:
   with a busy in-range way holds the walker until that way is idle. A flush,
   scrub or clear also evicts any idle way of its set with a lost word.
 - The design misses 360 MHz on ASAP7 after synthesis (`make synth`, worst
-  setup slack -2,416 ps at WC before placement). The worst paths run from a
+  setup slack -1,836 ps at WC before placement). The worst paths run from a
   tracker's state through the end arbitration, hazard CAM and admission into
-  the pool's same-index bypass and the pool RAM read address (-2,237 ps).
-  Rewriting the admission sums took the admission flags from -7,301 ps off
-  the list of the 40 worst endpoints. On the netlist before that rewrite,
-  tracker entries fed 128-way arbiters and the selected unit in one cycle
-  (-390 to -855 ps). No path has been pipelined, and `make pnr` has not been
-  run.
+  the admission flags and the partition occupancy counts. The filter was
+  pipelined (an input register, the HP3 way choice on the row as read, the
+  pool's same-index compare a cycle later), and its worst endpoints are now
+  the input register's victim mark (-133 ps) and valid bit (-73 ps), which
+  the tracker's late lookup reaches, and the bank write queues (-122 ps) and
+  the pool free list (-74 ps), behind the pool read, its SECDED decode and
+  the transition table in HP4. `make pnr` has not been run.
 - `make formal` proves the FIFO, the round-robin arbiter, the pool free list
   and the hazard CAM's line chains at reduced sizes. The retry engine has no
   proof, because its sizes are fixed by the package and the induction did not
