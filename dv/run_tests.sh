@@ -125,6 +125,9 @@ if [ -n "${TB_CCACHE_DIR:-}" ]; then
   unset CCACHE_DISABLE
   objcache=(-MAKEFLAGS "OBJCACHE=ccache")
 fi
+# Count RTL lines and cover points when COVERAGE=1, one data file a test
+coverage=()
+[ "${COVERAGE:-0}" = 1 ] && coverage=(--coverage-line --coverage-user dv/coverage.vlt)
 cd "$root" || exit 1
 build_start=$(date +%s)
 if [ "${REUSE_BUILD:-0}" = 1 ] && [ -x "$build/obj/shn_tb" ]; then
@@ -132,7 +135,7 @@ if [ "${REUSE_BUILD:-0}" = 1 ] && [ -x "$build/obj/shn_tb" ]; then
 elif ! verilator --binary --timing --assert -j "${JOBS:-$(nproc)}" -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique -MAKEFLAGS "OPT_FAST=-O1" "${objcache[@]}" --unroll-count 1 \
     -fno-inline --output-split 20000 --output-split-cfuncs 2000 --output-groups 24 \
-    -f "${TOP_FILELIST:-rtl/shn_top.f}" "${checkers[@]}" \
+    -f "${TOP_FILELIST:-rtl/shn_top.f}" "${checkers[@]}" "${coverage[@]}" \
     dv/tb/shn_sb_pkg.sv \
     dv/tb/shn_fabric.sv \
     dv/tb/shn_ca_agent.sv \
@@ -161,7 +164,9 @@ for entry in "${tests[@]}"; do
     wait -n
   done
   echo "RUN $name seed $seed"
+  rm -f "$build/${name}_${seed}.dat"
   (timeout "$timeout_seconds" "$build/obj/shn_tb" "+test=$name" "+seed=$seed" \
+      "+verilator+coverage+file+$build/${name}_${seed}.dat" \
       "+verilator+seed+$seed" "+verilator+rand+reset+2" ${extra:-} ${TEST_PLUSARGS:-} \
       >"$build/${name}_${seed}.log" 2>&1
     echo $? >"$build/${name}_${seed}.status") &
