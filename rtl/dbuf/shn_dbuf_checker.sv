@@ -20,7 +20,10 @@ module shn_dbuf_checker
     input logic stray,
     input logic datin_write,
     input logic out_beat,
-    input logic mem_beat
+    input logic mem_beat,
+
+    // Cover points
+    input logic read_blocked
 );
 
   logic out_accepted;
@@ -80,6 +83,10 @@ module shn_dbuf_checker
   assert property (one_reader_p)
   else $error("shn_dbuf two reads accepted from one bank");
 
+  // Hold a read behind a merge into its line and beat
+  cov_dbuf_read_behind_merge :
+  cover property (@(posedge clk) disable iff (!rst_n) read_blocked);
+
 endmodule
 
 bind shn_dbuf shn_dbuf_checker u_shn_dbuf_checker (
@@ -100,5 +107,8 @@ bind shn_dbuf shn_dbuf_checker u_shn_dbuf_checker (
     .stray(datin.valid && datin.stray),
     .datin_write(write_accept[0]),
     .out_beat(out_rd.beat),
-    .mem_beat(mem_rd.beat)
+    .mem_beat(mem_rd.beat),
+
+    // Cover points
+    .read_blocked((out_rd.valid && out_blocked) || (mem_rd.valid && mem_blocked))
 );

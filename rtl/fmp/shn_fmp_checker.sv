@@ -14,7 +14,11 @@ module shn_fmp_checker
     input logic [     PART_W-1:0] alloc_part,
     input logic                   release_valid,
     input logic [FMP_INDEX_W-1:0] release_index,
-    input logic [     PART_W-1:0] release_part
+    input logic [     PART_W-1:0] release_part,
+
+    // Cover points
+    input logic pool_empty,
+    input logic read_bypass
 );
 
   localparam int unsigned COUNT_W = FMP_INDEX_W + 1;
@@ -61,6 +65,16 @@ module shn_fmp_checker
   // Nothing is granted before the free list is filled
   assert property (@(posedge clk) disable iff (!rst_n) !ready |-> !alloc_ok);
 
+  // Refuse a vector with the pool empty, and at a partition's limit
+  cov_fmp_pool_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc && !alloc_ok && pool_empty);
+  cov_fmp_pool_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) ready && alloc && !alloc_ok && !pool_empty);
+
+  // Take a vector from the same-index bypass
+  cov_fmp_read_bypass :
+  cover property (@(posedge clk) disable iff (!rst_n) read_bypass);
+
 endmodule
 
 bind shn_fmp shn_fmp_checker #(
@@ -75,5 +89,9 @@ bind shn_fmp shn_fmp_checker #(
     .alloc_part   (fmp.alloc_part),
     .release_valid(fmp.release_valid),
     .release_index(fmp.release_index),
-    .release_part (fmp.release_part)
+    .release_part (fmp.release_part),
+
+    // Cover points
+    .pool_empty (init_done && prefetch_count == '0 && free_count == '0 && !free_read_pending),
+    .read_bypass(bypass_valid)
 );

@@ -18,7 +18,10 @@ module shn_io_checker
     input logic [   TRACKERS-1:0]                  succ_valid,
     input logic [   TRACKERS-1:0][TRK_INDEX_W-1:0] succ,
     input logic [    STREAMS-1:0]                  tail_valid,
-    input logic [    STREAMS-1:0][TRK_INDEX_W-1:0] tail
+    input logic [    STREAMS-1:0][TRK_INDEX_W-1:0] tail,
+
+    // Cover points
+    input logic admit_links
 );
 
   // Admit only into a tracker that holds no write
@@ -70,6 +73,10 @@ module shn_io_checker
     else $error("shn_io tracker %0d waits on a stream but holds no write", trk);
   end
 
+  // Admit a write behind a live write of its stream
+  cov_io_stream_chained :
+  cover property (@(posedge clk) disable iff (!rst_n) admit_links);
+
 endmodule
 
 bind shn_io shn_io_checker #(
@@ -87,5 +94,8 @@ bind shn_io shn_io_checker #(
     .succ_valid (succ_valid),
     .succ       (succ),
     .tail_valid (tail_valid),
-    .tail       (tail)
+    .tail       (tail),
+
+    // Cover points
+    .admit_links(admit_links)
 );

@@ -35,7 +35,11 @@ module shn_mem_checker
     input logic                  done,
     input logic [     TRK_W-1:0] done_trk,
     input logic                  fill_valid,
-    input logic [     TRK_W-1:0] fill_line
+    input logic [     TRK_W-1:0] fill_line,
+
+    // Cover points
+    input logic cancel_after_ar,
+    input logic read_ids_exhausted
 );
 
   logic [  AXI_ID_W-1:0] last_arid;
@@ -172,6 +176,20 @@ module shn_mem_checker
   assert property (fill_live_p)
   else $error("shn_mem fill for tracker %0d without a live read", fill_trk);
 
+  // Cancel a read whose AR has left, and wait for a free read ID
+  cov_mem_cancel_after_ar :
+  cover property (@(posedge clk) disable iff (!rst_n) cancel_after_ar);
+  cov_mem_read_ids_exhausted :
+  cover property (@(posedge clk) disable iff (!rst_n) read_ids_exhausted);
+
+  // Wait on AR, W and R backpressure
+  cov_mem_ar_held :
+  cover property (@(posedge clk) disable iff (!rst_n) axi_arvalid && !axi_arready);
+  cov_mem_w_held :
+  cover property (@(posedge clk) disable iff (!rst_n) axi_wvalid && !axi_wready);
+  cov_mem_r_held :
+  cover property (@(posedge clk) disable iff (!rst_n) axi_rvalid && !axi_rready);
+
 endmodule
 
 bind shn_mem shn_mem_checker #(
@@ -205,5 +223,9 @@ bind shn_mem shn_mem_checker #(
     .done(mrd.done),
     .done_trk(mrd.done_trk),
     .fill_valid(fill.valid),
-    .fill_line(fill.line)
+    .fill_line(fill.line),
+
+    // Cover points
+    .cancel_after_ar(mrd.cancel && u_rd.live[u_rd.cancel_trk]),
+    .read_ids_exhausted(u_rd.stage_valid && !u_rd.id_available)
 );

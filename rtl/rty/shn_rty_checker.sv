@@ -14,7 +14,11 @@ module shn_rty_checker
     input logic [NUM_AGENTS-1:0][NUM_QOS-1:0][PENDING_W-1:0] pending,
     input logic [NUM_AGENTS-1:0][NUM_QOS-1:0]                queued,
     input logic [ 2*NUM_QOS-1:0]                             push_valid,
-    input logic [ 2*NUM_QOS-1:0][AGENT_W-1:0]                push_agent
+    input logic [ 2*NUM_QOS-1:0][AGENT_W-1:0]                push_agent,
+
+    // Cover points
+    input logic aged_offer,
+    input logic round_offer
 );
 
   // Requeue a refused agent at the round-robin tail of its class
@@ -42,6 +46,20 @@ module shn_rty_checker
   queued_matches_pending :
   assert property (@(posedge clk) disable iff (!rst_n) queued == has_pending);
 
+  // Offer grants in both classes, and have one refused
+  cov_rty_grant_class0 :
+  cover property (@(posedge clk) disable iff (!rst_n) grant && grant_ready && !grant_qos);
+  cov_rty_grant_class1 :
+  cover property (@(posedge clk) disable iff (!rst_n) grant && grant_ready && grant_qos);
+  cov_rty_grant_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) grant && !grant_ready);
+
+  // Serve an aged head and a round-robin queue
+  cov_rty_aged_head :
+  cover property (@(posedge clk) disable iff (!rst_n) aged_offer);
+  cov_rty_round_robin :
+  cover property (@(posedge clk) disable iff (!rst_n) round_offer);
+
 endmodule
 
 bind shn_rty shn_rty_checker u_shn_rty_checker (
@@ -54,5 +72,9 @@ bind shn_rty shn_rty_checker u_shn_rty_checker (
     .pending    (pending),
     .queued     (queued),
     .push_valid (push_valid),
-    .push_agent (push_agent)
+    .push_agent (push_agent),
+
+    // Cover points
+    .aged_offer (load && aged[chosen_queue]),
+    .round_offer(load && (32'(chosen_queue) >= ROUND_BASE))
 );

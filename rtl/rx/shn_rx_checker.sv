@@ -72,6 +72,18 @@ module shn_rx_checker
   a_no_credit_in_reset :
   assert property (@(posedge clk) !rst_n |=> !crd_valid && !rsp_in_crd_rtn && !dat_in_crd_rtn);
 
+  // Fill a request buffer and hold the pipeline input
+  cov_rx_request_buffer_full :
+  cover property (@(posedge clk) disable iff (!rst_n) push_ready != '1);
+  cov_rx_request_held :
+  cover property (@(posedge clk) disable iff (!rst_n) out_valid && !load);
+
+  // Fill the data beat buffer and hold its output stage
+  cov_rx_beats_full :
+  cover property (@(posedge clk) disable iff (!rst_n) beats_held == DAT_COUNT_W'(DAT_IN_CREDITS));
+  cov_rx_beat_held :
+  cover property (@(posedge clk) disable iff (!rst_n) stage_valid && !beat_pop);
+
 endmodule
 
 bind shn_rx shn_rx_checker u_checker (

@@ -38,7 +38,23 @@ module shn_sf_checker
     input logic [   WAY_W-1:0] resv_way,
     input logic                hp4_flush,
     input logic                maint_take,
-    input logic                maint_result
+    input logic                maint_result,
+
+    // Cover points
+    input logic hp2_from_hp4,
+    input logic hp2_from_queue,
+    input logic hp3_from_hp4,
+    input logic bank_hold,
+    input logic replay,
+    input logic replay_no_victim,
+    input logic replay_all_busy,
+    input logic replay_victim_ahead,
+    input logic resv_take,
+    input logic resv_end,
+    input logic resv_other,
+    input logic marked,
+    input logic writeback_stale,
+    input logic upgrade_lost
 );
 
   // One action per lookup, three cycles after acceptance
@@ -79,6 +95,46 @@ module shn_sf_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     vic_alloc && hp3_valid && hp3_line == victim_line && !victim_own |=> hp4_ahead);
 
+  // Take the newest row from the same-set bypass
+  cov_sf_bypass_hp4 :
+  cover property (@(posedge clk) disable iff (!rst_n) hp2_from_hp4);
+  cov_sf_bypass_queue :
+  cover property (@(posedge clk) disable iff (!rst_n) hp2_from_queue);
+  cov_sf_bypass_hp3 :
+  cover property (@(posedge clk) disable iff (!rst_n) hp3_from_hp4);
+
+  // Hold the input while HP4 may push into a full write queue
+  cov_sf_queue_full_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) bank_hold);
+
+  // Replay for each cause
+  cov_sf_replay_no_victim :
+  cover property (@(posedge clk) disable iff (!rst_n) replay && replay_no_victim);
+  cov_sf_replay_all_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) replay && replay_all_busy);
+  cov_sf_replay_victim_ahead :
+  cover property (@(posedge clk) disable iff (!rst_n) replay && replay_victim_ahead);
+
+  // Reserve a set, replay another lookup past it and take the reserved way
+  cov_sf_reserve :
+  cover property (@(posedge clk) disable iff (!rst_n) resv_take);
+  cov_sf_reserve_second :
+  cover property (@(posedge clk) disable iff (!rst_n) replay && replay_all_busy && resv_other);
+  cov_sf_reserve_end :
+  cover property (@(posedge clk) disable iff (!rst_n) resv_end);
+
+  // Replay lookups of a new victim's line from HP1 to HP3
+  cov_sf_victim_marks_lookup :
+  cover property (@(posedge clk) disable iff (!rst_n) marked);
+
+  // Find a write-back whose agent lost ownership to an older snoop
+  cov_sf_writeback_stale :
+  cover property (@(posedge clk) disable iff (!rst_n) hp4_valid && proceed && writeback_stale);
+
+  // Serve an upgrade whose agent is no longer listed as a read unique
+  cov_sf_upgrade_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) hp4_valid && proceed && upgrade_lost);
+
 endmodule
 
 bind shn_sf shn_sf_checker u_checker (
@@ -117,5 +173,22 @@ bind shn_sf shn_sf_checker u_checker (
     .resv_way     (resv_way),
     .hp4_flush    (hp4.maint == shn_sf_pkg::MAINT_FLUSH),
     .maint_take   (maint_take),
-    .maint_result (hp4_valid && hp4_maint)
+    .maint_result (hp4_valid && hp4_maint),
+
+    // Cover points
+    .hp2_from_hp4(hp2_valid && hp4_valid && write_row && hp4.set == hp2.set),
+    .hp2_from_queue(hp2_valid && bank_search_hit[hp2.set[BANK_W-1:0]]
+                    && !(hp4_valid && write_row && hp4.set == hp2.set)),
+    .hp3_from_hp4(hp3_valid && hp4_valid && write_row && hp4.set == hp3.set),
+    .bank_hold(look.valid && hp4_valid && bank_full[hp4.set[BANK_W-1:0]]),
+    .replay(hp4_valid && !hp4_maint && replay),
+    .replay_no_victim(replay_cause == RPL_NO_VICTIM),
+    .replay_all_busy(replay_cause == RPL_ALL_BUSY),
+    .replay_victim_ahead(replay_cause == RPL_VICTIM_AHEAD),
+    .resv_take(resv_take),
+    .resv_end(resv_end),
+    .resv_other(resv_valid && resv_trk != hp4.look.trk),
+    .marked(hp4_valid && (mark_hp1 || mark_hp2 || mark_hp3)),
+    .writeback_stale(hp4.look.opcode == REQ_WRITE_BACK && decide_kind == ACT_STALE),
+    .upgrade_lost(hp4.look.opcode == REQ_UPGRADE && !u_decide.is_listed)
 );

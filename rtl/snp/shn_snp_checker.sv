@@ -58,8 +58,11 @@ module shn_snp_checker
     input logic                                             mwr_valid,
     input logic                                             mwr_ready,
     input logic    [        HTID_W-1:0]                     mwr_htid,
-    input logic    [        LINE_W-1:0]                     mwr_line
+    input logic    [        LINE_W-1:0]                     mwr_line,
     // verilator lint_on UNUSEDSIGNAL
+
+    // Cover points
+    input logic mc_valid
 );
 
   // Map a home transaction ID to a table entry
@@ -219,6 +222,28 @@ module shn_snp_checker
       mwr_line
   ));
 
+  // Alternate the forwarding lane and the multicast queues
+  cov_snp_lane_and_multicast :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    lane_valid && mc_valid && credits > CREDIT_W'(1));
+
+  // Keep the last credit for the forwarding lane, and run out of credits
+  cov_snp_last_credit_kept :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    mc_valid && !lane_valid && credits == CREDIT_W'(1));
+  cov_snp_no_credit :
+  cover property (@(posedge clk) disable iff (!rst_n) (lane_valid || mc_valid) && credits == '0);
+
+  // Queue a forwarding snoop in the lane backlog
+  cov_snp_lane_backlog :
+  cover property (@(posedge clk) disable iff (!rst_n) lane_backlog_valid);
+
+  // Fill the victim buffer and hold a victim write
+  cov_snp_victims_full :
+  cover property (@(posedge clk) disable iff (!rst_n) free_count == '0);
+  cov_snp_victim_write_held :
+  cover property (@(posedge clk) disable iff (!rst_n) mwr_valid && !mwr_ready);
+
 endmodule
 
 bind shn_snp shn_snp_checker #(
@@ -261,5 +286,8 @@ bind shn_snp shn_snp_checker #(
     .mwr_valid(mwr.valid),
     .mwr_ready(mwr.ready),
     .mwr_htid(mwr.htid),
-    .mwr_line(mwr.line)
+    .mwr_line(mwr.line),
+
+    // Cover points
+    .mc_valid(mc_valid)
 );

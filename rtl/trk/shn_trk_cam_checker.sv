@@ -29,7 +29,11 @@ module shn_trk_cam_checker
     input logic [    ENTRY_W-1:0]                  alloc_entry,
     input logic                                    vic_alloc,
     input logic [    ENTRY_W-1:0]                  vic_alloc_entry,
-    input logic [   TRACKERS-1:0]                  wake
+    input logic [   TRACKERS-1:0]                  wake,
+
+    // Cover points
+    input logic release_wake,
+    input logic hold_wake
 );
 
   // Compare every pair each cycle at small sizes, one row per cycle at full size
@@ -255,6 +259,22 @@ module shn_trk_cam_checker
   assert property (@(posedge clk) disable iff (!rst_n) wake_ok)
   else $error("shn_trk_cam woke a tracker ahead of an older one on its line");
 
+  // Chain a request behind a victim of its line, and behind a request
+  cov_cam_chain_behind_victim :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc && (hit[ENTRIES-1:TRACKERS] != '0));
+  cov_cam_chain_behind_request :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc && (hit[TRACKERS-1:0] != '0));
+
+  // Park a request for a reserved line, hold it past its chain and release it
+  cov_cam_park :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(parked_valid));
+  cov_cam_park_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) hold_wake);
+  cov_cam_park_release :
+  cover property (@(posedge clk) disable iff (!rst_n) release_wake);
+  cov_cam_park_behind_victim :
+  cover property (@(posedge clk) disable iff (!rst_n) park_behind_vic);
+
 endmodule
 
 bind shn_trk_cam shn_trk_cam_checker #(
@@ -281,5 +301,9 @@ bind shn_trk_cam shn_trk_cam_checker #(
     .alloc_entry    (alloc_entry),
     .vic_alloc      (vic_alloc),
     .vic_alloc_entry(vic_alloc_entry),
-    .wake           (wake)
+    .wake           (wake),
+
+    // Cover points
+    .release_wake(release_wake),
+    .hold_wake(hold_wake)
 );

@@ -47,7 +47,15 @@ module shn_trk_checker
     input logic                    rsp_send,
     input logic                    dat_issue,
     input logic                    rsp_out_crd_rtn,
-    input logic                    dat_out_crd_rtn
+    input logic                    dat_out_crd_rtn,
+
+    // Cover points
+    input logic retried,
+    input logic request_waits,
+    input logic response_queue_full,
+    input logic handoff_valid,
+    input logic handoff,
+    input logic partial_dirty
 );
 
   logic        [ENTRIES-1:0] has_pred;
@@ -170,6 +178,34 @@ module shn_trk_checker
     (dat_credits <= DAT_CREDIT_W'(DAT_OUT_CREDITS))
     && !(dat_out_crd_rtn && !dat_issue && (dat_credits == DAT_CREDIT_W'(DAT_OUT_CREDITS))));
 
+  // Retry a fresh request, grant a credit and admit the resent request
+  cov_trk_retry :
+  cover property (@(posedge clk) disable iff (!rst_n) retried);
+  cov_trk_grant :
+  cover property (@(posedge clk) disable iff (!rst_n) grant_accept);
+  cov_trk_reserved_admit :
+  cover property (@(posedge clk) disable iff (!rst_n) resv_admit);
+
+  // Hold requests while the retry and grant queue is full
+  cov_trk_response_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) request_waits && response_queue_full);
+
+  // Run out of outbound response and data credits
+  cov_trk_rsp_credits_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) rsp_credits == '0);
+  cov_trk_dat_credits_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) dat_credits == '0);
+
+  // Wake a successor early, and wait for the copy port
+  cov_trk_early_wake :
+  cover property (@(posedge clk) disable iff (!rst_n) handoff);
+  cov_trk_early_wake_held :
+  cover property (@(posedge clk) disable iff (!rst_n) handoff_valid && !handoff);
+
+  // Collect dirty owner data for a partial I/O write
+  cov_trk_partial_write_dirty :
+  cover property (@(posedge clk) disable iff (!rst_n) partial_dirty);
+
 endmodule
 
 bind shn_trk shn_trk_checker #(
@@ -202,5 +238,15 @@ bind shn_trk shn_trk_checker #(
     .rsp_send       (u_out.rsp_send),
     .dat_issue      (u_out.dat_issue),
     .rsp_out_crd_rtn(rsp_out_crd_rtn),
-    .dat_out_crd_rtn(dat_out_crd_rtn)
+    .dat_out_crd_rtn(dat_out_crd_rtn),
+
+    // Cover points
+    .retried(retried),
+    .request_waits(req.valid && look.ready && new_turn && primed),
+    .response_queue_full(!retry_space),
+    .handoff_valid(handoff_valid),
+    .handoff(handoff),
+    .partial_dirty(snpdone.valid && snpdone.dirty
+                   && trk_opcode[snpdone.tracker[TRK_INDEX_W-1:0]] == REQ_WR_PARTIAL
+                   && trk_agent[snpdone.tracker[TRK_INDEX_W-1:0]] >= AGENT_W'(NUM_CA))
 );
