@@ -198,26 +198,37 @@ for source, totals in ranked[:10]:
     print(f"  {source:36} {percent(line_hit, line_total):5.1f}% of {line_total:4}"
           f"  {percent(branch_hit, branch_total):5.1f}% of {branch_total:4}")
 
+# Read the known issues
+known = set()
+if known_file.is_file():
+    known = {line.split()[0] for line in known_file.read_text().splitlines() if line.strip()}
+
 # Check the plan's cover points
-plan = PLAN_POINT.findall(plan_file.read_text()) if plan_file.is_file() else []
+# A cover point that no test reaches fails unless the known issues list it, as a failing test does.
+plan = list(dict.fromkeys(PLAN_POINT.findall(plan_file.read_text()))) if plan_file.is_file() else []
 if not plan:
     fail(f"no cover points found in {plan_file}")
-print(f"coverage: {len(plan)} cover points in the plan")
+print(f"coverage: {len(plan)} cover points in the plan, hits over all tests")
+unhit = 0
 for name in plan:
     if name not in cover_points:
         fail(f"cover point {name} is not in the data")
+    elif cover_points[name] == 0 and name in known:
+        print(f"  {name:36} 0, MISS listed in dv/known_issues.txt")
+        unhit += 1
     elif cover_points[name] == 0:
         fail(f"cover point {name} was never hit")
+        unhit += 1
     else:
-        print(f"  {name:36} {cover_points[name]}")
+        note = " (listed as a known issue, now hit)" if name in known else ""
+        print(f"  {name:36} {cover_points[name]}{note}")
 for name in sorted(set(cover_points) - set(plan)):
     fail(f"cover point {name} is not in the plan")
+print(f"coverage: {len(plan) - unhit} of {len(plan)} cover points hit")
 
 # Hold a missed figure against the known issues
 if missed:
-    listed = known_file.is_file() and any(
-        line.startswith("coverage ") for line in known_file.read_text().splitlines())
-    if listed:
+    if "coverage" in known:
         print(f"coverage: MISS of {', '.join(missed)} is listed in dv/known_issues.txt")
     else:
         fail(f"{', '.join(missed)} below the {TARGET:.0f}% target")

@@ -1,0 +1,630 @@
+Verification plan
+=================
+
+Salween-HN is verified at the top level by one module-based SystemVerilog
+testbench (``dv/tb/shn_tb.sv``). Sixteen CA models keep small MOESI caches,
+four IO models issue reads, stream writes and atomics, and an AXI4 memory
+model answers with 120 cycles of latency and random backpressure. A
+transaction-level reference model of the home, written from the
+specification, follows every request, and a scoreboard checks every load
+against the line's global write order. The bound checker modules listed in
+``rtl/shn_checkers.f`` assert the units' invariants in every run. A test is a
+task in ``dv/tests/`` that runs on a fixed seed and passes only when it
+prints ``PASS`` with no error from the scoreboard, the reference model, the
+testbench checker or an assertion, within its cycle watchdog.
+
+The filter and pool, the tracker, the I/O and atomic units, the registers and
+the common cells also have unit testbenches in ``dv/unit/``.
+
+Running the tests
+-----------------
+
+``make test`` runs the unit tests and the top-level tests and ends with
+``N passed, N failed``. A test listed in ``dv/known_issues.txt`` still runs,
+and its failure is reported as a known issue instead of failing the target.
+``make coverage`` then reads the coverage data that ``make test`` wrote and
+checks it (see Coverage). To run a few top-level tests alone, you give their
+names to ``dv/run_tests.sh``::
+
+    JOBS=2 bash dv/run_tests.sh build/top dir_read cc_pool_exhaust
+
+Top-level tests
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Test
+     - Seed
+     - What it covers
+   * - ``dir_read``
+     - 1
+     - shared and unique reads of fresh lines
+   * - ``dir_upgrade``
+     - 2
+     - upgrades from S to M
+   * - ``dir_writeback``
+     - 3
+     - write-backs of M and O lines
+   * - ``dir_evict``
+     - 4
+     - clean evictions from E and S
+   * - ``dir_fwd``
+     - 5
+     - owner forwarding, shared and unique
+   * - ``dir_wb_race``
+     - 6
+     - write-backs crossing an invalidating or forwarding-unique snoop
+   * - ``retry_storm``
+     - 7
+     - sixteen CAs overfill the 128 trackers, with retries and credit grants
+   * - ``rand_sharing``
+     - 11, 12
+     - random traffic of all 20 agents on a small colliding line pool, 30,000
+       transactions per seed
+   * - ``reset_mid_traffic``
+     - 21
+     - reset in mid-traffic, then a request, AXI responses and an APB access
+       in the first cycle after it
+   * - ``perf_hit_rate``
+     - 31
+     - filter-hit reads without a snoop, accepted per cycle
+   * - ``perf_mem_rate``
+     - 32
+     - random memory reads returned per cycle
+   * - ``perf_fwd_latency``
+     - 33
+     - forwarding snoop latency, idle and under snoop load
+   * - ``io_read_write``
+     - 41
+     - I/O reads, full and partial writes and atomics
+   * - ``io_atomic_cas``
+     - 42
+     - compare-and-swap workers spread over the IO agents
+   * - ``dir_busy_way_fill``
+     - 51
+     - misses into sets whose masked ways are busy
+   * - ``dir_replay_spec_read``
+     - 52
+     - a read racing the victim of its dirty line
+   * - ``dir_pool_exhaust_upgrade``
+     - 53
+     - upgrades against broadcast entries made by a pool limit of zero
+   * - ``rand_cfg_rewrite``
+     - 54
+     - random traffic while the partition map, minimums and way masks change
+   * - ``perf_fullmap_hits``
+     - 55
+     - shared reads of full-map lines
+   * - ``perf_retry_fairness``
+     - 56
+     - the victim's wait from retry to grant while fifteen agents saturate
+       one class
+   * - ``dir_admit_first_tracker``
+     - 57
+     - an agent of an idle partition is admitted while another partition
+       holds most trackers
+   * - ``dir_stream_slow_snoop``
+     - 58
+     - a stream write's ordering acknowledgment waits for a slow invalidation
+   * - ``dir_stream_cross_slice``
+     - 59
+     - stream writes while sharers and a third CA's read are in flight
+   * - ``dir_tag_dbe_dirty``
+     - 60
+     - a double-bit error in the tag word of a dirty line
+   * - ``dir_tag_dbe_busy``
+     - 61
+     - a double-bit error in the tag word of a busy way
+   * - ``dir_flush_full_set``
+     - 62
+     - a flush of a set with sixteen in-range ways
+   * - ``dir_busy_way_starve``
+     - 63
+     - a miss in a set whose four masked ways hold hot lines (set
+       reservation)
+   * - ``dir_amo_chain_latency``
+     - 64
+     - twenty chained atomics on one line
+   * - ``uc_isolation``
+     - 65
+     - partition B streams four times its ways while A is measured
+   * - ``uc_cas_counter``
+     - 66
+     - twenty workers increment one counter by compare-and-swap
+   * - ``cc_wb_cross_inv``
+     - 67
+     - a write-back crossing an invalidating snoop
+   * - ``cc_backinv_race``
+     - 68
+     - a back-invalidation racing the same CA's read
+   * - ``cc_upgrade_lost``
+     - 69
+     - an upgrade from a sharer invalidated while the upgrade is in flight
+   * - ``cc_pool_exhaust``
+     - 70, 103
+     - the pool runs out in mid-traffic and comes back
+   * - ``cc_partial_dirty``
+     - 71
+     - a partial I/O write to a line held dirty by a CA
+   * - ``perf_stream_share``
+     - 72
+     - each streaming agent's share of accepted requests over 40,000 cycles
+   * - ``dir_sf_sbe``
+     - 72
+     - a single-bit filter error is corrected
+   * - ``dir_sf_dbe_state``
+     - 73
+     - a double-bit error in a state word makes the entry broadcast
+   * - ``dir_fmp_sbe``, ``dir_fmp_dbe``
+     - 74, 75
+     - single- and double-bit errors in a pool vector
+   * - ``dir_dbuf_dbe``
+     - 76
+     - a double-bit error in a data-buffer line reaches the requester
+   * - ``dir_flush_range_traffic``
+     - 77
+     - a flush of a range while traffic runs on the same sets
+   * - ``dir_scrub_errors``
+     - 78
+     - scrub of rows with single- and double-bit errors
+   * - ``dir_poison_clear``
+     - 79
+     - two lost tag words poison ways, which are swept and cleared
+   * - ``reg_reset_access``
+     - 80
+     - register reset values and accesses before the init walkers finish
+   * - ``err_log_protocol``
+     - 81
+     - protocol errors and their error log entries
+   * - ``err_credit_return``
+     - 82
+     - a credit return beyond the initial count is dropped and logged
+   * - ``maint_flush_range``
+     - 91
+     - a flush of part of a populated region under traffic
+   * - ``maint_scrub_clear``
+     - 92
+     - scrub of a corrected and a poisoned row, then a poisoned-way clear
+   * - ``evict_buffer_sweep``, ``evict_buffer_sweep_written_back``
+     - 93, 94
+     - a broadcast sweep meets an evict whose buffer still answers snoops
+   * - ``err_req_no_credit``
+     - 95
+     - a request sent without a credit is dropped and logged
+   * - ``dir_victim_kept_entry``
+     - 96
+     - partition B fills the victim buffer while A's miss needs a victim
+   * - ``dir_write_beat_stall``
+     - 97
+     - write-backs queue their beats while memory holds WREADY low
+   * - ``dir_dat_in_stall``
+     - 98
+     - DAT_IN beats back to back while memory and DAT_OUT share the data
+       buffer
+
+``make scale`` runs ``rand_sharing`` at 200,000 transactions and
+``perf_stream_share`` over 100,000 cycles, outside CI.
+
+Unit tests
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit test
+     - What it covers
+   * - ``common``
+     - the FIFO at several depths and the SECDED encoder and decoder at
+       several widths
+   * - ``csr``
+     - register access, refused writes, the error log and the interrupt
+   * - ``sf``
+     - the filter pipeline and the full-map pool, with the pseudo-LRU order
+       and filter-hit lookups spread over the banks
+   * - ``trk``
+     - the tracker and the retry engine with a model of the home pipeline
+       (admission, retry and grant, line chains)
+   * - ``ioamo``
+     - the tracker with the I/O stream unit, the atomic unit and the data
+       buffer (stream order, atomics, byte-enable merge)
+
+Coverage
+--------
+
+The top-level testbench that ``make test`` builds is instrumented for
+Verilator's line and user coverage, because the Makefile sets
+``COVERAGE=1``. Every test writes its counts to ``NAME_SEED.dat`` next to its
+log, and ``make coverage`` reads them without building again. It runs
+``dv/coverage.py``, which merges the files with ``verilator_coverage``,
+annotates the RTL into ``build/coverage/annotate`` and prints the figures
+below. The target fails when a test of the last run left no data, when a
+line of a data file cannot be parsed, when ``verilator_coverage`` gives no
+summary, when an exclusion has no reason, or when a cover point of this plan
+is missing from the data or never hit and not listed as a known issue. A
+figure below 90% is printed as a miss, and it fails the target unless
+``dv/known_issues.txt`` has a ``coverage`` line that records it. You can
+build the tests without coverage with ``make test COVERAGE=0``, and
+``make coverage`` then fails for the missing data.
+
+Verilator counts two kinds of points in the RTL. A line point is a block of
+statements that runs together, such as an ``always`` body, a ``case`` item
+or one arm of an ``if`` and ``else if`` chain. A branch point is one of the
+two arms of an ``if`` or of a conditional operator. Both are counted per
+module over all instances, so a point is covered when any instance reaches
+it. A module with other parameter values counts as a module of its own. The
+unit tests are not instrumented, and their coverage is not counted.
+
+``dv/coverage.vlt`` holds the exclusions, each with its reason in the comment
+above it. They are applied when the testbench is built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Excluded
+     - Reason
+   * - ``dv/``
+     - the testbench is not part of the measured RTL
+   * - ``rtl/*_checker.sv``
+     - the checkers are simulation-only assertions. Their cover points are
+       still counted.
+
+Cover points
+------------
+
+Each cover point is a ``cover property`` in a bound checker module. It names
+one corner case of the requirements, or one stall, bypass, replay or full
+queue that the specification states, and it counts the cycles in which that
+case occurs. ``make coverage`` prints the count of every cover point in the
+tables below over all top-level tests. A cover point that no test reaches
+fails the target unless ``dv/known_issues.txt`` lists it with its reason, as
+it does for a failing test, and a cover point in the data that these tables
+do not name fails it too. The last column gives the tests that reached each
+point in the run given under Results, those with the most hits first.
+
+.. list-table:: Corner cases of the requirements
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Cover point
+     - Case
+     - Tests that reach it
+   * - ``cov_sf_writeback_stale``
+     - a write-back whose CA lost ownership to an older invalidating snoop is answered ``RSPO_COMP_STALE``
+     - ``retry_storm``, ``rand_sharing``, ``cc_pool_exhaust`` and 11 more
+   * - ``cov_cam_chain_behind_victim``
+     - a request is admitted behind a live victim (back-invalidation) of its line
+     - ``cc_backinv_race``, ``dir_replay_spec_read``
+   * - ``cov_sf_upgrade_lost``
+     - an upgrade from a CA that is no longer listed is served as a read unique
+     - ``perf_stream_share``, ``perf_retry_fairness``, ``rand_sharing`` and 9 more
+   * - ``cov_fmp_pool_limit``
+     - a pool vector is refused at the partition's limit, so the entry goes broadcast
+     - ``cc_pool_exhaust``, ``dir_pool_exhaust_upgrade``
+   * - ``cov_fmp_pool_empty``
+     - a pool vector is refused because all 1,024 vectors are in use
+     - none (known issue)
+   * - ``cov_trk_partial_write_dirty``
+     - a partial I/O write collects dirty data from the line's owner
+     - ``dir_dat_in_stall``, ``cc_partial_dirty``, ``dir_dbuf_dbe`` and 1 more
+
+.. list-table:: Filter pipeline
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Cover point
+     - Case
+     - Tests that reach it
+   * - ``cov_sf_bypass_hp4``
+     - HP2 takes the row that HP4 writes to the same set
+     - ``rand_sharing``, ``rand_cfg_rewrite``, ``cc_pool_exhaust`` and 19 more
+   * - ``cov_sf_bypass_queue``
+     - HP2 takes the row from a bank write queue
+     - ``rand_sharing``, ``rand_cfg_rewrite``, ``cc_pool_exhaust`` and 17 more
+   * - ``cov_sf_bypass_hp3``
+     - HP3 takes HP4's update of its set
+     - ``rand_sharing``, ``rand_cfg_rewrite``, ``cc_pool_exhaust`` and 20 more
+   * - ``cov_sf_queue_full_hold``
+     - the pipeline input is held while HP4 may push into a full bank write queue
+     - none (known issue)
+   * - ``cov_sf_replay_no_victim``
+     - a miss is replayed because its partition has no victim entry
+     - ``dir_victim_kept_entry``
+   * - ``cov_sf_replay_all_busy``
+     - a miss is replayed because every way of its mask is busy
+     - ``dir_busy_way_starve``, ``dir_busy_way_fill``
+   * - ``cov_sf_replay_victim_ahead``
+     - a lookup is replayed behind a victim of its line
+     - ``dir_poison_clear``, ``evict_buffer_sweep_written_back``, ``dir_replay_spec_read`` and 5 more
+   * - ``cov_sf_victim_marks_lookup``
+     - a new victim marks a lookup of its line in HP1 to HP3 for replay
+     - ``dir_replay_spec_read``
+   * - ``cov_sf_reserve``
+     - a set is reserved for a lookup that found every masked way busy
+     - ``dir_busy_way_fill``, ``dir_busy_way_starve``
+   * - ``cov_sf_reserve_second``
+     - another lookup replays for the same cause while the reservation is held
+     - none (known issue)
+   * - ``cov_sf_reserve_end``
+     - the reserving lookup proceeds and ends the reservation
+     - ``dir_busy_way_fill``, ``dir_busy_way_starve``
+   * - ``cov_fmp_read_bypass``
+     - a pool read takes the vector written in the cycle before (same-index bypass)
+     - none (known issue)
+
+.. list-table:: Line chains and early wake
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Cover point
+     - Case
+     - Tests that reach it
+   * - ``cov_cam_chain_behind_request``
+     - a request is chained behind an older request on its line
+     - ``rand_sharing``, ``perf_stream_share``, ``perf_retry_fairness`` and 35 more
+   * - ``cov_cam_park``
+     - a request for the reserved line is parked
+     - ``dir_busy_way_starve``
+   * - ``cov_cam_park_hold``
+     - the parked request is kept when its line's chain ends
+     - ``dir_busy_way_starve``
+   * - ``cov_cam_park_release``
+     - the parked request is released when the reservation ends
+     - none (known issue)
+   * - ``cov_cam_park_behind_victim``
+     - the parked request waits behind the reserved line's victim
+     - ``dir_busy_way_starve``
+   * - ``cov_trk_early_wake``
+     - a successor of an atomic or partial write is woken early with a copy of the line
+     - ``io_atomic_cas``, ``uc_cas_counter``, ``dir_dat_in_stall`` and 2 more
+   * - ``cov_trk_early_wake_held``
+     - an early wake waits for the data buffer's copy port
+     - none (known issue)
+   * - ``cov_io_stream_chained``
+     - a stream write is admitted while an older write of its stream is live
+     - ``io_read_write``, ``dir_stream_slow_snoop``
+   * - ``cov_dbuf_read_behind_merge``
+     - a data-buffer read waits behind a merge into its line and beat
+     - none (known issue)
+
+.. list-table:: Retry and grant
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Cover point
+     - Case
+     - Tests that reach it
+   * - ``cov_trk_retry``
+     - a fresh request is refused with ``RSPO_RETRY``
+     - ``retry_storm``, ``perf_stream_share``, ``perf_retry_fairness`` and 3 more
+   * - ``cov_trk_grant``
+     - a credit grant reserves a tracker
+     - ``retry_storm``, ``perf_stream_share``, ``perf_retry_fairness`` and 3 more
+   * - ``cov_trk_reserved_admit``
+     - a resent request is admitted on its reservation
+     - ``retry_storm``, ``perf_stream_share``, ``perf_retry_fairness`` and 3 more
+   * - ``cov_rty_grant_class0``
+     - a grant of class 0 is taken
+     - ``perf_stream_share``, ``perf_retry_fairness``, ``retry_storm`` and 3 more
+   * - ``cov_rty_grant_class1``
+     - a grant of class 1 is taken
+     - ``retry_storm``, ``dir_admit_first_tracker``, ``uc_isolation`` and 1 more
+   * - ``cov_rty_grant_refused``
+     - an offered grant cannot be reserved and its agent is requeued
+     - ``uc_isolation``, ``retry_storm``, ``perf_stream_share`` and 3 more
+   * - ``cov_rty_aged_head``
+     - a FIFO head past the aging limit is served first
+     - none (known issue)
+   * - ``cov_rty_round_robin``
+     - a round-robin FIFO is served
+     - ``uc_isolation``, ``retry_storm``, ``dir_admit_first_tracker`` and 3 more
+
+.. list-table:: Full queues and credits
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Cover point
+     - Case
+     - Tests that reach it
+   * - ``cov_rx_request_buffer_full``
+     - an agent's request buffer is full
+     - ``perf_stream_share``, ``perf_retry_fairness``, ``retry_storm`` and 6 more
+   * - ``cov_rx_request_held``
+     - the request for the pipeline waits for the tracker
+     - ``perf_stream_share``, ``perf_retry_fairness``, ``rand_sharing`` and 29 more
+   * - ``cov_rx_beats_full``
+     - the DAT_IN beat buffer is full
+     - ``dir_dat_in_stall``
+   * - ``cov_rx_beat_held``
+     - the DAT_IN output stage is held
+     - ``dir_dat_in_stall``, ``retry_storm``, ``rand_sharing`` and 2 more
+   * - ``cov_trk_response_queue_full``
+     - new requests wait while the retry and grant queue is full
+     - ``retry_storm``, ``perf_stream_share``, ``dir_admit_first_tracker`` and 2 more
+   * - ``cov_trk_rsp_credits_empty``
+     - RSP_OUT credits run out
+     - ``dir_dat_in_stall``
+   * - ``cov_trk_dat_credits_empty``
+     - DAT_OUT credits run out
+     - ``dir_dat_in_stall``
+   * - ``cov_snp_lane_and_multicast``
+     - the forwarding lane and the multicast queues both wait with credits, and alternate
+     - ``rand_sharing``, ``cc_pool_exhaust``, ``rand_cfg_rewrite`` and 7 more
+   * - ``cov_snp_last_credit_kept``
+     - a multicast snoop waits because the last SNP credit is kept for the lane
+     - none (known issue)
+   * - ``cov_snp_no_credit``
+     - snoops wait with no SNP credit
+     - none (known issue)
+   * - ``cov_snp_lane_backlog``
+     - a forwarding snoop waits in the lane backlog
+     - ``rand_sharing``, ``cc_pool_exhaust``, ``rand_cfg_rewrite`` and 5 more
+   * - ``cov_snp_victims_full``
+     - every victim entry is in use
+     - none (known issue)
+   * - ``cov_snp_victim_write_held``
+     - a victim write waits for the memory master
+     - ``dir_flush_full_set``, ``maint_flush_range``
+   * - ``cov_mem_cancel_after_ar``
+     - a speculative read is cancelled after its AR has left
+     - ``rand_sharing``, ``cc_pool_exhaust``, ``rand_cfg_rewrite`` and 30 more
+   * - ``cov_mem_read_ids_exhausted``
+     - a read waits for a free AXI read ID
+     - ``dir_dat_in_stall``, ``retry_storm``, ``perf_mem_rate`` and 2 more
+   * - ``cov_mem_ar_held``
+     - AR waits for ``ARREADY``
+     - ``rand_sharing``, ``perf_stream_share``, ``cc_pool_exhaust`` and 42 more
+   * - ``cov_mem_w_held``
+     - W waits for ``WREADY``
+     - ``dir_dat_in_stall``, ``dir_write_beat_stall``, ``retry_storm`` and 34 more
+   * - ``cov_mem_r_held``
+     - an R beat waits for the fill path
+     - ``dir_dat_in_stall``, ``retry_storm``, ``rand_sharing`` and 4 more
+
+Results
+-------
+
+The figures below were printed by ``make coverage`` after the top-level tests
+of ``make test`` ran with ``JOBS=2`` on an 8-core machine shared with other
+builds. Under that load seven tests ran past the 300 s wall-clock limit of
+``dv/run_tests.sh`` and left no data, which ``make coverage`` reported as
+missing. They were run again into the same folder with
+``TEST_TIMEOUT=2400 REUSE_BUILD=1`` and passed, and the figures include them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 20 25
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - RTL line points covered
+     - 90%
+     - 95.6% (785 of 821)
+     - ``make coverage``
+   * - RTL branch points covered
+     - 90%
+     - 95.5% (1,028 of 1,076)
+     - ``make coverage``
+   * - Cover points reached
+     - all 53
+     - 42 of 53
+     - ``make coverage``
+
+The cover points that no test reaches are listed in ``dv/known_issues.txt``.
+
+Least covered files
+~~~~~~~~~~~~~~~~~~~
+
+The table gives the files with the lowest share of covered points, as
+``make coverage`` lists them, what their missed points are, and the kind of
+test that would reach them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 12 50
+
+   * - File
+     - Lines
+     - Branches
+     - Missed points and the test that would reach them
+   * - ``rtl/common/shn_secded_dec.sv``
+     - 33.3% of 24
+     - 70.0% of 40
+     - The functions that size the code and build the check masks run only
+       at elaboration, where Verilator folds them into constants, so no test
+       can reach them. They are not excluded, and they count as missed once
+       for each code width.
+   * - ``rtl/common/shn_secded_enc.sv``
+     - 60.0% of 40
+     - 50.0% of 24
+     - the same elaboration-only functions as in the decoder
+   * - ``rtl/rx/shn_wrr_arb.sv``
+     - 100% of 7
+     - 85.7% of 14
+     - A class keeping its turn for a second request is never reached,
+       because every test runs with both ``QOS_CTRL`` weights at their reset
+       value of one. A test with a weight above one and both classes waiting
+       would reach it.
+   * - ``rtl/common/shn_fifo.sv``
+     - 100% of 18
+     - 90.0% of 60
+     - The pointer wrap in the function that advances a pointer is counted
+       as never reached, although the FIFOs do wrap. Verilator appears not to
+       count a ``return`` inside an ``if`` of a function, and the position
+       function of the SECDED files shows the same. This was found by reading
+       the annotation, not checked against Verilator's source.
+   * - ``rtl/rty/shn_rty.sv``
+     - 95.2% of 21
+     - 93.3% of 30
+     - The same class-weight path as in the ingress arbiter, and the error
+       for an agent's pending retry count overflowing at 255. A grant test
+       with class weights above one, and an error test whose agent is
+       retried 255 times without resending, would reach them.
+   * - ``rtl/sf/shn_sf_walk.sv``
+     - 100% of 14
+     - 90.0% of 10
+     - A maintenance operation that has waited out the full wait count and
+       is still not taken. A flush or scrub under traffic that keeps the
+       pipeline input busy for that long would reach it.
+   * - ``rtl/fmp/shn_fmp.sv``
+     - 100% of 9
+     - 96.2% of 26
+     - A vector released straight into the prefetch while the free list is
+       empty. A test that uses all 1,024 vectors (``cov_fmp_pool_empty``)
+       would reach it.
+   * - ``rtl/sf/shn_sf.sv``
+     - 100% of 41
+     - 95.7% of 70
+     - A filter double-bit error or a poisoned-set sweep while the
+       partition has no victim entry. An error test run while another
+       partition fills the victim buffer would reach it.
+   * - ``rtl/trk/shn_trk_entry.sv``
+     - 97.6% of 41
+     - 97.1% of 70
+     - The ``default`` arm of the tracker state machine, which no state
+       reaches, and replays that find their victim already ended.
+   * - ``rtl/common/shn_rr_arb.sv``
+     - 100% of 36
+     - 95.8% of 48
+     - In the 10-input arbiter of the victim buffer and in an 80-input
+       arbiter the last input never wins, so the pointer never wraps. A test
+       that keeps the highest-numbered victim entry busy until it is
+       arbitrated would reach the first.
+
+Cost of the instrumentation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench of ``make test`` is built with coverage, so CI builds it once
+and ``make coverage`` only reads what the tests wrote. The mutant builds
+inherit ``COVERAGE=1`` from the Makefile, so their unchanged modules come
+from the same compiler cache. ``make scale`` builds without coverage. The
+cost was measured with ``JOBS=2`` from an empty compiler cache
+(``CCACHE_RECACHE=1``) on the shared machine, so CPU seconds are given.
+Wall-clock times there were two to four times longer than the CPU time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Step
+     - Without coverage
+     - With coverage
+     - Increase
+   * - Top-level testbench build, CPU seconds
+     - 1,357
+     - 1,475
+     - 9%
+   * - Five top-level tests (``dir_read``, ``retry_storm``,
+       ``reset_mid_traffic``, ``cc_pool_exhaust`` on two seeds), CPU seconds
+     - 213.5
+     - 231.9
+     - 9%
+
+Building once with coverage therefore costs far less than a second build
+for coverage alone. Merging and checking the data (``make coverage``) took 3
+seconds.
