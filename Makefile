@@ -10,7 +10,7 @@ DESIGN_F := rtl/shn_top.f
 CHECKERS_F := rtl/shn_checkers.f
 TB_F := dv/shn_tb.f
 
-.PHONY: all lint elab test scale model formal mutants clean
+.PHONY: all lint elab test coverage scale model formal mutants clean
 
 # Share one compiler cache between the testbench builds of test, mutants and scale
 TB_CCACHE_DIR ?= $(if $(shell command -v ccache),$(abspath $(BUILD))/ccache)
@@ -39,15 +39,23 @@ elab:
 	@echo "elab: yosys read_slang, proc, flatten, latch and net checks"
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 
+# Instrument the top-level testbench for coverage, so that the coverage target reads what test wrote
+COVERAGE ?= 1
+export COVERAGE
+
 # Unit tests, then the top-level tests
 test:
 	@mkdir -p $(BUILD)
 	bash dv/run_all.sh $(BUILD)/test
 
+# Merge the top-level tests' coverage and check it against the test plan
+coverage:
+	python3 dv/coverage.py $(BUILD)/test/top $(BUILD)/coverage
+
 # Random sharing at 200,000 transactions and stream shares over 100,000 cycles (outside CI)
 scale:
 	@mkdir -p $(BUILD)
-	TEST_LIST=dv/scale_tests.txt TEST_TIMEOUT=7200 bash dv/run_tests.sh $(BUILD)/scale
+	TEST_LIST=dv/scale_tests.txt TEST_TIMEOUT=7200 COVERAGE=0 bash dv/run_tests.sh $(BUILD)/scale
 
 model:
 	bash model/run.sh $(BUILD)/model

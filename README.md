@@ -66,7 +66,7 @@ sizes (sets, pool vectors, trackers, victims, AXI IDs, streams).
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint elab test mutants formal
+make lint elab test coverage mutants formal
 ```
 
 | Target | What it runs |
@@ -74,6 +74,7 @@ make lint elab test mutants formal
 | `make lint` | Verilator `-Wall` and slang on the design, with and without checkers; waivers in `rtl/shn_lint.vlt` and in the sources, each with its reason |
 | `make elab` | Yosys (`read_slang`) elaborates `shn_top` and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make test` | the unit tests (common cells, registers, filter, tracker, I/O and atomics) and the top-level tests, ending with `N passed, N failed` |
+| `make coverage` | merges the coverage that `make test` wrote in its top-level testbench, prints the RTL's line and branch coverage against 90% and checks the cover points of `doc/verification.rst` (see that document) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` for the units in `dv/mutants/ci_units.txt`, each applied to a copy of the tree |
 | `make scale` | `rand_sharing` at 200,000 transactions on two fixed seeds, and `perf_stream_share` over 100,000 cycles (outside CI) |
 | `make model` | the Murphi models in `model/` with rumur (outside CI) |
@@ -105,9 +106,11 @@ that takes many minutes to compile.
 
 The figures below were printed by `make test` (fixed seeds) in the last CI
 rehearsal of `.ci/run` on the current design, except the rows marked
-`make scale` and `make synth`. The random sharing rows of `make scale` ran on
-the design before the registers, maintenance, early wake and set reservation
-were merged, and the 100,000-cycle share row ran before the last admission
+`make scale`, `make coverage` and `make synth`. The coverage rows were
+printed by `make coverage` after the top-level tests of `make test` on the
+current design (see `doc/verification.rst`, Results). The random sharing
+rows of `make scale` ran on the design before the registers, maintenance,
+early wake and set reservation were merged, and the 100,000-cycle share row ran before the last admission
 and grant changes. The synthesis rows were printed by `make synth` at full
 size on the current design, timed before placement (see
 `doc/implementation.rst`).
@@ -131,6 +134,9 @@ size on the current design, timed before placement (see
 | Largest deviation of a streaming agent's share from one sixteenth, 100,000 cycles | at most 10% | 0.8% | perf_stream_share (`make scale`) |
 | Largest deviation of a streaming agent's share from one sixteenth, 40,000 cycles | at most 10% | 2.5% | perf_stream_share (`make test`) |
 | Back-invalidations of partition A's lines while B streams four times its ways | 0 | 0 | uc_isolation |
+| RTL line points covered by the top-level tests | at least 90% | 95.6% | `make coverage` |
+| RTL branch points covered by the top-level tests | at least 90% | 95.5% | `make coverage` |
+| Cover points of the test plan reached | all 53 | 42 | `make coverage` |
 | Partition A's fewest trackers (held or reserved) while A waits | at least its minimum (48) | 43 (missed) | uc_isolation |
 | Cells at full size, macros included | none | 1,017,238 | `make synth` |
 | Area at full size, macros included | none | 241,022 um2 | `make synth` |
@@ -175,7 +181,8 @@ leaves out.
 ## Known issues
 
 Tests listed in `dv/known_issues.txt` run in every `make test` and do not
-fail CI, and each line there gives the reason. The release has these open
+fail CI, and each line there gives the reason. Cover points listed there are
+counted by `make coverage` and likewise do not fail it. The release has these open
 points:
 
 - `uc_isolation` fails in two ways. Partition A's trackers (held or
@@ -270,8 +277,20 @@ points:
   on a clean clone with an empty HOME (lint, elab, test, mutants and formal)
   took 21 minutes on an 8-core machine that was also running a synthesis,
   using 96 CPU-minutes. That meets the half-hour aim the requirements set
-  once every unit runs at the top level, on that machine. Coverage, which
-  that aim includes, is not built.
+  once every unit runs at the top level, on that machine. That rehearsal ran
+  before coverage was added. The instrumented testbench build took 9% more
+  CPU time and five top-level tests 9% more (see `doc/verification.rst`,
+  Cost of the instrumentation), and `make coverage` itself takes a few
+  seconds, but CI with coverage has not been timed.
+- Coverage (`make coverage`): 95.6% of the RTL's line points and 95.5% of its
+  branch points, against 90%. 42 of the 53 cover points of
+  `doc/verification.rst` are reached, and the 11 that no top-level test
+  reaches are listed in `dv/known_issues.txt` with what they need. One of them
+  is a pool with all 1,024 vectors in use, because the pool exhaustion tests
+  run a partition into its `POOL_LIMIT` instead. The run was made on a shared
+  8-core machine, where seven tests passed the 300 s wall-clock limit of
+  `dv/run_tests.sh` only when run again with a longer limit. The unit tests
+  are not instrumented.
 - Mutants: 29 rows in `dv/mutants/mutants.tsv` (two more were removed because
   they do not build, and m13 because the admission sums it changed were
   rewritten), and the rows of every unit run in CI. Two tracker
