@@ -56,6 +56,7 @@ module shn_trk_cam_checker
   logic                            rows_ok;
   logic                            wake_ok;
   logic [ENTRY_W-1:0]              scan;
+  logic                            parked_last;
 
   // Count the entries that stay
   always_comb begin
@@ -265,9 +266,15 @@ module shn_trk_cam_checker
   cov_cam_chain_behind_request :
   cover property (@(posedge clk) disable iff (!rst_n) alloc && (hit[TRACKERS-1:0] != '0));
 
+  // Delay the parked flag
+  // Written without $rose, which the proof's front end does not read.
+  always_ff @(posedge clk) begin
+    parked_last <= parked_valid;
+  end
+
   // Park a request for a reserved line, hold it past its chain and release it
   cov_cam_park :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(parked_valid));
+  cover property (@(posedge clk) disable iff (!rst_n) parked_valid && !parked_last);
   cov_cam_park_hold :
   cover property (@(posedge clk) disable iff (!rst_n) hold_wake);
   cov_cam_park_release :
