@@ -601,11 +601,16 @@ Cost of the instrumentation
 
 The testbench of ``make test`` is built with coverage, so CI builds it once
 and ``make coverage`` only reads what the tests wrote. The mutant builds
-inherit ``COVERAGE=1`` from the Makefile, so their unchanged modules come
-from the same compiler cache. ``make scale`` builds without coverage. The
-cost was measured with ``JOBS=2`` from an empty compiler cache
-(``CCACHE_RECACHE=1``) on the shared machine, so CPU seconds are given.
-Wall-clock times there were two to four times longer than the CPU time.
+inherit ``COVERAGE=1`` from the Makefile, so they use the same flags as the
+test build and can share its compiler cache. ``make mutants`` has not been
+run with coverage. ``make scale`` builds without coverage.
+
+The cost was measured with ``JOBS=2`` on the shared machine of Results, so
+CPU seconds are given. Both builds started from an empty compiler cache
+(``CCACHE_RECACHE=1``). The build with coverage compiled the checkers before
+their cover points were added, and took 2,197 s of wall-clock time. The five
+tests ran on both builds within the same hour, and their wall-clock times
+were three to four times their CPU times.
 
 .. list-table::
    :header-rows: 1
