@@ -33,8 +33,8 @@ def finish():
     sys.exit(0)
 
 
+# Read every point of a data file, or None at the first line that does not parse
 def read_points(path):
-    """Return (fields, count) for every point of a data file, or None if a line is unparsed."""
     points = []
     lines = path.read_text(errors="replace").splitlines()
     if not lines or lines[0] != HEADER:
