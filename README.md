@@ -110,8 +110,8 @@ rehearsal of `.ci/run` on the current design, except the rows marked
 printed by `make coverage` after the top-level tests of `make test` on the
 current design (see `doc/verification.rst`, Results). The random sharing
 rows of `make scale` ran on the design before the registers, maintenance,
-early wake and set reservation were merged, and the 100,000-cycle share row ran before the last admission
-and grant changes. The synthesis rows were printed by `make synth` at full
+early wake and set reservation were merged, and the 100,000-cycle share row
+ran before the last admission and grant changes. The synthesis rows were printed by `make synth` at full
 size on the current design, timed before placement (see
 `doc/implementation.rst`).
 `make pnr` has not been run.
@@ -182,8 +182,8 @@ leaves out.
 
 Tests listed in `dv/known_issues.txt` run in every `make test` and do not
 fail CI, and each line there gives the reason. Cover points listed there are
-counted by `make coverage` and likewise do not fail it. The release has these open
-points:
+counted by `make coverage` and likewise do not fail it. The release has these
+open points:
 
 - `uc_isolation` fails in two ways. Partition A's trackers (held or
   reserved, as `OCC_TRK` counts them) fell to 43 against its minimum of 48 in
@@ -288,9 +288,9 @@ points:
   reaches are listed in `dv/known_issues.txt` with what they need. One of them
   is a pool with all 1,024 vectors in use, because the pool exhaustion tests
   run a partition into its `POOL_LIMIT` instead. The run was made on a shared
-  8-core machine, where seven tests passed the 300 s wall-clock limit of
-  `dv/run_tests.sh` only when run again with a longer limit. The unit tests
-  are not instrumented.
+  8-core machine, where seven tests ran past the 300 s wall-clock limit of
+  `dv/run_tests.sh` and passed when run again with a longer limit. The unit
+  tests are not instrumented.
 - Mutants: 29 rows in `dv/mutants/mutants.tsv` (two more were removed because
   they do not build, and m13 because the admission sums it changed were
   rewritten), and the rows of every unit run in CI. Two tracker
