@@ -293,10 +293,13 @@ point in the run given under Results, those with the most hits first.
      - Case
      - Tests that reach it
    * - ``cov_sf_writeback_stale``
-     - a write-back whose CA lost ownership to an older invalidating snoop is answered ``RSPO_COMP_STALE``
+     - a write-back whose CA is no longer the owner when it is looked up
+       is answered ``RSPO_COMP_STALE`` (the older snoop that took the line
+       is not checked)
      - ``retry_storm``, ``rand_sharing``, ``cc_pool_exhaust`` and 11 more
    * - ``cov_cam_chain_behind_victim``
-     - a request is admitted behind a live victim (back-invalidation) of its line
+     - a request is admitted behind a live victim (back-invalidation) of its
+       line, from any agent
      - ``cc_backinv_race``, ``dir_replay_spec_read``
    * - ``cov_sf_upgrade_lost``
      - an upgrade from a CA that is no longer listed is served as a read unique
@@ -338,7 +341,8 @@ point in the run given under Results, those with the most hits first.
      - ``dir_busy_way_starve``, ``dir_busy_way_fill``
    * - ``cov_sf_replay_victim_ahead``
      - a lookup is replayed behind a victim of its line
-     - ``dir_poison_clear``, ``evict_buffer_sweep_written_back``, ``dir_replay_spec_read`` and 5 more
+     - ``dir_poison_clear``, ``evict_buffer_sweep_written_back``,
+       ``dir_replay_spec_read`` and 5 more
    * - ``cov_sf_victim_marks_lookup``
      - a new victim marks a lookup of its line in HP1 to HP3 for replay
      - ``dir_replay_spec_read``
