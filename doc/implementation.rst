@@ -233,6 +233,54 @@ the current netlist the 40 worst endpoints all have a slack of -2,237 ps or
 worse, and the admission flags are not among them. Their own slack was not
 read.
 
+The DAT_IN buffer, the snoop collection and the memory read side were later
+changed so that their own state no longer waits on the data buffer's ready,
+which arrives late through the atomic unit's read and the merge arbitration.
+The DAT_IN output stage has three entries and reads ahead without this
+cycle's pop, victim beats are recorded from the write-back buffer's ready
+alone, tracker beats are recorded a cycle late, and a two-entry buffer takes
+R beats ahead of the fill port. The table gives the worst slack of each
+family before and after that change, timed at WC before placement on the
+full-size netlists of ``make synth``. The after column was read from that
+netlist with OpenSTA queries per family, and the run's worst slack stayed at
+-2,416 ps on the tracker and pool path above. The endpoints that remain
+negative take the data buffer's ready itself one or two gates before the
+flop, so they follow that path.
+
+.. list-table:: Endpoints off the data buffer's ready
+   :header-rows: 1
+
+   * - Endpoints
+     - Before
+     - After
+   * - ``u_rx/ram_count``
+     - -811 ps
+     - +1,649 ps
+   * - ``u_rx``, worst (DAT_IN output stage count)
+     - -811 ps
+     - -542 ps
+   * - ``u_snp/u_collect`` victim beat and kept-dirty flags
+     - -734 ps
+     - +553 ps
+   * - ``u_snp/u_collect`` tracker beat flags
+     - -696 ps
+     - +2,225 ps
+   * - ``u_snp``, worst (unmatched beat event)
+     - -734 ps
+     - -386 ps
+   * - ``u_mem.u_rd`` ID table, ID line RAM and live flags
+     - -738 ps
+     - +673 ps
+   * - ``u_mem.u_rd``, worst (R buffer valid after a fill)
+     - -738 ps
+     - -455 ps
+   * - ``u_dbuf/mask``
+     - -411 ps
+     - -387 ps
+   * - ``u_io/err_events``
+     - -425 ps
+     - -313 ps
+
 Run time
 --------
 

@@ -243,8 +243,9 @@ points:
   Rewriting the admission sums took the admission flags from -7,301 ps off
   the list of the 40 worst endpoints. On the netlist before that rewrite,
   tracker entries fed 128-way arbiters and the selected unit in one cycle
-  (-390 to -855 ps). No path has been pipelined, and `make pnr` has not been
-  run.
+  (-390 to -855 ps). The DAT_IN buffer, the snoop collection and the memory
+  read side now keep their own state off the data buffer's late ready (see
+  `doc/implementation.rst`), and `make pnr` has not been run.
 - `make formal` proves the FIFO, the round-robin arbiter, the pool free list
   and the hazard CAM's line chains at reduced sizes. The retry engine has no
   proof, because its sizes are fixed by the package and the induction did not
