@@ -948,8 +948,8 @@ ends once every CA has answered.
 
 A CA's snoop beats can arrive before its answer, and the home takes them while
 the answer is owed. If the answer is then ``RSPI_SNP_ACK``, the beats were
-unexpected. They are logged as one code 14 event with the answering CA when
-the acknowledgment arrives, and they change no line. A victim keeps the first
+unexpected. They are logged as code 14, one event a beat, with the answering
+CA when the acknowledgment arrives, and they change no line. A victim keeps the first
 dirty beat of each half of its line and never replaces it. A dirty beat from a
 second CA waits in the DAT_IN buffer until the CA whose beat is kept has
 answered. It takes the kept beat's place if that answer is ``RSPI_SNP_ACK``,

@@ -154,7 +154,7 @@ module shn_top
   logic [5:0] rx_err_events;
   logic [5:0] trk_err_events;
   logic [0:0] rty_err_events;
-  logic [4:0] snp_err_events;
+  logic [5:0] snp_err_events;
   logic [2:0] dbuf_err_events;
 
   // Events that repeat another unit's report are left out of the error log

@@ -12,7 +12,7 @@ module shn_err_collect
     input logic [0:0] rty_events,
     input logic [3:0] sf_events,
     input logic [0:0] fmp_events,
-    input logic [4:0] snp_events,
+    input logic [5:0] snp_events,
     input logic [2:0] dbuf_events,
     input logic [3:0] mem_events,
 
@@ -147,12 +147,17 @@ module shn_err_collect
   // Snoops and victims
   // Beats that an acknowledgment disowns are named by the answering agent.
   shn_err_pick #(
-      .EVENTS(5),
-      .CODES ({4'd14, 4'd10, 4'd13, 4'd14, 4'd13})
+      .EVENTS(6),
+      .CODES ({4'd14, 4'd14, 4'd10, 4'd13, 4'd14, 4'd13})
   ) u_snp (
       .events(snp_events),
       .details({
-        response_context, err_event_t'('0), err_event_t'('0), beat_context, response_context
+        response_context,
+        response_context,
+        err_event_t'('0),
+        err_event_t'('0),
+        beat_context,
+        response_context
       }),
       .event_out(errors[5]),
       .hits(hits[5])

@@ -5,7 +5,7 @@ module shn_snp
 #(
     parameter int unsigned TRACKERS = NUM_TRK,
     parameter int unsigned VICTIMS = NUM_VIC,
-    localparam int unsigned ERR_W = 5
+    localparam int unsigned ERR_W = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -36,6 +36,7 @@ module shn_snp
   localparam int unsigned ERR_JOB_CONFLICT = 2;
   localparam int unsigned ERR_CREDIT_EXCESS = 3;
   localparam int unsigned ERR_BEATS_DISOWNED = 4;
+  localparam int unsigned ERR_BEATS_DISOWNED_HIGH = 5;
 
   localparam int unsigned TRACKER_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
   localparam int unsigned VICTIM_W = (VICTIMS > 1) ? $clog2(VICTIMS) : 1;
@@ -169,7 +170,7 @@ module shn_snp
       .victim_retire(victim_retire),
       .response_unmatched(errors[ERR_RSP_UNMATCHED]),
       .beat_unmatched(errors[ERR_BEAT_UNMATCHED]),
-      .beats_disowned(errors[ERR_BEATS_DISOWNED]),
+      .beats_disowned(errors[ERR_BEATS_DISOWNED_HIGH:ERR_BEATS_DISOWNED]),
       .start_conflict(errors[ERR_JOB_CONFLICT])
   );
 

@@ -20,7 +20,7 @@ module shn_snp_checker
     input logic                     send,
     input logic                     mc_take,
     input logic                     snp_crd_rtn,
-    input logic      [         4:0] err_events,
+    input logic      [         5:0] err_events,
     input logic                     snp_valid,
     input snp_flit_t                snp_flit,
 

@@ -43,7 +43,7 @@ module shn_snp_collect
     // Events
     output logic response_unmatched,
     output logic beat_unmatched,
-    output logic beats_disowned,
+    output logic [1:0] beats_disowned,
     output logic start_conflict
 );
 
@@ -120,7 +120,8 @@ module shn_snp_collect
   logic                        response_match;
   logic                        response_data;
   logic                        response_ack;
-  logic                        response_had_beats;
+  logic         [         1:0] response_had_beats;
+  logic                        response_home;
 
   assign response = rspin.flit;
   assign response_snoop = rspin.valid
@@ -150,24 +151,28 @@ module shn_snp_collect
   end
 
   assign response_data = response_match && (response.opcode == RSPI_SNP_DATA);
-  assign response_ack  = response_match && (response.opcode == RSPI_SNP_ACK);
+  assign response_ack = response_match && (response.opcode == RSPI_SNP_ACK);
 
-  // Report beats that came ahead of an answer without data
+  // Report beats that came ahead of an answer without data, one event a beat
   // Such beats were taken while the answer was still owed, so the answer
   // reports them.
+  assign response_home = home_valid[TRACKER_W'(response.htid)]
+      && (home_agent[TRACKER_W'(response.htid)] == response_agent);
+
   always_comb begin
-    if (response_victim) begin
-      response_had_beats = beat_low[response_slot][response_agent]
-          || beat_high[response_slot][response_agent];
-    end else begin
-      response_had_beats = home_valid[TRACKER_W'(response.htid)]
-          && (home_agent[TRACKER_W'(response.htid)] == response_agent)
-          && ((beats[TRACKER_W'(response.htid)] != '0)
-              || (record_valid && (record_tracker == TRACKER_W'(response.htid))));
+    for (int half = 0; half < 2; half++) begin
+      if (response_victim) begin
+        response_had_beats[half] = (half == 1) ? beat_high[response_slot][response_agent]
+                                               : beat_low[response_slot][response_agent];
+      end else begin
+        response_had_beats[half] = response_home && (beats[TRACKER_W'(response.htid)][half]
+            || (record_valid && (record_tracker == TRACKER_W'(response.htid))
+                && (record_beat == 1'(half))));
+      end
     end
   end
 
-  assign beats_disowned = response_ack && response_had_beats;
+  assign beats_disowned = response_ack ? response_had_beats : '0;
 
   assign response_unmatched = response_snoop && !response_match;
 
