@@ -261,7 +261,9 @@ open points:
   the input register's victim mark (-133 ps) and valid bit (-73 ps), which
   the tracker's late lookup reaches, and the bank write queues (-122 ps) and
   the pool free list (-74 ps), behind the pool read, its SECDED decode and
-  the transition table in HP4. `make pnr` has not been run.
+  the transition table in HP4. The DAT_IN buffer, the snoop collection and
+  the memory read side now keep their own state off the data buffer's late
+  ready (see `doc/implementation.rst`). `make pnr` has not been run.
 - `make formal` proves the FIFO, the round-robin arbiter, the pool free list
   and the hazard CAM's line chains at reduced sizes. The retry engine has no
   proof, because its sizes are fixed by the package and the induction did not
