@@ -56,12 +56,23 @@ module shn_ref_model
   input logic [  AXI_ID_W-1:0] axi_bid,
   input logic [           1:0] axi_bresp,
 
+  // APB, for the pool limit writes
+  input logic                  apb_psel,
+  input logic                  apb_penable,
+  input logic                  apb_pwrite,
+  input logic [APB_ADDR_W-1:0] apb_paddr,
+  input logic [APB_DATA_W-1:0] apb_pwdata,
+  input logic                  apb_pready,
+  input logic                  apb_pslverr,
+
   output logic [31:0] error_count
 );
 
   localparam int unsigned VICTIM_HTID_BASE = NUM_TRK;
   localparam int unsigned VICTIM_HTID_LAST = NUM_TRK + NUM_VIC - 1;
   localparam ca_mask_t ALL_CA = '1;
+  localparam logic [APB_ADDR_W-1:0] POOL_LIMIT_OFFSET = 12'h070;
+  localparam int unsigned POOL_LIMIT_FIELD_W = 11;
 
   // Directory entry of one line
   typedef struct {
@@ -257,6 +268,11 @@ module shn_ref_model
   bit limit_written[NUM_PARTS];
   longint unsigned limit_cycle[NUM_PARTS];
 
+  // Register write in its access phase, applied at the edge that ends it
+  bit write_pending;
+  logic [APB_ADDR_W-1:0] write_addr;
+  logic [APB_DATA_W-1:0] write_data;
+
   // Lines whose write data a test damaged in the data buffer
   bit buffer_error_lines[line_t];
 
@@ -346,16 +362,24 @@ module shn_ref_model
     agent_part[agent] = PART_W'(part);
   endfunction
 
-  // Set the pool limit of a partition
-  function automatic void ref_set_pool_limit(int part, int unsigned limit);
-    pool_limit[part] = limit;
+  // Take a pool limit write from its access phase
+  // The step applies it after the cycle's flits, so a request whose first snoop or answer leaves in
+  // the access cycle T keeps the old limit.
+  function automatic void take_pool_limit_write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data);
+    int part;
+    int unsigned limit;
+    if (addr < POOL_LIMIT_OFFSET || addr >= POOL_LIMIT_OFFSET + APB_ADDR_W'(4 * NUM_PARTS) || addr[1:0] != 2'b00) begin
+      return;
+    end
+    part = int'((addr - POOL_LIMIT_OFFSET) >> 2);
+    limit = int'(data[POOL_LIMIT_FIELD_W-1:0]);
+    pool_limit[part] = limit > POOL_VECTORS ? POOL_VECTORS : limit;
     limit_written[part] = 1'b1;
     limit_cycle[part] = cycle;
   endfunction
 
   // Tell whether the request being decided was in flight during a pool limit write
-  // It arrived before the new limit had to apply and begins after the write, so the home may have
-  // decided it under either limit.
+  // It arrived before T + 4 and begins after T, so the home may have decided it under either limit.
   function automatic bit limit_in_flight(int part);
     if (deciding == null || deciding.victim || !limit_written[part]) return 1'b0;
     return deciding.arrival < limit_cycle[part] + LIMIT_WINDOW;
@@ -1022,6 +1046,9 @@ module shn_ref_model
     if ((txn.sent_inv_home & source) != '0 && !(flit.opcode inside {RSPI_SNP_ACK, RSPI_SNP_DATA})) begin
       agent_fail($sformatf("%s to SNP_INV_HOME from %0d", flit.opcode.name(), flit.src));
     end
+    if (flit.opcode != RSPI_SNP_DATA && flit.src < NUM_CA && txn.snoop_beats[flit.src] != 0) begin
+      agent_fail($sformatf("snoop beats from %0d followed by %s", flit.src, flit.opcode.name()));
+    end
     if (flit.opcode == RSPI_SNP_DATA) begin
       txn.data_answer |= source;
       if (flit.dirty) txn.dirty_answer |= source;
@@ -1045,8 +1072,15 @@ module shn_ref_model
         agent_fail($sformatf("snoop data from %0d without SNP_INV_HOME for %s", agent, name_of(txn)));
         return;
       end
+      if ((txn.answered & bit_of(agent)) != '0 && (txn.data_answer & bit_of(agent)) == '0) begin
+        agent_fail($sformatf("snoop beat from %0d after an answer without data", agent));
+        return;
+      end
+      if (txn.snoop_beats[agent] == BEATS_PER_LINE) begin
+        agent_fail($sformatf("third snoop beat from %0d", agent));
+        return;
+      end
       txn.snoop_beats[agent]++;
-      if (txn.snoop_beats[agent] > BEATS_PER_LINE) agent_fail($sformatf("third snoop beat from %0d", agent));
     end else begin
       if (txn.victim || flit.src != txn.req.src || !txn.dbuf_seen) begin
         agent_fail($sformatf("write beat from %0d without a grant for %s", agent, name_of(txn)));
@@ -1101,6 +1135,9 @@ module shn_ref_model
       retried[flit.src][flit.qos]--;
       requests[key].state = TS_WAITING;
       requests[key].req   = flit;
+
+      // A resent request arrives again, and register windows count from this arrival
+      requests[key].arrival = cycle;
       return;
     end
 
@@ -1638,6 +1675,7 @@ module shn_ref_model
     foreach (limit_written[part]) limit_written[part] = 1'b0;
     foreach (limit_cycle[part]) limit_cycle[part] = 0;
     deciding = null;
+    write_pending = 1'b0;
     foreach (pool_used[part]) pool_used[part] = 0;
     pool_total = 0;
     foreach (directory[line]) sb_dir_cover(line, '0);
@@ -1676,6 +1714,15 @@ module shn_ref_model
     trace = $test$plusargs("ref_trace");
     foreach (finished_by_agent[agent]) finished_by_agent[agent] = 0;
     clear_state();
+  end
+
+  // Take a register write between clock edges, where the APB master's signals have settled
+  always @(negedge clk) begin
+    if (rst_n && apb_psel && apb_penable && apb_pwrite && apb_pready && !apb_pslverr) begin
+      write_pending = 1'b1;
+      write_addr = apb_paddr;
+      write_data = apb_pwdata;
+    end
   end
 
   // Step the model once per cycle
@@ -1762,6 +1809,10 @@ module shn_ref_model
         dat_in_taken--;
         if (dat_in_taken < 0) fail('0, "DAT_IN credits returned only for taken beats", "an extra return");
       end
+
+      // Apply a register write after this cycle's decisions
+      if (write_pending) take_pool_limit_write(write_addr, write_data);
+      write_pending = 1'b0;
       if (crd_valid) begin
         if (crd_agent >= NUM_AGENTS || req_held[crd_agent] == 0) begin
           fail('0, "a request credit only for a request taken", $sformatf("CRD to agent %0d", crd_agent));

@@ -504,6 +504,13 @@ module shn_tb
       .axi_bready     (axi_bready),
       .axi_bid        (axi_bid),
       .axi_bresp      (axi_bresp),
+      .apb_psel       (apb_psel),
+      .apb_penable    (apb_penable),
+      .apb_pwrite     (apb_pwrite),
+      .apb_paddr      (apb_paddr),
+      .apb_pwdata     (apb_pwdata),
+      .apb_pready     (apb_pready),
+      .apb_pslverr    (apb_pslverr),
       .error_count    (ref_errors)
   );
 

@@ -265,7 +265,6 @@ endtask
 
 task automatic set_pool_limit(input int part, input int unsigned limit);
   reg_write(REG_POOL_LIMIT0 + APB_ADDR_W'(4 * part), limit);
-  u_ref.ref_set_pool_limit(part, limit > FMP_VECTORS ? FMP_VECTORS : limit);
 endtask
 
 // Evict a list of lines from every CA that holds them
