@@ -68,6 +68,16 @@ tests=(
   "dir_victim_kept_entry 96"
   "dir_write_beat_stall 97"
   "dir_dat_in_stall 98 +axi_pace_pct=0 +stage_hold_w=150 +stage_slow_credit=150"
+  "err_snoop_beat_extra 110"
+  "victim_answer_order 111"
+  "err_victim_write 112"
+  "err_log_fields 113"
+  "cfg_way_mask_window 114"
+  "cfg_way_mask_window 115"
+  "cfg_trk_min_window 116"
+  "cfg_trk_min_window 117"
+  "cfg_pool_limit_window 118"
+  "cfg_pool_limit_window 119"
 )
 if [ $# -gt 0 ]; then
   selected=()

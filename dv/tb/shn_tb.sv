@@ -718,6 +718,7 @@ module shn_tb
   `include "shn_maint_tests.svh"
   `include "shn_sweep_tests.svh"
   `include "shn_limit_tests.svh"
+  `include "shn_order_tests.svh"
 
   // Finish with a verdict
   task automatic finish_test(input string reason);

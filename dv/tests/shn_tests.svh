@@ -853,6 +853,10 @@ task automatic run_test(input string name);
         test_dir_dat_in_stall();
       join
     end
+    "err_snoop_beat_extra", "victim_answer_order", "err_victim_write", "err_log_fields", "cfg_way_mask_window",
+        "cfg_trk_min_window", "cfg_pool_limit_window": fork
+      run_order_test(name);
+    join
     default: run_err_test(name);
   endcase
 endtask
