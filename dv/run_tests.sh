@@ -78,6 +78,7 @@ tests=(
   "cfg_trk_min_window 117"
   "cfg_pool_limit_window 118"
   "cfg_pool_limit_window 119"
+  "victim_clean_data_first 124"
 )
 if [ $# -gt 0 ]; then
   selected=()

@@ -556,6 +556,77 @@ task automatic test_victim_answer_order();
   check_occupancy("victim_answer_order");
 endtask
 
+// ca1 evicts a line it holds in E, and its eviction buffer forwards the line to ca2 before the
+// Evict is looked up. The Evict's completion is held, so the buffer still holds the line in O when
+// ca2 writes it and three readers make the entry broadcast. A victim of the line then gets clean
+// data from ca1's buffer first and ca2's dirty data last (Home actions, after the table).
+task automatic test_victim_clean_data_first();
+  logic [LINE_W-1:0] line;
+  logic [LINE_BITS-1:0] data;
+  rsp_in_op_e opcode;
+  longint clean_at;
+  longint dirty_at;
+  int unsigned waited;
+  review_settle();
+  reg_write(REG_WAY_MASK0, 32'h0001);
+  set_pool_limit(0, 0);
+  line = line_in_set(VICTIM_ORDER_SET + 4, 0);
+  ca_read(1, addr_of(line, 0), data);
+  expect_state(1, line, 3'd2);
+
+  // Hold ca1's Evict in the fabric and read the line from ca2 meanwhile
+  g_ca[1].u_agent.hold_responses = 1'b1;
+  u_fabric.req_last[1] = u_fabric.cycle + ORDER_ANSWER_DELAY;
+  fork
+    ca_evict(1, addr_of(line, 0));
+  join_none
+  repeat (10) @(posedge clk);
+  ca_read(2, addr_of(line, 0), data);
+  waited = 0;
+  while (g_ca[1].u_agent.held_responses.size() == 0 && waited < ORDER_WAIT_LIMIT) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (g_ca[1].u_agent.held_responses.size() == 0) test_error("clean data first: the Evict of ca1 was never completed");
+
+  // ca2 writes, and three readers make the entry broadcast with ca2 as dirty owner
+  ca_write(2, addr_of(line, 1), 64'hc1ea_0000_0000_0005);
+  for (int agent = 3; agent <= 5; agent++) ca_read(agent, addr_of(line, 0), data);
+  expect_state(2, line, 3'd4);
+
+  // The victim: ca2's answer and beats wait, ca1 answers from its buffer at once
+  order_case_start();
+  u_fabric.rsp_in_last[2] = u_fabric.cycle + ORDER_ANSWER_DELAY;
+  u_fabric.dat_in_last[2] = u_fabric.cycle + ORDER_ANSWER_DELAY;
+  fork
+    run_victim("clean data first", line, 9, -1);
+    begin
+      waited = 0;
+      while (victim_answer_of(1, line, opcode) < 0 && waited < ORDER_WAIT_LIMIT) begin
+        @(posedge clk);
+        waited++;
+      end
+      g_ca[1].u_agent.hold_responses = 1'b0;
+    end
+  join
+  wait fork;
+
+  // The case happened: ca1's clean data reached the home before ca2's dirty answer
+  clean_at = victim_answer_of(1, line, opcode);
+  if (opcode != RSPI_SNP_DATA) test_error("clean data first: ca1 answered the victim without data");
+  dirty_at = victim_answer_of(2, line, opcode);
+  if (opcode != RSPI_SNP_DATA) test_error("clean data first: ca2 answered the victim without data");
+  $display("INFO clean data first: ca1 answered at %0d, ca2 at %0d", clean_at, dirty_at);
+  if (clean_at < 0 || dirty_at <= clean_at) test_error("clean data first: ca1's answer was not ahead of ca2's, so the case was not set up");
+  expect_memory_line("clean data first", line);
+  ca_read(6, addr_of(line, 0), data);
+  if (data[64+:64] != 64'hc1ea_0000_0000_0005) test_error("clean data first: a later read lost ca2's write");
+  reg_write(REG_WAY_MASK0, 32'hFFFF);
+  set_pool_limit(0, FMP_VECTORS);
+  review_finish(20000);
+  check_occupancy("victim_clean_data_first");
+endtask
+
 // ---------------------------------------------------------------------------
 // AXI write errors (Errors: code 8, only logged; Registers: the log holds the line of a failed
 // burst reported by the memory master, a burst counts once)
@@ -1008,6 +1079,12 @@ task automatic run_order_test(input string name);
       watchdog_cycles = 100000;
       fork
         test_victim_answer_order();
+      join
+    end
+    "victim_clean_data_first": begin
+      watchdog_cycles = 100000;
+      fork
+        test_victim_clean_data_first();
       join
     end
     "err_victim_write": begin

@@ -854,7 +854,7 @@ task automatic run_test(input string name);
       join
     end
     "err_snoop_beat_extra", "victim_answer_order", "err_victim_write", "err_log_fields", "cfg_way_mask_window",
-        "cfg_trk_min_window", "cfg_pool_limit_window": fork
+        "cfg_trk_min_window", "cfg_pool_limit_window", "victim_clean_data_first": fork
       run_order_test(name);
     join
     default: run_err_test(name);
