@@ -504,6 +504,13 @@ module shn_tb
       .axi_bready     (axi_bready),
       .axi_bid        (axi_bid),
       .axi_bresp      (axi_bresp),
+      .apb_psel       (apb_psel),
+      .apb_penable    (apb_penable),
+      .apb_pwrite     (apb_pwrite),
+      .apb_paddr      (apb_paddr),
+      .apb_pwdata     (apb_pwdata),
+      .apb_pready     (apb_pready),
+      .apb_pslverr    (apb_pslverr),
       .error_count    (ref_errors)
   );
 
@@ -711,6 +718,7 @@ module shn_tb
   `include "shn_maint_tests.svh"
   `include "shn_sweep_tests.svh"
   `include "shn_limit_tests.svh"
+  `include "shn_order_tests.svh"
 
   // Finish with a verdict
   task automatic finish_test(input string reason);
