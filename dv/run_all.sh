@@ -8,9 +8,12 @@ build=$(cd "$build" && pwd)
 units=(common csr sf trk ioamo)
 
 # Start the unit tests
+# Their builds are not optimized, because each test runs for seconds. A unit script that names its
+# own optimization level keeps it.
 for unit in "${units[@]}"; do
   echo "RUN unit $unit"
-  (bash "$here/unit/$unit/run.sh" "$build/unit_$unit" >"$build/unit_$unit.log" 2>&1
+  (MAKEFLAGS="OPT_FAST=-O0 OPT_GLOBAL=-O0" bash "$here/unit/$unit/run.sh" "$build/unit_$unit" \
+    >"$build/unit_$unit.log" 2>&1
     echo $? >"$build/unit_$unit.status") &
 done
 

@@ -24,6 +24,14 @@ grep -v -e "^#" -e "^id" "$table" | while IFS=$'\t' read -r id unit class file l
     fi
   done
 done
+
+# Start the top-level rows first, since each one rebuilds the testbench
+sorted=$build/rows_sorted.tsv
+{
+  awk -F'\t' '$6 ~ /^top:/' "$rows"
+  awk -F'\t' '$6 !~ /^top:/' "$rows"
+} >"$sorted"
+mv "$sorted" "$rows"
 count=$(wc -l <"$rows")
 echo "mutants: $count rows of ${units[*]} with $jobs jobs (deliberate test bugs, applied to copies)"
 

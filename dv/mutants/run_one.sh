@@ -19,7 +19,10 @@ fi
 # Run the test that should catch it
 log=$work/test.log
 case "$test" in
-  unit:*) timeout 900 bash "$work/dv/unit/${test#unit:}/run.sh" "$work/build" >"$log" 2>&1 ;;
+  unit:*)
+    MAKEFLAGS="OPT_FAST=-O0 OPT_GLOBAL=-O0" timeout 900 bash "$work/dv/unit/${test#unit:}/run.sh" \
+      "$work/build" >"$log" 2>&1
+    ;;
   top:*)
     TEST_PLUSARGS=+stop_on_error TEST_TIMEOUT=${MUTANT_TEST_TIMEOUT:-900} timeout 2400 \
       bash "$work/dv/run_tests.sh" "$work/build" "${test#top:}" >"$log" 2>&1
