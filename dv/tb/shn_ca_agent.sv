@@ -2,6 +2,7 @@
 
 module shn_ca_agent
   import shn_pkg::*;
+  import shn_ca_pkg::*;
 #(
     parameter int unsigned ENTRIES = 4,
     parameter int unsigned SLOTS   = 8
@@ -63,21 +64,6 @@ module shn_ca_agent
     output logic [31:0] store_count
 );
 
-  localparam int unsigned LINE_BITS = LINE_BYTES * 8;
-
-  // Cache states, O added to the granted states
-  localparam logic [2:0] CS_I = 3'd0;
-  localparam logic [2:0] CS_S = 3'd1;
-  localparam logic [2:0] CS_E = 3'd2;
-  localparam logic [2:0] CS_M = 3'd3;
-  localparam logic [2:0] CS_O = 3'd4;
-
-  // Commands
-  localparam logic [3:0] CMD_READ = 4'd1;
-  localparam logic [3:0] CMD_WRITE = 4'd2;
-  localparam logic [3:0] CMD_EVICT = 4'd3;
-  localparam logic [3:0] CMD_READ_AFTER_RESET = 4'd10;
-
   typedef struct packed {
     logic [3:0]      op;
     logic [PA_W-1:0] addr;
@@ -91,625 +77,45 @@ module shn_ca_agent
     logic [LINE_BITS-1:0] data;
   } result_t;
 
-  // Cache entries
-  logic                          entry_valid        [ENTRIES];
-  logic          [   LINE_W-1:0] entry_line         [ENTRIES];
-  logic          [          2:0] entry_state        [ENTRIES];
-  logic          [LINE_BITS-1:0] entry_data         [ENTRIES];
-  logic                          entry_pending      [ENTRIES];
-
-  // Outstanding requests, indexed by txn
-  logic                          slot_valid         [  SLOTS];
-  req_op_e                       slot_op            [  SLOTS];
-  logic          [   LINE_W-1:0] slot_line          [  SLOTS];
-  int                            slot_entry         [  SLOTS];
-  logic                          slot_qos           [  SLOTS];
-  logic                          slot_retried       [  SLOTS];
-  logic          [          1:0] slot_beats         [  SLOTS];
-  logic                          slot_forwarded     [  SLOTS];
-  grant_e                        slot_data_state    [  SLOTS];
-  logic          [LINE_BITS-1:0] slot_data          [  SLOTS];
-  logic                          slot_comp          [  SLOTS];
-  grant_e                        slot_comp_state    [  SLOTS];
-  logic          [   HTID_W-1:0] slot_htid          [  SLOTS];
-  logic                          slot_copy_lost     [  SLOTS];
-  logic                          slot_store         [  SLOTS];
-  logic          [          2:0] slot_store_word    [  SLOTS];
-  logic          [         63:0] slot_store_data    [  SLOTS];
-  logic                          slot_done          [  SLOTS];
-  logic                          slot_aborted       [  SLOTS];
-  int unsigned                   slot_retry_order   [  SLOTS];
-
-  // Eviction buffer, one per slot
-  logic          [          2:0] evict_state        [  SLOTS];
-  logic          [LINE_BITS-1:0] evict_data         [  SLOTS];
-  logic                          evict_answered     [  SLOTS];
+  // Cache and request state, one object per agent
+  shn_ca_cache #(
+      .ENTRIES(ENTRIES),
+      .SLOTS  (SLOTS)
+  ) model = new();
 
   // Responses held back by the test, as if still in the fabric
   logic                          hold_responses;
-  rsp_out_flit_t                 held_responses     [      $];
-
-  // Output queues, one flit per cycle each
-  req_flit_t                     req_queue          [      $];
-  rsp_in_flit_t                  rsp_queue          [      $];
-  dat_in_flit_t                  dat_queue          [      $];
-  dat_out_flit_t                 fwd_queue          [      $];
-  command_t                      command_queue      [      $];
-  result_t                       result_queue       [      $];
-
-  int unsigned                   ID;
-  int unsigned                   errors;
-  int unsigned                   loads;
-  int unsigned                   stores;
-  int unsigned                   retry_counter;
-  int unsigned                   sequence_counter   [  SLOTS];
-  int                            armed_slot;
-  logic                          armed_valid;
-  req_flit_t                     armed_flit;
+  rsp_out_flit_t                 held_responses     [$];
   int unsigned                   upgrades_with_data;
-  int unsigned                   held_grants        [      2];
 
-  assign ID = int'(agent_id);
-  assign error_count = errors;
-  assign post_reset_valid = armed_valid;
-  assign post_reset_flit = armed_flit;
-  assign load_count = loads;
-  assign store_count = stores;
+  // Commands waiting to start and results waiting to return
+  command_t                      command_queue      [$];
+  result_t                       result_queue       [$];
 
-  // Export copies
-  always_comb begin
-    for (int index = 0; index < ENTRIES; index++) begin
-      copy_valid[index] = entry_valid[index] && entry_state[index] != CS_I;
-      copy_line[index]  = entry_line[index];
-      copy_state[index] = entry_state[index];
-    end
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      copy_valid[ENTRIES+slot] = slot_valid[slot] && !slot_done[slot] && evict_state[slot] != CS_I &&
-          !evict_answered[slot] && (slot_op[slot] == REQ_WRITE_BACK || slot_op[slot] == REQ_EVICT);
-      copy_line[ENTRIES+slot] = slot_line[slot];
-      copy_state[ENTRIES+slot] = evict_state[slot];
-      slot_busy[slot] = slot_valid[slot];
-      slot_sequence[slot] = sequence_counter[slot];
-    end
-  end
-
-  function automatic void fail(input string message);
-    errors++;
-    $display("ERROR %0t ca%0d: %s", $time, ID, message);
+  // Copy the inputs the model reads
+  function automatic void sync_inputs();
+    model.ID = int'(agent_id);
+    model.rst_n = rst_n;
+    model.entry_limit = entry_limit;
+    model.slot_limit = slot_limit;
+    model.class_select = class_select;
   endfunction
 
-  function automatic string state_name(input logic [2:0] state);
-    case (state)
-      CS_I: return "I";
-      CS_S: return "S";
-      CS_E: return "E";
-      CS_M: return "M";
-      CS_O: return "O";
-      default: return "?";
-    endcase
+  // Export copies and counts after every change of the model
+  function automatic void export_state();
+    model.export_copies(copy_valid, copy_line, copy_state, slot_busy, slot_sequence);
+    error_count = model.errors;
+    load_count = model.loads;
+    store_count = model.stores;
+    post_reset_valid = model.armed_valid;
+    post_reset_flit = model.armed_flit;
+    held_responses = model.held_responses;
+    upgrades_with_data = model.upgrades_with_data;
   endfunction
-
-  // Find helpers
-  function automatic int find_entry(input logic [LINE_W-1:0] line);
-    for (int index = 0; index < ENTRIES; index++) begin
-      if (entry_valid[index] && entry_line[index] == line) return index;
-    end
-    return -1;
-  endfunction
-
-  function automatic int find_eviction(input logic [LINE_W-1:0] line);
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (slot_valid[slot] && slot_line[slot] == line &&
-          (slot_op[slot] == REQ_WRITE_BACK || slot_op[slot] == REQ_EVICT)) begin
-        return slot;
-      end
-    end
-    return -1;
-  endfunction
-
-  function automatic logic line_busy(input logic [LINE_W-1:0] line);
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (slot_valid[slot] && slot_line[slot] == line) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  function automatic int free_slot();
-    for (int slot = 0; slot < SLOTS && slot < slot_limit; slot++) begin
-      if (!slot_valid[slot]) return slot;
-    end
-    return -1;
-  endfunction
-
-  function automatic int free_slot_count();
-    int count;
-    count = 0;
-    for (int slot = 0; slot < SLOTS && slot < slot_limit; slot++) begin
-      if (!slot_valid[slot]) count++;
-    end
-    return count;
-  endfunction
-
-  // Send a request for a slot
-  function automatic void send_request(input int slot, input logic allow_retry);
-    req_flit_t flit;
-    flit = '0;
-    flit.opcode = slot_op[slot];
-    flit.src = AGENT_W'(ID);
-    flit.txn = TXN_W'(slot);
-    flit.addr = {slot_line[slot], 6'd0};
-    flit.qos = slot_qos[slot];
-    flit.allow_retry = allow_retry;
-    if (slot == armed_slot && !rst_n) begin
-      armed_flit  = flit;
-      armed_valid = 1'b1;
-    end else begin
-      req_queue.push_back(flit);
-    end
-  endfunction
-
-  function automatic int open_slot(input req_op_e op, input logic [LINE_W-1:0] line,
-                                   input int entry);
-    int slot;
-    slot = free_slot();
-    slot_valid[slot] = 1'b1;
-    slot_op[slot] = op;
-    slot_line[slot] = line;
-    slot_entry[slot] = entry;
-    slot_qos[slot] = class_select[1] ? class_select[0] : 1'(ID % 2);
-    slot_retried[slot] = 1'b0;
-    slot_beats[slot] = 2'b00;
-    slot_forwarded[slot] = 1'b0;
-    slot_data_state[slot] = ST_I;
-    slot_data[slot] = '0;
-    slot_comp[slot] = 1'b0;
-    slot_comp_state[slot] = ST_I;
-    slot_htid[slot] = '0;
-    slot_copy_lost[slot] = 1'b0;
-    slot_store[slot] = 1'b0;
-    slot_done[slot] = 1'b0;
-    slot_aborted[slot] = 1'b0;
-    evict_state[slot] = CS_I;
-    evict_answered[slot] = 1'b0;
-    sequence_counter[slot]++;
-    send_request(slot, 1'b1);
-    return slot;
-  endfunction
-
-  // Move a line to an eviction buffer and report it
-  function automatic int start_eviction(input int entry);
-    int slot;
-    req_op_e op;
-    op = (entry_state[entry] == CS_M || entry_state[entry] == CS_O) ? REQ_WRITE_BACK : REQ_EVICT;
-    slot = open_slot(op, entry_line[entry], -1);
-    evict_state[slot] = entry_state[entry];
-    evict_data[slot] = entry_data[entry];
-    shn_sb_pkg::sb_ca_holds(int'(ID), entry_line[entry], 1'b0);
-    entry_valid[entry] = 1'b0;
-    entry_state[entry] = CS_I;
-    return slot;
-  endfunction
-
-  // Pick an entry for a new line, evicting if needed; -1 when none is free
-  function automatic int claim_entry(input logic [LINE_W-1:0] line);
-    int candidates[$];
-    int pick;
-    for (int index = 0; index < ENTRIES && index < entry_limit; index++) begin
-      if (!entry_valid[index]) return index;
-    end
-    for (int index = 0; index < ENTRIES && index < entry_limit; index++) begin
-      if (!entry_pending[index] && !line_busy(entry_line[index])) candidates.push_back(index);
-    end
-    if (candidates.size() == 0 || free_slot_count() < 2) return -1;
-    pick = candidates[$urandom_range(candidates.size()-1, 0)];
-    void'(start_eviction(pick));
-    return pick;
-  endfunction
-
-  // Send a line as two beats in random order
-  function automatic void send_forward(input snp_flit_t snoop, input logic [LINE_BITS-1:0] data,
-                                       input grant_e state);
-    dat_out_flit_t flit;
-    logic first;
-    first = 1'($urandom_range(1, 0));
-    for (int index = 0; index < 2; index++) begin
-      flit = '0;
-      flit.dst = snoop.fwd_agent;
-      flit.txn = snoop.fwd_txn;
-      flit.htid = snoop.htid;
-      flit.beat = first ^ 1'(index);
-      flit.state = state;
-      flit.data = flit.beat ? data[LINE_BITS-1:BEAT_W] : data[BEAT_W-1:0];
-      fwd_queue.push_back(flit);
-    end
-  endfunction
-
-  function automatic void send_home_data(input logic [HTID_W-1:0] htid, input dat_in_kind_e kind,
-                                         input logic dirty, input logic [LINE_BITS-1:0] data);
-    dat_in_flit_t flit;
-    logic first;
-    first = 1'($urandom_range(1, 0));
-    for (int index = 0; index < 2; index++) begin
-      flit = '0;
-      flit.src = AGENT_W'(ID);
-      flit.htid = htid;
-      flit.beat = first ^ 1'(index);
-      flit.kind = kind;
-      flit.dirty = (kind == DATI_SNOOP) ? dirty : 1'b0;
-      flit.be = '1;
-      flit.data = flit.beat ? data[LINE_BITS-1:BEAT_W] : data[BEAT_W-1:0];
-      dat_queue.push_back(flit);
-    end
-  endfunction
-
-  function automatic void send_response(input rsp_in_op_e op, input logic [HTID_W-1:0] htid,
-                                        input logic dirty);
-    rsp_in_flit_t flit;
-    flit = '0;
-    flit.opcode = op;
-    flit.src = AGENT_W'(ID);
-    flit.htid = htid;
-    flit.dirty = dirty;
-    rsp_queue.push_back(flit);
-  endfunction
-
-  // Answer a snoop from a state; returns the new state
-  function automatic logic [2:0] answer_snoop(input snp_flit_t snoop, input logic [2:0] state,
-                                              input logic [LINE_BITS-1:0] data,
-                                              input logic evict_buffer);
-    logic owner;
-    logic forward;
-    grant_e grant;
-    logic [2:0] next;
-    owner = state == CS_M || state == CS_E || state == CS_O;
-    forward = 1'b0;
-    grant = ST_I;
-    next = state;
-    case (snoop.opcode)
-      SNP_FWD_SHARED, SNP_FWD_UNIQUE, SNP_FWD_ONCE: begin
-        if (!owner) begin
-          fail($sformatf(
-               "forwarding snoop %0d for line %h in %s", snoop.opcode, snoop.line, state_name(state)
-               ));
-          send_response(RSPI_SNP_ACK, snoop.htid, 1'b0);
-        end else begin
-          if (snoop.fwd_agent >= NUM_AGENTS)
-            fail($sformatf("snoop forwards to %0d", snoop.fwd_agent));
-          forward = 1'b1;
-          if (snoop.opcode == SNP_FWD_SHARED) begin
-            grant = ST_S;
-            next  = CS_O;
-          end else if (snoop.opcode == SNP_FWD_UNIQUE) begin
-            grant = ST_M;
-            next  = CS_I;
-          end
-        end
-      end
-      SNP_INV: begin
-        send_response(RSPI_SNP_ACK, snoop.htid, 1'b0);
-        next = CS_I;
-      end
-      SNP_INV_HOME: begin
-        // The buffer of an Evict left S or E, so its line is never newer than memory, also in O
-        if (owner) begin
-          send_response(RSPI_SNP_DATA, snoop.htid, state != CS_E && !evict_buffer);
-          send_home_data(snoop.htid, DATI_SNOOP, state != CS_E && !evict_buffer, data);
-        end else begin
-          send_response(RSPI_SNP_ACK, snoop.htid, 1'b0);
-        end
-        next = CS_I;
-      end
-      default: fail($sformatf("reserved snoop opcode %0d", snoop.opcode));
-    endcase
-
-    // Forward the line, then answer the home
-    if (forward) begin
-      send_forward(snoop, data, grant);
-      send_response(RSPI_SNP_FWD, snoop.htid, 1'b0);
-    end
-    return next;
-  endfunction
-
-  function automatic void handle_snoop(input snp_flit_t snoop);
-    int entry;
-    int slot;
-    logic [2:0] state;
-    logic [2:0] next;
-    logic [LINE_BITS-1:0] data;
-    if (snoop.dst != AGENT_W'(ID)) fail($sformatf("snoop for agent %0d delivered here", snoop.dst));
-    entry = find_entry(snoop.line);
-    slot  = find_eviction(snoop.line);
-
-    // Answer from the cache entry, the eviction buffer, or as I
-    if (entry >= 0 && entry_state[entry] != CS_I) begin
-      state = entry_state[entry];
-      data  = entry_data[entry];
-    end else if (slot >= 0 && evict_state[slot] != CS_I) begin
-      entry = -1;
-      state = evict_state[slot];
-      data  = evict_data[slot];
-    end else begin
-      entry = -1;
-      slot  = -1;
-      state = CS_I;
-      data  = '0;
-    end
-    next = answer_snoop(snoop, state, data, slot >= 0 && slot_op[slot] == REQ_EVICT);
-
-    // Record the new state
-    if (entry >= 0) begin
-      entry_state[entry] = next;
-      if (next == CS_I) begin
-        shn_sb_pkg::sb_ca_holds(int'(ID), snoop.line, 1'b0);
-        if (entry_pending[entry]) begin
-          for (int other = 0; other < SLOTS; other++) begin
-            if (slot_valid[other] && slot_line[other] == snoop.line) slot_copy_lost[other] = 1'b1;
-          end
-        end else begin
-          entry_valid[entry] = 1'b0;
-        end
-      end
-    end else if (slot >= 0) begin
-      evict_state[slot] = next;
-    end
-  endfunction
-
-  // Finish a read, upgrade or write; install and perform the load or store
-  function automatic void finish_access(input int slot);
-    int entry;
-    grant_e grant;
-    logic [LINE_BITS-1:0] data;
-    logic [63:0] mask;
-    entry = slot_entry[slot];
-    grant = slot_beats[slot] == 2'b11 ? slot_data_state[slot] : slot_comp_state[slot];
-    if (slot_forwarded[slot] && slot_comp[slot]) grant = slot_comp_state[slot];
-    if (slot_beats[slot] == 2'b11) begin
-      data = slot_data[slot];
-      shn_sb_pkg::sb_check_read(slot_line[slot], data, int'(ID));
-      loads++;
-    end else begin
-      data = entry_data[entry];
-    end
-
-    // Install the line
-    entry_valid[entry] = 1'b1;
-    entry_line[entry] = slot_line[slot];
-    entry_data[entry] = data;
-    entry_pending[entry] = 1'b0;
-    case (grant)
-      ST_S: entry_state[entry] = CS_S;
-      ST_E: entry_state[entry] = CS_E;
-      ST_M: entry_state[entry] = CS_M;
-      default: begin
-        fail($sformatf("line %h granted I for %s", slot_line[slot], slot_op[slot].name()));
-        entry_valid[entry] = 1'b0;
-        entry_state[entry] = CS_I;
-      end
-    endcase
-    if (entry_valid[entry]) shn_sb_pkg::sb_ca_holds(int'(ID), slot_line[slot], 1'b1);
-
-    // Store under E or M
-    if (slot_store[slot] && entry_valid[entry]) begin
-      if (entry_state[entry] != CS_E && entry_state[entry] != CS_M) begin
-        fail($sformatf(
-             "store to line %h granted %s", slot_line[slot], state_name(entry_state[entry])));
-      end else begin
-        entry_state[entry] = CS_M;
-        entry_data[entry][slot_store_word[slot]*64+:64] = slot_store_data[slot];
-        mask = 64'hff << (slot_store_word[slot] * 8);
-        shn_sb_pkg::sb_write(slot_line[slot], mask, entry_data[entry], int'(ID));
-        stores++;
-      end
-    end
-    send_response(RSPI_COMP_ACK, slot_htid[slot], 1'b0);
-    slot_done[slot] = 1'b1;
-  endfunction
-
-  // Decide whether a read, upgrade or write slot has all it is owed
-  function automatic void check_complete(input int slot);
-    logic data_done;
-    logic ready;
-    data_done = slot_beats[slot] == 2'b11;
-    ready = 1'b0;
-    case (slot_op[slot])
-      REQ_RD_SHARED: ready = data_done;
-      REQ_RD_UNIQUE: ready = data_done && (!slot_forwarded[slot] || slot_comp[slot]);
-      REQ_UPGRADE: begin
-        ready = (data_done && (!slot_forwarded[slot] || slot_comp[slot])) ||
-            (slot_comp[slot] && slot_beats[slot] == 2'b00 && !slot_copy_lost[slot]);
-      end
-      default: ;
-    endcase
-    if (ready) finish_access(slot);
-  endfunction
-
-  function automatic void handle_data(input dat_out_flit_t flit, input logic forwarded);
-    int slot;
-    slot = int'(flit.txn);
-    if (flit.dst != AGENT_W'(ID)) fail($sformatf("data for agent %0d delivered here", flit.dst));
-    if (slot >= SLOTS || !slot_valid[slot] || slot_done[slot] ||
-        !(slot_op[slot] inside {REQ_RD_SHARED, REQ_RD_UNIQUE, REQ_UPGRADE})) begin
-      fail($sformatf(
-           "unexpected %s beat txn %0d htid %0d",
-           forwarded ? "forwarded" : "home",
-           flit.txn,
-           flit.htid
-           ));
-      return;
-    end
-    if (slot_beats[slot][flit.beat]) fail($sformatf("beat %0d twice, txn %0d", flit.beat, slot));
-    if (slot_beats[slot] != 2'b00 && slot_forwarded[slot] != forwarded)
-      fail("beats from two sources");
-    if (slot_beats[slot] != 2'b00 && slot_data_state[slot] != flit.state)
-      fail("beats with two states");
-    if (flit.err) fail($sformatf("data error on line %h", slot_line[slot]));
-    if (slot_op[slot] == REQ_UPGRADE && slot_beats[slot] == 2'b00) upgrades_with_data++;
-    if (slot_op[slot] == REQ_UPGRADE && !slot_copy_lost[slot] && forwarded) begin
-      fail($sformatf("upgrade of line %h got data with its copy held", slot_line[slot]));
-    end
-    if (forwarded) begin
-      if (slot_op[slot] == REQ_RD_SHARED && flit.state != ST_S) fail("forwarded shared data not S");
-      if (slot_op[slot] != REQ_RD_SHARED && flit.state != ST_M) fail("forwarded unique data not M");
-    end else begin
-      if (slot_op[slot] == REQ_RD_SHARED && !(flit.state inside {ST_S, ST_E}))
-        fail($sformatf("shared read granted %0d", flit.state));
-      if (slot_op[slot] != REQ_RD_SHARED && !(flit.state inside {ST_E, ST_M}))
-        fail($sformatf("unique read granted %0d", flit.state));
-    end
-    slot_beats[slot][flit.beat] = 1'b1;
-    slot_forwarded[slot] = forwarded;
-    slot_data_state[slot] = flit.state;
-    slot_htid[slot] = flit.htid;
-    if (flit.beat) slot_data[slot][LINE_BITS-1:BEAT_W] = flit.data;
-    else slot_data[slot][BEAT_W-1:0] = flit.data;
-    check_complete(slot);
-  endfunction
-
-  function automatic void handle_response(input rsp_out_flit_t flit);
-    int slot;
-    int pick;
-    if (flit.dst != AGENT_W'(ID))
-      fail($sformatf("response for agent %0d delivered here", flit.dst));
-
-    // Credit grant: resend the oldest retried request of its class
-    if (flit.opcode == RSPO_CREDIT_GRANT) begin
-      pick = -1;
-      for (int other = 0; other < SLOTS; other++) begin
-        if (slot_valid[other] && slot_retried[other] && slot_qos[other] == flit.qos &&
-            (pick < 0 || slot_retry_order[other] < slot_retry_order[pick])) begin
-          pick = other;
-        end
-      end
-      // A grant may overtake its retry in the fabric; keep it for the next retry of the class
-      if (pick < 0) begin
-        held_grants[flit.qos]++;
-      end else begin
-        slot_retried[pick] = 1'b0;
-        send_request(pick, 1'b0);
-      end
-      return;
-    end
-
-    slot = int'(flit.txn);
-    if (slot >= SLOTS || !slot_valid[slot] || slot_done[slot] || slot_retried[slot]) begin
-      fail($sformatf("unexpected %s for txn %0d", flit.opcode.name(), flit.txn));
-      return;
-    end
-    case (flit.opcode)
-      RSPO_RETRY: begin
-        if (flit.qos != slot_qos[slot]) fail("retry with another class");
-        slot_retried[slot] = 1'b1;
-        slot_retry_order[slot] = retry_counter++;
-
-        // Resend at once on a grant that arrived first
-        if (held_grants[flit.qos] != 0) begin
-          held_grants[flit.qos]--;
-          slot_retried[slot] = 1'b0;
-          send_request(slot, 1'b0);
-        end
-      end
-      RSPO_COMP: begin
-        if (slot_op[slot] == REQ_EVICT) begin
-          if (flit.state != ST_I) fail("evict completed with a state");
-          slot_done[slot] = 1'b1;
-        end else if (slot_op[slot] inside {REQ_RD_UNIQUE, REQ_UPGRADE} && !slot_comp[slot]) begin
-          if (!(flit.state inside {ST_E, ST_M}))
-            fail($sformatf("completion state %0d", flit.state));
-          if (slot_op[slot] == REQ_RD_UNIQUE && flit.state != ST_M)
-            fail("read unique completion not M");
-          if (slot_beats[slot] != 2'b00 && !slot_forwarded[slot])
-            fail("completion after home data");
-          slot_comp[slot] = 1'b1;
-          slot_comp_state[slot] = flit.state;
-          if (slot_beats[slot] == 2'b00) slot_htid[slot] = flit.htid;
-          check_complete(slot);
-        end else begin
-          fail($sformatf("completion for %s", slot_op[slot].name()));
-        end
-      end
-      RSPO_COMP_STALE: begin
-        if (slot_op[slot] != REQ_WRITE_BACK) fail("stale completion for a non-write-back");
-        else if (evict_state[slot] == CS_M || evict_state[slot] == CS_O)
-          fail($sformatf(
-               "stale completion while holding line %h in %s",
-               slot_line[slot],
-               state_name(
-                   evict_state[slot]
-               )
-               ));
-        slot_done[slot] = 1'b1;
-      end
-      RSPO_DBUF_GRANT: begin
-        if (slot_op[slot] != REQ_WRITE_BACK) begin
-          fail($sformatf("data grant for %s", slot_op[slot].name()));
-        end else begin
-          if (!(evict_state[slot] inside {CS_M, CS_O}))
-            fail($sformatf(
-                 "data grant for line %h held in %s", slot_line[slot], state_name(evict_state[slot])
-                 ));
-          send_home_data(flit.htid, DATI_WRITE, 1'b0, evict_data[slot]);
-          slot_done[slot] = 1'b1;
-        end
-      end
-      default: fail($sformatf("unexpected %s", flit.opcode.name()));
-    endcase
-  endfunction
-
-  // Hold a response back; the home has already ended an Evict whose completion is held
-  function automatic void hold_response(input rsp_out_flit_t flit);
-    int slot;
-    slot = int'(flit.txn);
-    if (flit.opcode == RSPO_COMP && slot < SLOTS && slot_valid[slot] && slot_op[slot] == REQ_EVICT) begin
-      evict_answered[slot] = 1'b1;
-    end
-    held_responses.push_back(flit);
-  endfunction
-
-  // Reset clears the cache and fails waiting commands
-  task automatic clear_state();
-    for (int index = 0; index < ENTRIES; index++) begin
-      if (armed_slot >= 0 && slot_entry[armed_slot] == index) continue;
-      if (entry_valid[index] && entry_state[index] != CS_I) begin
-        shn_sb_pkg::sb_ca_holds(int'(ID), entry_line[index], 1'b0);
-      end
-      entry_valid[index]   = 1'b0;
-      entry_state[index]   = CS_I;
-      entry_pending[index] = 1'b0;
-    end
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (slot == armed_slot) continue;
-      if (slot_valid[slot]) slot_aborted[slot] = 1'b1;
-      slot_valid[slot] = 1'b0;
-      slot_done[slot] = 1'b0;
-      evict_state[slot] = CS_I;
-      evict_answered[slot] = 1'b0;
-    end
-    held_grants[0] = 0;
-    held_grants[1] = 0;
-    held_responses.delete();
-    req_queue.delete();
-    rsp_queue.delete();
-    dat_queue.delete();
-    fwd_queue.delete();
-  endtask
 
   initial begin
-    errors = 0;
-    loads = 0;
-    stores = 0;
-    retry_counter = 0;
-    armed_slot = -1;
-    upgrades_with_data = 0;
     hold_responses = 1'b0;
-    armed_valid = 1'b0;
-    armed_flit = '0;
-    for (int index = 0; index < ENTRIES; index++) entry_valid[index] = 1'b0;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      sequence_counter[slot] = 0;
-      slot_aborted[slot] = 1'b0;
-      slot_valid[slot] = 1'b0;
-    end
-    clear_state();
+    export_state();
   end
 
   // Message handler
@@ -729,55 +135,52 @@ module shn_ca_agent
       done_ok <= result.ok;
       done_data <= result.data;
     end
+    sync_inputs();
     if (!rst_n) begin
-      clear_state();
+      model.clear_state();
     end else begin
-      armed_valid = 1'b0;
-      armed_slot  = -1;
-      if (snp_in_valid) handle_snoop(snp_in_flit);
+      model.armed_valid = 1'b0;
+      model.armed_slot  = -1;
+      if (snp_in_valid) model.handle_snoop(snp_in_flit);
 
       // Keep held responses in arrival order, releasing one per cycle
-      if (!hold_responses && held_responses.size() != 0)
-        handle_response(held_responses.pop_front());
+      if (!hold_responses && model.held_responses.size() != 0)
+        model.handle_response(model.held_responses.pop_front());
       if (rsp_in_valid) begin
-        if (hold_responses || held_responses.size() != 0) hold_response(rsp_in_flit);
-        else handle_response(rsp_in_flit);
+        if (hold_responses || model.held_responses.size() != 0) model.hold_response(rsp_in_flit);
+        else model.handle_response(rsp_in_flit);
       end
-      if (dat_in_valid) handle_data(dat_in_flit, dat_in_forwarded);
+      if (dat_in_valid) model.handle_data(dat_in_flit, dat_in_forwarded);
 
       // Drain one flit per channel
-      if (req_queue.size() != 0) begin
+      if (model.req_queue.size() != 0) begin
         req_valid <= 1'b1;
-        req_flit  <= req_queue.pop_front();
+        req_flit  <= model.req_queue.pop_front();
       end
-      if (rsp_queue.size() != 0) begin
+      if (model.rsp_queue.size() != 0) begin
         rsp_valid <= 1'b1;
-        rsp_flit  <= rsp_queue.pop_front();
+        rsp_flit  <= model.rsp_queue.pop_front();
       end
-      if (dat_queue.size() != 0) begin
+      if (model.dat_queue.size() != 0) begin
         dat_valid <= 1'b1;
-        dat_flit  <= dat_queue.pop_front();
+        dat_flit  <= model.dat_queue.pop_front();
       end
-      if (fwd_queue.size() != 0) begin
+      if (model.fwd_queue.size() != 0) begin
         fwd_valid <= 1'b1;
-        fwd_flit  <= fwd_queue.pop_front();
+        fwd_flit  <= model.fwd_queue.pop_front();
       end
     end
+    export_state();
   end
 
   // Wait for a slot to finish; returns 0 when reset aborted it
   task automatic wait_slot(input int slot, output logic ok);
+    logic finished_ok;
     forever begin
       @(posedge clk);
-      if (slot_aborted[slot]) begin
-        slot_aborted[slot] = 1'b0;
-        ok = 1'b0;
-        return;
-      end
-      if (slot_valid[slot] && slot_done[slot]) begin
-        slot_valid[slot] = 1'b0;
-        slot_done[slot] = 1'b0;
-        ok = 1'b1;
+      if (model.slot_finished(slot, finished_ok)) begin
+        export_state();
+        ok = finished_ok;
         return;
       end
     end
@@ -786,105 +189,47 @@ module shn_ca_agent
   // Free finished eviction slots that nobody waits for
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        if (slot_valid[slot] && slot_done[slot] && slot_entry[slot] < 0 &&
-            (slot_op[slot] == REQ_WRITE_BACK || slot_op[slot] == REQ_EVICT)) begin
-          slot_valid[slot] = 1'b0;
-          slot_done[slot]  = 1'b0;
-        end
-      end
+      model.free_finished_evictions();
+      export_state();
     end
   end
 
   // Load, store or evict one line
   task automatic access (input command_t command, output logic ok,
                          output logic [LINE_BITS-1:0] data);
-    logic [LINE_W-1:0] line;
     int entry;
     int slot;
-    line = command.addr[PA_W-1:LINE_OFFSET_W];
+    step_e step;
+    logic step_ok;
+    logic [LINE_BITS-1:0] step_data;
     ok   = 1'b0;
     data = '0;
-    // Arm a read while in reset, sent in the first cycle after it
-    if (command.op == CMD_READ_AFTER_RESET) begin
+    step = STEP_RETRY;
+
+    // Try once a cycle until a request is sent or the command ends
+    while (step == STEP_RETRY) begin
       @(posedge clk);
-      entry = 0;
-      armed_slot = 0;
-      slot_valid[0] = 1'b0;
-      entry_valid[entry] = 1'b1;
-      entry_line[entry] = line;
-      entry_state[entry] = CS_I;
-      entry_pending[entry] = 1'b1;
-      slot_entry[0] = entry;
-      slot = open_slot(REQ_RD_SHARED, line, entry);
-      slot_entry[slot] = entry;
-      slot_store[slot] = 1'b0;
-      wait_slot(slot, ok);
-      if (ok) data = entry_data[entry];
-      return;
-    end
-
-    forever begin
-      @(posedge clk);
-      if (!rst_n) return;
-      if (line_busy(line)) continue;
-      entry = find_entry(line);
-
-      // Evict
-      if (command.op == CMD_EVICT) begin
-        if (entry < 0 || entry_state[entry] == CS_I) begin
-          ok = 1'b1;
-          return;
-        end
-        if (free_slot() < 0) continue;
-        slot = start_eviction(entry);
-        slot_entry[slot] = 0;
-        wait_slot(slot, ok);
-        return;
-      end
-
-      // Hit
-      if (entry >= 0 && entry_state[entry] != CS_I) begin
-        if (command.op == CMD_READ) begin
-          data = entry_data[entry];
-          shn_sb_pkg::sb_check_read(line, data, int'(ID));
-          loads++;
-          ok = 1'b1;
-          return;
-        end
-        if (entry_state[entry] == CS_E || entry_state[entry] == CS_M) begin
-          entry_state[entry] = CS_M;
-          entry_data[entry][command.addr[5:3]*64+:64] = command.data;
-          shn_sb_pkg::sb_write(line, 64'hff << (command.addr[5:3] * 8), entry_data[entry],
-                               int'(ID));
-          stores++;
-          data = entry_data[entry];
-          ok   = 1'b1;
-          return;
-        end
-
-        // Upgrade from S or O
-        if (free_slot() < 0) continue;
-        entry_pending[entry] = 1'b1;
-        slot = open_slot(REQ_UPGRADE, line, entry);
+      if (!rst_n && command.op != CMD_READ_AFTER_RESET) return;
+      sync_inputs();
+      if (command.op == CMD_READ_AFTER_RESET) begin
+        entry = 0;
+        slot  = model.arm_read(command.addr[PA_W-1:LINE_OFFSET_W]);
+        step  = STEP_WAIT_FILL;
       end else begin
-        // Miss
-        if (free_slot() < 0) continue;
-        entry = claim_entry(line);
-        if (entry < 0 || free_slot() < 0) continue;
-        entry_valid[entry] = 1'b1;
-        entry_line[entry] = line;
-        entry_state[entry] = CS_I;
-        entry_pending[entry] = 1'b1;
-        slot = open_slot(command.op == CMD_WRITE ? REQ_RD_UNIQUE : REQ_RD_SHARED, line, entry);
+        step = model.try_access(command.op, command.addr, command.data, slot, entry, step_ok,
+                                step_data);
       end
-      slot_store[slot] = command.op == CMD_WRITE;
-      slot_store_word[slot] = command.addr[5:3];
-      slot_store_data[slot] = command.data;
-      wait_slot(slot, ok);
-      if (ok) data = entry_data[entry];
+      export_state();
+    end
+    if (step == STEP_DONE) begin
+      ok   = step_ok;
+      data = step_data;
       return;
     end
+
+    // Wait for the request
+    wait_slot(slot, ok);
+    if (ok && step == STEP_WAIT_FILL) data = model.entry_data[entry];
   endtask
 
   task automatic run_command(input command_t command);
