@@ -135,6 +135,7 @@ elif ! verilator --binary --timing --assert -j "${JOBS:-$(nproc)}" -Wno-fatal -W
     -f "${TOP_FILELIST:-rtl/shn_top.f}" "${checkers[@]}" \
     dv/tb/shn_sb_pkg.sv \
     dv/tb/shn_fabric.sv \
+    dv/tb/shn_tb_pkg.sv \
     dv/tb/shn_ca_pkg.sv \
     dv/tb/shn_ca_agent.sv \
     dv/tb/shn_io_agent.sv \

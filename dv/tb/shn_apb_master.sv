@@ -36,45 +36,77 @@ module shn_apb_master
     apb_pprot = '0;
   end
 
+  // Transfers asked by the callers, oldest first
+  typedef struct packed {
+    logic                  write;
+    logic [APB_ADDR_W-1:0] addr;
+    logic [APB_DATA_W-1:0] wdata;
+    logic [3:0]            strb;
+  } transfer_t;
+
+  transfer_t             asked[$];
+  int unsigned           tickets_issued = 0;
+  int unsigned           tickets_served = 0;
+  logic [APB_DATA_W-1:0] served_rdata;
+  logic                  served_slverr;
+
   // Run one transfer
+  // One process drives the bus and callers wait for their turn, so that the transfer is generated
+  // once instead of at every call site.
   task automatic apb_transfer(input logic write, input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] wdata,
                               input logic [3:0] strb, output logic [APB_DATA_W-1:0] rdata, output logic slverr);
-    int unsigned waited;
-
-    // Drive the setup phase
-    @(posedge clk);
-    apb_psel <= 1'b1;
-    apb_penable <= 1'b0;
-    apb_pwrite <= write;
-    apb_paddr <= addr;
-    apb_pwdata <= write ? wdata : '0;
-    apb_pstrb <= write ? strb : 4'b0000;
-    apb_pprot <= 3'b000;
-
-    // Enter the access phase
-    @(posedge clk);
-    apb_penable <= 1'b1;
-
-    // Wait for the completer
-    waited = 0;
-    do begin
-      @(posedge clk);
-      waited++;
-    end while (!apb_pready && waited < TIMEOUT_CYCLES);
-    if (!apb_pready) begin
-      timeouts++;
-      $display("[%0t] APB TIMEOUT addr 0x%03h", $time, addr);
-    end
-    rdata  = apb_prdata;
-    slverr = apb_pready && apb_pslverr;
-    transfers++;
-
-    // Return to idle
-    apb_psel <= 1'b0;
-    apb_penable <= 1'b0;
-    apb_pwrite <= 1'b0;
-    apb_pstrb <= 4'b0000;
+    int unsigned ticket;
+    asked.push_back('{write: write, addr: addr, wdata: wdata, strb: strb});
+    ticket = ++tickets_issued;
+    wait (tickets_served == ticket);
+    rdata  = served_rdata;
+    slverr = served_slverr;
   endtask
+
+  // Serve the transfers in order
+  initial begin
+    transfer_t transfer;
+    int unsigned waited;
+    forever begin
+      wait (tickets_issued != tickets_served);
+      transfer = asked.pop_front();
+
+      // Drive the setup phase
+      @(posedge clk);
+      apb_psel <= 1'b1;
+      apb_penable <= 1'b0;
+      apb_pwrite <= transfer.write;
+      apb_paddr <= transfer.addr;
+      apb_pwdata <= transfer.write ? transfer.wdata : '0;
+      apb_pstrb <= transfer.write ? transfer.strb : 4'b0000;
+      apb_pprot <= 3'b000;
+
+      // Enter the access phase
+      @(posedge clk);
+      apb_penable <= 1'b1;
+
+      // Wait for the completer
+      waited = 0;
+      do begin
+        @(posedge clk);
+        waited++;
+      end while (!apb_pready && waited < TIMEOUT_CYCLES);
+      if (!apb_pready) begin
+        timeouts++;
+        $display("[%0t] APB TIMEOUT addr 0x%03h", $time, transfer.addr);
+      end
+      served_rdata  = apb_prdata;
+      served_slverr = apb_pready && apb_pslverr;
+      transfers++;
+
+      // Return to idle
+      apb_psel <= 1'b0;
+      apb_penable <= 1'b0;
+      apb_pwrite <= 1'b0;
+      apb_pstrb <= 4'b0000;
+      tickets_served++;
+    end
+  end
 
   // Write a register
   task automatic apb_write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data, input logic [3:0] strb,

@@ -130,9 +130,7 @@ module shn_tb
   logic [NUM_AGENTS-1:0][31:0] done_tag;
   logic [NUM_AGENTS-1:0] done_ok;
   logic [NUM_AGENTS-1:0][LINE_BITS-1:0] done_data;
-  command_t command_queue[NUM_AGENTS][$];
-  result_t results[int unsigned];
-  int unsigned next_tag;
+  shn_tb_pkg::shn_request_table requests = new();
 
   // Checker inputs
   logic [NUM_CA-1:0][CA_COPIES-1:0] copy_valid;
@@ -549,9 +547,9 @@ module shn_tb
   always @(posedge clk) begin
     for (int agent = 0; agent < NUM_AGENTS; agent++) begin
       cmd_valid[agent] <= 1'b0;
-      if (command_queue[agent].size() != 0) begin
+      if (requests.pending(agent)) begin
         cmd_valid[agent] <= 1'b1;
-        cmd[agent] <= command_queue[agent].pop_front();
+        cmd[agent] <= requests.next(agent);
       end
     end
   end
@@ -560,7 +558,7 @@ module shn_tb
   always @(posedge clk) begin
     for (int agent = 0; agent < NUM_AGENTS; agent++) begin
       if (done_valid[agent])
-        results[done_tag[agent]] = '{ok: done_ok[agent], data: done_data[agent]};
+        requests.finish(done_tag[agent], done_ok[agent], done_data[agent]);
     end
   end
 
@@ -569,13 +567,9 @@ module shn_tb
                            input logic [63:0] data, input logic [63:0] aux, input logic [7:0] param,
                            output logic ok, output logic [LINE_BITS-1:0] line_data);
     int unsigned tag;
-    tag = next_tag++;
-    command_queue[agent].push_back('{op: op, addr: addr, data: data, aux: aux, param: param,
-                                   tag: tag});
-    while (!results.exists(tag)) @(posedge clk);
-    ok = results[tag].ok;
-    line_data = results[tag].data;
-    results.delete(tag);
+    tag = requests.post(agent, op, addr, data, aux, param);
+    while (!requests.done(tag)) @(posedge clk);
+    requests.take(tag, ok, line_data);
   endtask
 
   // Agent operations used by the tests
@@ -697,10 +691,7 @@ module shn_tb
   endtask
 
   function automatic logic command_queue_busy();
-    for (int agent = 0; agent < NUM_AGENTS; agent++) begin
-      if (command_queue[agent].size() != 0) return 1'b1;
-    end
-    return 1'b0;
+    return requests.any_pending();
   endfunction
 
   // Test sequences
@@ -749,7 +740,6 @@ module shn_tb
 
   initial begin
     cycle = 0;
-    next_tag = 1;
     test_errors = 0;
     first_test_error = "";
     watchdog_cycles = 0;
