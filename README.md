@@ -63,7 +63,8 @@ The design file list is `rtl/shn_top.f`, and the bound assertion checkers are
 in `rtl/shn_checkers.f`. The top level is `shn_top`, whose parameters set the
 sizes (sets, pool vectors, trackers, victims, AXI IDs, streams).
 
-The test command, which CI runs through `.ci/run`, is:
+The test command is below. CI runs the same targets through `.ci/run`, with
+lint, elab and formal beside the test build and the mutants after it:
 
 ```
 make lint elab test mutants formal
@@ -269,9 +270,22 @@ points:
 - CI has not been timed on two cores here. The last rehearsal of `.ci/run`
   on a clean clone with an empty HOME (lint, elab, test, mutants and formal)
   took 21 minutes on an 8-core machine that was also running a synthesis,
-  using 96 CPU-minutes. That meets the half-hour aim the requirements set
-  once every unit runs at the top level, on that machine. Coverage, which
-  that aim includes, is not built.
+  using 96 CPU-minutes. On two cores that is at least 48 minutes, above the
+  half-hour aim the requirements set once every unit runs at the top level.
+  Coverage, which that aim includes, is not built. Since that rehearsal the
+  caching-agent model keeps its cache in one object per agent and the
+  testbench keeps its commands and register transfers in one place, so that
+  Verilator generates that code once instead of at every instance and call
+  site, and the unit testbenches are built without optimization. The
+  generated C++ of the top-level testbench fell from 77 MB to 59 MB (the
+  caching agents from 16.5 MB to 1 MB). On a shared machine with a load
+  average near 25, the register unit test (`make test`) took 54
+  CPU-seconds against 127. The top-level tests are the largest share:
+  in the same conditions the 56 tests of `make test` took 1,325
+  CPU-seconds before these changes, with eight of them cut off by the
+  300-second wall-clock limit, and those eight took 846 CPU-seconds more
+  when run again with a longer limit. On a loaded machine the long tests
+  can therefore fail at that limit.
 - Mutants: 29 rows in `dv/mutants/mutants.tsv` (two more were removed because
   they do not build, and m13 because the admission sums it changed were
   rewritten), and the rows of every unit run in CI. Two tracker
