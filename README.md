@@ -280,12 +280,12 @@ points:
   generated C++ of the top-level testbench fell from 77 MB to 59 MB (the
   caching agents from 16.5 MB to 1 MB). On a shared machine with a load
   average near 25, the register unit test (`make test`) took 54
-  CPU-seconds against 127. The top-level tests are the largest share:
-  in the same conditions the 56 tests of `make test` took 1,325
-  CPU-seconds before these changes, with eight of them cut off by the
-  300-second wall-clock limit, and those eight took 846 CPU-seconds more
-  when run again with a longer limit. On a loaded machine the long tests
-  can therefore fail at that limit.
+  CPU-seconds against 127. The top-level tests are the largest share. In
+  the same conditions their 57 runs in `make test` took 1,585 CPU-seconds
+  by the simulator's own count before these changes, 846 of them in the
+  nine longest runs. Eight of those nine passed only when run again with a
+  longer limit than the 300-second wall-clock one, so on a loaded machine
+  the long tests can fail at that limit.
 - Mutants: 29 rows in `dv/mutants/mutants.tsv` (two more were removed because
   they do not build, and m13 because the admission sums it changed were
   rewritten), and the rows of every unit run in CI. Two tracker
