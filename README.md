@@ -283,9 +283,10 @@ points:
   CPU-seconds against 127. The top-level tests are the largest share. In
   the same conditions their 57 runs in `make test` took 1,585 CPU-seconds
   by the simulator's own count before these changes, 846 of them in the
-  nine longest runs. Eight of those nine passed only when run again with a
-  longer limit than the 300-second wall-clock one, so on a loaded machine
-  the long tests can fail at that limit.
+  nine longest runs. Under that load all nine hit the 300-second
+  wall-clock limit, and when run again with a longer limit eight passed and
+  the ninth failed as its known issue lists, so on a loaded machine the long
+  tests can fail at that limit.
 - Mutants: 29 rows in `dv/mutants/mutants.tsv` (two more were removed because
   they do not build, and m13 because the admission sums it changed were
   rewritten), and the rows of every unit run in CI. Two tracker
