@@ -63,7 +63,8 @@ The design file list is `rtl/shn_top.f`, and the bound assertion checkers are
 in `rtl/shn_checkers.f`. The top level is `shn_top`, whose parameters set the
 sizes (sets, pool vectors, trackers, victims, AXI IDs, streams).
 
-The test command, which CI runs through `.ci/run`, is:
+The test command is below. CI runs the same targets through `.ci/run`, with
+lint, elab and formal beside the test build and the mutants after it:
 
 ```
 make lint elab test coverage mutants formal
@@ -282,6 +283,20 @@ open points:
   CPU time and five top-level tests 9% more (see `doc/verification.rst`,
   Cost of the instrumentation), and `make coverage` itself takes a few
   seconds, but CI with coverage has not been timed.
+  Since that rehearsal the caching-agent model keeps its cache in one object
+  per agent and the testbench keeps its commands and register transfers in
+  one place, so that Verilator generates that code once instead of at every
+  instance and call site, and the unit testbenches are built without
+  optimization. The generated C++ of the top-level testbench fell from 77 MB
+  to 59 MB (the caching agents from 16.5 MB to 1 MB). On a shared machine
+  with a load average near 25, the register unit test (`make test`) took 54
+  CPU-seconds against 127. The top-level tests are the largest share. In the
+  same conditions their 57 runs in `make test` took 1,585 CPU-seconds by the
+  simulator's own count before these changes, 846 of them in the nine
+  longest runs. Under that load all nine hit the 300-second wall-clock
+  limit, and when run again with a longer limit eight passed and the ninth
+  failed as its known issue lists, so on a loaded machine the long tests can
+  fail at that limit.
 - Coverage (`make coverage`): 95.6% of the RTL's line points and 95.5% of its
   branch points, against 90%. 42 of the 53 cover points of
   `doc/verification.rst` are reached, and the 11 that no top-level test
