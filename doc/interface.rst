@@ -1310,11 +1310,12 @@ Admission rule
 
 Each agent belongs to one of four partitions (register ``PART_MAP``). The home
 counts physical trackers. Let F be the number of free trackers, not counting
-trackers reserved by outstanding credit grants. An agent takes a tracker when
-one of its requests is admitted or a credit grant reserves one for it. For
-each partition p, let H'(p) be the number of trackers held or reserved by p's
-agents beyond each agent's first, so an agent's first tracker does not count
-towards its partition's minimum. What is owed is
+trackers reserved by outstanding credit grants or held for a partition. An
+agent takes a tracker when one of its requests is admitted or a credit grant
+reserves one for it. For each partition p, let H'(p) be the number of trackers
+held or reserved by p's agents beyond each agent's first, plus the trackers
+held for p, so an agent's first tracker does not count towards its
+partition's minimum. What is owed is
 
   owed = sum over p of max(min(p) - H'(p), 0)
   + the number of agents that hold no tracker and no reservation
@@ -1345,7 +1346,33 @@ partition below its minimum only while no tracker is free.
 
 A fresh request of class c from an agent in partition p is also retried while
 another agent of partition p waits for a credit grant of class c, so freed
-trackers go to waiting agents first.
+trackers go to waiting agents first. For this rule, an agent waits for a
+grant of class c from the second cycle after a retry of that class until the
+second cycle after the grant that answers its last pending retry of that
+class. The agent's own waiting retries do not hold back its fresh requests.
+
+Trackers held for a partition
+-----------------------------
+
+A tracker that ends is held for its agent's partition p, instead of being
+freed, when p would be below its minimum without it, that is when min(p) is
+greater than H'(p) after every other admission, grant and return of that
+cycle. A held tracker counts in ``OCC_TRK`` of p and not in ``TRK_FREE``.
+Because it only keeps what is already owed to p, holding it changes neither
+the slack of the other partitions nor what they are owed.
+
+The requests of p take held trackers first, whatever F and the amount owed
+are. A credit grant offered to an agent of p takes one and becomes that
+agent's reservation, and a fresh request of p that the rule above does not
+retry is admitted on one. When a grant in the same cycle takes the last held
+tracker, the fresh request is judged under the admission rule. Trackers held
+for p are returned one per cycle while p is above its minimum (H'(p) greater
+than min(p)), the lowest partition first, except in a cycle in which a
+request takes a held tracker.
+
+Once H'(p) has reached min(p), it therefore stays at or above it until the
+minimum or the partition map changes, also while p's next requests are still
+on their way to the home.
 
 Retry and grant
 ---------------
@@ -1362,8 +1389,9 @@ IDs in which an agent appears at most once:
    The classes are served by weighted round-robin with the weights
    ``QOS_CTRL.WEIGHT0`` and ``WEIGHT1``, and a FIFO head that has waited
    longer than ``QOS_CTRL.AGING_LIMIT`` cycles is served first.
-#. A grant is given only when one physical tracker can be reserved for the
-   agent under the admission rule. It is sent as ``RSPO_CREDIT_GRANT`` with
+#. A grant is given only when a tracker is held for the agent's partition or
+   one physical tracker can be reserved for the agent under the admission
+   rule. It is sent as ``RSPO_CREDIT_GRANT`` with
    the class, and at most one grant is sent per cycle. A head that cannot be
    reserved now leaves its FIFO for the tail of the round-robin FIFO of its
    class, and its class's turn ends. An agent that cannot be reserved then
@@ -1712,10 +1740,12 @@ any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
      - ``OCC_TRK``\ *p*
      - RO
      - 0x0000_0000
-     - ``COUNT`` [7:0], trackers held or reserved by partition *p*. A
-       tracker counts from the credit grant that reserves it, or from its
-       admission, to its end. A reservation counts under its agent's
-       current partition.
+     - ``COUNT`` [7:0], trackers held or reserved by partition *p*, and
+       trackers held for it after their end. A tracker counts from the
+       credit grant that reserves it, or from its admission, to its end. A
+       reservation counts under its agent's current partition. A read
+       returns the count as it stood three cycles before the access phase,
+       taken in the same cycle as ``STATUS.TRK_FREE``.
    * - 0x104 + 16 *p*
      - ``OCC_SF``\ *p*
      - RO
@@ -1758,9 +1788,10 @@ while a flush or a poisoned-way clear is running are refused.
    * - ``TRK_FREE``
      - [15:8]
      - 128
-     - trackers that hold no transaction and are not reserved by a credit
-       grant, so ``TRK_FREE`` and the four ``OCC_TRK`` counts add up to
-       128
+     - trackers that hold no transaction, are not reserved by a credit
+       grant and are not held for a partition, so ``TRK_FREE`` and the four
+       ``OCC_TRK`` counts add up to 128. A read returns the count as it
+       stood three cycles before the access phase.
    * - ``VIC_FREE``
      - [20:16]
      - 16

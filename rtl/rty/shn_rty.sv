@@ -62,6 +62,7 @@ module shn_rty
   assign rty.grant       = offer_valid;
   assign rty.grant_agent = offer_agent;
   assign rty.grant_qos   = offer_qos;
+  assign rty.waiting     = queued;
 
   // Queue agents whose first retry arrives
   always_comb begin

@@ -136,6 +136,8 @@ module shn_trk
   logic          [     LINE_W-1:0]              req_line;
   logic                                         grant_accept;
   logic          [ NUM_AGENTS-1:0][COUNT_W-1:0] reserved;
+  logic          [  NUM_PARTS-1:0][COUNT_W-1:0] part_held;
+  logic          [    COUNT_W-1:0]              admit_free;
   rsp_out_flit_t                                retry_flit;
   rsp_out_flit_t                                grant_flit;
 
@@ -172,7 +174,7 @@ module shn_trk
 
   // Select the pipeline input
   // Woken and replayed trackers go first, but a waiting new request gets the slot after
-  // every slot that older work took. No request is taken in the first cycle after reset,
+  // every slot that older work took. No request is taken in the first cycles after reset,
   // while the owed count is formed.
   assign new_turn  = !ready_valid || old_last;
   assign req.ready = look.ready && new_turn && retry_space && primed;
@@ -200,8 +202,10 @@ module shn_trk
       .rst_n        (rst_n),
       .agent_part   (cfg.agent_part),
       .trk_min      (cfg.trk_min),
+      .waiting      (rty.waiting),
       .fresh_valid  (fresh_valid),
       .fresh_agent  (req.flit.src),
+      .fresh_qos    (req.flit.qos),
       .fresh_admit  (fresh_admit),
       .resv_valid   (resv_valid),
       .resv_admit   (resv_admit),
@@ -211,6 +215,8 @@ module shn_trk
       .release_valid(end_valid),
       .release_agent(trk_agent[end_trk]),
       .reserved     (reserved),
+      .part_held    (part_held),
+      .free_count   (admit_free),
       .primed       (primed)
   );
 
@@ -226,6 +232,8 @@ module shn_trk
       .end_part   (trk_part[end_trk]),
       .agent_part (cfg.agent_part),
       .reserved   (reserved),
+      .part_held  (part_held),
+      .free_in    (admit_free),
       .held       (occupancy),
       .free_count (free_count)
   );

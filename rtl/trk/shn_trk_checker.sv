@@ -8,7 +8,7 @@ module shn_trk_checker
     localparam int unsigned ENTRIES = TRACKERS + NUM_VIC,
     localparam int unsigned ENTRY_W = $clog2(ENTRIES),
     localparam int unsigned COUNT_W = $clog2(TRACKERS + 1),
-    localparam int unsigned OWED_W = COUNT_W + 4,
+    localparam int unsigned STABLE_CYCLES = 4,
     localparam int unsigned RSP_CREDIT_W = $clog2(RSP_OUT_CREDITS + 1),
     localparam int unsigned DAT_CREDIT_W = $clog2(DAT_OUT_CREDITS + 1)
 ) (
@@ -26,12 +26,19 @@ module shn_trk_checker
     // Accounting
     input logic [  TRACKERS-1:0]              free,
     input logic [   COUNT_W-1:0]              free_count,
-    input logic [   COUNT_W-1:0]              free_next,
-    input logic [    OWED_W-1:0]              owed_next,
     input logic [NUM_AGENTS-1:0][COUNT_W-1:0] held,
     input logic [NUM_AGENTS-1:0][COUNT_W-1:0] reserved,
-    input logic                               fresh_admit,
-    input logic                               grant_accept,
+    input logic [NUM_AGENTS-1:0][COUNT_W-1:0] taken,
+    input logic [ NUM_PARTS-1:0][COUNT_W-1:0] part_held,
+    input logic                               primed,
+    input logic                               slack_one,
+    input logic                               slack_two,
+    input logic                               slack_zero,
+    input logic                               free_one,
+    input logic                               free_two,
+    input logic [ NUM_PARTS-1:0]              short_one,
+    input logic [ NUM_PARTS-1:0]              short_two,
+    input logic [ NUM_PARTS-1:0]              even,
     input logic                               resv_admit,
     input logic [   AGENT_W-1:0]              fresh_agent,
     input logic                               release_valid,
@@ -50,16 +57,24 @@ module shn_trk_checker
     input logic                    dat_out_crd_rtn
 );
 
-  logic        [ENTRIES-1:0] has_pred;
-  logic                      two_tails;
-  logic                      two_heads;
-  logic        [ENTRY_W-1:0] scan;
-  int unsigned               held_total;
-  int unsigned               reserved_total;
-  int unsigned               busy_trackers;
-  int unsigned               occupancy_total;
-  cfg_t                      cfg_last;
-  logic                      covered;
+  logic        [      ENTRIES-1:0] has_pred;
+  logic                            two_tails;
+  logic                            two_heads;
+  logic        [      ENTRY_W-1:0] scan;
+  int unsigned                     held_total;
+  int unsigned                     reserved_total;
+  int unsigned                     busy_trackers;
+  int unsigned                     occupancy_total;
+  int unsigned                     part_held_total;
+  int                              owed;
+  int                              deficit         [NUM_PARTS];
+  int                              beyond          [NUM_PARTS];
+  logic                            taken_adds_up;
+  logic                            covered;
+  logic                            covered_last;
+  logic        [STABLE_CYCLES-1:0] cfg_same;
+  logic                            stable;
+  cfg_t                            cfg_last;
 
   // Find entries with a predecessor
   always_comb begin
@@ -112,16 +127,54 @@ module shn_trk_checker
     for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
       busy_trackers = busy_trackers + 32'(!free[trk]);
     end
+    part_held_total = 0;
+    for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+      part_held_total = part_held_total + 32'(part_held[part]);
+    end
     occupancy_total = 32'(occupancy_free);
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
       occupancy_total = occupancy_total + 32'(occupancy[part]);
     end
   end
 
-  always_ff @(posedge clk) begin
-    cfg_last <= cfg;
-    covered  <= OWED_W'(free_next) >= owed_next;
+  // Recompute what is owed from the counts
+  always_comb begin
+    owed = 0;
+    taken_adds_up = 1'b1;
+    for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+      beyond[part] = int'(part_held[part]);
+    end
+    for (int unsigned agent = 0; agent < NUM_AGENTS; agent++) begin
+      if (taken[agent] != held[agent] + reserved[agent]) begin
+        taken_adds_up = 1'b0;
+      end
+      if (taken[agent] == '0) begin
+        owed = owed + 1;
+      end else begin
+        beyond[cfg.agent_part[agent]] = beyond[cfg.agent_part[agent]] + int'(taken[agent]) - 1;
+      end
+    end
+    for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+      deficit[part] = int'(cfg.trk_min[part]) - beyond[part];
+      if (deficit[part] > 0) begin
+        owed = owed + deficit[part];
+      end
+    end
+    covered = int'(free_count) >= owed;
   end
+
+  // Trust the pipelined flags once the configuration has held for a few cycles
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_same     <= '0;
+      covered_last <= 1'b0;
+    end else begin
+      cfg_same     <= {cfg_same[STABLE_CYCLES-2:0], cfg == cfg_last};
+      covered_last <= covered;
+    end
+    cfg_last <= cfg;
+  end
+  assign stable = primed && (&cfg_same) && (cfg == cfg_last);
 
   one_tail_per_line :
   assert property (@(posedge clk) disable iff (!rst_n) !two_tails);
@@ -131,7 +184,30 @@ module shn_trk_checker
 
   free_count_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (32'(free_count) + reserved_total + busy_trackers) == TRACKERS);
+    (32'(free_count) + reserved_total + part_held_total + busy_trackers) == TRACKERS);
+
+  taken_is_held_and_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) taken_adds_up);
+
+  // Check the registered flags against the recomputed counts
+  slack_flags_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stable |-> ((slack_one == (int'(free_count) - owed >= 1))
+                && (slack_two == (int'(free_count) - owed >= 2))
+                && (slack_zero == (int'(free_count) - owed >= 0))));
+
+  free_flags_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    primed |-> ((free_one == (free_count >= COUNT_W'(1)))
+                && (free_two == (free_count >= COUNT_W'(2)))));
+
+  for (genvar part = 0; part < NUM_PARTS; part++) begin : g_part
+    short_flags_exact :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      stable |-> ((short_one[part] == (deficit[part] >= 1))
+                  && (short_two[part] == (deficit[part] >= 2))
+                  && (even[part] == (deficit[part] >= 0))));
+  end
 
   held_matches :
   assert property (@(posedge clk) disable iff (!rst_n) held_total == busy_trackers);
@@ -150,9 +226,9 @@ module shn_trk_checker
   // Keep what is owed covered once it is
   // A raised minimum can leave more owed than is free, and admissions then may not cover it.
   admission_covers_owed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ((fresh_admit || grant_accept) && covered && (cfg == cfg_last))
-    |-> (OWED_W'(free_next) >= owed_next));
+  assert property (@(posedge clk) disable iff (!rst_n) (stable && covered_last && $past(
+      stable
+  )) |-> covered);
 
   rsp_send_has_credit :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_send |-> (rsp_credits != '0));
@@ -185,12 +261,19 @@ bind shn_trk shn_trk_checker #(
     .cam_succ       (u_cam.succ),
     .free           (free),
     .free_count     (u_admit.free_count),
-    .free_next      (u_admit.free_next),
-    .owed_next      (u_admit.owed_next),
     .held           (u_admit.held),
     .reserved       (u_admit.reserved),
-    .fresh_admit    (fresh_admit),
-    .grant_accept   (grant_accept),
+    .taken          (u_admit.taken),
+    .part_held      (u_admit.part_held),
+    .primed         (u_admit.primed),
+    .slack_one      (u_admit.slack_one),
+    .slack_two      (u_admit.slack_two),
+    .free_one       (u_admit.free_one),
+    .free_two       (u_admit.free_two),
+    .short_one      (u_admit.short_one),
+    .short_two      (u_admit.short_two),
+    .even           (u_admit.even),
+    .slack_zero     (u_admit.slack_zero),
     .resv_admit     (resv_admit),
     .fresh_agent    (req.flit.src),
     .release_valid  (end_valid),

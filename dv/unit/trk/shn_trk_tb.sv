@@ -13,6 +13,7 @@ module shn_trk_tb;
   localparam int unsigned LINES = 24;
   localparam int unsigned PHASE_CYCLES = 12000;
   localparam int unsigned DRAIN_CYCLES = 20000;
+  localparam int unsigned CFG_SETTLE_CYCLES = 6;
 
   // Transaction progress
   localparam int unsigned T_QUEUED = 0;
@@ -148,6 +149,14 @@ module shn_trk_tb;
   int                       model_free;
   int                       model_held       [NUM_AGENTS];
   int                       model_resv       [NUM_AGENTS];
+  int                       model_pool       [ NUM_PARTS];
+  int                       model_pending    [NUM_AGENTS] [NUM_QOS];
+  int                       pending_last     [NUM_AGENTS] [NUM_QOS];
+  longint                   cfg_changed_at;
+  int unsigned              stat_blocked;
+  int unsigned              stat_pool_held;
+  int unsigned              stat_pool_granted;
+  int unsigned              stat_pool_fresh;
 
   // Line order and filter model
   int                       line_order       [     LINES] [      $];
@@ -259,7 +268,7 @@ module shn_trk_tb;
     int extra[NUM_PARTS];
     owed = 0;
     for (int part = 0; part < NUM_PARTS; part++) begin
-      extra[part] = 0;
+      extra[part] = model_pool[part];
     end
     for (int agent = 0; agent < NUM_AGENTS; agent++) begin
       if (model_held[agent] + model_resv[agent] > 0) begin
@@ -298,6 +307,18 @@ module shn_trk_tb;
       model_held[agent]--;
     end
     return result;
+  endfunction
+
+  // Shortfall of a partition below its minimum, negative above it
+  function automatic int deficit_of(int part);
+    int beyond;
+    beyond = model_pool[part];
+    for (int agent = 0; agent < NUM_AGENTS; agent++) begin
+      if ((int'(cfg.agent_part[agent]) == part) && (model_held[agent] + model_resv[agent] > 0)) begin
+        beyond += model_held[agent] + model_resv[agent] - 1;
+      end
+    end
+    return int'(cfg.trk_min[part]) - beyond;
   endfunction
 
   // Expect an error pulse; inputs sampled at this edge show one edge later, inputs driven
@@ -523,7 +544,34 @@ module shn_trk_tb;
 
   task automatic sample ();
     int resv_before[NUM_AGENTS];
+    int pool_before[NUM_PARTS];
+    int pending_before[NUM_AGENTS][NUM_QOS];
+    int deficit_before[NUM_PARTS];
+    bit settled;
+    bit pool_grant;
+    bit pool_fresh_taken;
+
+    // Take the home's counts while a configuration change settles
+    // For a few cycles after a change the home may decide under either value, as the
+    // admission contract allows, so the model follows the home's decisions there and checks
+    // every decision exactly outside that window.
+    settled = (cyc - cfg_changed_at) > longint'(CFG_SETTLE_CYCLES);
+    if (!settled) begin
+      model_free = int'(u_dut.u_admit.free_count);
+      for (int part = 0; part < NUM_PARTS; part++) begin
+        model_pool[part] = int'(u_dut.u_admit.part_held[part]);
+      end
+    end
     resv_before = model_resv;
+    pool_before = model_pool;
+    // The home sees the waiting agents one cycle after the retry engine records them
+    pending_before = pending_last;
+    pending_last = model_pending;
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      deficit_before[part] = deficit_of(part);
+    end
+    pool_grant = 1'b0;
+    pool_fresh_taken = 1'b0;
     // Check expected error pulses
     for (int bit_index = 0; bit_index < 6; bit_index++) begin
       bit expected;
@@ -542,8 +590,9 @@ module shn_trk_tb;
       bit expected;
       int agent;
       agent = int'(rty.grant_agent);
-      expected = u_dut.u_out.grant_space && admissible(agent, 1'b1);
-      if (expected != rty.grant_ready) begin
+      pool_grant = pool_before[cfg.agent_part[agent]] > 0;
+      expected = u_dut.u_out.grant_space && (pool_grant || admissible(agent, 1'b1));
+      if (settled && (expected != rty.grant_ready)) begin
         fail($sformatf(
              "grant for agent %0d: ready %0b, model %0b (free %0d owed %0d)",
              agent,
@@ -555,9 +604,16 @@ module shn_trk_tb;
              )
              ));
       end
+      pool_grant = pool_grant && rty.grant_ready;
       if (rty.grant_ready) begin
-        model_free--;
+        if (pool_grant) begin
+          model_pool[cfg.agent_part[agent]]--;
+          stat_pool_granted++;
+        end else begin
+          model_free--;
+        end
         model_resv[agent]++;
+        model_pending[agent][rty.grant_qos]--;
         stat_granted++;
       end
     end
@@ -586,11 +642,36 @@ module shn_trk_tb;
           model_held[agent]++;
         end
       end else begin
-        expect_admit = admissible(agent, 1'b0);
+        bit blocked;
+        bit pool_fresh;
+
+        // Retry while another agent of the partition waits in this class
+        blocked = 1'b0;
+        for (int other = 0; other < NUM_AGENTS; other++) begin
+          if ((other != agent) && (cfg.agent_part[other] == cfg.agent_part[agent])
+              && (pending_before[other][req.flit.qos] > 0)) begin
+            blocked = 1'b1;
+          end
+        end
+        pool_fresh = model_pool[cfg.agent_part[agent]] > 0;
+        expect_admit = !blocked && (pool_fresh || admissible(agent, 1'b0));
+        if (!settled) begin
+          expect_admit = !rty.retry;
+        end
         expect_retry = !expect_admit;
-        if (expect_admit) begin
+        if (blocked && settled) begin
+          stat_blocked++;
+        end
+        if (expect_admit && pool_fresh) begin
+          model_pool[cfg.agent_part[agent]]--;
+          model_held[agent]++;
+          stat_pool_fresh++;
+          pool_fresh_taken = 1'b1;
+        end else if (expect_admit) begin
           model_free--;
           model_held[agent]++;
+        end else begin
+          model_pending[agent][req.flit.qos]++;
         end
       end
       if (rty.retry != expect_retry) begin
@@ -621,6 +702,17 @@ module shn_trk_tb;
       end
     end
 
+    // Return one tracker held for a partition above its minimum
+    if (!pool_grant && !pool_fresh_taken) begin
+      for (int part = 0; part < NUM_PARTS; part++) begin
+        if ((pool_before[part] > 0) && (deficit_before[part] < 0)) begin
+          model_pool[part]--;
+          model_free++;
+          break;
+        end
+      end
+    end
+
     // Trackers released
     if (u_dut.end_valid) begin
       int trk;
@@ -635,9 +727,20 @@ module shn_trk_tb;
         if (txns[key].progress != T_COMPLETE) begin
           fail($sformatf("tracker %0d ended before its transaction %0h completed", trk, key));
         end
-        model_free++;
         model_held[agent]--;
         outstanding[agent]--;
+
+        // Hold the tracker for a partition left short while one of its agents waits
+        begin
+          int part;
+          part = int'(cfg.agent_part[agent]);
+          if (deficit_of(part) > 0) begin
+            model_pool[part]++;
+            stat_pool_held++;
+          end else begin
+            model_free++;
+          end
+        end
         trk_key.delete(trk);
         txns.delete(key);
       end
@@ -1230,6 +1333,7 @@ module shn_trk_tb;
       cfg.agent_part[agent] = PART_W'(agent % NUM_PARTS);
     end
     cfg.trk_min = '{default: (TRK_W + 1)'(minimum)};
+    cfg_changed_at = cyc;
   endtask
 
   // Run the phases
@@ -1248,6 +1352,12 @@ module shn_trk_tb;
     load_percent = 60;
     hold_ack_percent = 0;
     model_free = TRACKERS;
+    model_pool = '{default: 0};
+    cfg_changed_at = -1000;
+    stat_blocked = 0;
+    stat_pool_held = 0;
+    stat_pool_granted = 0;
+    stat_pool_fresh = 0;
     rsp_credits_held = RSP_OUT_CREDITS;
     dat_credits_held = DAT_OUT_CREDITS;
     rsp_credit_debt = 0;
@@ -1255,6 +1365,8 @@ module shn_trk_tb;
     for (int agent = 0; agent < NUM_AGENTS; agent++) begin
       model_held[agent] = 0;
       model_resv[agent] = 0;
+      model_pending[agent] = '{default: 0};
+      pending_last[agent] = '{default: 0};
       next_txn[agent] = 0;
       outstanding[agent] = 0;
     end
@@ -1365,8 +1477,28 @@ module shn_trk_tb;
     if (busy.busy != '0) begin
       fail($sformatf("ways %04h still busy after the drain", busy.busy));
     end
-    if (model_free != TRACKERS) begin
-      fail($sformatf("free count %0d at the end", model_free));
+    // Trackers held for partitions below their minimum stay held after the drain
+    begin
+      int held_back;
+      held_back = 0;
+      for (int part = 0; part < NUM_PARTS; part++) begin
+        held_back += model_pool[part];
+        if (model_pool[part] > int'(cfg.trk_min[part])) begin
+          fail($sformatf("%0d trackers held for partition %0d above its minimum %0d", model_pool[part], part,
+                         cfg.trk_min[part]));
+        end
+      end
+      if (model_free + held_back != TRACKERS) begin
+        fail($sformatf("free count %0d and %0d held for partitions at the end", model_free, held_back));
+      end
+      if (int'(u_dut.u_admit.free_count) != model_free) begin
+        fail($sformatf("home's free count %0d, model %0d at the end", u_dut.u_admit.free_count, model_free));
+      end
+    end
+    $display("admission: %0d fresh requests retried behind a waiting agent, %0d ended trackers held for a partition, %0d grants and %0d fresh requests on them",
+             stat_blocked, stat_pool_held, stat_pool_granted, stat_pool_fresh);
+    if ((stat_blocked == 0) || (stat_pool_held == 0) || (stat_pool_granted == 0)) begin
+      fail("the run never retried behind a waiting agent or held an ended tracker for a partition");
     end
     for (int bit_index = 0; bit_index < 6; bit_index++) begin
       if (seen_err[bit_index] != want_err[bit_index]) begin
