@@ -33,6 +33,7 @@ tests=(
   "perf_fullmap_hits 55"
   "perf_retry_fairness 56"
   "dir_admit_first_tracker 57"
+  "dir_admit_wait_class 99"
   "dir_stream_slow_snoop 58"
   "dir_stream_cross_slice 59"
   "dir_tag_dbe_dirty 60"

@@ -50,13 +50,19 @@ module shn_tb_checker
   logic        [31:0] last_seq[NUM_AGENTS][SLOTS];
   logic               reported[NUM_AGENTS][SLOTS];
 
+  // Agents whose latency a test leaves unbounded, and their worst latency
+  logic               latency_free[NUM_AGENTS];
+  int unsigned        worst_free;
+
   assign error_count   = errors;
   assign worst_latency = worst;
 
   initial begin
     errors = 0;
     worst  = 0;
+    worst_free = 0;
     for (int agent = 0; agent < NUM_AGENTS; agent++) begin
+      latency_free[agent] = 1'b0;
       for (int slot = 0; slot < SLOTS; slot++) begin
         age[agent][slot] = 0;
         last_seq[agent][slot] = '0;
@@ -116,7 +122,8 @@ module shn_tb_checker
         end else begin
           age[agent][slot]++;
           if (age[agent][slot] > worst) worst = age[agent][slot];
-          if (age[agent][slot] > LATENCY_LIMIT && !reported[agent][slot]) begin
+          if (latency_free[agent] && age[agent][slot] > worst_free) worst_free = age[agent][slot];
+          if (age[agent][slot] > LATENCY_LIMIT && !reported[agent][slot] && !latency_free[agent]) begin
             reported[agent][slot] = 1'b1;
             fail(
                 $sformatf(

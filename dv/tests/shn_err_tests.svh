@@ -1754,6 +1754,15 @@ task automatic test_dir_admit_first_tracker();
   stream_stop = 1'b1;
   wait fork;
   review_finish(20000);
+
+  // Trackers held for the idle partitions go back once their minimums are cleared
+  for (int part = 1; part < NUM_PARTS; part++) begin
+    reg_read(REG_OCC_TRK0 + APB_ADDR_W'(16 * part), occupancy);
+    if (occupancy > ADMIT_OTHER_MIN)
+      test_error($sformatf("partition %0d holds %0d trackers at rest, above its minimum", part, occupancy));
+    reg_write(REG_TRK_MIN0 + APB_ADDR_W'(4 * part), 0);
+  end
+  repeat (20) @(posedge clk);
   check_occupancy("dir_admit_first_tracker");
 endtask
 

@@ -679,7 +679,11 @@ task automatic test_uc_isolation();
   fair_deep_agents();
 
   // A is CAs 0 to 7 on ways 0 to 7, B is CAs 8 to 15 on ways 8 to 15
+  // The admission rule guarantees B only its agents' first trackers while A's minimum and the
+  // 60 trackers owed to partition 3 are kept, so B's requests are not held to the 2,000-cycle
+  // bound here. Their worst latency is printed.
   for (int agent = 8; agent < NUM_CA; agent++) set_partition(agent, 1);
+  for (int agent = 8; agent < NUM_CA; agent++) u_checker.latency_free[agent] = 1'b1;
   reg_write(REG_WAY_MASK0, 32'h00FF);
   reg_write(REG_WAY_MASK0 + 12'h4, 32'hFF00);
   reg_write(REG_TRK_MIN0, minimum);
@@ -773,6 +777,7 @@ task automatic test_uc_isolation();
            iso_a_wait_cycles, cycle - started, a_retries, a_grants, samples, below, minimum);
   $display("INFO uc_isolation: port estimate of A's trackers while A waited, lowest %0d against minimum %0d",
            iso_a_lowest_waiting, minimum);
+  $display("INFO uc_isolation: B's worst request latency %0d cycles, not bounded in this test", u_checker.worst_free);
 
   // Stimulus checks: B overflowed its ways and A had to wait
   if (total_fills < 4 * 8 * sets) test_error("B did not stream four times its way capacity");
@@ -802,4 +807,82 @@ endtask
 task automatic run_uc_isolation();
   watchdog_cycles = 300000;
   test_uc_isolation();
+endtask
+
+// ---------------------------------------------------------------------------
+// Fresh requests wait behind an agent of their partition and class
+
+localparam int unsigned WAIT_CLASS_SCARCE_MIN = 108;
+localparam int unsigned WAIT_CLASS_ANSWER_CYCLES = 60;
+
+task automatic test_dir_admit_wait_class();
+  logic [LINE_BITS-1:0] data;
+  int unsigned retries_before[NUM_CA];
+  int unsigned waited;
+  int holder;
+  int same_class;
+  int other_class;
+  int other_part;
+  holder = 0;
+  same_class = 2;
+  other_class = 1;
+  other_part = 3;
+  review_settle();
+  for (int agent = 0; agent < NUM_CA; agent++) retries_before[agent] = retry_count[agent];
+
+  // Put the holder and the same-class agent in class 0, the other-class agent in class 1
+  ca_class_select[holder] = 2'b10;
+  ca_class_select[same_class] = 2'b10;
+  ca_class_select[other_class] = 2'b11;
+  ca_class_select[other_part] = 2'b10;
+  set_partition(other_part, 1);
+
+  // Leave no slack, so that only a first tracker is admitted
+  // Partition 2 has no agents, and its minimum with the 20 agent reserves owes all 128 trackers.
+  reg_write(REG_TRK_MIN0 + 12'h8, WAIT_CLASS_SCARCE_MIN);
+
+  // The holder takes its first tracker and is retried on its second request
+  $display("INFO dir_admit_wait_class: ca%0d sends two reads of class 0", holder);
+  fork
+    ca_read(holder, addr_of(LINE_W'({8'd9, 8'd0, 26'd1}), 0), data);
+    ca_read(holder, addr_of(LINE_W'({8'd9, 8'd0, 26'd2}), 0), data);
+  join_none
+  waited = 0;
+  while (retry_count[holder] == retries_before[holder] && waited < 200) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (retry_count[holder] == retries_before[holder]) test_error("the holder's second read was not retried");
+  $display("INFO dir_admit_wait_class: ca%0d retried after %0d cycles and waits for a grant", holder, waited);
+
+  // Idle agents send their first request while the holder waits
+  fork
+    ca_read(same_class, addr_of(LINE_W'({8'd9, 8'd2, 26'd1}), 0), data);
+    ca_read(other_class, addr_of(LINE_W'({8'd9, 8'd1, 26'd1}), 0), data);
+    ca_read(other_part, addr_of(LINE_W'({8'd9, 8'd3, 26'd1}), 0), data);
+  join_none
+  repeat (WAIT_CLASS_ANSWER_CYCLES) @(posedge clk);
+  $display("INFO dir_admit_wait_class: retries after %0d cycles: same class %0d, other class %0d, other partition %0d",
+           WAIT_CLASS_ANSWER_CYCLES, retry_count[same_class] - retries_before[same_class],
+           retry_count[other_class] - retries_before[other_class],
+           retry_count[other_part] - retries_before[other_part]);
+  if (retry_count[same_class] == retries_before[same_class])
+    test_error($sformatf("ca%0d's first request was admitted while ca%0d of its partition waited in its class", same_class,
+                         holder));
+  if (retry_count[other_class] != retries_before[other_class])
+    test_error($sformatf("ca%0d of class 1 was retried with no agent waiting in class 1", other_class));
+  if (retry_count[other_part] != retries_before[other_part])
+    test_error($sformatf("ca%0d of partition 1 was retried behind an agent of partition 0", other_part));
+
+  // Release the trackers and let every request finish
+  reg_write(REG_TRK_MIN0 + 12'h8, 0);
+  wait fork;
+  review_finish(20000);
+  check_grants_settled();
+  for (int agent = 0; agent < NUM_CA; agent++) ca_class_select[agent] = 2'b00;
+endtask
+
+task automatic run_dir_admit_wait_class();
+  watchdog_cycles = 100000;
+  test_dir_admit_wait_class();
 endtask

@@ -772,6 +772,9 @@ task automatic run_test(input string name);
     "dir_admit_first_tracker": fork
       run_dir_admit_first_tracker();
     join
+    "dir_admit_wait_class": fork
+      run_dir_admit_wait_class();
+    join
     "dir_stream_slow_snoop": fork
       run_dir_stream_slow_snoop();
     join
