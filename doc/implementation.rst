@@ -233,6 +233,19 @@ the current netlist the 40 worst endpoints all have a slack of -2,237 ps or
 worse, and the admission flags are not among them. Their own slack was not
 read.
 
+The admission and occupancy counts were pipelined after that netlist, and
+``make synth`` has not been run on the result. The admission module now
+keeps each partition's shortfall and the amount owed as a sum registered one
+cycle earlier plus that cycle's registered change, and it works out the four
+outcomes of a fresh request and a grant before the two decisions pick one.
+The occupancy module sums the reservations per partition in a balanced tree
+and registers it before the partition counts, and it takes the free count
+that the admission module keeps. In standalone Yosys and OpenSTA runs at the
+slow corner with every input arriving 833 ps after the clock edge, the worst
+path inside the admission module fell from 2,634 ps to 2,109 ps (slack
+-708 ps to -188 ps), and inside the occupancy module from 4,427 ps to
+979 ps (slack -2,506 ps to +942 ps).
+
 Run time
 --------
 

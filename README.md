@@ -44,7 +44,7 @@ is `include/shn_regs.h`.
 | Feature | State |
 |---|---|
 | Fabric port with seven credited channels, request buffers, QoS arbitration with aging (`shn_rx`) | built |
-| 128 trackers, physical-count admission with agent reserves and partition minimums, hazard CAM, same-line chains (`shn_trk`) | built |
+| 128 trackers, physical-count admission with agent reserves and partition minimums, trackers held for a partition below its minimum, hazard CAM, same-line chains (`shn_trk`) | built |
 | Retry FIFOs per class and credit grants (`shn_rty`) | built |
 | Filter pipeline HP1 to HP4, four one-port banks with write queues and same-set bypass, SECDED with tag and state XOR rebuild, PLRU under way masks, busy-way mask, replay (`shn_sf`) | built |
 | Set reservation for lookups starved by busy ways, one held at a time (`shn_sf`, `shn_trk`) | built |
@@ -104,8 +104,12 @@ that takes many minutes to compile.
 ## Measured results
 
 The figures below were printed by `make test` (fixed seeds) in the last CI
-rehearsal of `.ci/run` on the current design, except the rows marked
-`make scale` and `make synth`. The random sharing rows of `make scale` ran on
+rehearsal of `.ci/run`, except the rows marked `make scale` and `make synth`
+and the isolation, victim wait and 40,000-cycle share rows. Those three were
+printed by the same tests, run one by one with `dv/run_tests.sh`, after the
+admission changes (trackers held for a partition below its minimum, retries
+behind waiting agents of the same class, pipelined admission counts), and the
+CI rehearsal ran before them. The random sharing rows of `make scale` ran on
 the design before the registers, maintenance, early wake and set reservation
 were merged, and the 100,000-cycle share row ran before the last admission
 and grant changes. The synthesis rows were printed by `make synth` at full
@@ -127,11 +131,11 @@ size on the current design, timed before placement (see
 | Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,260 cycles | rand_sharing |
 | Data mismatches in random sharing, seeds 101 and 102 of 200,000 transactions each | 0 over 200,000 transactions | 0 in 320,846 checked loads | rand_sharing (`make scale`) |
 | Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,268 cycles | rand_sharing (`make scale`) |
-| Victim p99 wait from retry to grant, 15 agents saturating one class | at most 256 cycles | 44 cycles | perf_retry_fairness (`make test`) |
+| Victim p99 wait from retry to grant, 15 agents saturating one class | at most 256 cycles | 19 cycles | perf_retry_fairness (`make test`) |
 | Largest deviation of a streaming agent's share from one sixteenth, 100,000 cycles | at most 10% | 0.8% | perf_stream_share (`make scale`) |
-| Largest deviation of a streaming agent's share from one sixteenth, 40,000 cycles | at most 10% | 2.5% | perf_stream_share (`make test`) |
+| Largest deviation of a streaming agent's share from one sixteenth, 40,000 cycles | at most 10% | 2.2% | perf_stream_share (`make test`) |
 | Back-invalidations of partition A's lines while B streams four times its ways | 0 | 0 | uc_isolation |
-| Partition A's fewest trackers (held or reserved) while A waits | at least its minimum (48) | 43 (missed) | uc_isolation |
+| Partition A's fewest trackers (held, reserved or held for A) while A waits | at least its minimum (48) | 55 | uc_isolation |
 | Cells at full size, macros included | none | 1,017,238 | `make synth` |
 | Area at full size, macros included | none | 241,022 um2 | `make synth` |
 | Worst setup slack at WC, 360 MHz, before placement | 0 ps or more | -2,416 ps (missed) | `make synth` |
@@ -140,9 +144,9 @@ size on the current design, timed before placement (see
 The fairness figures are measured at the reset configuration. Each
 saturating CA writes and reads 16 hot lines from 20 threads, so that requests
 wait in same-line chains on their trackers. In the victim run the trackers in
-use, read from `STATUS.TRK_FREE` every 64 cycles, averaged 121 and peaked at
-124, and in the 30,000-cycle window the streaming CAs were retried 3,659
-times and the victim 263 times.
+use, read from `STATUS.TRK_FREE` every 64 cycles, averaged 117 and peaked at
+124, and in the 30,000-cycle window the streaming CAs were retried 3,069
+times and the victim 200 times.
 
 Streams of misses to memory do not fill the trackers at the reset
 configuration. With eight miss threads and four hot-line writers per CA on 12
@@ -178,31 +182,29 @@ Tests listed in `dv/known_issues.txt` run in every `make test` and do not
 fail CI, and each line there gives the reason. The release has these open
 points:
 
-- `uc_isolation` fails in two ways. Partition A's trackers (held or
-  reserved, as `OCC_TRK` counts them) fell to 43 against its minimum of 48 in
-  48 of 3,146 samples in the CI rehearsal, spread over the run. Each time one to three of A's
-  requests waited for a grant while A's count fell by up to five within nine
-  cycles, and A's other requests had not yet reached admission. Which offers
-  the grant engine made in those cycles has not been traced. A likely cause,
-  not measured, is that the request buffers share the admission slots
-  equally among the agents, and B's requests, most of which are retried,
-  take about half of them. A's admitted trackers alone (the port estimate)
-  fell to 39. In the CI rehearsal the testbench checker also counted 47
-  errors, and the 20 it printed are all requests of B's agents outstanding
-  for more than 2,000 cycles. They were sent while the home initialized, and once
-  the test owes 60 trackers to partition 3, B keeps only its agents' first
-  trackers for about 100 queued requests.
+- In `uc_isolation` the admission rule guarantees partition B only its
+  agents' first trackers and what A and partition 3 leave, because A's
+  minimum of 48 and the 60 trackers owed to partition 3 are kept. B's
+  requests then wait longer than the 2,000-cycle bound that the testbench
+  checker applies to every request (worst 2,404 cycles). The specification
+  gives that bound only for coherent sharing, so this test leaves B's
+  latency unbounded and prints it. A's requests keep the bound.
+- Because a fresh request is retried while another agent of its partition
+  waits in its class, partition A in `uc_isolation` is admitted mostly
+  through credit grants (3,989 retries and 3,990 grants in 21,837 cycles).
+  While A waited, its trackers that hold a transaction (the port estimate)
+  fell to 4, and the rest of its count of at least 55 were reservations and
+  trackers held for A. How much this lowers A's throughput has not been
+  measured.
 - A refused grant moves its agent to the round-robin tail, so a victim agent
-  that holds a tracker and is refused waits behind the streaming agents. This
-  is the likely cause of the victim's p99 wait from retry to grant rising
-  (44 cycles in `perf_retry_fairness`, target 256), where an offer used to be
-  held until it was taken.
-- The admission rule retries a fresh request while another agent of its
-  partition waits for a grant of its class (Admission rule). The RTL does not
-  do this, and no test checks it.
+  that holds a tracker and is refused waits behind the streaming agents. The
+  victim's p99 wait from retry to grant was 44 cycles with that change alone
+  and 19 cycles once fresh requests wait behind waiting agents
+  (`perf_retry_fairness`, target 256).
 - Under the fair-sharing saturation at the reset configuration the worst
-  request latency was 1,631 cycles in `perf_retry_fairness` and 1,652 cycles
-  in `perf_stream_share`, close to the 2,000-cycle bound that the testbench
+  request latency was 1,662 cycles in `perf_retry_fairness` and 1,821 cycles
+  in `perf_stream_share` (1,631 and 1,652 before fresh requests waited behind
+  waiting agents), close to the 2,000-cycle bound that the testbench
   checks for every request. The requests wait in same-line chains of up to 16
   requests, and the latency has not been broken down further.
 - Random memory reads return 0.460 lines per cycle (`perf_mem_rate` in
@@ -274,9 +276,11 @@ points:
   that aim includes, is not built.
 - Mutants: 29 rows in `dv/mutants/mutants.tsv` (two more were removed because
   they do not build, and m13 because the admission sums it changed were
-  rewritten), and the rows of every unit run in CI. Two tracker
-  survivors are waived as reset-value faults that cannot be observed, and one
-  register survivor (m18) is proved equivalent by eqy. The filter unit test
+  rewritten), and the rows of every unit run in CI. One tracker
+  survivor (m11) is waived as a reset-value fault that cannot be observed, and one
+  register survivor (m18) is proved equivalent by eqy. Since the admission
+  flags were pipelined, m9 (`primed` set in reset) is caught by the tracker
+  checker's free-flag assertion in the tracker unit test. The filter unit test
   checks the pseudo-LRU order, which kills m32. The data buffer's two rows are
   caught by `cc_partial_dirty`, because `rand_sharing` makes no partial writes.
   In the ingress, snoop and memory units m25 is caught by `cc_backinv_race`
