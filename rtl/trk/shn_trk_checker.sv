@@ -57,6 +57,7 @@ module shn_trk_checker
     input logic                    dat_out_crd_rtn,
 
     // Cover points
+    input logic grant_accept,
     input logic retried,
     input logic request_waits,
     input logic response_queue_full,
@@ -324,6 +325,7 @@ bind shn_trk shn_trk_checker #(
     .dat_out_crd_rtn(dat_out_crd_rtn),
 
     // Cover points
+    .grant_accept(grant_accept),
     .retried(retried),
     .request_waits(req.valid && look.ready && new_turn && primed),
     .response_queue_full(!retry_space),
