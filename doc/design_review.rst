@@ -3,12 +3,16 @@ Design Review
 =============
 
 The architecture was reviewed twice by working concrete cases through it, and
-every case that held is listed below with its fix and the test or run that
-covers it. Rows 1 to 10 come from the first review, rows 11 to 15 from the
-second, rows 16 and 18 from the message model, and row 17 from a fault found
-in the filter's error handling. A test marked "known issue" exists
-and is run by ``make test``, but has not yet passed and is listed in
-``dv/known_issues.txt`` with its reason.
+the admission rule was reviewed again in the same way after trackers came to
+be held for a partition. Every case that held is listed below with its fix and
+the test or run that covers it. Rows 1 to 10 come from the first review, rows
+11 to 15 from the second, rows 16 and 18 from the message model, row 17 from a
+fault found in the filter's error handling, and rows 19 to 22 from the review
+of the admission rule. A test marked "known issue" exists and is run by
+``make test``, but has not yet passed and is listed in ``dv/known_issues.txt``
+with its reason. The fixes of rows 19 to 22 are proposed and not yet made in
+the specification or the RTL. No test covers them yet, so each is listed in
+``dv/known_issues.txt`` under the name given in its last column.
 
 .. list-table::
    :header-rows: 1
@@ -229,3 +233,71 @@ and is run by ``make test``, but has not yet passed and is listed in
      - ``make model`` (runs ``msg_evict_buffer_dirty`` and
        ``msg_errors_one_line``), evict_buffer_sweep (passes),
        evict_buffer_sweep_written_back (passes)
+   * - 19
+     - ``TRK_MIN0`` is 60 and ``TRK_MIN1`` is 0. Agents 0 to 9 are in
+       partition 0 and agents 10 to 19 in partition 1. Partition 0 runs 70
+       trackers, agents 10 to 18 run 57 and agent 19 is idle, so one tracker
+       is free. Partition 0 then pauses with one long transaction per agent,
+       and its 60 other trackers end and are held for it. Software writes
+       ``TRK_MIN0`` to 0 and then ``TRK_MIN1`` to 60, so partition 1 is owed
+       12 and agent 19 its first tracker. Partition 0 now sends a request in
+       every cycle. Each one takes a held tracker whatever F and the amount
+       owed are, and no held tracker is returned in a cycle in which one is
+       taken. Partition 0 ends with all 60 of them. The one free tracker
+       goes to partition 1 or to agent 19, and the other keeps waiting,
+       below its minimum or without a tracker, until some transaction ends.
+     - medium
+     - Proposed. A request or grant of p takes a held tracker without the
+       admission check only while H'(p) is at most min(p). Above it, p's
+       held trackers beyond its minimum count in F, and a request of p is
+       judged under the admission rule like any other.
+     - none yet, ``review_trk_held_min_lowered``
+   * - 20
+     - ``TRK_MIN0`` is 4. Agent 0 of partition 0 holds five trackers, so
+       H'(0) is 4, and agent 1 holds none. One of agent 0's trackers ends and
+       is held. Agent 1 sends a request and takes the held tracker, which is
+       its first and does not count towards the minimum, so H'(0) falls to 3
+       with no register change. A grant to agent 1 does the same. In a second
+       case agent 0 holds six trackers and two of them end in one cycle, one
+       on ``RSPI_COMP_ACK`` and one, an atomic's, on the AXI write response.
+       The rule names no order for ends in one cycle, so each is judged
+       without itself but with the other. Neither is held, and H'(0) falls
+       from 5 to 3. The specification states that H'(p) never
+       falls below min(p) once reached, so a checker written from it fires.
+     - low
+     - Proposed. An agent that holds no tracker takes a free one while F is
+       at least 1 and a held one only when F is 0. The trackers that end in
+       one cycle are judged one after another, each counting those judged
+       before it.
+     - none yet, ``review_trk_held_first_tracker``
+   * - 21
+     - Agent 3 sends request A of class 0, which is retried. It then sends
+       request B of class 0, which the admission rule takes because an
+       agent's own waiting retries do not hold back its fresh requests. After
+       the grant, A is resent and admitted. A was first sent before B but is
+       admitted after it. Read plainly, the Ordering section forbids this for
+       requests of one agent and one class, and it does not say that a
+       retried request counts from its resend.
+     - low
+     - Proposed. The Ordering section states that a retried request takes
+       its place in the agent's order when it is resent, and that requests of
+       one agent and one class that are not retried are admitted in the order
+       they arrive.
+     - none yet, ``review_order_after_retry``
+   * - 22
+     - ``TRK_MIN0`` is 3. Agent 4 of partition 0 holds three trackers and
+       agent 5 holds one. Agent 5 is moved to partition 1, whose minimum is
+       0, and is then admitted a second tracker, which is recorded under
+       partition 1. The specification does not say which of agent 5's two
+       trackers is its first. If it is the one under partition 1, H'(0) is 3
+       and partition 0 is owed nothing. Otherwise H'(0) is 2 and it is owed
+       one. When F is one above what the first reading owes, a request of
+       partition 2 beyond its agent's first is admitted under the first
+       reading and retried under the second, so the result at the port is
+       not defined.
+     - low
+     - Proposed. An agent's first tracker is counted once in each recorded
+       partition, so a moved agent can have one exempt tracker in its old
+       partition until that tracker ends. This is part of what a moved agent
+       can leave owed beyond what is free, which the rule already allows.
+     - none yet, ``review_trk_moved_agent_first``
