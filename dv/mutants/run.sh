@@ -25,19 +25,37 @@ grep -v -e "^#" -e "^id" "$table" | while IFS=$'\t' read -r id unit class file l
   done
 done
 
-# Start the top-level rows first, since each one rebuilds the testbench
-sorted=$build/rows_sorted.tsv
-{
-  awk -F'\t' '$6 ~ /^top:/' "$rows"
-  awk -F'\t' '$6 !~ /^top:/' "$rows"
-} >"$sorted"
-mv "$sorted" "$rows"
+# Split the rows that rebuild the top-level testbench from the unit rows
+top_rows=$build/rows_top.tsv
+unit_rows=$build/rows_unit.tsv
+awk -F'\t' '$6 ~ /^top:/' "$rows" >"$top_rows"
+awk -F'\t' '$6 !~ /^top:/' "$rows" >"$unit_rows"
 count=$(wc -l <"$rows")
+top_jobs=${MUTANT_TOP_JOBS:-2}
+build_jobs=$((jobs / top_jobs))
+[ "$build_jobs" -ge 1 ] || build_jobs=1
 echo "mutants: $count rows of ${units[*]} with $jobs jobs (deliberate test bugs, applied to copies)"
 
 # Run the rows in parallel
+# A top-level build takes about 3 GB in Verilator, so at most top_jobs of them run at once, beside
+# the unit rows.
 results=$build/results.txt
-seq 1 "$count" | xargs -P "$jobs" -I{} bash "$root/dv/mutants/run_one.sh" "$root" "$build" {} | tee "$results"
+: >"$results"
+run_rows() {
+  local list=$1 parallel=$2
+  local lines
+  lines=$(wc -l <"$list")
+  [ "$lines" -gt 0 ] || return 0
+  seq 1 "$lines" | xargs -P "$parallel" -I{} bash "$root/dv/mutants/run_one.sh" "$root" "$build" "$list" {} |
+    tee -a "$results"
+}
+(
+  export JOBS=$build_jobs
+  run_rows "$top_rows" "$top_jobs"
+) &
+top_pid=$!
+run_rows "$unit_rows" "$jobs"
+wait "$top_pid"
 
 # Judge: every row killed, waived in waivers.txt (at most two) or proved equivalent in equivalent.txt
 waived=$(grep -v '^\s*#' "$root/dv/mutants/waivers.txt" "$root/dv/mutants/equivalent.txt" | cut -d: -f2- | awk 'NF {print $1}')

@@ -1,10 +1,10 @@
 #!/usr/bin/env bash
 # Apply row N of the selected rows to a copy of the tree and run its test
-# usage: run_one.sh ROOT BUILD N
+# usage: run_one.sh ROOT BUILD ROWS N
 set -u
 root=$1
 build=$2
-IFS=$'\t' read -r id file line old new test < <(sed -n "${3}p" "$build/rows.tsv")
+IFS=$'\t' read -r id file line old new test < <(sed -n "${4}p" "$3")
 work=$build/$id
 rm -rf "$work"
 mkdir -p "$work"
