@@ -624,6 +624,14 @@ and that CA holds the line in M, E or O (possibly in its eviction buffer). A
 CA that receives a forwarding snoop in S or I has found a home fault and
 answers ``RSPI_SNP_ACK``, which the home logs as a protocol error.
 
+The same holds for the ``SNP_INV_HOME`` that a request sends to the owner
+(for a partial write, an atomic, or an upgrade under a broadcast entry with
+an owner). The owner must answer it with ``RSPI_SNP_DATA``, because the home
+does not read memory for that request. An ``RSPI_SNP_ACK`` from the owner is
+logged as code 13 and still ends its snoop. The request then completes as
+after a failed memory read, with the error flags given in Errors, and never
+waits for the missing line.
+
 Message flows
 -------------
 
@@ -1499,6 +1507,14 @@ The log keeps the first error after it was last cleared.
        for it, ``RSPI_SNP_ACK`` to a forwarding snoop)
      - dropped, the credit returned. After an acknowledgment of a forwarding
        snoop the requester's transaction cannot complete.
+     - 13
+     - ``PROTOCOL``
+   * - ``RSPI_SNP_ACK`` from the owner to a request's ``SNP_INV_HOME``
+     - taken as the answer, and the owner's line is lost. A partial write
+       writes memory and gets ``RSPO_WRITE_COMP`` with ``err``, an atomic
+       executes and returns its DAT_OUT beat with ``err``, and an upgrade
+       gets both DAT_OUT beats with ``err``. Only the bytes that a partial
+       write sent are defined in the line afterwards.
      - 13
      - ``PROTOCOL``
    * - unexpected DAT_IN (no grant or ``RSPI_SNP_DATA`` for it, a beat sent

@@ -860,6 +860,12 @@ task automatic run_test(input string name);
         "cfg_trk_min_window", "cfg_pool_limit_window", "victim_clean_data_first": fork
       run_order_test(name);
     join
+    "err_owner_ack": begin
+      watchdog_cycles = 100000;
+      fork
+        test_err_owner_ack();
+      join
+    end
     default: run_err_test(name);
   endcase
 endtask

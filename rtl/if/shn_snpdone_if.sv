@@ -7,7 +7,8 @@ interface shn_snpdone_if;
   logic [TRK_W-1:0] tracker;
   logic             data;
   logic             dirty;
+  logic             lost;
 
-  modport snp(output valid, output tracker, output data, output dirty);
-  modport trk(input valid, input tracker, input data, input dirty);
+  modport snp(output valid, output tracker, output data, output dirty, output lost);
+  modport trk(input valid, input tracker, input data, input dirty, input lost);
 endinterface

@@ -122,6 +122,7 @@ module shn_snp_collect
   logic                        response_ack;
   logic         [         1:0] response_had_beats;
   logic                        response_home;
+  logic                        response_lost;
 
   assign response = rspin.flit;
   assign response_snoop = rspin.valid
@@ -174,7 +175,12 @@ module shn_snp_collect
 
   assign beats_disowned = response_ack ? response_had_beats : '0;
 
-  assign response_unmatched = response_snoop && !response_match;
+  // Report an acknowledgment from the CA that owes a tracker its line
+  // The filter names that CA as owner, so it must answer with data. The answer
+  // still ends its snoop, so that the tracker can end with an error.
+  assign response_lost = response_ack && !response_victim && response_home;
+
+  assign response_unmatched = (response_snoop && !response_match) || response_lost;
 
   // Match snoop data beats
   // A tracker beat that no snoop owes is dropped here, so it never reaches the data buffer.
@@ -414,6 +420,7 @@ module shn_snp_collect
       snpdone.tracker <= TRK_W'(done_index);
       snpdone.data    <= data_seen[ENTRY_W'(done_index)];
       snpdone.dirty   <= dirty[ENTRY_W'(done_index)];
+      snpdone.lost    <= home_valid[done_index] && !data_seen[ENTRY_W'(done_index)];
     end
   end
 

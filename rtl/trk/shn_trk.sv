@@ -476,6 +476,7 @@ module shn_trk
       .snoop_done      (snpdone.valid),
       .snoop_trk       (snpdone.tracker[TRK_INDEX_W-1:0]),
       .snoop_data      (snpdone.data),
+      .snoop_lost      (snpdone.lost),
       .comp_ack        (ack_valid && ack_in_range),
       .comp_ack_trk    (ack_trk),
       .write_beat      (write_valid && write_in_range),

@@ -45,6 +45,7 @@ module shn_trk_entry
     input logic fill_err,
     input logic snoop_done,
     input logic snoop_data,
+    input logic snoop_lost,
     input logic comp_ack,
     input logic write_beat,
     input logic write_beat_index,
@@ -322,6 +323,14 @@ module shn_trk_entry
       if (snoop_done && snoop_window) begin
         snoop_seen      <= 1'b1;
         snoop_data_seen <= snoop_data;
+      end
+
+      // Take a line that its owner failed to send as a failed read
+      // The speculative read was cancelled at lookup, so no fill will come, and
+      // the transaction ends with its error flag instead of waiting.
+      if (snoop_done && snoop_window && snoop_lost && !fill_done) begin
+        fill_done       <= 1'b1;
+        fill_error_flag <= 1'b1;
       end
       if (comp_ack && !ack_error) begin
         ack_seen <= 1'b1;

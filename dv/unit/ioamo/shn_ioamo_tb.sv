@@ -274,6 +274,7 @@ module shn_ioamo_tb;
   assign snpdone.tracker = snpdone_tracker;
   assign snpdone.data = snpdone_data;
   assign snpdone.dirty = snpdone_data;
+  assign snpdone.lost = 1'b0;
 
   function automatic bit snoop_beats_pending(input logic [TRK_W-1:0] trk);
     foreach (dat_queue[index]) begin

@@ -1188,6 +1188,7 @@ module shn_trk_tb;
     snpdone.tracker = '0;
     snpdone.data = 1'b0;
     snpdone.dirty = 1'b0;
+    snpdone.lost = 1'b0;
     foreach (snoop_due[key]) begin
       if (snoop_due[key] <= cyc) begin
         snpdone.valid = 1'b1;
