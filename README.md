@@ -215,12 +215,15 @@ open points:
   `make test`), close to the 0.45 target. Each read costs two lookups and two
   filter writes (its own and its eviction's), and the filter input is held
   while the write queue of HP3's bank may be full in the next cycle.
-- A tracker's `SNP_INV_HOME` target that answers `RSPI_SNP_ACK` leaves its
-  transaction (a partial write, an atomic, or an upgrade under a broadcast
-  entry with an owner) without data. The speculative read was cancelled at
-  lookup, so the tracker waits for data that never comes. The acknowledgment
-  is logged only when the same CA sent snoop beats before it. This was found
-  by reading the RTL, and no test covers it.
+- An owner that answers a request's `SNP_INV_HOME` with `RSPI_SNP_ACK`
+  breaks the snoop rules, and the home logs code 13 and ends the request with
+  `err` set (`err_owner_ack` covers a partial write and an atomic). The
+  line is then taken from the tracker's data-buffer slot as it was left, so
+  the flagged DAT_OUT beats of an atomic or upgrade, and the bytes of a
+  partial write's memory line that the writer did not send, can hold data of
+  an earlier line, possibly of another partition. This follows from reading
+  the RTL and has not been observed in a test. No test sends the
+  acknowledgment to an upgrade under a broadcast entry.
 - A forwarding snoop under snoop load leaves 8 cycles after acceptance
   (`perf_fwd_latency`), exactly at the 8-cycle bound. The filter's input
   register added one cycle to every lookup (6 cycles idle, 5 before), so no
