@@ -123,25 +123,25 @@ size on the current design, timed before placement (see
 | Full-map filter hits accepted per cycle | 1 | 1.00 | perf_fullmap_hits |
 | Filter-hit lookups spread over the banks, per cycle | 1 | 1.00 | unit sf |
 | Forwarding snoop after acceptance, idle | at most 8 cycles | 6 cycles | perf_fwd_latency |
-| Forwarding snoop after acceptance, under snoop load | at most 8 cycles | 8 cycles | perf_fwd_latency |
-| Random memory reads returned per cycle | at least 0.45 lines | 0.456 lines | perf_mem_rate |
-| Worst same-line atomic chain latency | at most 2,000 cycles | 387 cycles | dir_amo_chain_latency |
-| Worst miss in a set whose four masked ways are held by hot lines | at most 2,000 cycles | 249 cycles | dir_busy_way_starve |
-| Data mismatches in random sharing, seeds 11 and 12 of 30,000 transactions each | 0 over 200,000 transactions | 0 in 48,155 checked loads | rand_sharing |
-| Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,260 cycles | rand_sharing |
+| Forwarding snoop after acceptance, under snoop load | at most 8 cycles | 7 cycles | perf_fwd_latency |
+| Random memory reads returned per cycle | at least 0.45 lines | 0.454 lines | perf_mem_rate |
+| Worst same-line atomic chain latency | at most 2,000 cycles | 386 cycles | dir_amo_chain_latency |
+| Worst miss in a set whose four masked ways are held by hot lines | at most 2,000 cycles | 240 cycles | dir_busy_way_starve |
+| Data mismatches in random sharing, seeds 11 and 12 of 30,000 transactions each | 0 over 200,000 transactions | 0 in 48,131 checked loads | rand_sharing |
+| Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,276 cycles | rand_sharing |
 | Data mismatches in random sharing, seeds 101 and 102 of 200,000 transactions each | 0 over 200,000 transactions | 0 in 320,846 checked loads | rand_sharing (`make scale`) |
 | Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,268 cycles | rand_sharing (`make scale`) |
-| Victim p99 wait from retry to grant, 15 agents saturating one class | at most 256 cycles | 19 cycles | perf_retry_fairness (`make test`) |
+| Victim p99 wait from retry to grant, 15 agents saturating one class | at most 256 cycles | 25 cycles | perf_retry_fairness (`make test`) |
 | Largest deviation of a streaming agent's share from one sixteenth, 100,000 cycles | at most 10% | 0.8% | perf_stream_share (`make scale`) |
-| Largest deviation of a streaming agent's share from one sixteenth, 40,000 cycles | at most 10% | 2.2% | perf_stream_share (`make test`) |
+| Largest deviation of a streaming agent's share from one sixteenth, 40,000 cycles | at most 10% | 1.4% | perf_stream_share (`make test`) |
 | Back-invalidations of partition A's lines while B streams four times its ways | 0 | 0 | uc_isolation |
-| RTL line points covered by the top-level tests | at least 90% | 95.6% | `make coverage` |
+| RTL line points covered by the top-level tests | at least 90% | 95.8% | `make coverage` |
 | RTL branch points covered by the top-level tests | at least 90% | 95.5% | `make coverage` |
 | Cover points of the test plan reached | all 53 | 42 | `make coverage` |
 | Partition A's fewest trackers (held, reserved or held for A) while A waits | at least its minimum (48) | 55 | uc_isolation |
-| Cells at full size, macros included | none | 997,729 | `make synth` |
-| Area at full size, macros included | none | 239,468 um2 | `make synth` |
-| Worst setup slack at WC, 360 MHz, before placement | 0 ps or more | -1,836 ps (missed) | `make synth` |
+| Cells at full size, macros included | none | 1,013,096 | `make synth` |
+| Area at full size, macros included | none | 241,382 um2 | `make synth` |
+| Worst setup slack at WC, 360 MHz, before placement | 0 ps or more | -203 ps (missed) | `make synth` |
 | Worst hold slack at BC, before placement | 0 ps or more | -2.0 ps (missed) | `make synth` |
 
 The fairness figures are measured at the reset configuration. Each
