@@ -152,15 +152,15 @@ design. ``make pnr`` has not been run.
    * - Cells, full size, macros included
      - ``make synth``
      - none
-     - 997,729
+     - 1,013,096
    * - Area, full size, macros included
      - ``make synth``
      - none
-     - 239,468 um2
+     - 241,382 um2
    * - Worst setup slack at WC, full size
      - ``make synth``
      - 0 ps or more
-     - -1,836 ps (missed)
+     - -203 ps (missed)
    * - Worst hold slack at BC, full size
      - ``make synth``
      - 0 ps or more
@@ -187,145 +187,98 @@ net drove 328 of them, and the worst setup slack was -19,630 ps. The hold miss
 is the operand RAM of the atomic unit, written straight from a flop, which the
 layout flow's hold repair would pad.
 
-The worst setup paths of the current netlist run from a tracker's state
-through the end arbitration, hazard CAM and admission into the admission
-flags (-1,836 ps) and the partition occupancy counts (-1,832 ps).
+Setup paths
+-----------
 
-On the netlist before the filter was pipelined, the same admission path ran
-on through the filter's HP3 tag compare, pseudo-LRU walk and victim choice
-into the pool's same-index bypass (-2,416 ps) and the pool RAM read address
-(-2,237 ps). The filter now takes the lookup into an input register, chooses
-the HP3 way from the row as read with HP4's update applied as way masks, and
-compares the pool's read and write indices a cycle after the access. The
-worst endpoints of the filter and the pool are listed below.
+The first full-size netlist missed the clock by 2,416 ps. Its failing paths
+started at a tracker's state, ran through a 128-way pick and the unit it
+selected in the same cycle, and on through admission and the filter into
+the pool. They were changed in the RTL as follows.
 
-.. list-table:: Filter and pool endpoints after pipelining (``make synth``, WC)
+* Loops that accumulate into one variable (the one-hot encoders, the CAM's
+  predecessor, hand-off and busy-way logic, the lowest free tracker) were
+  mapped as chains of up to 128 gates. Each is now a set of OR reductions.
+  The round-robin arbiter keeps its pointer as a registered mask and finds
+  the first requester with a parallel-prefix OR.
+* The end selection of the trackers is registered, so a tracker ends one
+  cycle after it is picked and every consumer of the end sees a flop.
+* The admission counts are a sum registered one cycle earlier plus that
+  cycle's registered change, the four outcomes of a fresh request and a
+  grant are formed before the two decisions pick one, and the occupancy
+  module takes its free count from admission.
+* The filter takes the lookup into an input register, chooses the HP3 way
+  on the row as read with HP4's update applied as way masks, decides an
+  entry's presence from the opcode, and compares the pool's read and write
+  indices a cycle after the access.
+* The DAT_IN output stage, the snoop collection and the memory read side
+  keep their own state off the data buffer's late ready.
+
+An ABC script with ``balance`` added was also tried on the first netlist.
+It gave -2,480 ps, so the chains came from the RTL and not from the
+mapping, and the script was left as it was.
+
+The table gives the worst slack of each family, at WC before placement, in
+the first netlist and in the current one. The current figures were read
+with OpenSTA from the ``make synth`` netlist, timed to flop data pins, macro
+inputs and outputs.
+
+.. list-table:: Setup slack by path family (``make synth``, WC)
    :header-rows: 1
 
-   * - Endpoint
-     - Worst slack
-     - Cause
-   * - Victim mark of the input register
-     - -133 ps
-     - the tracker's lookup line arrives late
-   * - Bank write queue rows
-     - -122 ps
-     - pool read, SECDED decode and the transition table in HP4
-   * - Pool free count
+   * - Path family
+     - First netlist
+     - Current
+   * - Tracker end, hazard CAM and admission into the pool bypass and pool
+       RAM read address
+     - -2,416 ps
+     - met
+   * - Admission flags and partition occupancy
+     - -1,832 ps
+     - met
+   * - Filter HP4 stage registers, target way and pseudo-LRU
+     - -1,987 ps
+     - met
+   * - Hazard CAM links
+     - -853 ps
+     - met
+   * - Ingress RAM count, snoop collection, memory read ID table
+     - -811 ps to -696 ps
+     - met
+   * - Data buffer RAM write data, from DAT_IN through the snoop collection
+       and the SECDED encoder
+     - not listed
+     - -203 ps
+   * - ``apb_pslverr`` output, against the 30% output budget
+     - not listed
+     - -147 ps
+   * - Filter bank write queue rows, behind the pool read, its SECDED decode
+       and the transition table in HP4
+     - -624 ps
+     - -123 ps
+   * - Tracker error events
+     - -725 ps
+     - -111 ps
+   * - Output arbiter mask of the DAT_OUT scheduler
+     - not listed
+     - -100 ps
+   * - Tracker entry beat and data flags
+     - -678 ps
+     - -77 ps
+   * - Pool free count and free list tail
+     - not listed
      - -74 ps
-     - the same HP4 path into the vector release
-   * - Valid bit of the input register
-     - -73 ps
-     - the tracker's lookup valid arrives late
-   * - Pool free list tail
-     - -14 ps
-     - the same HP4 path into the vector release
-   * - Pool read address and indices, HP3 and HP4 stage registers, bank RAM
-       addresses
-     - +16 ps or more
-     - met
+   * - Memory write order count
+     - not listed
+     - -41 ps
+   * - Atomic execution arbiter mask
+     - not listed
+     - -23 ps
 
-The table lists the worst path of each failing family, timed to flop data
-pins and macro inputs at WC on the netlist before the filter input hold was
-narrowed and the admission sums were rewritten.
-
-.. list-table:: Failing path families after synthesis
-   :header-rows: 1
-
-   * - Path
-     - Worst slack
-     - Cause
-   * - Tracker end arbitration, hazard CAM and admission, into the admission
-       flags (``shn_trk_admit``)
-     - -7,301 ps
-     - what the next cycle owes was summed over 20 agents and four
-       partitions in series, from this cycle's admissions
-   * - The same admission, into the pool's same-index bypass
-     - -2,439 ps
-     - the admission path
-   * - The same admission, into the pool RAM read address
-     - -2,260 ps
-     - the admission path
-   * - Tracker entries through the 128-way output and end arbiters into the
-       CAM links, snoop collection, ingress RAM count, data-buffer mask and
-       filter bank write queue
-     - -390 ps to -855 ps
-     - a tracker's state feeds a 128-way pick and the unit it selects in the
-       same cycle
-   * - Pool vector read to the HP3 and HP4 rows
-     - -35 ps
-     - pool RAM read, SECDED decode and the transition table in one cycle
-   * - Retry FIFOs
-     - +1,207 ps
-     - met
-
-The admission sums were then rewritten, so that this cycle's admission,
-grant and release only adjust shortfalls summed from registered counts. In a
-standalone Yosys and OpenSTA run at the slow corner, with every input arriving
-at the clock edge, the module's worst path fell from 8,441 ps to 3,231 ps. In
-the current netlist the admission flags are again the worst endpoints
-(-1,836 ps), because the filter paths that were worse have been pipelined.
-
-The DAT_IN buffer, the snoop collection and the memory read side were later
-changed so that their own state no longer waits on the data buffer's ready,
-which arrives late through the atomic unit's read and the merge arbitration.
-The DAT_IN output stage has three entries and reads ahead without this
-cycle's pop, victim beats are recorded from the write-back buffer's ready
-alone, tracker beats are recorded a cycle late, and a two-entry buffer takes
-R beats ahead of the fill port. The table gives the worst slack of each
-family before and after that change, timed at WC before placement on the
-full-size netlists of ``make synth``. The after column was read from that
-netlist with OpenSTA queries per family, and the run's worst slack stayed at
--2,416 ps on the tracker and pool path above. The endpoints that remain
-negative take the data buffer's ready itself one or two gates before the
-flop, so they follow that path.
-
-.. list-table:: Endpoints off the data buffer's ready
-   :header-rows: 1
-
-   * - Endpoints
-     - Before
-     - After
-   * - ``u_rx/ram_count``
-     - -811 ps
-     - +1,649 ps
-   * - ``u_rx``, worst (DAT_IN output stage count)
-     - -811 ps
-     - -542 ps
-   * - ``u_snp/u_collect`` victim beat and kept-dirty flags
-     - -734 ps
-     - +553 ps
-   * - ``u_snp/u_collect`` tracker beat flags
-     - -696 ps
-     - +2,225 ps
-   * - ``u_snp``, worst (unmatched beat event)
-     - -734 ps
-     - -386 ps
-   * - ``u_mem.u_rd`` ID table, ID line RAM and live flags
-     - -738 ps
-     - +673 ps
-   * - ``u_mem.u_rd``, worst (R buffer valid after a fill)
-     - -738 ps
-     - -455 ps
-   * - ``u_dbuf/mask``
-     - -411 ps
-     - -387 ps
-   * - ``u_io/err_events``
-     - -425 ps
-     - -313 ps
-
-The admission and occupancy counts were pipelined after that netlist, and
-``make synth`` has not been run on the result. The admission module now
-keeps each partition's shortfall and the amount owed as a sum registered one
-cycle earlier plus that cycle's registered change, and it works out the four
-outcomes of a fresh request and a grant before the two decisions pick one.
-The occupancy module sums the reservations per partition in a balanced tree
-and registers it before the partition counts, and it takes the free count
-that the admission module keeps. In standalone Yosys and OpenSTA runs at the
-slow corner with every input arriving 833 ps after the clock edge, the worst
-path inside the admission module fell from 2,634 ps to 2,109 ps (slack
--708 ps to -188 ps), and inside the occupancy module from 4,427 ps to
-979 ps (slack -2,506 ps to +942 ps).
+The admission path had two rounds of changes (the sums rewritten, then
+pipelined), and the other families of the first netlist one round each.
+The families marked as not listed had no change. The remaining misses are
+within 210 ps. They have not been placed, so neither the wire delay nor the
+layout flow's repair is in these figures.
 
 Run time
 --------

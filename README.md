@@ -211,7 +211,7 @@ open points:
   waiting agents), close to the 2,000-cycle bound that the testbench
   checks for every request. The requests wait in same-line chains of up to 16
   requests, and the latency has not been broken down further.
-- Random memory reads return 0.456 lines per cycle (`perf_mem_rate` in
+- Random memory reads return 0.454 lines per cycle (`perf_mem_rate` in
   `make test`), close to the 0.45 target. Each read costs two lookups and two
   filter writes (its own and its eviction's), and the filter input is held
   while the write queue of HP3's bank may be full in the next cycle.
@@ -224,10 +224,11 @@ open points:
   an earlier line, possibly of another partition. This follows from reading
   the RTL and has not been observed in a test. No test sends the
   acknowledgment to an upgrade under a broadcast entry.
-- A forwarding snoop under snoop load leaves 8 cycles after acceptance
-  (`perf_fwd_latency`), exactly at the 8-cycle bound. The filter's input
-  register added one cycle to every lookup (6 cycles idle, 5 before), so no
-  further cycle can be added on that path.
+- The filter's input register added one cycle to every lookup, and the
+  registered tracker end makes a request that reaches HP1 as its line's
+  last tracker is picked to end chain behind it. `perf_fwd_latency` measured
+  6 cycles idle and 7 under snoop load, against the 8-cycle bound (5 and 7
+  before both changes), so at most one more cycle fits on that path.
 - The reference model settles full map against broadcast near a partition's
   pool limit from the first later snoop or answer, because the order of
   lookups of different lines is not visible at the port. This looser check has
@@ -238,11 +239,6 @@ open points:
   one line still makes one serialized write each, and no test covers that.
 - Only one set reservation is held in the home at a time, and a lookup already
   in HP3 when it is taken can still take the reserved way.
-- A tracker ends one cycle after the end arbiter picks it, so a request that
-  reaches HP1 in that cycle chains behind the tracker instead of passing it,
-  and waits about two cycles more. `perf_fwd_latency` (seed 33) measured the
-  idle forwarding snoop at 7 cycles against the target of 8, where it
-  measured 5 before the end was registered.
 - With two lost state words in one row, a full-map entry's pool vector stays
   allocated until reset.
 - The scoreboard orders an I/O write when `RSPO_ORDER_ACK` reaches its agent.
@@ -254,18 +250,13 @@ open points:
 - Under saturated traffic a flush takes one pipeline slot in 64, and a set
   with a busy in-range way holds the walker until that way is idle. A flush,
   scrub or clear also evicts any idle way of its set with a lost word.
-- The design misses 360 MHz on ASAP7 after synthesis (`make synth`, worst
-  setup slack -1,836 ps at WC before placement). The worst paths run from a
-  tracker's state through the end arbitration, hazard CAM and admission into
-  the admission flags and the partition occupancy counts. The filter was
-  pipelined (an input register, the HP3 way choice on the row as read, the
-  pool's same-index compare a cycle later), and its worst endpoints are now
-  the input register's victim mark (-133 ps) and valid bit (-73 ps), which
-  the tracker's late lookup reaches, and the bank write queues (-122 ps) and
-  the pool free list (-74 ps), behind the pool read, its SECDED decode and
-  the transition table in HP4. The DAT_IN buffer, the snoop collection and
-  the memory read side now keep their own state off the data buffer's late
-  ready (see `doc/implementation.rst`). `make pnr` has not been run.
+- The design misses 360 MHz on ASAP7 after synthesis by 203 ps (`make synth`,
+  WC, before placement), down from 2,416 ps. The remaining failing paths are
+  the data buffer's RAM write data from DAT_IN through the snoop collection
+  (-203 ps), `apb_pslverr` against its output budget (-147 ps), the filter
+  bank write queues (-123 ps), the tracker's error events (-111 ps) and five
+  smaller families (`doc/implementation.rst`, Setup paths). `make pnr` has
+  not been run.
 - `make formal` proves the FIFO, the round-robin arbiter, the pool free list
   and the hazard CAM's line chains at reduced sizes. The retry engine has no
   proof, because its sizes are fixed by the package and the induction did not
@@ -307,10 +298,14 @@ open points:
   8-core machine, where seven tests ran past the 300 s wall-clock limit of
   `dv/run_tests.sh` and passed when run again with a longer limit. The unit
   tests are not instrumented.
-- Mutants: 28 rows in `dv/mutants/mutants.tsv` (two more were removed because
+- Mutants: 30 rows in `dv/mutants/mutants.tsv` (two were removed because
   they do not build, m13 because the admission sums it changed were
   rewritten, and m25 because the victim buffer no longer reports write
-  responses), and the rows of every unit run in CI. One tracker survivor
+  responses, and m33 and m34 were drawn later for the I/O and atomic
+  units), and the rows of every unit run in CI. At most two rows that
+  rebuild the top-level testbench run at once, because each build takes
+  about 3 GB in Verilator. The I/O and atomic unit test catches m33 and
+  m34. One tracker survivor
   (m11) is waived as a reset-value fault that cannot be observed, and one
   register survivor (m18) is proved equivalent by eqy. Since the admission
   flags were pipelined, m9 (`primed` set in reset) is caught by the tracker
