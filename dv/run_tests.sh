@@ -80,6 +80,7 @@ tests=(
   "cfg_pool_limit_window 118"
   "cfg_pool_limit_window 119"
   "victim_clean_data_first 124"
+  "snp_credit_kept 125"
 )
 if [ $# -gt 0 ]; then
   selected=()

@@ -1,0 +1,163 @@
+// Snoop credit tests
+
+localparam int unsigned CREDIT_SHARED_FIRST_SET = 1800;
+localparam int unsigned CREDIT_SHARED_LINES = 4;
+localparam int unsigned CREDIT_OWNED_FIRST_SET = 1810;
+localparam int unsigned CREDIT_OWNED_LINES = 8;
+localparam int unsigned CREDIT_FIRST_OWNER = 8;
+localparam int unsigned CREDIT_FIRST_READER = 4;
+localparam int unsigned CREDIT_SLOW_DELAY = 300;
+localparam int unsigned CREDIT_READ_GAP = 20;
+
+// ---------------------------------------------------------------------------
+// Snoop credits at the port
+
+int credit_in_use;
+int unsigned credit_kept_breaks;
+int unsigned credit_full_cycles;
+int unsigned credit_forwards_on_last;
+int unsigned credit_multicast_sent;
+int unsigned credit_forwards_sent;
+
+initial begin
+  credit_in_use = 0;
+  credit_kept_breaks = 0;
+  credit_full_cycles = 0;
+  credit_forwards_on_last = 0;
+  credit_multicast_sent = 0;
+  credit_forwards_sent = 0;
+end
+
+// Count the credits in use, where a credit returned in the same cycle counts as back
+always @(posedge clk) begin
+  if (!rst_n) begin
+    credit_in_use = 0;
+  end else begin
+    if (snp_valid) begin
+      int held;
+      held = credit_in_use - (snp_crd_rtn ? 1 : 0);
+      if (snp_flit.opcode inside {SNP_FWD_SHARED, SNP_FWD_UNIQUE, SNP_FWD_ONCE}) begin
+        credit_forwards_sent++;
+        if (held == int'(SNP_CREDITS) - 1) credit_forwards_on_last++;
+      end else begin
+        credit_multicast_sent++;
+        if (held >= int'(SNP_CREDITS) - 1) begin
+          credit_kept_breaks++;
+          if (credit_kept_breaks <= 4)
+            $display("INFO snp_credit_kept: %s to ca%0d sent with %0d of %0d credits in use", snp_flit.opcode.name(),
+                     snp_flit.dst, held, SNP_CREDITS);
+        end
+      end
+    end
+    credit_in_use = credit_in_use + (snp_valid ? 1 : 0) - (snp_crd_rtn ? 1 : 0);
+    if (credit_in_use == int'(SNP_CREDITS)) credit_full_cycles++;
+  end
+end
+
+// Multicast invalidations and forwarding snoops meet while the fabric returns SNP credits late
+task automatic test_snp_credit_kept();
+  logic [LINE_W-1:0] shared_lines[$];
+  logic [LINE_W-1:0] owned_lines[$];
+  int unsigned normal_delay;
+  review_settle();
+  fair_deep_agents();
+
+  // Share each line with every CA
+  for (int index = 0; index < CREDIT_SHARED_LINES; index++) begin
+    shared_lines.push_back(line_in_set(CREDIT_SHARED_FIRST_SET + index, 0));
+  end
+  for (int agent = 0; agent < NUM_CA; agent++) begin
+    fork
+      automatic int reader = agent;
+      begin
+        foreach (shared_lines[index]) begin
+          logic [LINE_BITS-1:0] value;
+          ca_read(reader, addr_of(shared_lines[index], 0), value);
+        end
+      end
+    join_none
+  end
+  wait fork;
+
+  // Make each owned line dirty in one CA
+  for (int index = 0; index < CREDIT_OWNED_LINES; index++) begin
+    owned_lines.push_back(line_in_set(CREDIT_OWNED_FIRST_SET + index, 0));
+  end
+  for (int index = 0; index < CREDIT_OWNED_LINES; index++) begin
+    fork
+      automatic int owner = CREDIT_FIRST_OWNER + index;
+      automatic logic [LINE_W-1:0] line = owned_lines[index];
+      ca_write(owner, addr_of(line, 3), {16'hd0e5, 16'(owner), 32'(line)});
+    join_none
+  end
+  wait fork;
+  repeat (100) @(posedge clk);
+  $display("INFO snp_credit_kept: %0d lines shared by every CA, %0d lines dirty, cycle %0d", shared_lines.size(),
+           owned_lines.size(), cycle);
+
+  // Return SNP credits late from here on
+  normal_delay = u_fabric.credit_delay_max;
+  u_fabric.credit_delay_max = CREDIT_SLOW_DELAY;
+  credit_kept_breaks = 0;
+  credit_full_cycles = 0;
+  credit_forwards_on_last = 0;
+  credit_multicast_sent = 0;
+  credit_forwards_sent = 0;
+
+  // Write every shared line, each write invalidating fifteen sharers
+  for (int index = 0; index < CREDIT_SHARED_LINES; index++) begin
+    fork
+      automatic int writer = index;
+      automatic logic [LINE_W-1:0] line = shared_lines[index];
+      ca_write(writer, addr_of(line, 1), {16'hc0de, 16'(writer), 32'(line)});
+    join_none
+  end
+
+  // Read the owned lines once the invalidations hold the credits
+  repeat (CREDIT_READ_GAP) @(posedge clk);
+  for (int index = 0; index < CREDIT_OWNED_LINES; index++) begin
+    fork
+      automatic int reader = CREDIT_FIRST_READER + index / 2;
+      automatic logic [LINE_W-1:0] line = owned_lines[index];
+      begin
+        logic [LINE_BITS-1:0] value;
+        ca_read(reader, addr_of(line, 3), value);
+      end
+    join_none
+  end
+  wait fork;
+  u_fabric.credit_delay_max = normal_delay;
+  $display("INFO snp_credit_kept: %0d multicast and %0d forwarding snoops, %0d cycles with every credit in use, %0d forwarding snoops on the kept credit",
+           credit_multicast_sent, credit_forwards_sent, credit_full_cycles, credit_forwards_on_last);
+
+  // Stimulus checks: every credit was in use and a forwarding snoop took the kept one
+  if (credit_full_cycles == 0) test_error("the snoops never held every SNP credit");
+  if (credit_forwards_on_last == 0) test_error("no forwarding snoop was sent on the kept credit");
+
+  // No multicast snoop took the credit kept for forwarding snoops
+  if (credit_kept_breaks != 0) begin
+    test_error($sformatf("%0d multicast snoops sent with %0d or more SNP credits in use", credit_kept_breaks,
+                         SNP_CREDITS - 1));
+  end
+
+  // Every writer holds its line alone
+  for (int index = 0; index < CREDIT_SHARED_LINES; index++) begin
+    for (int agent = 0; agent < NUM_CA; agent++) begin
+      expect_state(agent, shared_lines[index], agent == index ? 3'd3 : 3'd0);
+    end
+  end
+  review_finish(20000);
+  check_occupancy("snp_credit_kept");
+endtask
+
+task automatic run_cov_test(input string name);
+  case (name)
+    "snp_credit_kept": begin
+      watchdog_cycles = 200000;
+      fork
+        test_snp_credit_kept();
+      join
+    end
+    default: test_error($sformatf("unknown test %s", name));
+  endcase
+endtask
