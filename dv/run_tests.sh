@@ -81,6 +81,7 @@ tests=(
   "cfg_pool_limit_window 119"
   "victim_clean_data_first 124"
   "snp_credit_kept 125"
+  "victim_buffer_full 126"
 )
 if [ $# -gt 0 ]; then
   selected=()

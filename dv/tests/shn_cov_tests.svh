@@ -1,4 +1,4 @@
-// Snoop credit tests
+// Snoop credit and victim buffer tests
 
 localparam int unsigned CREDIT_SHARED_FIRST_SET = 1800;
 localparam int unsigned CREDIT_SHARED_LINES = 4;
@@ -8,6 +8,15 @@ localparam int unsigned CREDIT_FIRST_OWNER = 8;
 localparam int unsigned CREDIT_FIRST_READER = 4;
 localparam int unsigned CREDIT_SLOW_DELAY = 300;
 localparam int unsigned CREDIT_READ_GAP = 20;
+
+localparam int unsigned FULL_A_SET = 1840;
+localparam int unsigned FULL_C_SET = 1841;
+localparam int unsigned FULL_D_SET = 1842;
+localparam int unsigned FULL_B_FIRST_SET = 1850;
+localparam int unsigned FULL_B_SETS = 16;
+localparam int unsigned FULL_FIRST_HOLDER = 8;
+localparam int unsigned FULL_FIRST_REQUESTER = 12;
+localparam int unsigned FULL_HOLD_CYCLES = 800;
 
 // ---------------------------------------------------------------------------
 // Snoop credits at the port
@@ -150,12 +159,151 @@ task automatic test_snp_credit_kept();
   check_occupancy("snp_credit_kept");
 endtask
 
+// ---------------------------------------------------------------------------
+// Victim buffer full
+
+// Every partition makes victims while their holders answer late, so that all 16 entries are in use
+task automatic test_victim_buffer_full();
+  logic [APB_DATA_W-1:0] status;
+  logic [LINE_W-1:0] kept_sets[3];
+  int kept_holders[3];
+  int kept_requesters[3];
+  int unsigned b_victims;
+  int unsigned kept_victims;
+  int unsigned waited;
+  logic full_seen;
+  longint unsigned hold_start;
+  review_settle();
+
+  // A is CAs 0 to 3, B is CAs 8 to 15, C is CAs 4 and 5, D is CAs 6 and 7, one way each
+  for (int agent = 4; agent < 6; agent++) set_partition(agent, 2);
+  for (int agent = 6; agent < 8; agent++) set_partition(agent, 3);
+  for (int agent = 8; agent < NUM_CA; agent++) set_partition(agent, 1);
+  for (int part = 0; part < NUM_PARTS; part++) begin
+    reg_write(REG_WAY_MASK0 + APB_ADDR_W'(4 * part), 32'(1) << part);
+  end
+  kept_sets = '{FULL_A_SET, FULL_C_SET, FULL_D_SET};
+  kept_holders = '{0, 4, 6};
+  kept_requesters = '{1, 5, 7};
+
+  // Holders take their partition's way of each set
+  for (int index = 0; index < 3; index++) begin
+    fork
+      automatic int holder = kept_holders[index];
+      automatic logic [LINE_W-1:0] line = line_in_set(kept_sets[index], 0);
+      begin
+        logic [LINE_BITS-1:0] value;
+        ca_read(holder, addr_of(line, 0), value);
+      end
+    join_none
+  end
+  for (int index = 0; index < FULL_B_SETS; index++) begin
+    fork
+      automatic int holder = FULL_FIRST_HOLDER + index / 4;
+      automatic logic [LINE_W-1:0] line = line_in_set(FULL_B_FIRST_SET + index, 0);
+      begin
+        logic [LINE_BITS-1:0] value;
+        ca_read(holder, addr_of(line, 0), value);
+      end
+    join_none
+  end
+  wait fork;
+  repeat (50) @(posedge clk);
+
+  // Hold back the holders' answers so that the victims stay open
+  clear_review_logs();
+  hold_start = u_fabric.cycle;
+  for (int index = 0; index < 3; index++) begin
+    u_fabric.rsp_in_last[kept_holders[index]] = hold_start + FULL_HOLD_CYCLES;
+    u_fabric.dat_in_last[kept_holders[index]] = hold_start + FULL_HOLD_CYCLES;
+  end
+  for (int holder = FULL_FIRST_HOLDER; holder < FULL_FIRST_REQUESTER; holder++) begin
+    u_fabric.rsp_in_last[holder] = hold_start + FULL_HOLD_CYCLES;
+    u_fabric.dat_in_last[holder] = hold_start + FULL_HOLD_CYCLES;
+  end
+
+  // B misses in all its sets, then A, C and D miss once each
+  for (int index = 0; index < FULL_B_SETS; index++) begin
+    fork
+      automatic int requester = FULL_FIRST_REQUESTER + index / 4;
+      automatic logic [LINE_W-1:0] line = line_in_set(FULL_B_FIRST_SET + index, 1);
+      begin
+        logic [LINE_BITS-1:0] value;
+        ca_read(requester, addr_of(line, 0), value);
+      end
+    join_none
+  end
+  repeat (100) @(posedge clk);
+  for (int index = 0; index < 3; index++) begin
+    fork
+      automatic int requester = kept_requesters[index];
+      automatic logic [LINE_W-1:0] line = line_in_set(kept_sets[index], 1);
+      begin
+        logic [LINE_BITS-1:0] value;
+        ca_read(requester, addr_of(line, 0), value);
+      end
+    join_none
+  end
+
+  // Poll VIC_FREE while the answers are held
+  full_seen = 1'b0;
+  waited = 0;
+  while (!full_seen && waited < FULL_HOLD_CYCLES / 2) begin
+    reg_read(REG_STATUS, status);
+    if (status[STATUS_VIC_FREE_LSB+:VIC_W+1] == '0) full_seen = 1'b1;
+    repeat (10) @(posedge clk);
+    waited += 10;
+  end
+  b_victims = 0;
+  for (int index = 0; index < FULL_B_SETS; index++) begin
+    if (count_victim_snoops(line_in_set(FULL_B_FIRST_SET + index, 0), -1) != 0) b_victims++;
+  end
+  kept_victims = 0;
+  for (int index = 0; index < 3; index++) begin
+    if (count_victim_snoops(line_in_set(kept_sets[index], 0), kept_holders[index]) != 0) kept_victims++;
+  end
+  $display("INFO victim_buffer_full: B holds %0d victims, A, C and D %0d, VIC_FREE %0d, cycle %0d", b_victims,
+           kept_victims, status[STATUS_VIC_FREE_LSB+:VIC_W+1], cycle);
+
+  // Stimulus check: no held answer has come back yet
+  if (first_victim_answer(0, NUM_CA) >= 0) test_error("a holder answered a victim snoop while its answers were held");
+
+  // B fills what it may take, each other partition takes its kept entry, and none is left
+  if (b_victims != NUM_VIC - (NUM_PARTS - 1)) begin
+    test_error($sformatf("B holds %0d victims, expected %0d", b_victims, NUM_VIC - (NUM_PARTS - 1)));
+  end
+  if (kept_victims != NUM_PARTS - 1) begin
+    test_error($sformatf("%0d of partitions A, C and D got a victim entry, expected all three", kept_victims));
+  end
+  if (!full_seen) test_error("VIC_FREE never read zero with every victim entry in use");
+  wait fork;
+
+  // Every miss got its line, and every victim ended
+  for (int index = 0; index < 3; index++) begin
+    expect_state(kept_holders[index], line_in_set(kept_sets[index], 0), 3'd0);
+    expect_state(kept_requesters[index], line_in_set(kept_sets[index], 1), 3'd2);
+  end
+  for (int index = 0; index < FULL_B_SETS; index++) begin
+    expect_state(FULL_FIRST_HOLDER + index / 4, line_in_set(FULL_B_FIRST_SET + index, 0), 3'd0);
+    expect_state(FULL_FIRST_REQUESTER + index / 4, line_in_set(FULL_B_FIRST_SET + index, 1), 3'd2);
+  end
+  wait_victims_free("victim_buffer_full, end");
+  review_finish(20000);
+  check_occupancy("victim_buffer_full");
+endtask
+
 task automatic run_cov_test(input string name);
   case (name)
     "snp_credit_kept": begin
       watchdog_cycles = 200000;
       fork
         test_snp_credit_kept();
+      join
+    end
+    "victim_buffer_full": begin
+      watchdog_cycles = 200000;
+      fork
+        test_victim_buffer_full();
       join
     end
     default: test_error($sformatf("unknown test %s", name));
