@@ -82,6 +82,7 @@ tests=(
   "victim_clean_data_first 124"
   "snp_credit_kept 125"
   "victim_buffer_full 126"
+  "retry_aged_head 127 +storm_txns=8"
 )
 if [ $# -gt 0 ]; then
   selected=()

@@ -1,4 +1,4 @@
-// Snoop credit and victim buffer tests
+// Snoop credit, victim buffer and retry aging tests
 
 localparam int unsigned CREDIT_SHARED_FIRST_SET = 1800;
 localparam int unsigned CREDIT_SHARED_LINES = 4;
@@ -17,6 +17,10 @@ localparam int unsigned FULL_B_SETS = 16;
 localparam int unsigned FULL_FIRST_HOLDER = 8;
 localparam int unsigned FULL_FIRST_REQUESTER = 12;
 localparam int unsigned FULL_HOLD_CYCLES = 800;
+
+localparam int unsigned AGED_LIMIT = 8;
+localparam int unsigned AGED_WEIGHT0 = 15;
+localparam int unsigned AGED_WEIGHT1 = 1;
 
 // ---------------------------------------------------------------------------
 // Snoop credits at the port
@@ -292,6 +296,42 @@ task automatic test_victim_buffer_full();
   check_occupancy("victim_buffer_full");
 endtask
 
+// ---------------------------------------------------------------------------
+// Retry aging
+
+// A short aging limit makes FIFO heads age during a retry storm
+task automatic test_retry_aged_head();
+  logic [APB_DATA_W-1:0] value;
+  logic [APB_DATA_W-1:0] setting;
+  int unsigned worst;
+  int unsigned limit;
+  int unsigned weight0;
+  int unsigned weight1;
+  if (!$value$plusargs("aged_limit=%d", limit)) limit = AGED_LIMIT;
+  if (!$value$plusargs("aged_weight0=%d", weight0)) weight0 = AGED_WEIGHT0;
+  if (!$value$plusargs("aged_weight1=%d", weight1)) weight1 = AGED_WEIGHT1;
+  review_settle();
+
+  // Favor class 0 so that class 1 heads wait
+  setting = {6'd0, 10'(limit), 8'd0, 4'(weight1), 4'(weight0)};
+  reg_write(REG_QOS_CTRL, setting);
+  reg_read(REG_QOS_CTRL, value);
+  if (value != setting) test_error($sformatf("QOS_CTRL reads %h after a write of %h", value, setting));
+  $display("INFO retry_aged_head: QOS_CTRL %h, aging limit %0d, weights %0d and %0d", value, limit, weight0,
+           weight1);
+  test_retry_storm();
+
+  // Report the wait from retry to grant
+  worst = 0;
+  for (int agent = 0; agent < NUM_AGENTS; agent++) begin
+    foreach (fair_matched_waits[agent][index]) begin
+      if (fair_matched_waits[agent][index] > worst) worst = fair_matched_waits[agent][index];
+    end
+  end
+  $display("INFO retry_aged_head: worst wait from retry to grant %0d cycles", worst);
+  check_occupancy("retry_aged_head");
+endtask
+
 task automatic run_cov_test(input string name);
   case (name)
     "snp_credit_kept": begin
@@ -304,6 +344,12 @@ task automatic run_cov_test(input string name);
       watchdog_cycles = 200000;
       fork
         test_victim_buffer_full();
+      join
+    end
+    "retry_aged_head": begin
+      watchdog_cycles = 200000;
+      fork
+        test_retry_aged_head();
       join
     end
     default: test_error($sformatf("unknown test %s", name));
