@@ -83,6 +83,7 @@ tests=(
   "snp_credit_kept 125"
   "victim_buffer_full 126"
   "retry_aged_head 127 +storm_txns=8"
+  "set_reserve_second 128"
 )
 if [ $# -gt 0 ]; then
   selected=()

@@ -1,4 +1,4 @@
-// Snoop credit, victim buffer and retry aging tests
+// Snoop credit, victim buffer, retry aging and set reservation tests
 
 localparam int unsigned CREDIT_SHARED_FIRST_SET = 1800;
 localparam int unsigned CREDIT_SHARED_LINES = 4;
@@ -21,6 +21,10 @@ localparam int unsigned FULL_HOLD_CYCLES = 800;
 localparam int unsigned AGED_LIMIT = 8;
 localparam int unsigned AGED_WEIGHT0 = 15;
 localparam int unsigned AGED_WEIGHT1 = 1;
+
+localparam int unsigned RESERVE_FIRST_SET = 1880;
+localparam int unsigned RESERVE_SETS = 2;
+localparam int unsigned RESERVE_HOLD_CYCLES = 600;
 
 // ---------------------------------------------------------------------------
 // Snoop credits at the port
@@ -332,6 +336,69 @@ task automatic test_retry_aged_head();
   check_occupancy("retry_aged_head");
 endtask
 
+// ---------------------------------------------------------------------------
+// Set reservation
+
+// Two sets with one masked way each find that way busy, so that the second set's lookup replays while
+// the first set's reservation is held
+task automatic test_set_reserve_second();
+  longint unsigned hold_start;
+  review_settle();
+  reg_write(REG_WAY_MASK0, 32'h0001);
+
+  // Holders take way 0 of each set
+  for (int index = 0; index < RESERVE_SETS; index++) begin
+    fork
+      automatic int holder = 3 * index;
+      automatic logic [LINE_W-1:0] line = line_in_set(RESERVE_FIRST_SET + index, 0);
+      ca_write(holder, addr_of(line, 0), {16'h5e70, 16'(holder), 32'(line)});
+    join_none
+  end
+  wait fork;
+  repeat (50) @(posedge clk);
+
+  // Hold the answers of the holders and first requesters so that the way stays busy
+  hold_start = u_fabric.cycle;
+  for (int index = 0; index < RESERVE_SETS; index++) begin
+    for (int agent = 3 * index; agent < 3 * index + 2; agent++) begin
+      u_fabric.rsp_in_last[agent] = hold_start + RESERVE_HOLD_CYCLES;
+      u_fabric.dat_in_last[agent] = hold_start + RESERVE_HOLD_CYCLES;
+    end
+  end
+
+  // A first miss takes the way, a second finds it busy
+  for (int index = 0; index < RESERVE_SETS; index++) begin
+    fork
+      automatic int requester = 3 * index + 1;
+      automatic logic [LINE_W-1:0] line = line_in_set(RESERVE_FIRST_SET + index, 1);
+      ca_write(requester, addr_of(line, 1), {16'h5e71, 16'(requester), 32'(line)});
+    join_none
+  end
+  repeat (50) @(posedge clk);
+  for (int index = 0; index < RESERVE_SETS; index++) begin
+    fork
+      automatic int requester = 3 * index + 2;
+      automatic logic [LINE_W-1:0] line = line_in_set(RESERVE_FIRST_SET + index, 2);
+      ca_write(requester, addr_of(line, 2), {16'h5e72, 16'(requester), 32'(line)});
+    join_none
+    repeat (10) @(posedge clk);
+  end
+  wait fork;
+  $display("INFO set_reserve_second: every miss done at cycle %0d, answers held until fabric cycle %0d", cycle,
+           hold_start + RESERVE_HOLD_CYCLES);
+
+  // The last miss of each set holds its line alone, the earlier lines were evicted
+  for (int index = 0; index < RESERVE_SETS; index++) begin
+    for (int line_index = 0; line_index < 3; line_index++) begin
+      expect_state(3 * index + line_index, line_in_set(RESERVE_FIRST_SET + index, line_index),
+                   line_index == 2 ? 3'd3 : 3'd0);
+    end
+  end
+  wait_victims_free("set_reserve_second");
+  review_finish(20000);
+  check_occupancy("set_reserve_second");
+endtask
+
 task automatic run_cov_test(input string name);
   case (name)
     "snp_credit_kept": begin
@@ -350,6 +417,12 @@ task automatic run_cov_test(input string name);
       watchdog_cycles = 200000;
       fork
         test_retry_aged_head();
+      join
+    end
+    "set_reserve_second": begin
+      watchdog_cycles = 200000;
+      fork
+        test_set_reserve_second();
       join
     end
     default: test_error($sformatf("unknown test %s", name));

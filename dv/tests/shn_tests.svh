@@ -860,7 +860,7 @@ task automatic run_test(input string name);
         "cfg_trk_min_window", "cfg_pool_limit_window", "victim_clean_data_first": fork
       run_order_test(name);
     join
-    "snp_credit_kept", "victim_buffer_full", "retry_aged_head": fork
+    "snp_credit_kept", "victim_buffer_full", "retry_aged_head", "set_reserve_second": fork
       run_cov_test(name);
     join
     default: run_err_test(name);
