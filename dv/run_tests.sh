@@ -81,6 +81,10 @@ tests=(
   "cfg_pool_limit_window 119"
   "victim_clean_data_first 124"
   "err_owner_ack 125"
+  "snp_credit_kept 125"
+  "victim_buffer_full 126"
+  "retry_aged_head 127 +storm_txns=8"
+  "set_reserve_second 128"
 )
 if [ $# -gt 0 ]; then
   selected=()

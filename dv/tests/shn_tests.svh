@@ -866,6 +866,11 @@ task automatic run_test(input string name);
         test_err_owner_ack();
       join
     end
+    "snp_credit_kept", "victim_buffer_full", "retry_aged_head", "set_reserve_second": fork
+      run_cov_test(name);
+    join
     default: run_err_test(name);
   endcase
 endtask
+
+`include "shn_cov_tests.svh"
