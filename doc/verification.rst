@@ -203,6 +203,44 @@ Top-level tests
      - 98
      - DAT_IN beats back to back while memory and DAT_OUT share the data
        buffer
+   * - ``dir_admit_wait_class``
+     - 99
+     - a fresh request is retried while another agent of its partition waits
+       for a grant in its class
+   * - ``err_snoop_beat_extra``
+     - 110
+     - snoop beats that no snoop owes are logged and change no line
+   * - ``victim_answer_order``, ``victim_clean_data_first``
+     - 111, 124
+     - broadcast victims whose clean answers or data arrive before the dirty
+       data, and beats followed by an acknowledgment
+   * - ``err_victim_write``
+     - 112
+     - a write error on a victim's write-back counts once
+   * - ``err_log_fields``
+     - 113
+     - the error log's source, agent and line for codes 5, 6, 13 and 14
+   * - ``cfg_way_mask_window``, ``cfg_trk_min_window``,
+       ``cfg_pool_limit_window``
+     - 114 to 119
+     - a WAY_MASK, TRK_MIN or POOL_LIMIT write while requests are in flight
+   * - ``err_owner_ack``
+     - 125
+     - an owner answers SNP_INV_HOME without data, and the request ends with
+       an error
+   * - ``snp_credit_kept``
+     - 125
+     - SNP credits run out, and a multicast snoop waits for the credit kept
+       for the forwarding lane
+   * - ``victim_buffer_full``
+     - 126
+     - all 16 victim entries in use, with each partition's kept entry
+   * - ``retry_aged_head``
+     - 127
+     - a retry storm with a short aging limit
+   * - ``set_reserve_second``
+     - 128
+     - a second set finds every masked way busy while a reservation is held
 
 ``make scale`` runs ``rand_sharing`` at 200,000 transactions and
 ``perf_stream_share`` over 100,000 cycles, outside CI.

@@ -229,6 +229,11 @@ open points:
   last tracker is picked to end chain behind it. `perf_fwd_latency` measured
   6 cycles idle and 7 under snoop load, against the 8-cycle bound (5 and 7
   before both changes), so at most one more cycle fits on that path.
+- `QOS_CTRL.AGING_LIMIT` bounds little under a retry storm. A refused FIFO
+  head moves to the tail, so in `retry_aged_head` (aging limit 8 cycles) the
+  worst wait from retry to grant was 1,201 cycles with equal class weights,
+  and an aged head was seen only with weights of 15 and 1. The
+  specification's rule allows this, and no target is set for it.
 - The reference model settles full map against broadcast near a partition's
   pool limit from the first later snoop or answer, because the order of
   lookups of different lines is not visible at the port. This looser check has
