@@ -546,15 +546,15 @@ missing. They were run again into the same folder with
      - Make target
    * - RTL line points covered
      - 90%
-     - 95.6% (785 of 821)
+     - 95.9% (838 of 874)
      - ``make coverage``
    * - RTL branch points covered
      - 90%
-     - 95.5% (1,028 of 1,076)
+     - 95.6% (1,052 of 1,100)
      - ``make coverage``
    * - Cover points reached
      - all 53
-     - 42 of 53
+     - 47 of 53
      - ``make coverage``
 
 The cover points that no test reaches are listed in ``dv/known_issues.txt``.

@@ -105,17 +105,15 @@ that takes many minutes to compile.
 
 ## Measured results
 
-The figures below were printed by `make test` (fixed seeds) in the last CI
-rehearsal of `.ci/run` on the current design, except the rows marked
-`make scale`, `make coverage` and `make synth`. The coverage rows were
-printed by `make coverage` after the top-level tests of `make test` on the
-current design (see `doc/verification.rst`, Results). The random sharing
-rows of `make scale` ran on the design before the registers, maintenance,
-early wake and set reservation were merged, and the 100,000-cycle share row
-ran before the last admission and grant changes. The synthesis rows were printed by `make synth` at full
-size on the current design, timed before placement (see
-`doc/implementation.rst`).
-`make pnr` has not been run.
+The figures below were printed in the last CI rehearsal of `.ci/run` on
+the current design, by `make test` (fixed seeds) and by `make coverage`
+(see `doc/verification.rst`, Results), except the rows marked `make scale`
+and `make synth`. The random sharing rows of `make scale` ran on the design
+before the registers, maintenance, early wake and set reservation were
+merged, and the 100,000-cycle share row ran before the last admission and
+grant changes. The synthesis rows were printed by `make synth` at full size
+on the current design, timed before placement (see
+`doc/implementation.rst`). `make pnr` has not been run.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -135,9 +133,9 @@ size on the current design, timed before placement (see
 | Largest deviation of a streaming agent's share from one sixteenth, 100,000 cycles | at most 10% | 0.8% | perf_stream_share (`make scale`) |
 | Largest deviation of a streaming agent's share from one sixteenth, 40,000 cycles | at most 10% | 1.4% | perf_stream_share (`make test`) |
 | Back-invalidations of partition A's lines while B streams four times its ways | 0 | 0 | uc_isolation |
-| RTL line points covered by the top-level tests | at least 90% | 95.8% | `make coverage` |
-| RTL branch points covered by the top-level tests | at least 90% | 95.5% | `make coverage` |
-| Cover points of the test plan reached | all 53 | 42 | `make coverage` |
+| RTL line points covered by the top-level tests | at least 90% | 95.9% | `make coverage` |
+| RTL branch points covered by the top-level tests | at least 90% | 95.6% | `make coverage` |
+| Cover points of the test plan reached | all 53 | 47 | `make coverage` |
 | Partition A's fewest trackers (held, reserved or held for A) while A waits | at least its minimum (48) | 55 | uc_isolation |
 | Cells at full size, macros included | none | 1,013,096 | `make synth` |
 | Area at full size, macros included | none | 241,382 um2 | `make synth` |
@@ -203,10 +201,10 @@ open points:
 - A refused grant moves its agent to the round-robin tail, so a victim agent
   that holds a tracker and is refused waits behind the streaming agents. The
   victim's p99 wait from retry to grant was 44 cycles with that change alone
-  and 19 cycles once fresh requests wait behind waiting agents
+  and 25 cycles once fresh requests wait behind waiting agents
   (`perf_retry_fairness`, target 256).
 - Under the fair-sharing saturation at the reset configuration the worst
-  request latency was 1,662 cycles in `perf_retry_fairness` and 1,821 cycles
+  request latency was 1,715 cycles in `perf_retry_fairness` and 1,735 cycles
   in `perf_stream_share` (1,631 and 1,652 before fresh requests waited behind
   waiting agents), close to the 2,000-cycle bound that the testbench
   checks for every request. The requests wait in same-line chains of up to 16
@@ -272,37 +270,23 @@ open points:
   errors, races between requests with pool exhaustion), and checks no
   liveness.
 - CI has not been timed on two cores here. The last rehearsal of `.ci/run`
-  on a clean clone with an empty HOME (lint, elab, test, mutants and formal)
-  took 21 minutes on an 8-core machine that was also running a synthesis,
-  using 96 CPU-minutes. That meets the half-hour aim the requirements set
-  once every unit runs at the top level, on that machine. That rehearsal ran
-  before coverage was added. The instrumented testbench build took 9% more
-  CPU time and five top-level tests 9% more (see `doc/verification.rst`,
-  Cost of the instrumentation), and `make coverage` itself takes a few
-  seconds, but CI with coverage has not been timed.
-  Since that rehearsal the caching-agent model keeps its cache in one object
-  per agent and the testbench keeps its commands and register transfers in
-  one place, so that Verilator generates that code once instead of at every
-  instance and call site, and the unit testbenches are built without
-  optimization. The generated C++ of the top-level testbench fell from 77 MB
-  to 59 MB (the caching agents from 16.5 MB to 1 MB). On a shared machine
-  with a load average near 25, the register unit test (`make test`) took 54
-  CPU-seconds against 127. The top-level tests are the largest share. In the
-  same conditions their 57 runs in `make test` took 1,585 CPU-seconds by the
-  simulator's own count before these changes, 846 of them in the nine
-  longest runs. Under that load all nine hit the 300-second wall-clock
-  limit, and when run again with a longer limit eight passed and the ninth
-  failed as its known issue lists, so on a loaded machine the long tests can
-  fail at that limit.
-- Coverage (`make coverage`): 95.6% of the RTL's line points and 95.5% of its
-  branch points, against 90%. 42 of the 53 cover points of
-  `doc/verification.rst` are reached, and the 11 that no top-level test
-  reaches are listed in `dv/known_issues.txt` with what they need. One of them
-  is a pool with all 1,024 vectors in use, because the pool exhaustion tests
-  run a partition into its `POOL_LIMIT` instead. The run was made on a shared
-  8-core machine, where seven tests ran past the 300 s wall-clock limit of
-  `dv/run_tests.sh` and passed when run again with a longer limit. The unit
-  tests are not instrumented.
+  on a clean clone with an empty HOME (lint, elab, test, coverage, formal
+  and mutants) took 23 minutes on an 8-core machine that was also running a
+  synthesis, within the half-hour aim the requirements set once every unit
+  runs at the top level. The top-level testbench build took 602 s of that
+  with 8 jobs. Verilator now generates the caching-agent model and the
+  testbench's command and register code once instead of at every instance
+  and call site, which cut the generated C++ from 77 MB to 59 MB, but the
+  build still needs about 1,300 CPU-seconds, so on two cores it takes more
+  than ten minutes, not the few minutes aimed at. That figure is derived
+  from CPU time on a loaded machine, not measured on two cores.
+- Coverage (`make coverage`): 95.9% of the RTL's line points and 95.6% of its
+  branch points, against 90%. 47 of the 53 cover points of
+  `doc/verification.rst` are reached, and the 6 that no top-level test
+  reaches are listed in `dv/known_issues.txt` with what they need. A pool
+  with all 1,024 vectors in use cannot be reached with this testbench,
+  because each CA model holds 16 lines. The unit tests are not
+  instrumented.
 - Mutants: 30 rows in `dv/mutants/mutants.tsv` (two were removed because
   they do not build, m13 because the admission sums it changed were
   rewritten, and m25 because the victim buffer no longer reports write
