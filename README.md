@@ -188,14 +188,14 @@ open points:
   agents' first trackers and what A and partition 3 leave, because A's
   minimum of 48 and the 60 trackers owed to partition 3 are kept. B's
   requests then wait longer than the 2,000-cycle bound that the testbench
-  checker applies to every request (worst 2,404 cycles). The specification
+  checker applies to every request (worst 2,416 cycles). The specification
   gives that bound only for coherent sharing, so this test leaves B's
   latency unbounded and prints it. A's requests keep the bound.
 - Because a fresh request is retried while another agent of its partition
   waits in its class, partition A in `uc_isolation` is admitted mostly
-  through credit grants (3,989 retries and 3,990 grants in 21,837 cycles).
+  through credit grants (4,223 retries and 4,224 grants in 20,667 cycles).
   While A waited, its trackers that hold a transaction (the port estimate)
-  fell to 4, and the rest of its count of at least 55 were reservations and
+  fell to 7, and the rest of its count of at least 55 were reservations and
   trackers held for A. How much this lowers A's throughput has not been
   measured.
 - A refused grant moves its agent to the round-robin tail, so a victim agent
