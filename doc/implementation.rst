@@ -152,15 +152,15 @@ design. ``make pnr`` has not been run.
    * - Cells, full size, macros included
      - ``make synth``
      - none
-     - 1,013,096
+     - 1,013,569
    * - Area, full size, macros included
      - ``make synth``
      - none
-     - 241,382 um2
+     - 241,461 um2
    * - Worst setup slack at WC, full size
      - ``make synth``
      - 0 ps or more
-     - -203 ps (missed)
+     - -202 ps (missed)
    * - Worst hold slack at BC, full size
      - ``make synth``
      - 0 ps or more
@@ -219,8 +219,12 @@ mapping, and the script was left as it was.
 
 The table gives the worst slack of each family, at WC before placement, in
 the first netlist and in the current one. The current figures were read
-with OpenSTA from the ``make synth`` netlist, timed to flop data pins, macro
-inputs and outputs.
+with OpenSTA, timed to flop data pins, macro inputs and outputs, from the
+``make synth`` netlist of the design before its last change (an owner's
+acknowledgment without data ends the request), which adds one registered
+select per tracker. The current netlist has the same worst endpoints (data
+buffer write data -202 ps, ``apb_pslverr`` -147 ps, ``apb_prdata`` -118 ps,
+filter bank write queues -123 ps).
 
 .. list-table:: Setup slack by path family (``make synth``, WC)
    :header-rows: 1
@@ -248,7 +252,8 @@ inputs and outputs.
        and the SECDED encoder
      - not listed
      - -203 ps
-   * - ``apb_pslverr`` output, against the 30% output budget
+   * - ``apb_pslverr`` and ``apb_prdata`` outputs, against the 30% output
+       budget
      - not listed
      - -147 ps
    * - Filter bank write queue rows, behind the pool read, its SECDED decode
@@ -277,7 +282,7 @@ inputs and outputs.
 The admission path had two rounds of changes (the sums rewritten, then
 pipelined), and the other families of the first netlist one round each.
 The families marked as not listed had no change. The remaining misses are
-within 210 ps. They have not been placed, so neither the wire delay nor the
+within 205 ps. They have not been placed, so neither the wire delay nor the
 layout flow's repair is in these figures.
 
 Run time
