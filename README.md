@@ -63,8 +63,7 @@ The design file list is `rtl/shn_top.f`, and the bound assertion checkers are
 in `rtl/shn_checkers.f`. The top level is `shn_top`, whose parameters set the
 sizes (sets, pool vectors, trackers, victims, AXI IDs, streams).
 
-The test command is below. CI runs the same targets through `.ci/run`, with
-lint, elab and formal beside the test build and the mutants after it:
+The test command, which CI runs through `.ci/run`, is:
 
 ```
 make lint elab test coverage mutants formal
