@@ -269,11 +269,10 @@ open points:
   errors, races between requests with pool exhaustion), and checks no
   liveness.
 - CI has not been timed on two cores here. The last rehearsal of `.ci/run`
-  on a clean clone with an empty HOME (lint, elab, test, coverage, formal
-  and mutants) took 23 minutes on an 8-core machine that was also running a
-  synthesis, within the half-hour aim the requirements set once every unit
-  runs at the top level. The top-level testbench build took 602 s of that
-  with 8 jobs. Verilator now generates the caching-agent model and the
+  on a clean clone with an empty HOME (lint, elab, test, coverage, mutants
+  and formal) took 24 minutes on an otherwise idle 8-core machine, within
+  the half-hour aim the requirements set once every unit runs at the top
+  level. The top-level testbench build took 497 s of that with 8 jobs. Verilator now generates the caching-agent model and the
   testbench's command and register code once instead of at every instance
   and call site, which cut the generated C++ from 77 MB to 59 MB, but the
   build still needs about 1,300 CPU-seconds, so on two cores it takes more
