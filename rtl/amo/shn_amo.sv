@@ -41,6 +41,10 @@ module shn_amo
   // Execution stages
   logic                                           accept;
   logic    [  TRK_INDEX_W-1:0]                    exec_trk;
+  logic                                           issue_valid;
+  logic    [  TRK_INDEX_W-1:0]                    issue_trk;
+  logic                                           issue_beat;
+  logic                                           issue_go;
   logic    [    OPERAND_W-1:0]                    operand_data;
   logic                                           read_valid;
   logic    [  TRK_INDEX_W-1:0]                    read_trk;
@@ -118,30 +122,52 @@ module shn_amo
       .DEPTH(TRACKERS)
   ) u_operand_ram (
       .clk    (clk),
-      .rd_en  (accept),
-      .rd_addr(exec_trk),
+      .rd_en  (issue_go),
+      .rd_addr(issue_trk),
       .rd_data(operand_data),
       .wr_en  (amo.claim),
       .wr_addr(beat_trk),
       .wr_data({beat_swap, beat_operand})
   );
 
-  // Read the addressed beat when the stages ahead are empty
+  // Take an atomic when the stages ahead are empty
+  // The taken atomic is registered before it asks for its beat, so the tracker's pick does not
+  // wait on the data buffer's read grant.
   assign exec_trk       = amo.exec_trk[TRK_INDEX_W-1:0];
-  assign amo.rd_valid   = amo.exec && !read_valid && !alu_valid;
-  assign amo.rd_line    = amo.exec_trk;
-  assign amo.rd_beat    = trk_offset[exec_trk][LINE_OFFSET_W-1];
-  assign amo.exec_ready = amo.rd_ready && !read_valid && !alu_valid;
+  assign amo.exec_ready = !issue_valid && !read_valid && !alu_valid;
   assign accept         = amo.exec && amo.exec_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_valid <= 1'b0;
+    end else if (accept) begin
+      issue_valid <= 1'b1;
+    end else if (issue_go) begin
+      issue_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      issue_trk  <= exec_trk;
+      issue_beat <= trk_offset[exec_trk][LINE_OFFSET_W-1];
+    end
+  end
+
+  // Read the addressed beat
+  assign amo.rd_valid = issue_valid;
+  assign amo.rd_line  = TRK_W'(issue_trk);
+  assign amo.rd_beat  = issue_beat;
+  assign issue_go     = issue_valid && amo.rd_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_valid <= 1'b0;
       read_trk   <= '0;
     end else begin
-      read_valid <= accept;
-      if (accept) begin
-        read_trk <= exec_trk;
+      read_valid <= issue_go;
+      if (issue_go) begin
+        read_trk <= issue_trk;
       end
     end
   end
