@@ -36,6 +36,7 @@ module shn_mem_checker
     input logic [     TRK_W-1:0] done_trk,
     input logic                  fill_valid,
     input logic [     TRK_W-1:0] fill_line,
+    input logic                  order_push_full,
 
     // Cover points
     input logic cancel_after_ar,
@@ -176,6 +177,11 @@ module shn_mem_checker
   assert property (fill_live_p)
   else $error("shn_mem fill for tracker %0d without a live read", fill_trk);
 
+  // Never push the write order queue when it holds an entry for every write ID
+  a_order_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !order_push_full)
+  else $error("shn_mem write order queue pushed while full");
+
   // Cancel a read whose AR has left, and wait for a free read ID
   cov_mem_cancel_after_ar :
   cover property (@(posedge clk) disable iff (!rst_n) cancel_after_ar);
@@ -224,6 +230,8 @@ bind shn_mem shn_mem_checker #(
     .done_trk(mrd.done_trk),
     .fill_valid(fill.valid),
     .fill_line(fill.line),
+    .order_push_full(u_wr.accept && u_wr.order_head == u_wr.order_tail
+                     && u_wr.order_head_lap != u_wr.order_tail_lap),
 
     // Cover points
     .cancel_after_ar(mrd.cancel && u_rd.live[u_rd.cancel_trk]),

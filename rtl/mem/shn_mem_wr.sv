@@ -44,7 +44,6 @@ module shn_mem_wr
     output logic                            unexpected_id
 );
 
-  localparam int unsigned ORDER_COUNT_W = $clog2(WRITE_IDS + 1);
   localparam int unsigned ORDER_W = ID_INDEX_W + HTID_W;
   localparam int unsigned BEAT_QUEUE_DEPTH = 4;
   localparam int unsigned BEAT_COUNT_W = $clog2(BEAT_QUEUE_DEPTH + 1);
@@ -57,59 +56,66 @@ module shn_mem_wr
   localparam logic [2:0] PROT_DATA = 3'b000;
 
   // Request selection
-  logic                     prefer_victim;
-  logic                     pick_victim;
-  logic                     request_valid;
-  logic [       HTID_W-1:0] request_htid;
-  logic [       LINE_W-1:0] request_line;
-  logic                     accept;
+  logic                    prefer_victim;
+  logic                    pick_victim;
+  logic                    request_valid;
+  logic [      HTID_W-1:0] request_htid;
+  logic [      LINE_W-1:0] request_line;
+  logic                    accept;
 
   // Write ID table
-  logic [    WRITE_IDS-1:0] id_busy;
-  logic [       HTID_W-1:0] id_htid        [WRITE_IDS];
-  logic                     id_available;
-  logic [   ID_INDEX_W-1:0] id_free;
+  logic [   WRITE_IDS-1:0] id_busy;
+  logic [      HTID_W-1:0] id_htid        [WRITE_IDS];
+  logic                    id_available;
+  logic [  ID_INDEX_W-1:0] id_free;
 
   // W order queue
-  logic                     order_ready;
-  logic                     order_valid;
-  logic [       HTID_W-1:0] order_htid;
-  logic [   ID_INDEX_W-1:0] order_id;
-  logic [      ORDER_W-1:0] order_entry;
-  // The order queue holds one entry per write ID, so its count is not needed
+  logic                    order_valid;
+  logic [      HTID_W-1:0] order_htid;
+  logic [  ID_INDEX_W-1:0] order_id;
+  logic [     ORDER_W-1:0] order_entry;
+  logic [     ORDER_W-1:0] order_entries  [WRITE_IDS];
+  logic [  ID_INDEX_W-1:0] order_head;
+  logic [  ID_INDEX_W-1:0] order_tail;
+  logic                    order_head_lap;
+  logic                    order_tail_lap;
+  logic                    order_pop;
+  logic                    next_beat;
+  // The beat queue is sized for every read in flight, so its ready is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [ORDER_COUNT_W-1:0] order_count;
-  logic                     beat_room;
+  logic                    beat_room;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                     order_pop;
-  logic                     next_beat;
 
   // Beat reads in flight and the beat queue
-  logic                     read_issue;
-  logic                     read_from_wbb;
-  logic                     dbuf_pending;
-  logic                     wbb_pending;
-  logic                     pending_last;
-  logic [   ID_INDEX_W-1:0] pending_id;
-  logic [    WRITE_IDS-1:0] id_data_error;
-  logic                     beat_push;
-  logic [         BEAT_W:0] beat_push_data;
-  logic [         BEAT_W:0] beat_pop_data;
-  logic [ BEAT_COUNT_W-1:0] beat_count;
-  logic                     room;
+  logic                    read_issue;
+  logic                    read_from_wbb;
+  logic                    dbuf_pending;
+  logic                    wbb_pending;
+  logic                    pending_last;
+  logic [  ID_INDEX_W-1:0] pending_id;
+  logic [   WRITE_IDS-1:0] id_data_error;
+  logic                    beat_push;
+  logic [        BEAT_W:0] beat_push_data;
+  logic [        BEAT_W:0] beat_pop_data;
+  logic [BEAT_COUNT_W-1:0] beat_count;
+  logic                    room;
 
   // AW and B channels
-  logic                     aw_pending;
-  logic [   ID_INDEX_W-1:0] bid;
-  logic                     b_known;
-  logic                     b_handshake;
+  logic                    aw_pending;
+  logic                    aw_load;
+  logic                    aw_spare_valid;
+  logic [    AXI_ID_W-1:0] aw_spare_id;
+  logic [  AXI_ADDR_W-1:0] aw_spare_addr;
+  logic [  ID_INDEX_W-1:0] bid;
+  logic                    b_known;
+  logic                    b_handshake;
 
   // Alternate between the two requesters
   assign pick_victim = vic_wr.valid && (!trk_wr.valid || prefer_victim);
   assign request_valid = trk_wr.valid || vic_wr.valid;
   assign request_htid = pick_victim ? vic_wr.htid : trk_wr.htid;
   assign request_line = pick_victim ? vic_wr.line : trk_wr.line;
-  assign accept = request_valid && id_available && order_ready && (!aw_pending || axi_awready);
+  assign accept = request_valid && id_available && !aw_spare_valid;
   assign trk_wr.ready = accept && !pick_victim;
   assign vic_wr.ready = accept && pick_victim;
 
@@ -133,23 +139,32 @@ module shn_mem_wr
     end
   end
 
-  // Drive AW
+  // Drive AW through a spare register
+  // A write accepted while AW stalls waits in the spare, so acceptance never waits on AWREADY.
+  assign aw_load = !aw_pending || axi_awready;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      aw_pending <= 1'b0;
+      aw_pending     <= 1'b0;
+      aw_spare_valid <= 1'b0;
+    end else if (aw_load) begin
+      aw_pending     <= aw_spare_valid || accept;
+      aw_spare_valid <= 1'b0;
     end else if (accept) begin
-      aw_pending <= 1'b1;
-    end else if (axi_awready) begin
-      aw_pending <= 1'b0;
+      aw_spare_valid <= 1'b1;
     end
   end
 
   assign axi_awvalid = aw_pending;
 
   always_ff @(posedge clk) begin
+    if (aw_load) begin
+      axi_awid   <= aw_spare_valid ? aw_spare_id : AXI_ID_W'(id_free);
+      axi_awaddr <= aw_spare_valid ? aw_spare_addr : {request_line, {LINE_OFFSET_W{1'b0}}};
+    end
     if (accept) begin
-      axi_awid   <= AXI_ID_W'(id_free);
-      axi_awaddr <= {request_line, {LINE_OFFSET_W{1'b0}}};
+      aw_spare_id   <= AXI_ID_W'(id_free);
+      aw_spare_addr <= {request_line, {LINE_OFFSET_W{1'b0}}};
     end
   end
 
@@ -160,21 +175,45 @@ module shn_mem_wr
   assign axi_awprot  = PROT_DATA;
 
   // Queue writes in AW order for the W channel
-  shn_fifo #(
-      .WIDTH(ORDER_W),
-      .DEPTH(WRITE_IDS)
-  ) u_order (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push_valid(accept),
-      .push_ready(order_ready),
-      .push_data({id_free, request_htid}),
-      .pop_valid(order_valid),
-      .pop_ready(order_pop),
-      .pop_data(order_entry),
-      .count(order_count)
-  );
+  // A write leaves the queue before its ID is freed, so the queue holds at most one entry per
+  // write ID and never fills. It keeps no count, which leaves the late beat read off an adder.
+  function automatic logic [ID_INDEX_W-1:0] next_order(input logic [ID_INDEX_W-1:0] position);
+    if (position == ID_INDEX_W'(WRITE_IDS - 1)) begin
+      return '0;
+    end
+    return position + 1'b1;
+  endfunction
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_head     <= '0;
+      order_tail     <= '0;
+      order_head_lap <= 1'b0;
+      order_tail_lap <= 1'b0;
+    end else begin
+      if (accept) begin
+        order_tail <= next_order(order_tail);
+        if (order_tail == ID_INDEX_W'(WRITE_IDS - 1)) begin
+          order_tail_lap <= !order_tail_lap;
+        end
+      end
+      if (order_pop) begin
+        order_head <= next_order(order_head);
+        if (order_head == ID_INDEX_W'(WRITE_IDS - 1)) begin
+          order_head_lap <= !order_head_lap;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      order_entries[order_tail] <= {id_free, request_htid};
+    end
+  end
+
+  assign order_valid   = order_head != order_tail || order_head_lap != order_tail_lap;
+  assign order_entry   = order_entries[order_head];
   assign order_id      = order_entry[ORDER_W-1:HTID_W];
   assign order_htid    = order_entry[HTID_W-1:0];
 
