@@ -57,13 +57,9 @@ module shn_io
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tail_valid <= '0;
-      tail       <= '0;
       live       <= '0;
-      full       <= '0;
       pred_valid <= '0;
       succ_valid <= '0;
-      succ       <= '0;
-      stream_of  <= '0;
     end else begin
       // Release an ended write and free its successor
       if (releasing) begin
@@ -80,16 +76,25 @@ module shn_io
       // Record a new write as its stream's newest
       if (io.admit) begin
         live[admit_trk]          <= 1'b1;
-        full[admit_trk]          <= io.admit_full;
         pred_valid[admit_trk]    <= admit_links;
         succ_valid[admit_trk]    <= 1'b0;
-        stream_of[admit_trk]     <= admit_stream;
         tail_valid[admit_stream] <= 1'b1;
-        tail[admit_stream]       <= admit_trk;
         if (admit_links) begin
           succ_valid[tail[admit_stream]] <= 1'b1;
-          succ[tail[admit_stream]]       <= admit_trk;
         end
+      end
+    end
+  end
+
+  // Store the link fields
+  // Each is read only behind its valid flag, so none is reset.
+  always_ff @(posedge clk) begin
+    if (io.admit) begin
+      full[admit_trk]      <= io.admit_full;
+      stream_of[admit_trk] <= admit_stream;
+      tail[admit_stream]   <= admit_trk;
+      if (admit_links) begin
+        succ[tail[admit_stream]] <= admit_trk;
       end
     end
   end
