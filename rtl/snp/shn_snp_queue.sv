@@ -103,6 +103,7 @@ module shn_snp_queue
   logic [NUM_PARTS-1:0]              push_track_here;
   logic [NUM_PARTS-1:0]              push_victim_here;
   logic [NUM_PARTS-1:0]              empty_after_pop;
+  logic [  ENTRY_W-1:0]              load_next;
   logic                              link_track;
   logic [  ENTRY_W-1:0]              link_track_at;
   logic                              link_victim;
@@ -166,7 +167,7 @@ module shn_snp_queue
             list_head[part] <= victim_entry;
           end
         end else if (list_pop[part]) begin
-          list_head[part] <= next_entry[list_head[part]];
+          list_head[part] <= load_next;
         end
       end
     end
@@ -262,8 +263,10 @@ module shn_snp_queue
     end
   end
 
+  // Read the link of the one head that is loaded, which every list shares
   assign list_pop    = load_valid ? load_grant : '0;
   assign load_entry  = list_head[load_part];
+  assign load_next   = next_entry[load_entry];
   assign read_enable = load_valid && (load_entry < ENTRY_W'(TRACKERS));
 
   always_ff @(posedge clk) begin
