@@ -20,39 +20,42 @@ module shn_fmp
 );
 
   localparam int unsigned INDEX_W = $clog2(VECTORS);
-  localparam int unsigned COUNT_W = FMP_INDEX_W + 1;
+  localparam int unsigned COUNT_W = $clog2(VECTORS + 1);
   localparam int unsigned PREFETCH = 2;
 
   // Vector store
-  logic [ FMP_CODE_W-1:0]              write_code;
-  logic [ FMP_CODE_W-1:0]              read_code;
-  logic                                read_pending;
-  logic                                write_pending;
-  logic [FMP_INDEX_W-1:0]              last_read_index;
-  logic [FMP_INDEX_W-1:0]              last_write_index;
-  logic                                bypass_valid;
-  logic [     NUM_CA-1:0]              bypass_vector;
-  logic [     NUM_CA-1:0]              decoded_vector;
-  logic                                decoded_single;
-  logic                                decoded_double;
+  logic [FMP_CODE_W-1:0]              write_code;
+  logic [FMP_CODE_W-1:0]              read_code;
+  logic                               read_pending;
+  logic                               write_pending;
+  logic [   INDEX_W-1:0]              last_read_index;
+  logic [   INDEX_W-1:0]              last_write_index;
+  logic                               bypass_valid;
+  logic [    NUM_CA-1:0]              bypass_vector;
+  logic [    NUM_CA-1:0]              decoded_vector;
+  logic                               decoded_single;
+  logic                               decoded_double;
 
   // Free list
-  logic                                init_done;
-  logic [    INDEX_W-1:0]              init_index;
-  logic [    INDEX_W-1:0]              free_head;
-  logic [    INDEX_W-1:0]              free_tail;
-  logic [    COUNT_W-1:0]              free_count;
-  logic                                free_write;
-  logic                                release_direct;
-  logic [    INDEX_W-1:0]              free_write_index;
-  logic                                free_read;
-  logic [    INDEX_W-1:0]              free_read_data;
-  logic                                free_read_pending;
-  logic [   PREFETCH-1:0][INDEX_W-1:0] prefetch;
-  logic [            1:0]              prefetch_count;
-  logic [            1:0]              prefetch_kept;
-  logic                                consume;
-  logic [  NUM_PARTS-1:0][COUNT_W-1:0] part_count;
+  logic                               init_done;
+  logic [   INDEX_W-1:0]              init_index;
+  logic [   INDEX_W-1:0]              free_head;
+  logic [   INDEX_W-1:0]              free_tail;
+  logic [   COUNT_W-1:0]              free_count;
+  logic                               free_write;
+  logic                               release_direct;
+  logic [   INDEX_W-1:0]              free_write_index;
+  logic                               free_read;
+  logic [   INDEX_W-1:0]              free_read_data;
+  logic                               free_read_pending;
+  logic [  PREFETCH-1:0][INDEX_W-1:0] prefetch;
+  logic [           1:0]              prefetch_count;
+  logic [           1:0]              prefetch_kept;
+  logic                               consume;
+  logic [ NUM_PARTS-1:0][COUNT_W-1:0] part_count;
+  logic                               direct_slot;
+  logic [   COUNT_W-1:0]              count_up;
+  logic [   COUNT_W-1:0]              count_down;
 
   // Encode and store a vector
   shn_secded_enc #(
@@ -98,8 +101,8 @@ module shn_fmp
   end
 
   always_ff @(posedge clk) begin
-    last_read_index <= fmp.read_index;
-    last_write_index <= fmp.write_index;
+    last_read_index <= INDEX_W'(fmp.read_index);
+    last_write_index <= INDEX_W'(fmp.write_index);
     bypass_vector <= fmp.write_vector;
   end
 
@@ -126,10 +129,13 @@ module shn_fmp
   // Push released vectors
   // Hand a released vector straight to an idle prefetch
   // Without this, a vector released into an empty list could not be granted for three cycles.
-  assign release_direct = init_done && fmp.release_valid && free_count == '0 && !free_read_pending
-                       && prefetch_kept < 2'(PREFETCH);
+  // The release comes late from the pool read and the transition table, so it only selects
+  // among results formed without it.
+  assign direct_slot = init_done && free_count == '0 && !free_read_pending
+                    && prefetch_kept < 2'(PREFETCH);
+  assign release_direct = fmp.release_valid && direct_slot;
 
-  assign free_write = !init_done || (fmp.release_valid && !release_direct);
+  assign free_write = !init_done || (fmp.release_valid && !direct_slot);
   assign free_write_index = init_done ? INDEX_W'(fmp.release_index) : init_index;
 
   shn_ram_1r1w #(
@@ -149,13 +155,17 @@ module shn_fmp
   assign consume = fmp.alloc && fmp.alloc_ok;
 
   assign fmp.alloc_ok    = init_done && prefetch_count != '0
-                        && part_count[fmp.alloc_part] < cfg.pool_limit[fmp.alloc_part];
+                        && (FMP_INDEX_W + 1)'(part_count[fmp.alloc_part]) < cfg.pool_limit[fmp.alloc_part];
   assign fmp.alloc_index = FMP_INDEX_W'(prefetch[0]);
 
   // Keep two indices ahead of the grants
   assign prefetch_kept = prefetch_count - 2'(consume);
   assign free_read     = init_done && free_count != '0
                       && (prefetch_kept + 2'(free_read_pending)) < 2'(PREFETCH);
+
+  // Form both count steps ahead of the late push and pop
+  assign count_up = free_count + 1'b1;
+  assign count_down = free_count - 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -171,7 +181,11 @@ module shn_fmp
       if (free_write) begin
         free_tail <= free_tail + 1'b1;
       end
-      free_count        <= free_count + COUNT_W'(free_write) - COUNT_W'(free_read);
+      if (free_write && !free_read) begin
+        free_count <= count_up;
+      end else if (free_read && !free_write) begin
+        free_count <= count_down;
+      end
       free_read_pending <= free_read;
       prefetch_count    <= prefetch_kept + 2'(free_read_pending) + 2'(release_direct);
     end
@@ -195,14 +209,22 @@ module shn_fmp
       part_count <= '0;
     end else begin
       for (int unsigned part = 0; part < NUM_PARTS; part++) begin
-        part_count[part] <= part_count[part]
-            + COUNT_W'(consume && fmp.alloc_part == PART_W'(part))
-            - COUNT_W'(fmp.release_valid && fmp.release_part == PART_W'(part));
+        if (consume && fmp.alloc_part == PART_W'(part)) begin
+          if (!(fmp.release_valid && fmp.release_part == PART_W'(part))) begin
+            part_count[part] <= part_count[part] + 1'b1;
+          end
+        end else if (fmp.release_valid && fmp.release_part == PART_W'(part)) begin
+          part_count[part] <= part_count[part] - 1'b1;
+        end
       end
     end
   end
 
-  assign held = part_count;
+  always_comb begin
+    for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+      held[part] = (FMP_INDEX_W + 1)'(part_count[part]);
+    end
+  end
 
   // Report errors
   always_ff @(posedge clk) begin

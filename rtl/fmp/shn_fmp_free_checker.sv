@@ -6,7 +6,7 @@ module shn_fmp_free_checker
     parameter  int unsigned VECTORS  = FMP_VECTORS,
     parameter  int unsigned PREFETCH = 2,
     localparam int unsigned INDEX_W  = $clog2(VECTORS),
-    localparam int unsigned COUNT_W  = FMP_INDEX_W + 1
+    localparam int unsigned COUNT_W  = $clog2(VECTORS + 1)
 ) (
     input logic                                clk,
     input logic                                rst_n,
