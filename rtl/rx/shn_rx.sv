@@ -54,30 +54,42 @@ module shn_rx
   localparam int unsigned DAT_STAGE_DEPTH = 3;
   localparam int unsigned DAT_STAGE_COUNT_W = $clog2(DAT_STAGE_DEPTH + 1);
 
-  logic      [     ERR_W-1:0]                  errors;
+  logic [ERR_W-1:0] errors;
 
   // REQ ingress
 
-  req_flit_t                                   incoming;
-  logic                                        source_ok;
-  logic                                        opcode_ok;
-  logic                                        line_aligned;
-  logic                                        amo_aligned;
-  logic      [   AGENT_W-1:0]                  source;
-  logic      [NUM_AGENTS-1:0][REQ_COUNT_W-1:0] buffered;
-  logic      [NUM_AGENTS-1:0][REQ_COUNT_W-1:0] drop_pending;
-  logic      [NUM_AGENTS-1:0][REQ_COUNT_W-1:0] credits_held;
-  logic                                        has_credit;
-  logic      [NUM_AGENTS-1:0]                  push;
+  // Buffered request, whose source is the buffer it waits in
+  typedef struct packed {
+    req_op_e             opcode;
+    logic [TXN_W-1:0]    txn;
+    logic [PA_W-1:0]     addr;
+    logic                qos;
+    logic                allow_retry;
+    logic [STREAM_W-1:0] stream;
+    amo_op_e             amo;
+  } stored_req_t;
+
+  req_flit_t                                     incoming;
+  stored_req_t                                   stored;
+  logic                                          source_ok;
+  logic                                          opcode_ok;
+  logic                                          line_aligned;
+  logic                                          amo_aligned;
+  logic        [   AGENT_W-1:0]                  source;
+  logic        [NUM_AGENTS-1:0][REQ_COUNT_W-1:0] buffered;
+  logic        [NUM_AGENTS-1:0][REQ_COUNT_W-1:0] drop_pending;
+  logic        [NUM_AGENTS-1:0][REQ_COUNT_W-1:0] credits_held;
+  logic                                          has_credit;
+  logic        [NUM_AGENTS-1:0]                  push;
   // verilator lint_off UNUSEDSIGNAL
   // Read only by the bound checker, the credit count already guards the push.
-  logic      [NUM_AGENTS-1:0]                  push_ready;
+  logic        [NUM_AGENTS-1:0]                  push_ready;
   // verilator lint_on UNUSEDSIGNAL
-  logic      [NUM_AGENTS-1:0]                  head_valid;
-  req_flit_t [NUM_AGENTS-1:0]                  head;
-  logic      [NUM_AGENTS-1:0]                  head_class;
-  logic      [NUM_AGENTS-1:0]                  pop;
-  logic                                        drop_with_credit;
+  logic        [NUM_AGENTS-1:0]                  head_valid;
+  stored_req_t [NUM_AGENTS-1:0]                  head;
+  logic        [NUM_AGENTS-1:0]                  head_class;
+  logic        [NUM_AGENTS-1:0]                  pop;
+  logic                                          drop_with_credit;
 
   assign incoming  = req_flit_t'(req_flit);
   assign source    = incoming.src;
@@ -121,23 +133,31 @@ module shn_rx
     end
   end
 
-  assign drop_with_credit = req_valid && has_credit && !opcode_ok;
+  assign drop_with_credit          = req_valid && has_credit && !opcode_ok;
 
   assign errors[ERR_REQ_NO_CREDIT] = req_valid && source_ok && !has_credit;
   assign errors[ERR_REQ_SOURCE]    = req_valid && !source_ok;
   assign errors[ERR_REQ_OPCODE]    = drop_with_credit;
 
   // Buffer each agent's requests in arrival order
+  assign stored.opcode             = incoming.opcode;
+  assign stored.txn                = incoming.txn;
+  assign stored.addr               = incoming.addr;
+  assign stored.qos                = incoming.qos;
+  assign stored.allow_retry        = incoming.allow_retry;
+  assign stored.stream             = incoming.stream;
+  assign stored.amo                = incoming.amo;
+
   for (genvar agent = 0; agent < NUM_AGENTS; agent++) begin : g_agent
     shn_fifo #(
-        .WIDTH(REQ_FLIT_W),
+        .WIDTH($bits(stored_req_t)),
         .DEPTH(REQ_CREDITS)
     ) u_buffer (
         .clk(clk),
         .rst_n(rst_n),
         .push_valid(push[agent]),
         .push_ready(push_ready[agent]),
-        .push_data(incoming),
+        .push_data(stored),
         .pop_valid(head_valid[agent]),
         .pop_ready(pop[agent]),
         .pop_data(head[agent]),
@@ -149,14 +169,14 @@ module shn_rx
 
   // Arbitration
 
-  logic      [NUM_AGENTS-1:0] grant;
-  logic                       grant_valid;
-  logic                       load;
-  logic                       popped;
-  req_flit_t                  granted_flit;
-  logic      [   AGENT_W-1:0] granted_agent;
-  logic                       out_valid;
-  req_flit_t                  out_flit;
+  logic        [NUM_AGENTS-1:0] grant;
+  logic                         grant_valid;
+  logic                         load;
+  logic                         popped;
+  stored_req_t                  granted_flit;
+  logic        [   AGENT_W-1:0] granted_agent;
+  logic                         out_valid;
+  req_flit_t                    out_flit;
 
   shn_wrr_arb #(
       .N(NUM_AGENTS),
@@ -201,7 +221,14 @@ module shn_rx
 
   always_ff @(posedge clk) begin
     if (popped) begin
-      out_flit <= granted_flit;
+      out_flit.opcode      <= granted_flit.opcode;
+      out_flit.src         <= granted_agent;
+      out_flit.txn         <= granted_flit.txn;
+      out_flit.addr        <= granted_flit.addr;
+      out_flit.qos         <= granted_flit.qos;
+      out_flit.allow_retry <= granted_flit.allow_retry;
+      out_flit.stream      <= granted_flit.stream;
+      out_flit.amo         <= granted_flit.amo;
     end
   end
 
