@@ -217,14 +217,35 @@ An ABC script with ``balance`` added was also tried on the first netlist.
 It gave -2,480 ps, so the chains came from the RTL and not from the
 mapping, and the script was left as it was.
 
+A later round changed four families that still missed, without a change of
+the filter pipeline's cycle behaviour.
+
+* The transition table builds the new entry of a full-map hit apart from
+  the entries of the other modes and takes one by the mode read, so the pool
+  vector reaches only that last select. Its two pointers and its test for a
+  third sharer are prefix ORs, where a population count and two priority
+  loops had been mapped as chains. A Yosys SAT miter of the old and new
+  table found no input on which any output differs.
+* The pool forms its next free count and partition counts for each outcome
+  and takes the late release and grant only to choose one.
+* The memory write engine holds a second AW in a spare register, so a write
+  is accepted without waiting on AWREADY, and its W order queue keeps
+  pointers but no count. The queue holds at most one entry per write ID,
+  which an assertion checks.
+* The atomic unit registers the atomic it takes before it asks the data
+  buffer for the beat, so the tracker's pick no longer waits on the
+  buffer's read grant. An atomic takes one cycle more.
+
 The table gives the worst slack of each family, at WC before placement, in
 the first netlist and in the current one. The current figures were read
 with OpenSTA, timed to flop data pins, macro inputs and outputs, from the
 ``make synth`` netlist of the design before its last change (an owner's
 acknowledgment without data ends the request), which adds one registered
-select per tracker. The current netlist has the same worst endpoints (data
-buffer write data -202 ps, ``apb_pslverr`` -147 ps, ``apb_prdata`` -118 ps,
-filter bank write queues -123 ps).
+select per tracker. The netlist of that change had the same worst endpoints
+(data buffer write data -202 ps, ``apb_pslverr`` -147 ps, ``apb_prdata``
+-118 ps, filter bank write queues -123 ps). The figures of the four families
+of the later round were read the same way from the ``make synth`` netlist
+after that round.
 
 .. list-table:: Setup slack by path family (``make synth``, WC)
    :header-rows: 1
@@ -259,7 +280,7 @@ filter bank write queues -123 ps).
    * - Filter bank write queue rows, behind the pool read, its SECDED decode
        and the transition table in HP4
      - -624 ps
-     - -123 ps
+     - met, 709 ps
    * - Tracker error events
      - -725 ps
      - -111 ps
@@ -271,19 +292,19 @@ filter bank write queues -123 ps).
      - -77 ps
    * - Pool free count and free list tail
      - not listed
-     - -74 ps
-   * - Memory write order count
+     - met, 732 ps
+   * - Memory write order queue
      - not listed
-     - -41 ps
+     - met, 156 ps
    * - Atomic execution arbiter mask
      - not listed
-     - -23 ps
+     - met, 1,766 ps
 
 The admission path had two rounds of changes (the sums rewritten, then
 pipelined), and the other families of the first netlist one round each.
-The families marked as not listed had no change. The remaining misses are
-within 205 ps. They have not been placed, so neither the wire delay nor the
-layout flow's repair is in these figures.
+The families marked as not listed had no change before the later round.
+The remaining misses are within 205 ps. They have not been placed, so
+neither the wire delay nor the layout flow's repair is in these figures.
 
 Run time
 --------
