@@ -1574,11 +1574,14 @@ caches and the memory model's AXI state together with the home. A reset in
 mid-traffic drops every transaction in flight without an answer.
 
 In the first cycle after reset ends, a flit on any inbound channel, an AXI
-response handshake and an APB access are all legal. Inbound flits go into the
-request buffers and inbound buffers. The home holds ``axi_rready`` and
-``axi_bready`` high in that cycle, so it takes an R beat or a B response
-offered then (which has no outstanding ID and is logged as code 9), and it
-completes the APB access.
+response handshake and an APB setup or access cycle are all legal. Inbound
+flits go into the request buffers and inbound buffers. The home holds
+``axi_rready`` and ``axi_bready`` high in that cycle, so it takes an R beat or
+a B response offered then (which has no outstanding ID and is logged as
+code 9). An APB access phase in that cycle, including one held through the
+reset, counts as its first access cycle, so the access completes in the next
+cycle. An access cut by a reset never completes, and a write cut by a reset
+changes nothing.
 
 After reset the init walkers write every filter row empty and fill the pool
 free list. The four filter banks are written in parallel, one row per cycle,
@@ -1628,13 +1631,42 @@ AXI4 master
 Registers
 =========
 
-The APB4 slave has a 12-bit address and 32-bit registers. It completes every
-access in its access phase without wait states. A write must set all four
-``apb_pstrb`` bits, and ``apb_pprot`` is ignored. PSLVERR is returned for an
+The APB4 slave has a 12-bit address and 32-bit registers. Every access takes
+exactly one wait state. ``apb_pready`` is low in the first cycle of the access
+phase and high in the second, in which the access completes. The slave decides
+the access in the first cycle: it takes the read data and decides whether the
+access is refused, and ``apb_prdata`` and ``apb_pslverr`` come from registers
+in the completing cycle. A write takes effect in the completing cycle, so it
+is seen by the next access and by the units from the following cycle.
+``apb_pprot`` is ignored.
+
+A write must set all four ``apb_pstrb`` bits. PSLVERR is returned for an
 unmapped address, a write to a read-only register, a write with other strobes,
 and the refused writes named below. A refused write changes nothing. Reads
-of write-only registers and of unused bits return zero. ``irq`` is high while
-any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
+of write-only registers and of unused bits return zero, and ``apb_prdata`` is
+zero in every cycle other than the completing cycle of a read. ``irq`` is high
+while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
+
+.. list-table:: APB timing
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Cycle
+     - ``apb_psel``, ``apb_penable``
+     - ``apb_pready``
+     - Slave action
+   * - setup
+     - 1, 0
+     - 0
+     - none
+   * - first access cycle
+     - 1, 1
+     - 0
+     - reads the register, decides PSLVERR
+   * - completing cycle
+     - 1, 1
+     - 1
+     - drives ``apb_prdata`` and ``apb_pslverr``, performs the write
 
 .. list-table:: Register map
    :header-rows: 1
@@ -1771,8 +1803,8 @@ any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
        trackers held for it after their end. A tracker counts from the
        credit grant that reserves it, or from its admission, to its end. A
        reservation counts under its agent's current partition. A read
-       returns the count as it stood three cycles before the access phase,
-       taken in the same cycle as ``STATUS.TRK_FREE``.
+       returns the count as it stood three cycles before the first access
+       cycle, taken in the same cycle as ``STATUS.TRK_FREE``.
    * - 0x104 + 16 *p*
      - ``OCC_SF``\ *p*
      - RO
@@ -1786,7 +1818,8 @@ any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
      - ``COUNT`` [10:0], pool vectors held by partition *p*
 
 Writes to the flush range registers, ``FLUSH_CTRL`` or ``POISON_CLEAR``
-while a flush or a poisoned-way clear is running are refused.
+are refused when a flush or a poisoned-way clear is running in the first
+access cycle, even if it ends in the completing cycle.
 
 .. list-table:: ``STATUS`` fields
    :header-rows: 1
@@ -1818,7 +1851,7 @@ while a flush or a poisoned-way clear is running are refused.
      - trackers that hold no transaction, are not reserved by a credit
        grant and are not held for a partition, so ``TRK_FREE`` and the four
        ``OCC_TRK`` counts add up to 128. A read returns the count as it
-       stood three cycles before the access phase.
+       stood three cycles before the first access cycle.
    * - ``VIC_FREE``
      - [20:16]
      - 16
@@ -1961,8 +1994,9 @@ Each tracker and filter entry keeps the partition it was given, and occupancy
 counts follow the recorded partition.
 
 A write to ``TRK_MIN``, ``WAY_MASK`` or ``POOL_LIMIT`` can meet requests that
-are already on their way. Let T be the cycle of the write's access phase, in
-which ``apb_psel``, ``apb_penable`` and ``apb_pwrite`` are high. The new value
+are already on their way. Let T be the completing cycle of the write, in
+which ``apb_psel``, ``apb_penable``, ``apb_pwrite`` and ``apb_pready`` are
+high. The new value
 applies to every request that arrives on the REQ channel in cycle T + 4 or
 later. A request whose first snoop or answer leaves in cycle T or earlier was
 decided under the old value. Any other request that arrived before cycle T + 4

@@ -174,7 +174,8 @@ Top-level tests
      - two lost tag words poison ways, which are swept and cleared
    * - ``reg_reset_access``
      - 80
-     - register reset values and accesses before the init walkers finish
+     - register reset values and accesses before the init walkers finish,
+       each access taking exactly one APB wait state
    * - ``err_log_protocol``
      - 81
      - protocol errors and their error log entries

@@ -22,6 +22,7 @@ module shn_apb_master
 
   int unsigned timeouts;
   int unsigned transfers;
+  int unsigned last_wait_states;
 
   assign error_count = timeouts;
 
@@ -85,21 +86,24 @@ module shn_apb_master
       @(posedge clk);
       apb_penable <= 1'b1;
 
-      // Wait for the completer
+      // Wait for the completer, sampling between edges where its registered outputs have settled
       waited = 0;
-      do begin
-        @(posedge clk);
+      @(negedge clk);
+      while (!apb_pready && waited < TIMEOUT_CYCLES) begin
+        @(negedge clk);
         waited++;
-      end while (!apb_pready && waited < TIMEOUT_CYCLES);
+      end
       if (!apb_pready) begin
         timeouts++;
         $display("[%0t] APB TIMEOUT addr 0x%03h", $time, transfer.addr);
       end
       served_rdata  = apb_prdata;
       served_slverr = apb_pready && apb_pslverr;
+      last_wait_states = waited;
       transfers++;
 
       // Return to idle
+      @(posedge clk);
       apb_psel <= 1'b0;
       apb_penable <= 1'b0;
       apb_pwrite <= 1'b0;
@@ -119,6 +123,11 @@ module shn_apb_master
   task automatic apb_read(input logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] data, output logic slverr);
     apb_transfer(1'b0, addr, '0, 4'b0000, data, slverr);
   endtask
+
+  // Return the wait states of the last completed transfer
+  function automatic int unsigned apb_wait_states();
+    return last_wait_states;
+  endfunction
 
   // Return the number of transfers that never completed
   function automatic int unsigned apb_errors();

@@ -26,6 +26,7 @@ localparam int unsigned ERR_LOG_VALID_BIT = 31;
 localparam logic [APB_DATA_W-1:0] ERR_CTRL_CLEAR_LOG = 32'h1;
 localparam logic [APB_DATA_W-1:0] ERR_CTRL_CLEAR_COUNTS = 32'h2;
 localparam int unsigned ERR_CLASSES = 7;
+localparam int unsigned APB_WAIT_STATES = 1;
 
 // Error codes and count classes
 localparam int unsigned ERR_CODE_SF_SBE = 1;
@@ -1328,8 +1329,16 @@ task automatic expect_register(input logic [APB_ADDR_W-1:0] offset, input string
   logic [APB_DATA_W-1:0] seen;
   logic slverr;
   u_apb.apb_read(offset, seen, slverr);
+  expect_wait_states($sformatf("%s: read of %s", when, name));
   if (slverr) test_error($sformatf("%s: read of %s answered PSLVERR", when, name));
   else if (seen != value) test_error($sformatf("%s: %s reads %h, expected %h", when, name, seen, value));
+endtask
+
+// Require the wait states of the APB timing on the last transfer
+task automatic expect_wait_states(input string what);
+  if (u_apb.apb_wait_states() != APB_WAIT_STATES) begin
+    test_error($sformatf("%s took %0d wait states, expected %0d", what, u_apb.apb_wait_states(), APB_WAIT_STATES));
+  end
 endtask
 
 task automatic test_reg_reset_access();
@@ -1352,11 +1361,13 @@ task automatic test_reg_reset_access();
     case (map_access[index])
       ACCESS_RO: begin
         u_apb.apb_write(map_offset[index], ~earlier, 4'hf, slverr);
+        expect_wait_states($sformatf("refused write to %s", map_name[index]));
         if (!slverr) test_error($sformatf("write to read-only %s was not refused", map_name[index]));
         expect_register(map_offset[index], map_name[index], earlier, "after a refused write");
       end
       ACCESS_RW: begin
         u_apb.apb_write(map_offset[index], map_probe[index], 4'hf, slverr);
+        expect_wait_states($sformatf("write to %s", map_name[index]));
         if (slverr) test_error($sformatf("write of %h to %s answered PSLVERR", map_probe[index], map_name[index]));
         expect_register(map_offset[index], map_name[index], map_probe[index] & map_mask[index], "after a write");
         u_apb.apb_write(map_offset[index], map_reset[index], 4'hf, slverr);
@@ -1380,8 +1391,10 @@ task automatic test_reg_reset_access();
   unmapped = '{12'h01C, 12'h04C, 12'h09C, 12'h0A0, 12'h0FC, 12'h10C, 12'h11C, 12'h140, 12'h800, 12'hFFC};
   foreach (unmapped[index]) begin
     u_apb.apb_read(unmapped[index], value, slverr);
+    expect_wait_states($sformatf("read of unmapped %h", unmapped[index]));
     if (!slverr) test_error($sformatf("read of unmapped %h was not refused", unmapped[index]));
     u_apb.apb_write(unmapped[index], 32'hFFFF_FFFF, 4'hf, slverr);
+    expect_wait_states($sformatf("write to unmapped %h", unmapped[index]));
     if (!slverr) test_error($sformatf("write to unmapped %h was not refused", unmapped[index]));
   end
 
@@ -1645,6 +1658,7 @@ task automatic test_reset_mid_traffic();
   fork
     begin
       u_apb.apb_read(REG_STATUS, register_value, slverr);
+      expect_wait_states("the APB read of STATUS in the first cycle after reset");
       if (slverr) test_error("the APB read of STATUS in the first cycle after reset answered PSLVERR");
       else if (register_value != STATUS_RESET_VALUE) begin
         test_error($sformatf("STATUS %h in the first cycle after reset, expected %h", register_value,

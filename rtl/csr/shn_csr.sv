@@ -190,10 +190,16 @@ module shn_csr
   logic                                               log_overflow_q;
   logic           [ NUM_ERR_CLASSES-1:0][COUNT_W-1:0] count_q;
 
+  // APB response
+  logic                                               ready_q;
+  logic                                               slave_error_q;
+  logic           [      APB_DATA_W-1:0]              read_data_q;
+
   // Access decode
   register_e                                          register;
   logic           [         INDEX_W-1:0]              index;
   logic           [          PART_W-1:0]              partition;
+  logic                                               decide;
   logic                                               access;
   logic                                               read_only;
   logic                                               refused;
@@ -356,7 +362,7 @@ module shn_csr
   end
 
   // A walker must raise its busy flag in the cycle after its start pulse, which is the
-  // earliest cycle in which the next APB access can complete.
+  // earliest cycle in which the next APB access can be decided.
   assign maintenance_busy = status.flush_busy || status.poison_clear_busy;
 
   assign qos_write = qos_word_t'(apb_pwdata);
@@ -381,14 +387,33 @@ module shn_csr
     endcase
   end
 
-  // Complete every access at once, never in reset
-  assign apb_pready = rst_n;
-  assign access = apb_psel && apb_penable && apb_pready;
+  // Decide the access in its first cycle and complete it in the next
+  assign decide = apb_psel && apb_penable && !ready_q;
   assign slave_error = (register == REG_NONE)
                        || (apb_pwrite && (read_only || refused || (apb_pstrb != '1)));
-  assign write_enable = access && apb_pwrite && !slave_error;
-  assign apb_pslverr = access && slave_error;
-  assign apb_prdata = (access && !apb_pwrite) ? read_data : '0;
+
+  // Register the response, so that no output depends on the address
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q       <= 1'b0;
+      slave_error_q <= 1'b0;
+      read_data_q   <= '0;
+    end else begin
+      ready_q       <= decide;
+      slave_error_q <= decide && slave_error;
+      read_data_q   <= (decide && !apb_pwrite) ? read_data : '0;
+    end
+  end
+
+  // The flops clear on the first reset edge, so pready is also gated in the cycle in which
+  // rst_n falls.
+  assign apb_pready = ready_q && rst_n;
+  assign apb_pslverr = slave_error_q;
+  assign apb_prdata = read_data_q;
+
+  // Write in the completing cycle under the decision of the first
+  assign access = apb_psel && apb_penable && apb_pready;
+  assign write_enable = access && apb_pwrite && !slave_error_q;
 
   // Store the configuration
   always_ff @(posedge clk) begin

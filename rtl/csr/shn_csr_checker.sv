@@ -88,9 +88,25 @@ module shn_csr_checker
       apb_pprot
   )));
 
-  // Complete every access without wait states
-  apb_no_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) access |-> apb_pready);
+  // Hold pready low in the first access cycle
+  apb_first_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) setup |=> !apb_pready);
+
+  // Complete the access after one wait state
+  apb_one_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) (access && !apb_pready) |=> apb_pready);
+
+  // Raise pready only in the access phase
+  apb_ready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |-> access);
+
+  // Raise pready for one cycle per access
+  apb_ready_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |=> !apb_pready);
+
+  // Answer PSLVERR only with pready
+  apb_error_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_pready);
 
   // Accept nothing in reset
   apb_idle_in_reset :

@@ -196,15 +196,22 @@ module shn_csr_tb;
     apb_pstrb   = write ? strobe : 4'h0;
     apb_pprot   = protection;
 
-    // Enter the access phase with any events of this cycle
+    // Enter the access phase and expect its wait state
     @(negedge clk);
-    apb_penable       = 1'b1;
+    apb_penable = 1'b1;
+    #1;
+    check($sformatf("pready in the first access cycle at 0x%03h", address), 64'(apb_pready), 64'(0));
+    check($sformatf("pslverr in the first access cycle at 0x%03h", address), 64'(apb_pslverr),
+          64'(0));
+
+    // Complete the access with any events of this cycle
+    @(negedge clk);
     err               = access_err;
     status.flush_done = access_flush_done;
     #1;
     if (!apb_pready) begin
       errors++;
-      $display("csr: ERROR access to 0x%03h without pready", address);
+      $display("csr: ERROR access to 0x%03h without pready after one wait state", address);
     end
     read_data   = apb_prdata;
     slave_error = apb_pslverr;
@@ -852,7 +859,7 @@ module shn_csr_tb;
     bus_idle();
     repeat (2) @(negedge clk);
 
-    // Complete an access in the first cycle after reset ends
+    // Start an access in the first cycle after reset ends
     rst_n       = 1'b1;
     apb_psel    = 1'b1;
     apb_penable = 1'b0;
@@ -860,6 +867,9 @@ module shn_csr_tb;
     apb_paddr   = WAY_MASK0;
     @(negedge clk);
     apb_penable = 1'b1;
+    #1;
+    check("wait state first access after reset", 64'(apb_pready), 64'(0));
+    @(negedge clk);
     #1;
     check("pready first access after reset", 64'(apb_pready), 64'(1));
     check("pslverr first access after reset", 64'(apb_pslverr), 64'(0));
@@ -869,9 +879,64 @@ module shn_csr_tb;
     check_reset_values("after reset in mid-sequence");
   endtask
 
-  // Finish an access phase held through reset in the first cycle after reset
+  // Enter reset in the completing cycle of a write
+  task automatic check_reset_at_completion();
+    $display("csr: reset in the completing cycle of a write");
+    write_ok("WAY_MASK1", WAY_MASK0 + 12'h4, 32'h0000_0F00);
+    @(negedge clk);
+    apb_psel    = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite  = 1'b1;
+    apb_paddr   = WAY_MASK0 + 12'h4;
+    apb_pwdata  = 32'h0000_0030;
+    apb_pstrb   = 4'hF;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    @(negedge clk);
+    rst_n = 1'b0;
+    #1;
+    check("pready in the completing cycle in reset", 64'(apb_pready), 64'(0));
+    @(negedge clk);
+    bus_idle();
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    check("cfg way_mask 1 after a write cut by reset", 64'(cfg.way_mask[1]), 64'hFFFF);
+    read_expect("WAY_MASK1 after a write cut by reset", WAY_MASK0 + 12'h4, WAY_MASK_RESET);
+  endtask
+
+  // Keep the decision of the first access cycle when the walker finishes in the wait state
+  task automatic check_refusal_held();
+    logic [31:0] unused;
+    logic        slave_error;
+    $display("csr: refusal decided before the walker finishes");
+    write_ok("FLUSH_BASE_LO", FLUSH_BASE_LO, 32'h0000_1000);
+    @(negedge clk);
+    status.flush_busy = 1'b1;
+    @(negedge clk);
+    apb_psel    = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite  = 1'b1;
+    apb_paddr   = FLUSH_BASE_LO;
+    apb_pwdata  = 32'h0000_2000;
+    apb_pstrb   = 4'hF;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    @(negedge clk);
+    status.flush_busy = 1'b0;
+    #1;
+    check("pready after the walker finished", 64'(apb_pready), 64'(1));
+    check("pslverr after the walker finished", 64'(apb_pslverr), 64'(1));
+    @(negedge clk);
+    bus_idle();
+    read_expect("FLUSH_BASE_LO after a refusal held", FLUSH_BASE_LO, 32'h0000_1000);
+    transfer(1'b1, FLUSH_BASE_LO, 32'h0, 4'hF, 3'b000, unused, slave_error);
+    check("FLUSH_BASE_LO write when idle", 64'(slave_error), 64'(0));
+  endtask
+
+  // Continue an access phase held through reset in the first cycle after reset
   task automatic check_access_at_reset_exit();
-    $display("csr: access phase completing in the first cycle after reset");
+    $display("csr: access phase held through reset");
     write_ok("PART_MAP0", PART_MAP0, 32'hFFFF_FFFF);
     @(negedge clk);
     rst_n       = 1'b0;
@@ -888,8 +953,12 @@ module shn_csr_tb;
     @(negedge clk);
     rst_n = 1'b1;
     #1;
-    check("pready at reset exit", 64'(apb_pready), 64'(1));
-    check("pslverr at reset exit", 64'(apb_pslverr), 64'(0));
+    check("wait state at reset exit", 64'(apb_pready), 64'(0));
+    check("cfg weight 1 before completion", 64'(cfg.qos_weight[1]), 64'(1));
+    @(negedge clk);
+    #1;
+    check("pready after reset exit", 64'(apb_pready), 64'(1));
+    check("pslverr after reset exit", 64'(apb_pslverr), 64'(0));
     @(negedge clk);
     bus_idle();
     read_expect("QOS_CTRL written at reset exit", QOS_CTRL, 32'h0010_0032);
@@ -941,6 +1010,9 @@ module shn_csr_tb;
     @(negedge clk);
     apb_penable = 1'b1;
     #1;
+    check("first access wait state", 64'(apb_pready), 64'(0));
+    @(negedge clk);
+    #1;
     check("first access pready", 64'(apb_pready), 64'(1));
     check("first access pslverr", 64'(apb_pslverr), 64'(0));
     check("first access QOS_CTRL", 64'(apb_prdata), 64'(QOS_CTRL_RESET));
@@ -957,7 +1029,9 @@ module shn_csr_tb;
     check_maintenance();
     check_status();
     check_errors();
+    check_refusal_held();
     check_reset_mid_access();
+    check_reset_at_completion();
     check_access_at_reset_exit();
 
     repeat (4) @(negedge clk);
