@@ -1,0 +1,28 @@
+[tasks]
+n4
+
+[options]
+mode prove
+depth 4
+timeout 300
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -G N=4 -G AGE_W=3 -f files.f --top shn_wrr_arb_formal
+prep -top shn_wrr_arb_formal
+
+[file files.f]
+shn_rr_arb.sv
+shn_rr_arb_checker.sv
+shn_wrr_arb.sv
+shn_wrr_arb_checker.sv
+shn_wrr_arb_formal.sv
+
+[files]
+../rtl/common/shn_rr_arb.sv
+../rtl/common/shn_rr_arb_checker.sv
+../rtl/rx/shn_wrr_arb.sv
+../rtl/rx/shn_wrr_arb_checker.sv
+shn_wrr_arb_formal.sv
