@@ -3,6 +3,8 @@
 module shn_rty
   import shn_pkg::*;
 #(
+    // Fewer agents are used only by the proof harness.
+    parameter  int unsigned AGENTS    = NUM_AGENTS,
     localparam int unsigned PENDING_W = 8,
     localparam int unsigned QUEUES = 2 * NUM_QOS,
     localparam int unsigned AGE_W = 10,
@@ -24,8 +26,8 @@ module shn_rty
   localparam int unsigned FIRST_BASE = 0;
   localparam int unsigned ROUND_BASE = NUM_QOS;
 
-  logic [    NUM_AGENTS-1:0][ NUM_QOS-1:0][PENDING_W-1:0] pending;
-  logic [    NUM_AGENTS-1:0][ NUM_QOS-1:0]                queued;
+  logic [        AGENTS-1:0][ NUM_QOS-1:0][PENDING_W-1:0] pending;
+  logic [        AGENTS-1:0][ NUM_QOS-1:0]                queued;
 
   logic [        QUEUES-1:0]                              push_valid;
   logic [        QUEUES-1:0][ AGENT_W-1:0]                push_agent;
@@ -54,7 +56,7 @@ module shn_rty
   logic                                                   chosen_class;
   logic                                                   turn_class;
 
-  assign retry_legal     = rty.retry && (rty.retry_agent < AGENT_W'(NUM_AGENTS));
+  assign retry_legal     = rty.retry && (rty.retry_agent < AGENT_W'(AGENTS));
   assign accept          = offer_valid && rty.grant_ready;
   assign refuse          = offer_valid && !rty.grant_ready;
 
@@ -62,7 +64,12 @@ module shn_rty
   assign rty.grant       = offer_valid;
   assign rty.grant_agent = offer_agent;
   assign rty.grant_qos   = offer_qos;
-  assign rty.waiting     = queued;
+
+  // Drive the waiting flags, clear above a reduced agent count
+  always_comb begin
+    rty.waiting             = '0;
+    rty.waiting[AGENTS-1:0] = queued;
+  end
 
   // Queue agents whose first retry arrives
   always_comb begin
@@ -96,7 +103,7 @@ module shn_rty
   for (genvar queue = 0; queue < QUEUES; queue++) begin : g_queue
     shn_fifo #(
         .WIDTH(AGENT_W),
-        .DEPTH(NUM_AGENTS)
+        .DEPTH(AGENTS)
     ) u_fifo (
         .clk       (clk),
         .rst_n     (rst_n),

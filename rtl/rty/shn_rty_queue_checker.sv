@@ -3,26 +3,27 @@
 module shn_rty_queue_checker
   import shn_pkg::*;
 #(
+    parameter  int unsigned AGENTS    = NUM_AGENTS,
     parameter  int unsigned PENDING_W = 8,
     parameter  int unsigned QUEUES    = 2 * NUM_QOS,
-    localparam int unsigned COUNT_W   = $clog2(NUM_AGENTS + 1),
-    localparam int unsigned POINTER_W = $clog2(NUM_AGENTS)
+    localparam int unsigned COUNT_W   = $clog2(AGENTS + 1),
+    localparam int unsigned POINTER_W = $clog2(AGENTS)
 ) (
     input logic clk,
     input logic rst_n,
     input logic grant,
     input logic [AGENT_W-1:0] grant_agent,
     input logic grant_qos,
-    input logic [NUM_AGENTS-1:0][NUM_QOS-1:0][PENDING_W-1:0] pending,
-    input logic [NUM_AGENTS-1:0][NUM_QOS-1:0] queued,
-    input logic [AGENT_W-1:0] queue_entries[QUEUES][NUM_AGENTS],
+    input logic [AGENTS-1:0][NUM_QOS-1:0][PENDING_W-1:0] pending,
+    input logic [AGENTS-1:0][NUM_QOS-1:0] queued,
+    input logic [AGENT_W-1:0] queue_entries[QUEUES][AGENTS],
     input logic [QUEUES-1:0][POINTER_W-1:0] queue_read_pointer,
     input logic [QUEUES-1:0][COUNT_W-1:0] queue_count
 );
 
-  logic [NUM_AGENTS-1:0][NUM_QOS-1:0][1:0] copies;
-  logic                                    stray;
-  logic                                    exact;
+  logic [AGENTS-1:0][NUM_QOS-1:0][1:0] copies;
+  logic                                stray;
+  logic                                exact;
 
   // Count a copy, stopping at two
   function automatic logic [1:0] add_copy(input logic [1:0] count);
@@ -38,14 +39,14 @@ module shn_rty_queue_checker
     stray  = 1'b0;
     for (int unsigned queue = 0; queue < QUEUES; queue++) begin
       class_index = (queue >= NUM_QOS) ? queue - NUM_QOS : queue;
-      for (int unsigned slot = 0; slot < NUM_AGENTS; slot++) begin
+      for (int unsigned slot = 0; slot < AGENTS; slot++) begin
         position = 32'(queue_read_pointer[queue]) + slot;
-        if (position >= NUM_AGENTS) begin
-          position = position - NUM_AGENTS;
+        if (position >= AGENTS) begin
+          position = position - AGENTS;
         end
         agent = queue_entries[queue][position];
         if (slot < 32'(queue_count[queue])) begin
-          if (32'(agent) >= NUM_AGENTS) begin
+          if (32'(agent) >= AGENTS) begin
             stray = 1'b1;
           end else begin
             copies[agent][class_index] = add_copy(copies[agent][class_index]);
@@ -54,7 +55,7 @@ module shn_rty_queue_checker
       end
     end
     if (grant) begin
-      if (32'(grant_agent) >= NUM_AGENTS) begin
+      if (32'(grant_agent) >= AGENTS) begin
         stray = 1'b1;
       end else begin
         copies[grant_agent][grant_qos] = add_copy(copies[grant_agent][grant_qos]);
@@ -65,7 +66,7 @@ module shn_rty_queue_checker
   // Expect one place for every agent and class with retries pending
   always_comb begin
     exact = !stray;
-    for (int unsigned agent = 0; agent < NUM_AGENTS; agent++) begin
+    for (int unsigned agent = 0; agent < AGENTS; agent++) begin
       for (int unsigned qos = 0; qos < NUM_QOS; qos++) begin
         if (copies[agent][qos] != {1'b0, queued[agent][qos]}
             || queued[agent][qos] != (pending[agent][qos] != '0)) begin
@@ -83,6 +84,7 @@ module shn_rty_queue_checker
 endmodule
 
 bind shn_rty shn_rty_queue_checker #(
+    .AGENTS   (AGENTS),
     .PENDING_W(PENDING_W),
     .QUEUES   (QUEUES)
 ) u_shn_rty_queue_checker (

@@ -1,0 +1,34 @@
+[tasks]
+agents3
+
+[options]
+mode prove
+depth 6
+timeout 300
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -G AGENTS=3 -f files.f --top shn_rty_formal
+prep -top shn_rty_formal
+
+[file files.f]
+shn_pkg.sv
+shn_rty_if.sv
+shn_fifo.sv
+shn_fifo_order_checker.sv
+shn_rty.sv
+shn_rty_checker.sv
+shn_rty_queue_checker.sv
+shn_rty_formal.sv
+
+[files]
+../rtl/shn_pkg.sv
+../rtl/if/shn_rty_if.sv
+../rtl/common/shn_fifo.sv
+../rtl/common/shn_fifo_order_checker.sv
+../rtl/rty/shn_rty.sv
+../rtl/rty/shn_rty_checker.sv
+../rtl/rty/shn_rty_queue_checker.sv
+shn_rty_formal.sv
