@@ -1580,8 +1580,9 @@ flits go into the request buffers and inbound buffers. The home holds
 a B response offered then (which has no outstanding ID and is logged as
 code 9). An APB access phase in that cycle, including one held through the
 reset, counts as its first access cycle, so the access completes in the next
-cycle. An access cut by a reset never completes, and a write cut by a reset
-changes nothing.
+cycle. A write whose completing cycle falls in reset changes nothing, and
+an access that the master holds through the reset is decided again after
+it.
 
 After reset the init walkers write every filter row empty and fill the pool
 free list. The four filter banks are written in parallel, one row per cycle,
@@ -1634,8 +1635,8 @@ Registers
 The APB4 slave has a 12-bit address and 32-bit registers. Every access takes
 exactly one wait state. ``apb_pready`` is low in the first cycle of the access
 phase and high in the second, in which the access completes. The slave decides
-the access in the first cycle: it takes the read data and decides whether the
-access is refused, and ``apb_prdata`` and ``apb_pslverr`` come from registers
+the access in the first cycle: it samples the read data and decides whether
+the access is refused, and ``apb_prdata`` and ``apb_pslverr`` come from registers
 in the completing cycle. A write takes effect in the completing cycle, so it
 is seen by the next access and by the units from the following cycle.
 ``apb_pprot`` is ignored.
@@ -1643,9 +1644,8 @@ is seen by the next access and by the units from the following cycle.
 A write must set all four ``apb_pstrb`` bits. PSLVERR is returned for an
 unmapped address, a write to a read-only register, a write with other strobes,
 and the refused writes named below. A refused write changes nothing. Reads
-of write-only registers and of unused bits return zero, and ``apb_prdata`` is
-zero in every cycle other than the completing cycle of a read. ``irq`` is high
-while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
+of write-only registers and of unused bits return zero. ``irq`` is high while
+any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
 
 .. list-table:: APB timing
    :header-rows: 1
