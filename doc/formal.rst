@@ -1,11 +1,13 @@
 Formal proofs
 =============
 
-The flop FIFO, the round-robin arbiter, the free list of the full-map pool and
-the same-line chains of the tracker's hazard CAM are proved with SymbiYosys at
-reduced sizes. These are the places where an entry can be lost, duplicated or
-reordered, a requester passed over, or two transactions let onto one line,
-without any other sign for many cycles. You run the proofs with
+The flop FIFO, the round-robin arbiter, the weighted arbiter with aging, the
+retry engine, the free list of the full-map pool, the same-line chains of the
+tracker's hazard CAM and the filter's transition table are proved with
+SymbiYosys, at reduced sizes where the unit has a size. These are the places
+where an entry can be lost, duplicated or reordered, a requester passed over,
+two transactions let onto one line, or a cache left out of the filter or given
+a second owner, without any other sign for many cycles. You run the proofs with
 ``make formal``, which calls ``formal/run.sh`` and builds into
 ``build/formal`` (or the folder given as its first argument). CI runs it
 after the mutants.
@@ -74,6 +76,46 @@ Proofs
        match its count, and at most two heads are prefetched or in flight.
      - A release names a vector that is in use.
      - 10
+   * - ``shn_wrr_arb_n4``, ``shn_wrr_arb_n5``
+     - ``shn_wrr_arb``, 4 and 5 requesters, 2-bit weights, 3-bit ages
+     - At most one grant, only to a requester, and one whenever any requests.
+       A request that is held is granted before ``aging_limit`` + N grants go
+       to others while the limit is unchanged, and before 2\ :sup:`AGE_W` - 1
+       + N grants in any case. Inductive form: the grants waited stay within
+       the age until it saturates, and once the requester is aged, the grants
+       waited since then plus its distance from the aged arbiter's pointer
+       stay below N.
+     - none (weights, classes and the aging limit are free and may change in
+       any cycle)
+     - 4
+   * - ``shn_rty_agents3``
+     - ``shn_rty``, 3 agents, two classes, four FIFOs of depth 3
+     - Every agent and class with retries pending sits exactly once in the
+       FIFOs of its class or in the grant offer. A pending count changes only
+       by its retries and taken grants. An agent joins the first-retry FIFO of
+       a class exactly when its count rises from zero, and the round-robin
+       FIFO exactly after a refused grant or a taken one that leaves retries
+       pending. Each FIFO hands out agents in the order they joined it, and a
+       class's round-robin FIFO is served while its first-retry FIFO holds an
+       agent only when the round-robin head is aged. A grant names an agent
+       with retries pending.
+     - none
+     - 6
+   * - ``shn_sf_decide_table``
+     - ``shn_sf_decide``, full size (16 CAs, 4 I/O agents)
+     - For every entry state, opcode, requester and pool answer: every CA
+       that the entry listed (all 16 for a broadcast entry or a lost vector)
+       and that no invalidation, ``SNP_INV_HOME`` or ``SNP_FWD_UNIQUE``
+       removes, and that does not leave by its own write-back or evict, is
+       still listed by the written entry, and so is a requester granted S, E
+       or M. An E or M grant leaves the requester as the only CA listed, as
+       owner, and every other listed CA is snooped away. The written owner is
+       the requester granted E or M, or the old owner that keeps its copy. The
+       owner is never also listed as a sharer, and a map entry always has its
+       vector written.
+     - The opcode is one that ingress accepts from the requester's kind of
+       agent, and a hit is never on a poisoned way.
+     - 3
    * - ``shn_trk_cam_trackers4``
      - ``shn_trk_cam``, 4 trackers, 2 victim entries, lines 0 and 1
      - A search matches at most one entry. Every link runs to a newer tracker
@@ -90,6 +132,29 @@ Proofs
 The arbiter's bound counts grants, not cycles. A requester that holds its
 request is granted within N cycles in which ``advance`` is asserted with a
 grant.
+
+The weighted arbiter's bound also counts grants, because ``advance`` is an
+input. At full size (20 requesters, 10-bit ages) a held request at ingress is
+granted before ``QOS_CTRL.AGING_LIMIT`` + 20 grants go to other agents, and
+before 1,043 in any case. The proof does not rely on the weights or the
+classes, so it says nothing about the share of each class. The checker keeps
+its own count of the grants each requester has waited, and reads the age
+registers and the aged arbiter's pointer mask through its binding.
+
+The transition table is combinational, so its proof has no size to reduce and
+is a complete check of every input at once. The pool answer (the vector read,
+its double-bit error, and whether a new vector was granted) is the only
+response the table meets. It writes the entry before any snoop is answered,
+so the snoop responses do not enter it. Its checker has no clock of its own,
+so ``rtl/sf/shn_sf_decide_bind.sv`` binds it into ``shn_sf``, where it checks
+each decision that HP4 takes. The two input rules are asserted there as well.
+
+The retry engine's agent count is a parameter, ``AGENTS``, that only the
+proof harness sets (to 3), and the FIFOs and pending counts follow it. At
+its default of 20 the engine is unchanged. The bound queue checker and the
+retry checker, which run in simulation at full size, are the ones proved. The
+order within each FIFO is proved by the FIFO's order checker, bound in the
+same proof.
 
 The pool proof covers the free list and the per-vector bookkeeping. It does
 not cover the per-partition limits, the vector store or its SECDED code, whose
@@ -112,20 +177,24 @@ fewer than 144 cycles can pass unseen.
 Not proved
 ----------
 
-The retry engine (``shn_rty``) has no proof. Its sizes come from the package
-(20 agents, four queues of 20), so it cannot be reduced without a change to
-the RTL. Its property that every agent with retries pending sits exactly once in the queues of its class
-or in the grant offer is written in ``rtl/rty/shn_rty_queue_checker.sv`` and
-runs in simulation. At full size, k-induction at depth 2 did not finish in
-four minutes, and a bounded run from reset reached four cycles in 80 seconds,
-so the proof was dropped. The order of grants within one queue rests on the
-FIFO proof.
+The retry engine's wait from retry to grant has no proof of a bound. The
+agent at the head of a FIFO can be refused for as long as no tracker can be
+reserved for it, and an aged head is picked by a fixed order of the four
+FIFOs. With ``AGING_LIMIT`` at zero every head counts as aged, so the
+round-robin FIFO of class 1 is served only when the other three FIFOs are
+empty, and a sustained class 0 retry storm can hold it back without bound.
+This is listed in ``dv/known_issues.txt``.
+
+The weighted arbiter's proof gives no bound on the cycles of a wait, only on
+the grants, and no bound on a class's share. The fair-sharing figures are
+measured by the top-level tests instead.
 
 Results
 -------
 
-The last run of ``make formal`` took 58 seconds in all on a machine shared
-with other builds. The CAM proof took 20 seconds on a quieter machine.
+The last run of ``make formal`` took 207 seconds in all on a machine shared
+with other builds, with the weighted arbiter at 4 requesters only. The
+5-requester task was added after it and took 13 seconds on its own.
 
 .. list-table::
    :header-rows: 1
@@ -135,22 +204,34 @@ with other builds. The CAM proof took 20 seconds on a quieter machine.
      - Time
    * - ``shn_fifo_depth1``
      - proved
-     - 4 s
+     - 5 s
    * - ``shn_fifo_depth3``
      - proved
-     - 2 s
+     - 7 s
    * - ``shn_fifo_depth4``
      - proved
-     - 3 s
+     - 8 s
    * - ``shn_rr_arb_n4``
      - proved
-     - 1 s
+     - 5 s
    * - ``shn_rr_arb_n5``
      - proved
-     - 2 s
+     - 9 s
+   * - ``shn_wrr_arb_n4``
+     - proved
+     - 8 s
+   * - ``shn_wrr_arb_n5``
+     - proved
+     - 13 s
+   * - ``shn_rty_agents3``
+     - proved
+     - 28 s
    * - ``shn_fmp_vectors4``
      - proved
-     - 3 s
+     - 7 s
    * - ``shn_trk_cam_trackers4``
      - proved
-     - 43 s
+     - 109 s
+   * - ``shn_sf_decide_table``
+     - proved
+     - 10 s

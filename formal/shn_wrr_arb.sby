@@ -1,5 +1,6 @@
 [tasks]
 n4
+n5
 
 [options]
 mode prove
@@ -10,7 +11,8 @@ timeout 300
 smtbmc bitwuzla
 
 [script]
-read_slang -G N=4 -G AGE_W=3 -f files.f --top shn_wrr_arb_formal
+n4: read_slang -G N=4 -G AGE_W=3 -f files.f --top shn_wrr_arb_formal
+n5: read_slang -G N=5 -G AGE_W=3 -f files.f --top shn_wrr_arb_formal
 prep -top shn_wrr_arb_formal
 
 [file files.f]

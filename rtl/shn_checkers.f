@@ -2,11 +2,14 @@ rtl/common/shn_fifo_checker.sv
 rtl/common/shn_fifo_order_checker.sv
 rtl/common/shn_rr_arb_checker.sv
 rtl/rx/shn_rx_checker.sv
+rtl/rx/shn_wrr_arb_checker.sv
 rtl/rty/shn_rty_queue_checker.sv
 rtl/rty/shn_rty_checker.sv
 rtl/trk/shn_trk_checker.sv
 rtl/trk/shn_trk_cam_checker.sv
 rtl/sf/shn_sf_checker.sv
+rtl/sf/shn_sf_decide_checker.sv
+rtl/sf/shn_sf_decide_bind.sv
 rtl/fmp/shn_fmp_checker.sv
 rtl/fmp/shn_fmp_free_checker.sv
 rtl/snp/shn_snp_checker.sv

@@ -78,7 +78,7 @@ make lint elab test coverage mutants formal
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` for the units in `dv/mutants/ci_units.txt`, each applied to a copy of the tree |
 | `make scale` | `rand_sharing` at 200,000 transactions on two fixed seeds, and `perf_stream_share` over 100,000 cycles (outside CI) |
 | `make model` | the Murphi models in `model/` with rumur (outside CI) |
-| `make formal` | SymbiYosys k-induction proofs of the FIFO, the round-robin arbiter, the pool free list and the hazard CAM's line chains at reduced sizes (see `doc/formal.rst`) |
+| `make formal` | SymbiYosys k-induction proofs of the FIFO, the round-robin and weighted arbiters, the retry engine, the pool free list, the hazard CAM's line chains at reduced sizes, and the filter's transition table (see `doc/formal.rst`) |
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI, see `doc/implementation.rst`) |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, for the
@@ -259,12 +259,14 @@ open points:
   ps), the filter bank write queues (-123 ps), the tracker's error events
   (-111 ps) and five smaller families (`doc/implementation.rst`, Setup paths).
   `make pnr` has not been run.
-- `make formal` proves the FIFO, the round-robin arbiter, the pool free list
-  and the hazard CAM's line chains at reduced sizes. The retry engine has no
-  proof, because its sizes are fixed by the package and the induction did not
-  finish at full size, so its queue checker runs in simulation only. The CAM
-  proof runs with the set reservation off and assumes the tracker's rules for
-  entering and ending entries (`doc/formal.rst`).
+- `make formal` proves the FIFO, the round-robin arbiter, the weighted
+  arbiter's bound in grants, the retry engine's queues with 3 agents, the
+  pool free list and the hazard CAM's line chains at reduced sizes, and the
+  filter's transition table. The retry engine's wait has no proved bound, and
+  with an aging limit of zero its class 1 round-robin FIFO can be held back
+  without bound (`dv/known_issues.txt`). The CAM proof runs with the set
+  reservation off and assumes the tracker's rules for entering and ending
+  entries (`doc/formal.rst`).
 - The message model leaves out some combinations (retry with victims or
   errors, races between requests with pool exhaustion), and checks no
   liveness.
