@@ -14,9 +14,10 @@ after the mutants.
 
 Each proved property is a concurrent assertion in a bound checker module, in
 the clocked single-expression form that Yosys reads. The same checkers are
-listed in ``rtl/shn_checkers.f`` and in the unit test scripts. Verilator
-compiles them in ``make lint`` and runs them in the unit tests and in the
-top-level testbench, where they check the full-size instances. A checker
+listed in ``rtl/shn_checkers.f``, and all but the transition table's and the
+weighted arbiter's checkers also in the unit test scripts. Verilator compiles
+them in ``make lint`` and runs them in the top-level testbench, where they
+check the full-size instances, and in those unit tests. A checker
 keeps a small reference of its own (a queue, a set of vectors in use, a count
 of grants waited, an arrival rank per CAM entry) and asserts both the property
 and the invariants that make it provable by induction. A failure of either
@@ -134,9 +135,10 @@ request is granted within N cycles in which ``advance`` is asserted with a
 grant.
 
 The weighted arbiter's bound also counts grants, because ``advance`` is an
-input. At full size (20 requesters, 10-bit ages) a held request at ingress is
-granted before ``QOS_CTRL.AGING_LIMIT`` + 20 grants go to other agents, and
-before 1,043 in any case. The proof does not rely on the weights or the
+input. The proof runs at 4 and 5 requesters. At full size (20 requesters,
+10-bit ages) the same checker asserts in simulation that a held request at
+ingress is granted before ``QOS_CTRL.AGING_LIMIT`` + 20 grants go to other
+agents, and before 1,043 in any case. The proof does not rely on the weights or the
 classes, so it says nothing about the share of each class. The checker keeps
 its own count of the grants each requester has waited, and reads the age
 registers and the aged arbiter's pointer mask through its binding.
