@@ -194,9 +194,9 @@ measured by the top-level tests instead.
 Results
 -------
 
-The last run of ``make formal`` took 207 seconds in all on a machine shared
-with other builds, with the weighted arbiter at 4 requesters only. The
-5-requester task was added after it and took 13 seconds on its own.
+The last run of ``make formal`` took 41 seconds in all. An earlier run of the
+same proofs without ``shn_wrr_arb_n5``, on a machine loaded with other builds,
+took 207 seconds, of which the CAM proof took 109.
 
 .. list-table::
    :header-rows: 1
@@ -206,34 +206,34 @@ with other builds, with the weighted arbiter at 4 requesters only. The
      - Time
    * - ``shn_fifo_depth1``
      - proved
-     - 5 s
+     - 1 s
    * - ``shn_fifo_depth3``
      - proved
-     - 7 s
+     - 1 s
    * - ``shn_fifo_depth4``
      - proved
-     - 8 s
+     - 2 s
    * - ``shn_rr_arb_n4``
      - proved
-     - 5 s
+     - 1 s
    * - ``shn_rr_arb_n5``
      - proved
-     - 9 s
+     - 2 s
    * - ``shn_wrr_arb_n4``
      - proved
-     - 8 s
+     - 2 s
    * - ``shn_wrr_arb_n5``
      - proved
-     - 13 s
+     - 5 s
    * - ``shn_rty_agents3``
      - proved
-     - 28 s
+     - 4 s
    * - ``shn_fmp_vectors4``
      - proved
-     - 7 s
+     - 2 s
    * - ``shn_trk_cam_trackers4``
      - proved
-     - 109 s
+     - 17 s
    * - ``shn_sf_decide_table``
      - proved
-     - 10 s
+     - 1 s
