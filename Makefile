@@ -82,16 +82,34 @@ VVP ?= vvp
 
 # Reduced sizes for layout
 PNR_PARAMS ?= SETS 64 POOL_VECTORS 64 TRACKERS 32 VICTIMS 16 READ_IDS 16 WRITE_IDS 16
-PNR_FLOW = $(SYN_FLOW) FLOW_VARIANT=reduced VERILOG_TOP_PARAMS="$(PNR_PARAMS)"
+PNR_TOP_FLOW = $(SYN_FLOW) FLOW_VARIANT=reduced VERILOG_TOP_PARAMS="$(PNR_PARAMS)"
 PNR_NETLIST = $(SYN_BUILD)/results/asap7/shn_top/reduced/1_2_yosys.v
 
-.PHONY: synth pnr
+# Units laid out one at a time, smallest first
+# The reduced top is too large to route on one machine, so each unit is laid out alone at the
+# reduced sizes. A unit with interface ports is laid out through its wrapper syn/UNIT_flat.sv.
+PNR_UNITS ?= shn_rty shn_fmp shn_csr shn_io shn_amo shn_rx shn_mem shn_snp shn_sf shn_trk shn_dbuf
+PNR_UNIT ?=
+PNR_RUN_UNITS = $(if $(PNR_UNIT),$(PNR_UNIT),$(PNR_UNITS))
+PNR_DESIGN = $(if $(wildcard syn/$(PNR_UNIT)_flat.sv),$(PNR_UNIT)_flat,$(PNR_UNIT))
+PNR_UNIT_FLOW = $(SYN_FLOW) FLOW_VARIANT=$(PNR_UNIT) DESIGN_NAME=$(PNR_DESIGN) \
+	DESIGN_NICKNAME=shn_top VERILOG_TOP_PARAMS="$(PNR_PARAMS)"
+PNR_UNIT_LOGS = $(SYN_LOGS)/$(PNR_UNIT)
+
+# Gate-level tests with the project's RAM macro models
+GATE_TESTS = shn_gate_reset_tb shn_gate_line_tb
+GATE_MODELS = syn/shn_gate_rams.sv $(wildcard $(ASAP7_VERILOG)/stdcell/*RVT*.v) \
+	$(ASAP7_VERILOG)/stdcell/empty.v
+
+.PHONY: synth pnr pnr_unit pnr_netlist
 
 # Synthesize the full-size design and time it at both corners
 synth:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "synth: FLOW_HOME does not hold the OpenROAD flow"; exit 1; }
 	@echo "synth: shn_top at full size, flow synthesis in $(SYN_BUILD)"
 	$(SYN_FLOW) FLOW_VARIANT=full synth
+	@echo "synth: cells by unit"
+	@python3 syn/unit_cells.py $(SYN_BUILD)/reports/asap7/shn_top/full/synth_stat.txt
 	@echo "synth: timing of the netlist at WC and BC"
 	@rm -f $(SYN_LOGS)/full/synth_timing.log
 	$(SYN_FLOW) FLOW_VARIANT=full RUN_SCRIPT=$(abspath syn/synth_timing.tcl) \
@@ -100,27 +118,49 @@ synth:
 		END { if (lines != 4) { print "synth: FAIL, " lines + 0 " of 4 result lines"; exit 1 } }' \
 		$(SYN_LOGS)/full/synth_timing.log
 
-# Lay out the reduced design, check the routed result and the netlist's reset
+# Lay out every unit, then check the reduced top's netlist
+# Every unit is run even after one fails, and the target fails at the end.
 pnr:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FLOW_HOME does not hold the OpenROAD flow"; exit 1; }
-	@echo "pnr: shn_top at $(PNR_PARAMS), flow to a routed design in $(SYN_BUILD)"
-	$(PNR_FLOW) finish
-	@echo "pnr: routing and timing checks at WC and BC"
-	@rm -f $(SYN_LOGS)/reduced/pnr_check.log
-	$(PNR_FLOW) RUN_SCRIPT=$(abspath syn/pnr_check.tcl) RUN_LOG_NAME_STEM=pnr_check run > /dev/null
-	@awk '/^pnr result:/ { print; lines++ } \
+	@failed=""; \
+	for unit in $(PNR_RUN_UNITS); do \
+		$(MAKE) --no-print-directory pnr_unit PNR_UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	$(MAKE) --no-print-directory pnr_netlist || failed="$$failed netlist"; \
+	if [ -n "$$failed" ]; then echo "pnr: FAIL:$$failed"; exit 1; fi; \
+	echo "pnr: PASS, $(PNR_RUN_UNITS) and the netlist checks"
+
+# Lay out one unit and check the routed result
+pnr_unit:
+	@test -n "$(PNR_UNIT)" || { echo "pnr: no PNR_UNIT given"; exit 1; }
+	@echo "pnr: $(PNR_DESIGN) at $(PNR_PARAMS), flow to a routed design in $(SYN_BUILD)"
+	$(PNR_UNIT_FLOW) finish
+	@echo "pnr: $(PNR_UNIT) routing and timing checks at WC and BC"
+	@rm -f $(PNR_UNIT_LOGS)/pnr_check.log
+	$(PNR_UNIT_FLOW) RUN_SCRIPT=$(abspath syn/pnr_check.tcl) RUN_LOG_NAME_STEM=pnr_check run > /dev/null
+	@awk '/^Elapsed time:/ { fields = split($$3, part, ":"); seconds = 0; \
+			for (i = 1; i <= fields; i++) seconds = seconds * 60 + part[i]; total += seconds } \
+		/Peak memory:/ { kb = $$NF; sub(/KB\./, "", kb); if (kb + 0 > peak) peak = kb + 0 } \
+		END { printf "pnr figures: $(PNR_UNIT) flow time %.0f min, peak memory %.1f GB\n", \
+			total / 60, peak / 1048576 }' $(PNR_UNIT_LOGS)/[1-6]_*.log
+	@awk '/^pnr result:/ { print "$(PNR_UNIT) " $$0; lines++ } \
 		/^pnr result: (unrouted nets|router violations) [1-9]/ { failed++ } \
 		/^pnr result: (setup|hold) .* -[0-9.]+ ps$$/ { failed++ } \
-		END { if (lines != 7 || failed) { print "pnr: FAIL, " lines + 0 " of 7 result lines, " failed + 0 " failed"; exit 1 } }' \
-		$(SYN_LOGS)/reduced/pnr_check.log
-	@echo "pnr: gate-level reset check of the synthesized netlist in Icarus"
-	@models=""; \
-	for macro in $$(grep -oE '^ *fake[a-z0-9_]+' $(PNR_NETLIST) | sort -u); do \
-		model=$$(ls $(ASAP7_VERILOG)/$$macro.v $(ASAP7_VERILOG)/$$macro.sv 2>/dev/null | head -1); \
-		test -n "$$model" || { echo "pnr: no model of $$macro"; exit 1; }; \
-		models="$$models $$model"; \
+		END { if (lines != 7 || failed) { print "pnr: $(PNR_UNIT) FAIL, " lines + 0 " of 7 result lines, " failed + 0 " failed"; exit 1 } }' \
+		$(PNR_UNIT_LOGS)/pnr_check.log
+
+# Synthesize the reduced top and check its netlist in Icarus
+pnr_netlist:
+	@echo "pnr: shn_top at $(PNR_PARAMS), flow synthesis in $(SYN_BUILD)"
+	$(PNR_TOP_FLOW) synth
+	@echo "pnr: cells by unit of the reduced top"
+	@python3 syn/unit_cells.py $(SYN_BUILD)/reports/asap7/shn_top/reduced/synth_stat.txt
+	@echo "pnr: gate-level tests of the synthesized netlist in Icarus"
+	@failed=""; \
+	for test in $(GATE_TESTS); do \
+		$(IVERILOG) -g2012 -o $(SYN_BUILD)/$$test.vvp -s $$test syn/$$test.sv $(PNR_NETLIST) \
+			$(GATE_MODELS) || { failed="$$failed $$test"; continue; }; \
+		$(VVP) -n $(SYN_BUILD)/$$test.vvp | tee $(SYN_BUILD)/$$test.log; \
+		grep -q '^PASS' $(SYN_BUILD)/$$test.log || failed="$$failed $$test"; \
 	done; \
-	$(IVERILOG) -g2012 -o $(SYN_BUILD)/gate_reset.vvp -s shn_gate_reset_tb syn/shn_gate_reset_tb.sv \
-		$(PNR_NETLIST) $(wildcard $(ASAP7_VERILOG)/stdcell/*RVT*.v) $(ASAP7_VERILOG)/stdcell/empty.v $$models
-	$(VVP) -n $(SYN_BUILD)/gate_reset.vvp | tee $(SYN_BUILD)/gate_reset.log
-	@grep -q '^PASS' $(SYN_BUILD)/gate_reset.log
+	if [ -n "$$failed" ]; then echo "pnr: FAIL:$$failed"; exit 1; fi

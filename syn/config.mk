@@ -6,11 +6,14 @@ export PLATFORM = asap7
 SHN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 # Select the design, whole block by default
+# A unit with interface ports is laid out through its flat-port wrapper in syn/, named after the
+# design.
 export DESIGN_NAME ?= shn_top
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 SHN_FILE_LIST ?= $(SHN_ROOT)/rtl/shn_top.f
 SHN_FILES := $(filter-out -% +%,$(shell sed -e 's:\(//\|\#\).*::' $(SHN_FILE_LIST)))
-export VERILOG_FILES = $(addprefix $(SHN_ROOT)/,$(SHN_FILES))
+SHN_WRAPPER := $(wildcard $(SHN_ROOT)/syn/$(DESIGN_NAME).sv)
+export VERILOG_FILES = $(addprefix $(SHN_ROOT)/,$(SHN_FILES)) $(SHN_WRAPPER)
 export SDC_FILE = $(SHN_ROOT)/syn/constraint.sdc
 
 # Map RAM wrappers to the platform macros
