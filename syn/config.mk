@@ -50,3 +50,8 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# Repair the worst 5% of failing endpoints for total slack
+# Repairing every failing endpoint ran for hundreds of iterations without moving the worst slack.
+# The worst path is always repaired.
+export TNS_END_PERCENT = 5

@@ -87,9 +87,12 @@ def main():
             unit_names[unit_of(name, top)] = name.split("$", 1)[0]
 
     # Sum modules by unit
+    # A unit whose own module was merged into the top is named by its instance, and its glue
+    # logic is counted with the top level.
     units = {}
     for name, module in modules.items():
-        unit = unit_names.get(unit_of(name, top), unit_of(name, top))
+        instance = unit_of(name, top)
+        unit = unit_names.get(instance, f"{top}.{instance}")
         total = units.setdefault(unit, {"cells": 0, "macros": 0, "area": 0.0})
         for key in total:
             total[key] += module[key]
