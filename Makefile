@@ -138,7 +138,7 @@ pnr_unit:
 	@echo "pnr: $(PNR_UNIT) routing and timing checks at WC and BC"
 	@rm -f $(PNR_UNIT_LOGS)/pnr_check.log
 	$(PNR_UNIT_FLOW) RUN_SCRIPT=$(abspath syn/pnr_check.tcl) RUN_LOG_NAME_STEM=pnr_check run > /dev/null
-	@awk '/^Elapsed time:/ { fields = split($$3, part, ":"); seconds = 0; \
+	@awk '/^Elapsed time:/ { time = $$3; sub(/\[.*/, "", time); fields = split(time, part, ":"); seconds = 0; \
 			for (i = 1; i <= fields; i++) seconds = seconds * 60 + part[i]; total += seconds } \
 		/Peak memory:/ { kb = $$NF; sub(/KB\./, "", kb); if (kb + 0 > peak) peak = kb + 0 } \
 		END { printf "pnr figures: $(PNR_UNIT) flow time %.0f min, peak memory %.1f GB\n", \
