@@ -19,8 +19,9 @@ keep the repository clean, for example::
    make synth BUILD=/tmp/shn
    make pnr BUILD=/tmp/shn
 
-``make synth`` synthesizes ``shn_top`` at the package sizes, then times the
-netlist at both corners and prints four result lines:
+``make synth`` synthesizes ``shn_top`` at the package sizes and prints a
+table of its cells by unit (see Cells by unit). It then times the netlist at
+both corners and prints four result lines:
 
 .. code-block:: text
 
@@ -29,15 +30,32 @@ netlist at both corners and prints four result lines:
    synth result: setup WC ... ps
    synth result: hold BC ... ps
 
-``make pnr`` runs the flow to the final, routed design at reduced sizes,
-checks the routed design from the flow's reports and runs the gate-level reset
-check. It prints seven ``pnr result`` lines and ends with the ``PASS`` line of
-the reset check. It is not part of CI.
+``make pnr`` lays out the design unit by unit at reduced sizes. Each unit
+runs the flow to the final, routed design, and its routed result is checked
+from the flow's reports. The target then synthesizes the whole block at the
+same sizes and runs two gate-level tests on that netlist. Each unit prints
+seven ``pnr result`` lines and one ``pnr figures`` line, and each gate-level
+test ends with a ``PASS`` line. It is not part of CI.
+
+.. code-block:: text
+
+   shn_rty pnr result: cells ...
+   shn_rty pnr result: unrouted nets ...
+   shn_rty pnr result: router violations ...
+   shn_rty pnr result: setup WC ... ps
+   shn_rty pnr result: hold WC ... ps
+   shn_rty pnr result: setup BC ... ps
+   shn_rty pnr result: hold BC ... ps
+   pnr figures: shn_rty flow time ... min, peak memory ... GB
 
 Each target fails when the flow fails, when a report line it reads is missing,
-when a slack cannot be parsed, or when a routed check is not met. The flow
-variant folder is ``full`` for ``make synth`` and ``reduced`` for ``make pnr``,
-so the two targets never share a netlist.
+when a slack cannot be parsed, or when a routed check is not met. ``make pnr``
+runs every unit even after one of them fails, and fails at the end. The flow
+variant folder is ``full`` for ``make synth``, ``reduced`` for the whole block
+in ``make pnr`` and the unit name for each unit, so no two runs share a
+netlist. You can lay out one unit alone, for example::
+
+   make pnr PNR_UNIT=shn_sf BUILD=/tmp/shn
 
 .. list-table:: Make variables
    :header-rows: 1
@@ -48,6 +66,12 @@ so the two targets never share a netlist.
    * - ``PNR_PARAMS``
      - see the sizes table
      - top-level parameters for ``make pnr``
+   * - ``PNR_UNITS``
+     - every unit, smallest first
+     - units that ``make pnr`` lays out
+   * - ``PNR_UNIT``
+     - none
+     - lay out this unit only
    * - ``SYN_CORES``
      - 2
      - ``NUM_CORES`` of the flow
@@ -105,6 +129,30 @@ corners.
 There is no timing exception. The reset ``rst_n`` is timed as an ordinary
 synchronous input.
 
+Unit layouts
+============
+
+The block is laid out unit by unit, because even at the reduced sizes it is
+too large to route on one machine (see Cells by unit). About 30,000 cells
+route in an hour on ASAP7, and 60,000 cells take 18 GB of memory. Every unit
+is laid out with the same configuration and constraint file as the block.
+``PNR_UNIT`` selects the design. A unit whose ports are interfaces is laid
+out through a flat-port wrapper in ``syn/`` (``shn_sf_flat`` for
+``shn_sf``), which instantiates the interfaces and the unit and connects
+each modport signal to a port of its own. ``shn_csr`` has flat ports and is
+laid out as it is. The wrappers take the top-level parameter names, so
+``PNR_PARAMS`` sets every unit, and a unit ignores the names it does not
+have. The data buffer wrapper sizes the buffer to one line per tracker,
+whereas the block still builds it with 128 lines at every size.
+
+The constraint file gives a unit's ports the same budgets as the block's
+ports, 30% of the period outside the unit on each side. Paths inside a unit
+are timed in full. A path that leaves one unit and ends in another is timed
+only in parts, each part against 70% of the period, and the two parts
+together may exceed the period. The block's paths between units are
+therefore checked only by the timing of the whole netlist in ``make synth``,
+before placement.
+
 Sizes
 =====
 
@@ -136,11 +184,97 @@ Sizes
      - 32
      - 32
 
+Cells by unit
+=============
+
+``make synth`` and ``make pnr`` print the cells of their netlist by unit,
+summed from the flow's ``synth_stat`` report by ``syn/unit_cells.py``. Each
+module that synthesis kept is counted with the unit instance above it, so a
+unit's count includes its RAM wrappers and other kept modules. Macros are
+counted as cells and also on their own. The area is the cells' area from the
+Liberty files, macros included. ``shn_mem`` is too small to be kept, so its
+own logic is counted with the top level and its kept modules under
+``shn_top.u_mem``.
+
+The table below was printed by ``make pnr`` (``pnr_netlist``) on this
+design, at the layout sizes, with the data buffer still at 128 lines. The
+full-size table of ``make synth`` has not been printed yet.
+
+.. list-table:: Cells by unit at the layout sizes (``make pnr``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um2)
+   * - ``shn_dbuf``
+     - 237,573
+     - 10
+     - 28,665
+   * - ``shn_sf``
+     - 218,408
+     - 176
+     - 40,196
+   * - ``shn_trk``
+     - 93,865
+     - 0
+     - 10,875
+   * - ``shn_snp``
+     - 74,404
+     - 0
+     - 9,257
+   * - ``shn_amo``
+     - 50,915
+     - 0
+     - 6,597
+   * - ``shn_rx``
+     - 46,534
+     - 7
+     - 6,824
+   * - ``shn_mem`` (kept modules)
+     - 33,361
+     - 6
+     - 4,943
+   * - ``shn_fmp``
+     - 12,974
+     - 0
+     - 1,682
+   * - ``shn_rty``
+     - 10,578
+     - 0
+     - 1,196
+   * - ``shn_csr``
+     - 8,866
+     - 0
+     - 1,051
+   * - ``shn_io``
+     - 6,341
+     - 0
+     - 786
+   * - ``shn_err_collect``
+     - 4,134
+     - 0
+     - 418
+   * - ``shn_top``, own logic
+     - 79
+     - 0
+     - 10
+   * - Total
+     - 798,032
+     - 199
+     - 112,498
+
+At the layout sizes the block keeps 79% of its full-size cells (1,013,569),
+so most of its logic does not scale with the parameters. The data buffer
+keeps its 128 lines. Each filter bank holds 16 rows of about 1,200 bits,
+which is over the 4,096-bit limit, so the RAM wrapper tiles the four banks
+into 176 macros of 64 by 28 bits.
+
 Results
 =======
 
 The full-size figures below were printed by ``make synth`` on the current
-design. ``make pnr`` has not been run.
+design. The layout figures are in Unit layout results.
 
 .. list-table:: Results
    :header-rows: 1
@@ -165,17 +299,17 @@ design. ``make pnr`` has not been run.
      - ``make synth``
      - 0 ps or more
      - -2.0 ps (missed)
-   * - Unrouted nets and router violations
+   * - Cells at the layout sizes, macros included
      - ``make pnr``
-     - 0
-     - not run
-   * - Worst setup and hold slack at WC and BC
-     - ``make pnr``
-     - 0 ps or more
-     - not run
-   * - Control outputs known after reset
+     - none
+     - 798,032
+   * - Control outputs known after reset, netlist at the layout sizes
      - ``make pnr``
      - all
+     - not run
+   * - Line test on the netlist at the layout sizes
+     - ``make pnr``
+     - pass
      - not run
 
 The netlist is timed before placement, so no net between modules or into a
@@ -292,16 +426,89 @@ The full-size ``make synth`` above took 31 minutes in Yosys and ABC on one
 core, with 2.2 GB of memory at most, on an 8-core machine that was also
 running CI. Timing the netlist took about 4 minutes more.
 
-Gate-level reset check
-======================
+Unit layout results
+===================
 
-``make pnr`` also simulates the synthesized netlist of the layout sizes in
-Icarus Verilog (``syn/shn_gate_reset_tb.sv``) with the platform's
-``verilog/stdcell`` RVT models and ``empty.v``. Every flop starts unknown.
-Reset is held for 8 cycles with every valid input low and every payload input
-unknown. The check then requires each control output to be known in each of
-the 64 cycles after reset. The control outputs are the channel valids and
-credit returns, the AXI4 valids and readies, ``apb_pready``, ``apb_pslverr``
-and ``irq``. The RAM macros are simulated with the platform's models where they
-exist, and the others are empty modules whose outputs stay unknown, so no
-control output may depend on RAM contents right after reset.
+The figures below were printed by ``make pnr PNR_UNIT=...`` with
+``SYN_CORES=3`` on a shared 8-core machine, one layout at a time, at the
+layout sizes. The cells are the placed instances, with buffers, tap cells
+and fillers. The flow time is the sum of the flow's step times.
+
+.. list-table:: Unit layouts (``make pnr``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Unrouted nets
+     - Router violations
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Flow time
+     - Peak memory
+   * - ``shn_csr``
+     - 24,535
+     - 0
+     - 0
+     - -274.6 (missed) / 463.5
+     - 52.4 / 54.0
+     - 84 min
+     - 3.6 GB
+
+``shn_csr`` misses setup at WC on its APB path. The worst path runs from
+``apb_paddr[7]`` through the register decode and the error selection to
+``apb_pslverr`` in the same cycle, 1,386 ps of logic against the 1,111 ps
+that the input and output budgets leave. After synthesis ``apb_prdata``
+also missed its output budget (see Setup paths). Registering the read data
+and the error in the setup phase of the APB access would take these paths
+off the ports.
+
+The other units have not been laid out. ``shn_csr`` (8,866 cells after
+synthesis) took 84 minutes, most of it in routing. ``shn_mem``, ``shn_rx``
+and ``shn_amo`` have 33,000 to 51,000 cells at the layout sizes, which
+would take several hours each here. ``shn_snp``, ``shn_trk``, ``shn_sf``
+and ``shn_dbuf`` have 74,000 to 238,000 cells, and about 60,000 cells
+already take 18 GB in the router, which is more than this machine has free.
+
+Gate-level tests
+================
+
+``make pnr`` synthesizes the whole block at the layout sizes and simulates
+that netlist in Icarus Verilog with the platform's ``verilog/stdcell`` RVT
+models and ``empty.v``. The RAM macros are simulated with the models in
+``syn/shn_gate_rams.sv``, because the platform's own models merge a write
+with the old contents. In these models every word starts unknown, a read
+returns the word as it was before a write in the same cycle, and an output
+holds while its port is idle. Every flop of the netlist starts unknown.
+
+The reset check (``syn/shn_gate_reset_tb.sv``) holds reset for 8 cycles with
+every valid input low and every payload input unknown. It then requires each
+control output to be known in each of the 64 cycles after reset. The
+control outputs are the channel valids and credit returns, the AXI4 valids
+and readies, ``apb_pready``, ``apb_pslverr`` and ``irq``.
+
+The line test (``syn/shn_gate_line_tb.sv``) runs one line through the home
+and memory. It sends its requests right after reset, so they wait in the
+request buffers while the home initializes.
+
+#. CA 0 reads a fresh line with ``REQ_RD_UNIQUE``. The bench's AXI4 memory
+   answers the read with a pattern of the line address, and the test checks
+   both DAT_OUT beats (destination, ``txn``, state E, no error, data) and
+   answers ``RSPI_COMP_ACK``.
+#. CA 0 writes the line back with new data. The test checks the
+   data-buffer grant, sends the two write beats and checks that one AXI4
+   write of the line carries the new data with every strobe set.
+#. CA 1 reads the line with ``REQ_RD_SHARED``. Memory now holds the new
+   data, and the test checks that both DAT_OUT beats carry it with state E.
+
+The test also checks the AXI4 burst fields, that exactly two reads and one
+write reached memory, that no snoop was sent, that every request, RSP_IN and
+DAT_IN credit was returned, and that no control output was unknown after
+reset. It passes on the RTL in Verilator at the package sizes, and it fails
+there when the memory write side flips one data bit.
+
+Neither test has been run on the netlist yet. At the layout sizes the
+netlist has 798,032 cells, and Icarus had taken 8 GB while still elaborating
+it after eight minutes, on a machine shared with other builds, so the run
+was stopped. Both benches compile in Icarus, and the line test fails there
+against a netlist without logic. The tests need a machine with more free
+memory, or a block that shrinks further at the layout sizes.

@@ -79,7 +79,8 @@ make lint elab test coverage mutants formal
 | `make scale` | `rand_sharing` at 200,000 transactions on two fixed seeds, and `perf_stream_share` over 100,000 cycles (outside CI) |
 | `make model` | the Murphi models in `model/` with rumur (outside CI) |
 | `make formal` | SymbiYosys k-induction proofs of the FIFO, the round-robin arbiter, the pool free list and the hazard CAM's line chains at reduced sizes (see `doc/formal.rst`) |
-| `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI, see `doc/implementation.rst`) |
+| `make synth` | the OpenROAD flow on ASAP7, synthesis of the full-size design and its cells by unit (outside CI, see `doc/implementation.rst`) |
+| `make pnr` | the OpenROAD flow on ASAP7 to a routed layout of each unit at reduced sizes, then the gate-level reset and line tests of the reduced block's netlist in Icarus (outside CI, see `doc/implementation.rst`); `make pnr PNR_UNIT=shn_sf` lays out one unit |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, for the
 models the Debian package `rumur`, and for the proofs SymbiYosys with the
@@ -112,7 +113,10 @@ before the registers, maintenance, early wake and set reservation were
 merged, and the 100,000-cycle share row ran before the last admission and
 grant changes. The synthesis rows were printed by `make synth` at full size
 on the current design, timed before placement (see
-`doc/implementation.rst`). `make pnr` has not been run.
+`doc/implementation.rst`). At the layout sizes the block still has 798,032
+cells, far more than routes here, so `make pnr` lays it out unit by unit from
+one configuration and constraint file, and so far only `shn_csr` has been laid
+out (the `make pnr` rows).
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -140,6 +144,10 @@ on the current design, timed before placement (see
 | Area at full size, macros included | none | 241,461 um2 | `make synth` |
 | Worst setup slack at WC, 360 MHz, before placement | 0 ps or more | -202 ps (missed) | `make synth` |
 | Worst hold slack at BC, before placement | 0 ps or more | -2.0 ps (missed) | `make synth` |
+| Unrouted nets and router violations, `shn_csr` laid out alone | 0 | 0 and 0 | `make pnr` |
+| Worst setup slack of `shn_csr` at WC and BC, routed | 0 ps or more | -274.6 ps (missed) and 463.5 ps | `make pnr` |
+| Worst hold slack of `shn_csr` at WC and BC, routed | 0 ps or more | 52.4 ps and 54.0 ps | `make pnr` |
+| Control outputs known after reset, netlist at the layout sizes | all | not run | `make pnr` |
 
 The fairness figures are measured at the reset configuration. Each
 saturating CA writes and reads 16 hot lines from 20 threads, so that requests
@@ -258,7 +266,11 @@ open points:
   (-202 ps), `apb_pslverr` and `apb_prdata` against their output budget (-147
   ps), the filter bank write queues (-123 ps), the tracker's error events
   (-111 ps) and five smaller families (`doc/implementation.rst`, Setup paths).
-  `make pnr` has not been run.
+  Of the units only `shn_csr` has been laid out (`make pnr`). It routes with
+  no violation but misses setup at WC by 274.6 ps on `apb_paddr` to
+  `apb_pslverr`. The other ten units and the gate-level tests of the
+  netlist have not been run, because the block and its larger units are
+  too large for this machine at the layout sizes.
 - `make formal` proves the FIFO, the round-robin arbiter, the pool free list
   and the hazard CAM's line chains at reduced sizes. The retry engine has no
   proof, because its sizes are fixed by the package and the induction did not
