@@ -88,7 +88,7 @@ PNR_NETLIST = $(SYN_BUILD)/results/asap7/shn_top/reduced/1_2_yosys.v
 # Units laid out one at a time, smallest first
 # The reduced top is too large to route on one machine, so each unit is laid out alone at the
 # reduced sizes. A unit with interface ports is laid out through its wrapper syn/UNIT_flat.sv.
-PNR_UNITS ?= shn_rty shn_fmp shn_csr shn_io shn_amo shn_rx shn_mem shn_snp shn_sf shn_trk shn_dbuf
+PNR_UNITS ?= shn_io shn_csr shn_rty shn_fmp shn_mem shn_rx shn_amo shn_snp shn_trk shn_sf shn_dbuf
 PNR_UNIT ?=
 PNR_RUN_UNITS = $(if $(PNR_UNIT),$(PNR_UNIT),$(PNR_UNITS))
 PNR_DESIGN = $(if $(wildcard syn/$(PNR_UNIT)_flat.sv),$(PNR_UNIT)_flat,$(PNR_UNIT))

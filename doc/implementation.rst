@@ -196,8 +196,9 @@ Liberty files, macros included. ``shn_mem`` is too small to be kept, so its
 own logic is counted with the top level and its kept modules under
 ``shn_top.u_mem``.
 
-The table below was printed by ``make pnr`` (``pnr_netlist``) on this
-design, at the layout sizes, with the data buffer still at 128 lines. The
+The table below was printed by ``make pnr`` (``pnr_netlist``) on the RTL of
+commit 6342ec6, at the layout sizes, with the data buffer still at 128
+lines. The
 full-size table of ``make synth`` has not been printed yet.
 
 .. list-table:: Cells by unit at the layout sizes (``make pnr``)
@@ -429,9 +430,10 @@ running CI. Timing the netlist took about 4 minutes more.
 Unit layout results
 ===================
 
-The figures below were printed by ``make pnr PNR_UNIT=...`` with
-``SYN_CORES=3`` on a shared 8-core machine, one layout at a time, at the
-layout sizes. The cells are the placed instances, with buffers, tap cells
+The figures below were printed by ``make pnr PNR_UNIT=...`` on the RTL of
+commit 6342ec6, with ``SYN_CORES=3`` on a shared 8-core machine, one layout
+at a time, at the layout sizes. ``shn_csr`` ran before ``TNS_END_PERCENT``
+was set, so its timing repair treated every failing endpoint. The cells are the placed instances, with buffers, tap cells
 and fillers. The flow time is the sum of the flow's step times.
 
 .. list-table:: Unit layouts (``make pnr``)
@@ -453,6 +455,14 @@ and fillers. The flow time is the sum of the flow's step times.
      - 52.4 / 54.0
      - 84 min
      - 3.6 GB
+   * - ``shn_io``
+     - 15,767
+     - 0
+     - 0
+     - 510.4 / 1,257.9
+     - 40.0 / 61.0
+     - 32 min
+     - 3.5 GB
 
 ``shn_csr`` misses setup at WC on its APB path. The worst path runs from
 ``apb_paddr[7]`` through the register decode and the error selection to
@@ -462,8 +472,11 @@ also missed its output budget (see Setup paths). Registering the read data
 and the error in the setup phase of the APB access would take these paths
 off the ports.
 
-The other units have not been laid out. ``shn_csr`` (8,866 cells after
-synthesis) took 84 minutes, most of it in routing. ``shn_mem``, ``shn_rx``
+``shn_io`` meets every check. The other units have not been laid out.
+``shn_csr`` (8,866 cells after synthesis) took 84 minutes and ``shn_io``
+(6,341 cells) 32 minutes, most of it in routing. ``shn_rty`` and
+``shn_fmp`` (about 11,000 and 13,000 cells) were not started for lack of
+time. ``shn_mem``, ``shn_rx``
 and ``shn_amo`` have 33,000 to 51,000 cells at the layout sizes, which
 would take several hours each here. ``shn_snp``, ``shn_trk``, ``shn_sf``
 and ``shn_dbuf`` have 74,000 to 238,000 cells, and about 60,000 cells

@@ -115,8 +115,8 @@ grant changes. The synthesis rows were printed by `make synth` at full size
 on the current design, timed before placement (see
 `doc/implementation.rst`). At the layout sizes the block still has 798,032
 cells, far more than routes here, so `make pnr` lays it out unit by unit from
-one configuration and constraint file, and so far only `shn_csr` has been laid
-out (the `make pnr` rows).
+one configuration and constraint file. So far `shn_csr` and `shn_io` have
+been laid out (the `make pnr` rows).
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -147,6 +147,9 @@ out (the `make pnr` rows).
 | Unrouted nets and router violations, `shn_csr` laid out alone | 0 | 0 and 0 | `make pnr` |
 | Worst setup slack of `shn_csr` at WC and BC, routed | 0 ps or more | -274.6 ps (missed) and 463.5 ps | `make pnr` |
 | Worst hold slack of `shn_csr` at WC and BC, routed | 0 ps or more | 52.4 ps and 54.0 ps | `make pnr` |
+| Unrouted nets and router violations, `shn_io` laid out alone | 0 | 0 and 0 | `make pnr` |
+| Worst setup slack of `shn_io` at WC and BC, routed | 0 ps or more | 510.4 ps and 1,257.9 ps | `make pnr` |
+| Worst hold slack of `shn_io` at WC and BC, routed | 0 ps or more | 40.0 ps and 61.0 ps | `make pnr` |
 | Control outputs known after reset, netlist at the layout sizes | all | not run | `make pnr` |
 
 The fairness figures are measured at the reset configuration. Each
@@ -266,11 +269,12 @@ open points:
   (-202 ps), `apb_pslverr` and `apb_prdata` against their output budget (-147
   ps), the filter bank write queues (-123 ps), the tracker's error events
   (-111 ps) and five smaller families (`doc/implementation.rst`, Setup paths).
-  Of the units only `shn_csr` has been laid out (`make pnr`). It routes with
-  no violation but misses setup at WC by 274.6 ps on `apb_paddr` to
-  `apb_pslverr`. The other ten units and the gate-level tests of the
-  netlist have not been run, because the block and its larger units are
-  too large for this machine at the layout sizes.
+  Of the units only `shn_csr` and `shn_io` have been laid out (`make pnr`).
+  Both route with no violation, and `shn_io` meets timing, but `shn_csr`
+  misses setup at WC by 274.6 ps on `apb_paddr` to `apb_pslverr`. The other
+  nine units and the gate-level tests of the netlist have not been run,
+  because the block and its larger units are too large for this machine at
+  the layout sizes, and the smaller ones did not fit in the time.
 - `make formal` proves the FIFO, the round-robin arbiter, the pool free list
   and the hazard CAM's line chains at reduced sizes. The retry engine has no
   proof, because its sizes are fixed by the package and the induction did not
