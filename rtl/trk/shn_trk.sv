@@ -214,6 +214,7 @@ module shn_trk
       .grant_accept (grant_accept),
       .release_valid(end_valid),
       .release_agent(trk_agent[end_trk]),
+      .release_part (trk_part[end_trk]),
       .reserved     (reserved),
       .part_held    (part_held),
       .free_count   (admit_free),
