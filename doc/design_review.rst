@@ -10,9 +10,7 @@ the test or run that covers it. Rows 1 to 10 come from the first review, rows
 fault found in the filter's error handling, and rows 19 to 22 from the review
 of the admission rule. A test marked "known issue" exists and is run by
 ``make test``, but has not yet passed and is listed in ``dv/known_issues.txt``
-with its reason. The fixes of rows 19 to 22 are proposed and not yet made in
-the specification or the RTL. No test covers them yet, so each is listed in
-``dv/known_issues.txt`` under the name given in its last column.
+with its reason.
 
 .. list-table::
    :header-rows: 1
@@ -247,11 +245,17 @@ the specification or the RTL. No test covers them yet, so each is listed in
        goes to partition 1 or to agent 19, and the other keeps waiting,
        below its minimum or without a tracker, until some transaction ends.
      - medium
-     - Proposed. A request or grant of p takes a held tracker without the
-       admission check only while H'(p) is at most min(p). Above it, p's
-       held trackers beyond its minimum count in F, and a request of p is
-       judged under the admission rule like any other.
-     - none yet, ``review_trk_held_min_lowered``
+     - A request or grant of p takes a held tracker without the admission
+       check only while H'(p) is at most min(p). Above it, p's held trackers
+       beyond its minimum count in F, and a request of p is judged under the
+       admission rule like any other. The held trackers beyond a minimum are
+       returned, at most two per cycle, after the cycle's admissions, also in
+       a cycle in which a request takes a held tracker. The admission flags count the
+       held trackers as unused and each shortfall without them, which gives
+       F less what is owed with no new sum.
+     - review_trk_held_min_lowered, the tracker unit testbench (phase 5 lowers
+       a minimum of 60 with 60 trackers held, phase 4 raises and lowers
+       minimums, every decision and count checked against its model)
    * - 20
      - ``TRK_MIN0`` is 4. Agent 0 of partition 0 holds five trackers, so
        H'(0) is 4, and agent 1 holds none. One of agent 0's trackers ends and
@@ -265,11 +269,15 @@ the specification or the RTL. No test covers them yet, so each is listed in
        from 5 to 3. The specification states that H'(p) never
        falls below min(p) once reached, so a checker written from it fires.
      - low
-     - Proposed. An agent that holds no tracker takes a free one while F is
-       at least 1 and a held one only when F is 0. The trackers that end in
-       one cycle are judged one after another, each counting those judged
-       before it.
-     - none yet, ``review_trk_held_first_tracker``
+     - A request that would be its agent's first tracker under p takes a free
+       one when the rule allows it and a held one only when the rule refuses
+       it, so an agent that holds no tracker takes a held one only when F is
+       0. That case is the one exception to the kept minimum. The trackers
+       that end in one cycle are judged one after another, each counting
+       those judged before it (the RTL ends one tracker per cycle).
+     - review_trk_held_first_tracker, the tracker unit testbench (first
+       trackers beside held ones, and the checker's ``minimum_kept``
+       assertion)
    * - 21
      - Agent 3 sends request A of class 0, which is retried. It then sends
        request B of class 0, which the admission rule takes because an
@@ -279,11 +287,15 @@ the specification or the RTL. No test covers them yet, so each is listed in
        requests of one agent and one class, and it does not say that a
        retried request counts from its resend.
      - low
-     - Proposed. The Ordering section states that a retried request takes
-       its place in the agent's order when it is resent, and that requests of
-       one agent and one class that are not retried are admitted in the order
-       they arrive.
-     - none yet, ``review_order_after_retry``
+     - A fresh request of class c is also retried while its own agent has a
+       retried request of class c not yet resent, from the cycle after the
+       retry to the cycle after the resend. The window runs to the resend and
+       not to the grant, because a request sent while the grant crosses the
+       fabric would otherwise overtake the retried one. An agent resends its
+       oldest retried request of the class first, so requests of one agent
+       and one class are admitted in the order they were sent.
+     - review_order_after_retry, the tracker unit testbench (admission order
+       of every agent and class checked)
    * - 22
      - ``TRK_MIN0`` is 3. Agent 4 of partition 0 holds three trackers and
        agent 5 holds one. Agent 5 is moved to partition 1, whose minimum is
@@ -296,8 +308,11 @@ the specification or the RTL. No test covers them yet, so each is listed in
        reading and retried under the second, so the result at the port is
        not defined.
      - low
-     - Proposed. An agent's first tracker is counted once in each recorded
-       partition, so a moved agent can have one exempt tracker in its old
-       partition until that tracker ends. This is part of what a moved agent
-       can leave owed beyond what is free, which the rule already allows.
-     - none yet, ``review_trk_moved_agent_first``
+     - An agent's first tracker is counted once in each recorded partition,
+       so a moved agent can have one exempt tracker in its old partition
+       until that tracker ends. This is part of what a moved agent can leave
+       owed beyond what is free, which the rule already allows. Trackers
+       count under their recorded partition, reservations under the agent's
+       current one, and an ended tracker is held for its recorded partition.
+     - review_trk_moved_agent_first, the tracker unit testbench (phase 4
+       moves agents with trackers)

@@ -1378,7 +1378,7 @@ a moved agent can leave more owed than is free, because no tracker is taken
 back. Until enough trackers have ended, the second condition hands every
 freed tracker to a request that lowers what is owed, in the order such
 requests arrive, and the other requests wait. The rule then refuses a request
-of a partition below its minimum only while F is 0.
+that counts towards a partition below its minimum only while F is 0.
 
 A fresh request of class c from an agent in partition p is also retried in
 two further cases, so that freed trackers go to waiting agents first and one
@@ -1408,25 +1408,31 @@ partitions nor what they are owed.
 While H'(p) is at most min(p), the requests of p take held trackers first,
 whatever F and the amount owed are. A credit grant offered to an agent of p
 takes one and becomes that agent's reservation, and a fresh request of p that
-the rules above do not retry is admitted on one. An agent that holds no
-tracker and no reservation is the exception: it takes a free tracker while F
-is at least 1, and a held one only when F is 0. When a grant in the same cycle
-takes the last held tracker, the fresh request is judged under the admission
-rule.
+the rules above do not retry is admitted on one. When a grant in the same
+cycle takes the last held tracker, the fresh request is judged under the
+admission rule.
+
+A request or grant that would be its agent's first tracker under p is the
+exception, because a held tracker used as a first no longer counts towards the
+minimum. It takes a free tracker when the admission rule allows it, and a held
+one only when the rule refuses it. For an agent that holds no tracker and no
+reservation this means a free tracker while F is at least 1, and a held one
+only when F is 0.
 
 While H'(p) is greater than min(p), the E(p) trackers held for p beyond its
 minimum count in F, and a request or grant of p is judged under the admission
-rule like any other. These trackers are returned to the free trackers two per
-cycle (one when only one is beyond a minimum), the lowest partition first.
-Until it is returned, such a tracker counts in ``OCC_TRK`` of p. A tracker
-taken under the admission rule is a free one, counting those returned in that
-cycle.
+rule like any other. In each cycle, after that cycle's admissions and grants,
+the trackers held beyond a minimum are returned to the free trackers, two at
+most, the lowest partition first. A partition's own admissions in that cycle raise
+H'(p) and can leave more of its held trackers beyond the minimum. Until it is
+returned, a held tracker counts in ``OCC_TRK`` of p. A tracker taken under the
+admission rule is a free one, counting those returned in that cycle.
 
 Once H'(p) has reached min(p), it therefore stays at or above it until the
 minimum or the partition map changes, also while p's next requests are still
-on their way to the home. The one exception is an agent of p that holds no
-tracker and takes a held one because F is 0, which lowers H'(p) by one until
-the next tracker of p ends and is held.
+on their way to the home. The one exception is a first tracker under p taken
+from the held ones because the rule refused a free one, which lowers H'(p) by
+one until the next tracker of p ends and is held.
 
 Retry and grant
 ---------------
