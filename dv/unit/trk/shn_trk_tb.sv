@@ -646,8 +646,11 @@ module shn_trk_tb;
         same = same && (model_pool[part] == int'(u_dut.u_admit.part_held[part]));
       end
       if (!same) begin
-        fail($sformatf("free %0d held %p, model free %0d held %p", u_dut.u_admit.free_count,
-                       u_dut.u_admit.part_held, model_free, model_pool));
+        fail($sformatf("free %0d held %0d %0d %0d %0d, model free %0d held %0d %0d %0d %0d",
+                       u_dut.u_admit.free_count, u_dut.u_admit.part_held[0],
+                       u_dut.u_admit.part_held[1], u_dut.u_admit.part_held[2],
+                       u_dut.u_admit.part_held[3], model_free, model_pool[0], model_pool[1],
+                       model_pool[2], model_pool[3]));
         model_free = int'(u_dut.u_admit.free_count);
         for (int part = 0; part < NUM_PARTS; part++) begin
           model_pool[part] = int'(u_dut.u_admit.part_held[part]);
@@ -735,6 +738,20 @@ module shn_trk_tb;
       agent = int'(req.flit.src);
       part = int'(cfg.agent_part[agent]);
       expect_retry = 1'b0;
+
+      // Admit one agent's requests of one class in the order they were sent
+      // This follows the home's own decision, so it holds whatever the model expects.
+      if ((req.flit.opcode != req_op_e'(4'hF))
+          && (req.flit.allow_retry ? !rty.retry : (resv_before[agent] > 0))) begin
+        int qos;
+        qos = int'(req.flit.qos);
+        if (int'(txns[key].sent) < admitted_last[agent][qos]) begin
+          fail($sformatf("request %0h of agent %0d class %0d admitted after a later one", key,
+                         agent, qos));
+        end else begin
+          admitted_last[agent][qos] = int'(txns[key].sent);
+        end
+      end
       if (req.flit.opcode == req_op_e'(4'hF)) begin
         expect_error(ERR_BAD_REQUEST, 1);
         expect_admit = 1'b0;
@@ -836,14 +853,6 @@ module shn_trk_tb;
         if (!look.valid) begin
           stat_chained++;
           txns[key].chained = 1'b1;
-        end
-
-        // Admit one agent's requests of one class in the order they were sent
-        if (int'(txns[key].sent) < admitted_last[agent][qos]) begin
-          fail($sformatf("request %0h of agent %0d class %0d admitted after a later one", key,
-                         agent, qos));
-        end else begin
-          admitted_last[agent][qos] = int'(txns[key].sent);
         end
       end
     end
