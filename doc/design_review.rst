@@ -314,5 +314,5 @@ with its reason.
        owed beyond what is free, which the rule already allows. Trackers
        count under their recorded partition, reservations under the agent's
        current one, and an ended tracker is held for its recorded partition.
-     - review_trk_moved_agent_first, the tracker unit testbench (phase 4
-       moves agents with trackers)
+     - review_trk_moved_agent_first, the tracker unit testbench (phases 2
+       and 4 move agents that hold trackers)
