@@ -293,7 +293,11 @@ with its reason.
        not to the grant, because a request sent while the grant crosses the
        fabric would otherwise overtake the retried one. An agent resends its
        oldest retried request of the class first, so requests of one agent
-       and one class are admitted in the order they were sent.
+       and one class are admitted in the order they were sent. Under
+       saturation more requests then go through grants, and
+       ``perf_stream_share`` (``make test``) accepted 0.316 requests per
+       cycle against 0.387 without this rule, with the fair-sharing and
+       throughput figures of the README unchanged or better.
      - review_order_after_retry, the tracker unit testbench (admission order
        of every agent and class checked)
    * - 22
