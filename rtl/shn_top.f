@@ -23,6 +23,9 @@ rtl/common/shn_ram_1r1w.sv
 rtl/common/shn_secded_enc.sv
 rtl/common/shn_secded_dec.sv
 rtl/common/shn_fifo.sv
+rtl/common/shn_first_set.sv
+rtl/common/shn_onehot_enc.sv
+rtl/common/shn_tree_sum.sv
 rtl/common/shn_rr_arb.sv
 rtl/common/shn_err_pick.sv
 rtl/rx/shn_wrr_arb.sv

@@ -14,7 +14,7 @@ for test in secded fifo rr_arb; do
     fifo) files="$root/rtl/common/shn_fifo.sv $root/rtl/common/shn_fifo_checker.sv
                  $root/rtl/common/shn_fifo_order_checker.sv
                  $root/dv/unit/common/fifo_depth_test.sv $root/dv/unit/common/fifo_tb.sv" ;;
-    rr_arb) files="$root/rtl/common/shn_rr_arb.sv $root/rtl/common/shn_rr_arb_checker.sv
+    rr_arb) files="$root/rtl/common/shn_first_set.sv $root/rtl/common/shn_rr_arb.sv $root/rtl/common/shn_rr_arb_checker.sv
                    $root/dv/unit/common/rr_arb_tb.sv" ;;
   esac
   verilator --binary --timing --assert -j 2 --top-module ${test}_tb -Mdir "$build/$test" $files > "$build/$test.build.log" 2>&1 \
