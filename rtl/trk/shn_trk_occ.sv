@@ -24,26 +24,12 @@ module shn_trk_occ
     output logic [      TRK_W:0]          free_count
 );
 
-  localparam int unsigned TREE = 32;
-
   logic [NUM_PARTS-1:0][TRK_W:0] admitted;
   logic [NUM_PARTS-1:0][TRK_W:0] admitted_late;
   logic [NUM_PARTS-1:0][TRK_W:0] part_held_late;
   logic [NUM_PARTS-1:0][TRK_W:0] reserved_part;
   logic [NUM_PARTS-1:0][TRK_W:0] reserved_sum;
   logic [      TRK_W:0]          free_late;
-
-  // Add up to 32 counts in a balanced tree
-  function automatic logic [TRK_W:0] tree_sum(input logic [TREE-1:0][TRK_W:0] values);
-    logic [TREE-1:0][TRK_W:0] level;
-    level = values;
-    for (int unsigned width = TREE / 2; width >= 1; width = width / 2) begin
-      for (int unsigned index = 0; index < width; index++) begin
-        level[index] = level[2*index] + level[2*index+1];
-      end
-    end
-    return level[0];
-  endfunction
 
   // Count trackers by their recorded partition
   always_ff @(posedge clk) begin
@@ -59,17 +45,22 @@ module shn_trk_occ
   end
 
   // Sum reservations by the agents' partitions
-  always_comb begin
-    for (int unsigned part = 0; part < NUM_PARTS; part++) begin
-      logic [TREE-1:0][TRK_W:0] masked;
-      masked = '0;
+  for (genvar part = 0; part < NUM_PARTS; part++) begin : g_reserved
+    logic [NUM_AGENTS-1:0][TRK_W:0] masked;
+
+    always_comb begin
       for (int unsigned agent = 0; agent < NUM_AGENTS; agent++) begin
-        if (agent_part[agent] == PART_W'(part)) begin
-          masked[agent] = (TRK_W + 1)'(reserved[agent]);
-        end
+        masked[agent] = (agent_part[agent] == PART_W'(part)) ? (TRK_W + 1)'(reserved[agent]) : '0;
       end
-      reserved_sum[part] = tree_sum(masked);
     end
+
+    shn_tree_sum #(
+        .COUNT(NUM_AGENTS),
+        .WIDTH(TRK_W + 1)
+    ) u_sum (
+        .values(masked),
+        .sum   (reserved_sum[part])
+    );
   end
 
   // Align the counts one stage behind the reservation sums
