@@ -70,11 +70,27 @@ module shn_trk_cam
   logic [   TRACKERS-1:0][      WAY_W-1:0] record_way;
   logic [   TRACKERS-1:0]                  handed;
   logic [   TRACKERS-1:0]                  handoff_candidate;
+  logic [   TRACKERS-1:0]                  handoff_first;
   logic                                    handoff;
+  logic                                    link;
+  logic                                    end_copy;
+  logic                                    act_record;
+  logic                                    end_record_valid;
+  logic [      SET_W-1:0]                  end_record_set;
+  logic [      WAY_W-1:0]                  end_record_way;
+  logic                                    handoff_record_valid;
+  logic [      SET_W-1:0]                  handoff_record_set;
+  logic [      WAY_W-1:0]                  handoff_record_way;
+  logic [    ENTRIES-1:0]                  alloc_hit;
+  logic [    ENTRIES-1:0]                  vic_alloc_hit;
+  logic [   TRACKERS-1:0]                  end_hit;
+  logic [   TRACKERS-1:0]                  end_copy_hit;
+  logic [   TRACKERS-1:0]                  handoff_target_hit;
+  logic [   TRACKERS-1:0]                  vic_wake_hit;
+  logic [   TRACKERS-1:0]                  act_hit;
 
   logic [    ENTRIES-1:0]                  ending;
   logic [    ENTRIES-1:0]                  hit;
-  logic [    ENTRY_W-1:0]                  pred;
   logic                                    end_wake;
   logic [TRK_INDEX_W-1:0]                  end_wake_trk;
   logic                                    vic_wake;
@@ -116,37 +132,25 @@ module shn_trk_cam
       hit[entry] = valid[entry] && tail[entry] && !ending[entry] && (line[entry] == search_line);
     end
   end
-  assign line_hit = |hit;
+  assign line_hit        = |hit;
 
   // Park the first request for a reserved line
   // It does not join the line's chain and waits for the line's eviction instead, so the chain
   // ends and the reserving lookup can take the way.
-  assign park = alloc && resv_valid && !parked_valid && (search_line == resv_line);
-  assign chained = line_hit || park;
+  assign park            = alloc && resv_valid && !parked_valid && (search_line == resv_line);
+  assign chained         = line_hit || park;
 
-  assign parked_now = parked_valid || park;
-  assign parked_now_trk = parked_valid ? parked_trk : alloc_trk;
-  assign hold_wake = end_wake && parked_valid && resv_valid && (end_wake_trk == parked_trk);
+  assign parked_now      = parked_valid || park;
+  assign parked_now_trk  = parked_valid ? parked_trk : alloc_trk;
+  assign hold_wake       = end_wake && parked_valid && resv_valid && (end_wake_trk == parked_trk);
   assign park_behind_vic = vic_alloc && parked_now && resv_valid && (vic_alloc_line == resv_line);
-  assign release_wake = resv_release && parked_valid && parked_free;
-
-  // Encode the predecessor
-  // Each index bit is one OR reduction, so it maps as a balanced tree rather than a chain.
-  always_comb begin
-    logic [ENTRIES-1:0] column;
-    for (int unsigned position = 0; position < ENTRY_W; position++) begin
-      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        column[entry] = hit[entry] && entry[position];
-      end
-      pred[position] = |column;
-    end
-  end
+  assign release_wake    = resv_release && parked_valid && parked_free;
 
   // Find the successors to wake
-  assign end_wake     = end_valid && succ_valid[end_entry];
-  assign end_wake_trk = succ[end_entry];
-  assign vic_wake     = vic_done && succ_valid[vic_done_entry];
-  assign vic_wake_trk = succ[vic_done_entry];
+  assign end_wake        = end_valid && succ_valid[end_entry];
+  assign end_wake_trk    = succ[end_entry];
+  assign vic_wake        = vic_done && succ_valid[vic_done_entry];
+  assign vic_wake_trk    = succ[vic_done_entry];
 
   always_comb begin
     wake = '0;
@@ -173,24 +177,24 @@ module shn_trk_cam
   end
 
   // Take the lowest candidate
-  // A prefix OR isolates it and OR reductions encode it, so both map as balanced trees.
-  always_comb begin
-    logic [TRACKERS-1:0] seen;
-    logic [TRACKERS-1:0] first;
-    logic [TRACKERS-1:0] column;
-    seen = handoff_candidate;
-    for (int unsigned span = 1; span < TRACKERS; span = span * 2) begin
-      seen = seen | (seen << span);
-    end
-    first = handoff_candidate & ~(seen << 1);
-    for (int unsigned position = 0; position < TRK_INDEX_W; position++) begin
-      for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
-        column[trk] = first[trk] && trk[position];
-      end
-      handoff_source[position] = |column;
-    end
-    handoff_valid = seen[TRACKERS-1];
-  end
+  /* verilator lint_off PINCONNECTEMPTY */
+  shn_first_set #(
+      .N(TRACKERS)
+  ) u_handoff_first (
+      .bits (handoff_candidate),
+      .seen (),
+      .first(handoff_first),
+      .any  (handoff_valid)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  shn_onehot_enc #(
+      .N(TRACKERS)
+  ) u_handoff_enc (
+      .onehot(handoff_first),
+      .index (handoff_source)
+  );
+
   assign handoff_target = succ[handoff_source];
   assign handoff        = handoff_valid && handoff_ready;
 
@@ -201,78 +205,118 @@ module shn_trk_cam
     end
   end
 
-  // Update entries
+  // Decode the writes of the cycle once
+  // Each entry then loads a shared value under its own enable, where a write through a
+  // variable index is built as a shift and mask across the whole array.
+  assign link = alloc && line_hit;
+  assign end_copy = end_wake && !hold_wake && !handed[end_trk];
+  assign act_record = act_valid && (act.kind != ACT_REPLAY);
+  assign end_record_valid = record_valid[end_trk];
+  assign end_record_set = record_set[end_trk];
+  assign end_record_way = record_way[end_trk];
+  assign handoff_record_valid = record_valid[handoff_source];
+  assign handoff_record_set = record_set[handoff_source];
+  assign handoff_record_way = record_way[handoff_source];
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      alloc_hit[entry]     = alloc && (alloc_entry == ENTRY_W'(entry));
+      vic_alloc_hit[entry] = vic_alloc && (vic_alloc_entry == ENTRY_W'(entry));
+    end
+    for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
+      end_hit[trk]            = end_valid && (end_trk == TRK_INDEX_W'(trk));
+      end_copy_hit[trk]       = end_copy && (end_wake_trk == TRK_INDEX_W'(trk));
+      handoff_target_hit[trk] = handoff && (handoff_target == TRK_INDEX_W'(trk));
+      vic_wake_hit[trk]       = vic_wake && (vic_wake_trk == TRK_INDEX_W'(trk));
+      act_hit[trk]            = act_record && (act.trk[TRK_INDEX_W-1:0] == TRK_INDEX_W'(trk));
+    end
+  end
+
+  // Update the links
+  // The predecessor is the one entry that hit, so its match bit selects it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid        <= '0;
-      tail         <= '0;
-      succ_valid   <= '0;
-      succ         <= '0;
-      line         <= '0;
+      valid      <= '0;
+      tail       <= '0;
+      succ_valid <= '0;
+      succ       <= '0;
+      line       <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        if (ending[entry]) begin
+          valid[entry]      <= 1'b0;
+          tail[entry]       <= 1'b0;
+          succ_valid[entry] <= 1'b0;
+        end
+
+        // Link a new tracker behind the newest entry on its line
+        if (alloc_hit[entry]) begin
+          valid[entry]      <= 1'b1;
+          tail[entry]       <= 1'b1;
+          succ_valid[entry] <= 1'b0;
+          line[entry]       <= search_line;
+        end
+        if (link && hit[entry]) begin
+          tail[entry]       <= 1'b0;
+          succ_valid[entry] <= 1'b1;
+          succ[entry]       <= alloc_trk;
+        end
+
+        // Enter a victim; one created for a lookup's own line stays ahead of that lookup
+        if (vic_alloc_hit[entry]) begin
+          valid[entry]      <= 1'b1;
+          tail[entry]       <= !vic_alloc_behind && !park_behind_vic;
+          succ_valid[entry] <= park_behind_vic;
+          succ[entry]       <= parked_now_trk;
+          line[entry]       <= vic_alloc_line;
+        end
+      end
+    end
+  end
+
+  // Update the way records
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       record_valid <= '0;
       record_set   <= '0;
       record_way   <= '0;
       handed       <= '0;
     end else begin
-      // Release ended entries
-      if (end_valid) begin
-        valid[end_entry]      <= 1'b0;
-        tail[end_entry]       <= 1'b0;
-        succ_valid[end_entry] <= 1'b0;
-        record_valid[end_trk] <= 1'b0;
-      end
-      if (vic_done) begin
-        valid[vic_done_entry]      <= 1'b0;
-        tail[vic_done_entry]       <= 1'b0;
-        succ_valid[vic_done_entry] <= 1'b0;
-      end
-
-      // Hand the way record to the woken successor
-      if (end_wake && !hold_wake && !handed[end_trk]) begin
-        record_valid[end_wake_trk] <= record_valid[end_trk];
-        record_set[end_wake_trk]   <= record_set[end_trk];
-        record_way[end_wake_trk]   <= record_way[end_trk];
-      end
-      if (handoff) begin
-        handed[handoff_source]       <= 1'b1;
-        record_valid[handoff_source] <= 1'b0;
-        record_valid[handoff_target] <= record_valid[handoff_source];
-        record_set[handoff_target]   <= record_set[handoff_source];
-        record_way[handoff_target]   <= record_way[handoff_source];
-      end
-      if (vic_wake) begin
-        record_valid[vic_wake_trk] <= 1'b0;
-      end
-
-      // Record the way after HP4
-      if (act_valid && (act.kind != ACT_REPLAY)) begin
-        record_valid[act.trk[TRK_INDEX_W-1:0]] <= act.record_valid;
-        record_set[act.trk[TRK_INDEX_W-1:0]]   <= act.set;
-        record_way[act.trk[TRK_INDEX_W-1:0]]   <= act.way;
-      end
-
-      // Link a new tracker behind the newest entry on its line
-      if (alloc) begin
-        valid[alloc_entry]      <= 1'b1;
-        tail[alloc_entry]       <= 1'b1;
-        succ_valid[alloc_entry] <= 1'b0;
-        line[alloc_entry]       <= search_line;
-        record_valid[alloc_trk] <= 1'b0;
-        handed[alloc_trk]       <= 1'b0;
-        if (line_hit) begin
-          tail[pred]       <= 1'b0;
-          succ_valid[pred] <= 1'b1;
-          succ[pred]       <= alloc_trk;
+      for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
+        if (end_hit[trk]) begin
+          record_valid[trk] <= 1'b0;
         end
-      end
 
-      // Enter a victim; one created for a lookup's own line stays ahead of that lookup
-      if (vic_alloc) begin
-        valid[vic_alloc_entry]      <= 1'b1;
-        tail[vic_alloc_entry]       <= !vic_alloc_behind && !park_behind_vic;
-        succ_valid[vic_alloc_entry] <= park_behind_vic;
-        succ[vic_alloc_entry]       <= parked_now_trk;
-        line[vic_alloc_entry]       <= vic_alloc_line;
+        // Hand the way record to the woken successor
+        if (end_copy_hit[trk]) begin
+          record_valid[trk] <= end_record_valid;
+          record_set[trk]   <= end_record_set;
+          record_way[trk]   <= end_record_way;
+        end
+        if (handoff && handoff_first[trk]) begin
+          handed[trk]       <= 1'b1;
+          record_valid[trk] <= 1'b0;
+        end
+        if (handoff_target_hit[trk]) begin
+          record_valid[trk] <= handoff_record_valid;
+          record_set[trk]   <= handoff_record_set;
+          record_way[trk]   <= handoff_record_way;
+        end
+        if (vic_wake_hit[trk]) begin
+          record_valid[trk] <= 1'b0;
+        end
+
+        // Record the way after HP4
+        if (act_hit[trk]) begin
+          record_valid[trk] <= act.record_valid;
+          record_set[trk]   <= act.set;
+          record_way[trk]   <= act.way;
+        end
+
+        if (alloc_hit[trk]) begin
+          record_valid[trk] <= 1'b0;
+          handed[trk]       <= 1'b0;
+        end
       end
     end
   end
