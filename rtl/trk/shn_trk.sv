@@ -108,13 +108,13 @@ module shn_trk
   logic                                         old_read;
   logic          [TRK_INDEX_W-1:0]              old_read_trk;
   logic                                         rsp_taken;
-  logic          [TRK_INDEX_W-1:0]              rsp_taken_trk;
+  logic          [   TRACKERS-1:0]              rsp_taken_pick;
   logic                                         dat_taken;
-  logic          [TRK_INDEX_W-1:0]              dat_taken_trk;
+  logic          [   TRACKERS-1:0]              dat_taken_pick;
   logic                                         dat_sent;
   logic          [TRK_INDEX_W-1:0]              dat_sent_trk;
   logic                                         mwr_taken;
-  logic          [TRK_INDEX_W-1:0]              mwr_taken_trk;
+  logic          [   TRACKERS-1:0]              mwr_taken_pick;
   logic                                         retry_space;
   logic                                         grant_space;
 
@@ -132,6 +132,7 @@ module shn_trk
   logic                                         admitted;
   logic                                         retried;
   logic                                         chained;
+  logic          [   TRACKERS-1:0]              free_first;
   logic          [TRK_INDEX_W-1:0]              alloc_trk;
   logic          [     LINE_W-1:0]              req_line;
   logic                                         grant_accept;
@@ -148,12 +149,13 @@ module shn_trk
   logic                                         write_valid;
   logic                                         write_in_range;
   logic          [   TRACKERS-1:0]              write_window;
+  logic          [   TRACKERS-1:0]              write_owner;
+  logic          [   TRACKERS-1:0]              write_expected;
   logic          [TRK_INDEX_W-1:0]              write_trk;
   logic                                         mwr_done_valid;
   logic          [    NUM_VIC-1:0]              vic_live_now;
   logic          [    NUM_VIC-1:0]              vic_live;
   logic                                         ack_error;
-  logic                                         write_error;
   logic                                         event_error;
   logic                                         action_error;
 
@@ -239,23 +241,23 @@ module shn_trk
   );
 
   // Take the lowest free tracker
-  // A prefix OR isolates it and OR reductions encode it, so both map as balanced trees.
-  always_comb begin
-    logic [TRACKERS-1:0] seen;
-    logic [TRACKERS-1:0] first;
-    logic [TRACKERS-1:0] column;
-    seen = free;
-    for (int unsigned span = 1; span < TRACKERS; span = span * 2) begin
-      seen = seen | (seen << span);
-    end
-    first = free & ~(seen << 1);
-    for (int unsigned position = 0; position < TRK_INDEX_W; position++) begin
-      for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
-        column[trk] = first[trk] && trk[position];
-      end
-      alloc_trk[position] = |column;
-    end
-  end
+  /* verilator lint_off PINCONNECTEMPTY */
+  shn_first_set #(
+      .N(TRACKERS)
+  ) u_free_first (
+      .bits (free),
+      .seen (),
+      .first(free_first),
+      .any  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  shn_onehot_enc #(
+      .N(TRACKERS)
+  ) u_free_enc (
+      .onehot(free_first),
+      .index (alloc_trk)
+  );
 
   // Notify the retry engine
   assign rty.retry       = retried;
@@ -429,14 +431,23 @@ module shn_trk
   assign ack_trk = rspin.flit.htid[TRK_INDEX_W-1:0];
   assign write_valid    = datin.valid && datin.ready_dbuf && (datin.flit.kind == DATI_WRITE)
                           && (datin.flit.htid < HTID_W'(NUM_TRK));
-  assign write_in_range = (datin.flit.htid < HTID_W'(TRACKERS))
-                          && (trk_agent[write_trk] == datin.flit.src);
+  assign write_in_range = (datin.flit.htid < HTID_W'(TRACKERS)) && write_owner[write_trk];
   assign write_trk = datin.flit.htid[TRK_INDEX_W-1:0];
+
+  // Compare the beat's source with every tracker's agent before selecting one
+  // The stray flag feeds the data buffer's write and read arbitration and comes back as its
+  // ready, so the compare runs beside the tracker index decode and not after it.
+  always_comb begin
+    for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
+      write_owner[trk] = trk_agent[trk] == datin.flit.src;
+    end
+  end
+  assign write_expected = write_owner & write_window;
 
   // Keep a write beat that its tracker does not expect out of the data buffer
   assign datin.stray    = datin.valid && (datin.flit.kind == DATI_WRITE)
                           && (datin.flit.htid < HTID_W'(NUM_TRK))
-                          && !(write_in_range && write_window[write_trk]);
+                          && !((datin.flit.htid < HTID_W'(TRACKERS)) && write_expected[write_trk]);
   assign mwr_done_valid = mwr.done && (mwr.done_htid < HTID_W'(NUM_TRK));
 
   shn_trk_seq #(
@@ -493,13 +504,13 @@ module shn_trk
       .exec_done_trk   (amo.done_trk[TRK_INDEX_W-1:0]),
       .exec_err        (amo.done_err),
       .rsp_taken       (rsp_taken),
-      .rsp_taken_trk   (rsp_taken_trk),
+      .rsp_taken_pick  (rsp_taken_pick),
       .dat_taken       (dat_taken),
-      .dat_taken_trk   (dat_taken_trk),
+      .dat_taken_pick  (dat_taken_pick),
       .dat_sent        (dat_sent),
       .dat_sent_trk    (dat_sent_trk),
       .mwr_taken       (mwr_taken),
-      .mwr_taken_trk   (mwr_taken_trk),
+      .mwr_taken_pick  (mwr_taken_pick),
       .rsp_request     (rsp_request),
       .rsp_opcode      (rsp_opcode),
       .rsp_state       (rsp_state),
@@ -513,7 +524,6 @@ module shn_trk
       .end_valid       (end_valid),
       .end_trk         (end_trk),
       .ack_error       (ack_error),
-      .write_error     (write_error),
       .event_error     (event_error),
       .action_error    (action_error)
   );
@@ -537,18 +547,18 @@ module shn_trk
       .rsp_state      (rsp_state),
       .rsp_err        (rsp_err),
       .rsp_taken      (rsp_taken),
-      .rsp_taken_trk  (rsp_taken_trk),
+      .rsp_taken_pick (rsp_taken_pick),
       .dat_request    (dat_request),
       .dat_state      (dat_state),
       .dat_err        (dat_err),
       .dat_single     (dat_single),
       .dat_taken      (dat_taken),
-      .dat_taken_trk  (dat_taken_trk),
+      .dat_taken_pick (dat_taken_pick),
       .dat_sent       (dat_sent),
       .dat_sent_trk   (dat_sent_trk),
       .mwr_request    (mwr_request),
       .mwr_taken      (mwr_taken),
-      .mwr_taken_trk  (mwr_taken_trk),
+      .mwr_taken_pick (mwr_taken_pick),
       .dbr            (dbr),
       .old_read       (old_read),
       .old_read_trk   (old_read_trk),
@@ -567,6 +577,8 @@ module shn_trk
   );
 
   // Report events
+  // The data buffer takes and drops every stray write beat, so a stray beat is the write data
+  // error, and the buffer's late ready stays off this path.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err_events <= '0;
@@ -574,7 +586,7 @@ module shn_trk
       err_events[ERR_NO_RESERVATION] <= resv_valid && !resv_admit;
       err_events[ERR_BAD_REQUEST]    <= take_new && !request_legal;
       err_events[ERR_ACK]            <= (ack_valid && !ack_in_range) || ack_error;
-      err_events[ERR_WRITE_DATA]     <= (write_valid && !write_in_range) || write_error;
+      err_events[ERR_WRITE_DATA]     <= datin.stray;
       err_events[ERR_EVENT]          <= event_error;
       err_events[ERR_ACTION]         <= action_error;
     end

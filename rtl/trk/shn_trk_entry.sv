@@ -7,9 +7,11 @@ module shn_trk_entry
     input logic rst_n,
 
     // Admission and pipeline entry
-    input logic    alloc,
-    input logic    alloc_chained,
-    input req_op_e alloc_opcode,
+    input logic alloc,
+    input logic alloc_chained,
+    input logic alloc_early,
+    input logic alloc_merge,
+    input logic alloc_single,
     input logic reenter,
     input logic wake,
 
@@ -33,12 +35,12 @@ module shn_trk_entry
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Replay release conditions
-    input logic               any_end,
-    input logic               end_recent,
-    input logic               vic_done,
-    input logic [  VIC_W-1:0] vic_done_index,
-    input logic               vic_recent,
-    input logic [NUM_VIC-1:0] vic_live,
+    input logic             any_end,
+    input logic             end_recent,
+    input logic             vic_done,
+    input logic [VIC_W-1:0] vic_done_index,
+    input logic             vic_recent,
+    input logic             replay_vic_live,
 
     // Completion events
     input logic fill,
@@ -47,6 +49,7 @@ module shn_trk_entry
     input logic snoop_data,
     input logic snoop_lost,
     input logic comp_ack,
+    input logic write_index,
     input logic write_beat,
     input logic write_beat_index,
     input logic mwr_done,
@@ -81,11 +84,14 @@ module shn_trk_entry
     output logic        mwr_request,
     output logic        exec_request,
 
-    // Protocol and sequencing errors
-    output logic ack_error,
-    output logic write_error,
-    output logic event_error,
-    output logic action_error
+    // Event windows, for the error checks
+    output logic ack_open,
+    output logic fill_open,
+    output logic snoop_open,
+    output logic mwr_open,
+    output logic exec_open,
+    output logic copy_open,
+    output logic pipe
 );
 
   typedef enum logic [3:0] {
@@ -114,6 +120,7 @@ module shn_trk_entry
   logic                              dat_loaded;
   logic                              dat_done;
   logic         [BEATS_PER_LINE-1:0] beats_seen;
+  logic         [BEATS_PER_LINE-1:0] beats_now;
   logic                              mwr_loaded;
   logic                              mwr_finished;
   logic                              swept_flag;
@@ -147,15 +154,26 @@ module shn_trk_entry
   logic                              beats_complete;
   logic                              exec_window;
   logic                              copy_window;
+  logic                              ack_error;
 
   assign active = state == TS_ACTIVE;
 
   // Grant I/O write data and atomic operands from admission on
   assign early_grant_due = early && !grant_sent && (state != TS_FREE);
 
+  // Count a beat accepted in the previous cycle as seen
+  // The sequencer registers accepted beats before they reach the entries, which keeps the
+  // data buffer's ready off every entry's flags.
+  always_comb begin
+    beats_now = beats_seen;
+    if (write_beat) begin
+      beats_now[write_beat_index] = 1'b1;
+    end
+  end
+
   // Decide when the line is final in the data buffer
   assign line_ready = (!need_snoop || snoop_seen) && (!merge_needed || fill_done || snoop_data_seen);
-  assign beats_complete = single_beat ? (|beats_seen) : (&beats_seen);
+  assign beats_complete = single_beat ? (|beats_now) : (&beats_now);
 
   // Offer the final line to a successor
   // Only atomics and partial writes hand their line on, once it is final in the buffer.
@@ -222,9 +240,9 @@ module shn_trk_entry
     endcase
   end
   assign write_window = (active && (kind == ACT_WRITE_BACK) && rsp_sent
-                         && !beats_seen[write_beat_index])
-                        || (early && grant_sent && (state != TS_FREE) && !beats_seen[write_beat_index]
-                            && !(single_beat && (|beats_seen)));
+                         && !beats_now[write_index])
+                        || (early && grant_sent && (state != TS_FREE) && !beats_now[write_index]
+                            && !(single_beat && (|beats_now)));
   assign write_open = write_window;
   assign fill_window = !fill_done
                        && ((state == TS_PIPE) || (active && ((kind == ACT_READ_MEM) || merge_needed)));
@@ -267,19 +285,23 @@ module shn_trk_entry
   assign dat_err = fill_error_flag || exec_err_flag;
   assign dat_single = single_beat;
   assign mwr_request = active && !mwr_loaded && !behind
-                       && (((kind == ACT_WRITE_BACK) && (&beats_seen))
+                       && (((kind == ACT_WRITE_BACK) && (&beats_now))
                            || ((kind == ACT_WRITE) && beats_complete && line_ready)
                            || ((kind == ACT_ATOMIC) && exec_finished && !superseded));
   assign exec_request = active && (kind == ACT_ATOMIC) && beats_complete && line_ready
                         && !exec_loaded;
 
-  // Flag events that arrive outside their window
-  assign ack_error = comp_ack && !(active && ack_window && !ack_seen);
-  assign write_error = write_beat && !write_window;
-  assign event_error  = (fill && !fill_window) || (snoop_done && !snoop_window)
-                        || (mwr_done && !mwr_window) || (exec_done && !exec_window)
-                        || (copy_done && !copy_window);
-  assign action_error = act_valid && (state != TS_PIPE);
+  // Expose the windows
+  // Events outside their window are flagged by the sequencer, which selects the addressed
+  // entry's window instead of collecting a flag from every entry.
+  assign ack_open = active && ack_window && !ack_seen;
+  assign ack_error = comp_ack && !ack_open;
+  assign fill_open = fill_window;
+  assign snoop_open = snoop_window;
+  assign mwr_open = mwr_window;
+  assign exec_open = exec_window;
+  assign copy_open = copy_window;
+  assign pipe = state == TS_PIPE;
 
   // Advance the entry
   always_ff @(posedge clk) begin
@@ -335,7 +357,7 @@ module shn_trk_entry
       if (comp_ack && !ack_error) begin
         ack_seen <= 1'b1;
       end
-      if (write_beat && write_window) begin
+      if (write_beat) begin
         beats_seen[write_beat_index] <= 1'b1;
       end
       if (mwr_done && mwr_window) begin
@@ -392,10 +414,9 @@ module shn_trk_entry
             fill_error_flag <= 1'b0;
             beats_seen <= '0;
             grant_sent <= 1'b0;
-            early        <= (alloc_opcode == REQ_WR_FULL) || (alloc_opcode == REQ_WR_PARTIAL)
-                            || (alloc_opcode == REQ_ATOMIC);
-            merge_needed <= (alloc_opcode == REQ_WR_PARTIAL) || (alloc_opcode == REQ_ATOMIC);
-            single_beat <= alloc_opcode == REQ_ATOMIC;
+            early <= alloc_early;
+            merge_needed <= alloc_merge;
+            single_beat <= alloc_single;
             buffered_flag <= 1'b0;
             behind <= 1'b0;
             superseded <= 1'b0;
@@ -455,7 +476,7 @@ module shn_trk_entry
                 default: begin
                   swept_flag <= 1'b1;
                   wait_vic   <= act.replay_vic;
-                  state      <= vic_live[act.replay_vic] ? TS_WAIT_VIC : TS_READY;
+                  state      <= replay_vic_live ? TS_WAIT_VIC : TS_READY;
                 end
               endcase
             end

@@ -25,12 +25,12 @@ module shn_trk_out
     input logic [TRACKERS-1:0][ LINE_W-1:0] trk_line,
 
     // Tracker responses
-    input  logic        [   TRACKERS-1:0] rsp_request,
-    input  rsp_out_op_e [   TRACKERS-1:0] rsp_opcode,
-    input  grant_e      [   TRACKERS-1:0] rsp_state,
-    input  logic        [   TRACKERS-1:0] rsp_err,
-    output logic                          rsp_taken,
-    output logic        [TRK_INDEX_W-1:0] rsp_taken_trk,
+    input  logic        [TRACKERS-1:0] rsp_request,
+    input  rsp_out_op_e [TRACKERS-1:0] rsp_opcode,
+    input  grant_e      [TRACKERS-1:0] rsp_state,
+    input  logic        [TRACKERS-1:0] rsp_err,
+    output logic                       rsp_taken,
+    output logic        [TRACKERS-1:0] rsp_taken_pick,
 
     // Tracker read data
     input  logic   [   TRACKERS-1:0] dat_request,
@@ -38,14 +38,14 @@ module shn_trk_out
     input  logic   [   TRACKERS-1:0] dat_err,
     input  logic   [   TRACKERS-1:0] dat_single,
     output logic                     dat_taken,
-    output logic   [TRK_INDEX_W-1:0] dat_taken_trk,
+    output logic   [   TRACKERS-1:0] dat_taken_pick,
     output logic                     dat_sent,
     output logic   [TRK_INDEX_W-1:0] dat_sent_trk,
 
     // Tracker memory writes
-    input  logic [   TRACKERS-1:0] mwr_request,
-    output logic                   mwr_taken,
-    output logic [TRK_INDEX_W-1:0] mwr_taken_trk,
+    input  logic [TRACKERS-1:0] mwr_request,
+    output logic                mwr_taken,
+    output logic [TRACKERS-1:0] mwr_taken_pick,
 
     // Data buffer read port
     shn_dbr_if.user dbr,
@@ -80,22 +80,8 @@ module shn_trk_out
   localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
-  logic [RSP_CREDIT_W-1:0] rsp_credits;
-  logic [DAT_CREDIT_W-1:0] dat_credits;
-
-  // Encode a one-hot tracker vector
-  // Each index bit is one OR reduction, so it maps as a balanced tree rather than a chain.
-  function automatic logic [TRK_INDEX_W-1:0] encode(input logic [TRACKERS-1:0] onehot);
-    logic [TRK_INDEX_W-1:0] index;
-    logic [   TRACKERS-1:0] column;
-    for (int unsigned position = 0; position < TRK_INDEX_W; position++) begin
-      for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
-        column[trk] = onehot[trk] && trk[position];
-      end
-      index[position] = |column;
-    end
-    return index;
-  endfunction
+  logic          [ RSP_CREDIT_W-1:0] rsp_credits;
+  logic          [ DAT_CREDIT_W-1:0] dat_credits;
 
   // RSP out
   rsp_out_flit_t [  QUEUE_DEPTH-1:0] queue;
@@ -152,7 +138,13 @@ module shn_trk_out
       .grant      (rsp_pick),
       .grant_valid(rsp_pick_valid)
   );
-  assign rsp_trk = encode(rsp_pick);
+
+  shn_onehot_enc #(
+      .N(TRACKERS)
+  ) u_rsp_enc (
+      .onehot(rsp_pick),
+      .index (rsp_trk)
+  );
 
   // Alternate between the queue and the trackers
   assign source_request = {rsp_pick_valid, queue_count != '0};
@@ -167,10 +159,10 @@ module shn_trk_out
       .grant_valid(source_any)
   );
 
-  assign rsp_credit_ok = rsp_credits != '0;
-  assign rsp_send      = source_any && rsp_credit_ok;
-  assign rsp_taken     = rsp_send && source_grant[SOURCE_TRACKER];
-  assign rsp_taken_trk = rsp_trk;
+  assign rsp_credit_ok  = rsp_credits != '0;
+  assign rsp_send       = source_any && rsp_credit_ok;
+  assign rsp_taken      = rsp_send && source_grant[SOURCE_TRACKER];
+  assign rsp_taken_pick = rsp_pick;
 
   // Build the tracker flit
   always_comb begin
@@ -207,11 +199,16 @@ module shn_trk_out
   logic                            job_beat;
   logic                            job_single;
   logic                            job_last;
+  logic                            job_free;
+  logic                            next_valid;
+  logic          [TRK_INDEX_W-1:0] next_trk;
+  logic                            next_single;
   logic                            read_single;
   logic          [   TRACKERS-1:0] dat_pick;
   logic                            dat_pick_valid;
+  logic          [TRK_INDEX_W-1:0] dat_pick_trk;
+  logic                            dat_pick_single;
   logic                            dat_issue;
-  logic                            job_load;
   logic                            read_valid;
   dat_out_flit_t                   read_flit;
 
@@ -221,27 +218,39 @@ module shn_trk_out
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (dat_request),
-      .advance    (job_load),
+      .advance    (dat_taken),
       .grant      (dat_pick),
       .grant_valid(dat_pick_valid)
   );
 
-  // Read a beat while a credit is held
-  assign dbr.valid     = job_valid && (dat_credits != '0);
-  assign dbr.line      = job_trk;
-  assign dbr.beat      = job_beat;
-  assign dat_issue     = dbr.valid && dbr.ready;
+  shn_onehot_enc #(
+      .N(TRACKERS)
+  ) u_dat_enc (
+      .onehot(dat_pick),
+      .index (dat_pick_trk)
+  );
 
-  // Load the next line as the last beat issues
+  assign dat_pick_single = |(dat_pick & dat_single);
+
+  // Read a beat while a credit is held
+  assign dbr.valid       = job_valid && (dat_credits != '0);
+  assign dbr.line        = job_trk;
+  assign dbr.beat        = job_beat;
+  assign dat_issue       = dbr.valid && dbr.ready;
+
+  // Take a line whenever the next slot is empty
+  // The arbiter advances on registered state alone, so the buffer's late ready never reaches
+  // its mask. The line goes straight to the job when the job is free, so an idle port adds no
+  // cycle, and otherwise waits in the next slot until the job's last beat issues.
   // An atomic answer is one beat, whose data and beat number come from the operand store.
-  assign job_last      = job_beat || job_single;
-  assign job_load      = dat_pick_valid && (!job_valid || (dat_issue && job_last));
-  assign dat_taken     = job_load;
-  assign dat_taken_trk = encode(dat_pick);
-  assign dat_sent      = dat_issue && job_last;
-  assign dat_sent_trk  = job_trk;
-  assign old_read      = dat_issue && job_single;
-  assign old_read_trk  = job_trk;
+  assign job_last        = job_beat || job_single;
+  assign job_free        = !job_valid || (dat_issue && job_last);
+  assign dat_taken       = dat_pick_valid && !next_valid;
+  assign dat_taken_pick  = dat_pick;
+  assign dat_sent        = dat_issue && job_last;
+  assign dat_sent_trk    = job_trk;
+  assign old_read        = dat_issue && job_single;
+  assign old_read_trk    = job_trk;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -249,16 +258,31 @@ module shn_trk_out
       job_trk     <= '0;
       job_beat    <= 1'b0;
       job_single  <= 1'b0;
+      next_valid  <= 1'b0;
+      next_trk    <= '0;
+      next_single <= 1'b0;
       dat_credits <= DAT_CREDIT_W'(DAT_OUT_CREDITS);
     end else begin
-      if (job_load) begin
+      if (job_free && next_valid) begin
         job_valid  <= 1'b1;
-        job_trk    <= dat_taken_trk;
+        job_trk    <= next_trk;
         job_beat   <= 1'b0;
-        job_single <= dat_single[dat_taken_trk];
+        job_single <= next_single;
+        next_valid <= 1'b0;
+      end else if (job_free && dat_taken) begin
+        job_valid  <= 1'b1;
+        job_trk    <= dat_pick_trk;
+        job_beat   <= 1'b0;
+        job_single <= dat_pick_single;
+      end else if (job_free) begin
+        job_valid <= 1'b0;
       end else if (dat_issue) begin
-        job_valid <= !job_last;
-        job_beat  <= 1'b1;
+        job_beat <= 1'b1;
+      end
+      if (dat_taken && !job_free) begin
+        next_valid  <= 1'b1;
+        next_trk    <= dat_pick_trk;
+        next_single <= dat_pick_single;
       end
       dat_credits <= dat_credits - DAT_CREDIT_W'(dat_issue) + DAT_CREDIT_W'(dat_out_crd_rtn);
     end
@@ -306,9 +330,10 @@ module shn_trk_out
 
   // Memory writes
 
-  logic [TRACKERS-1:0] mwr_pick;
-  logic                mwr_pick_valid;
-  logic                mwr_load;
+  logic [   TRACKERS-1:0] mwr_pick;
+  logic                   mwr_pick_valid;
+  logic                   mwr_load;
+  logic [TRK_INDEX_W-1:0] mwr_trk;
 
   shn_rr_arb #(
       .N(TRACKERS)
@@ -321,9 +346,16 @@ module shn_trk_out
       .grant_valid(mwr_pick_valid)
   );
 
-  assign mwr_load      = mwr_pick_valid && (!mwr_valid || mwr_ready);
-  assign mwr_taken     = mwr_load;
-  assign mwr_taken_trk = encode(mwr_pick);
+  assign mwr_load       = mwr_pick_valid && (!mwr_valid || mwr_ready);
+  assign mwr_taken      = mwr_load;
+  assign mwr_taken_pick = mwr_pick;
+
+  shn_onehot_enc #(
+      .N(TRACKERS)
+  ) u_mwr_enc (
+      .onehot(mwr_pick),
+      .index (mwr_trk)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -332,8 +364,8 @@ module shn_trk_out
       mwr_line  <= '0;
     end else if (mwr_load) begin
       mwr_valid <= 1'b1;
-      mwr_htid  <= HTID_W'(mwr_taken_trk);
-      mwr_line  <= trk_line[mwr_taken_trk];
+      mwr_htid  <= HTID_W'(mwr_trk);
+      mwr_line  <= trk_line[mwr_trk];
     end else if (mwr_ready) begin
       mwr_valid <= 1'b0;
     end

@@ -69,13 +69,13 @@ module shn_trk_seq
 
     // Scheduler feedback
     input logic                   rsp_taken,
-    input logic [TRK_INDEX_W-1:0] rsp_taken_trk,
+    input logic [   TRACKERS-1:0] rsp_taken_pick,
     input logic                   dat_taken,
-    input logic [TRK_INDEX_W-1:0] dat_taken_trk,
+    input logic [   TRACKERS-1:0] dat_taken_pick,
     input logic                   dat_sent,
     input logic [TRK_INDEX_W-1:0] dat_sent_trk,
     input logic                   mwr_taken,
-    input logic [TRK_INDEX_W-1:0] mwr_taken_trk,
+    input logic [   TRACKERS-1:0] mwr_taken_pick,
 
     // Requests to the schedulers
     output logic        [TRACKERS-1:0] rsp_request,
@@ -95,44 +95,40 @@ module shn_trk_seq
 
     // Errors
     output logic ack_error,
-    output logic write_error,
     output logic event_error,
     output logic action_error
 );
 
   localparam int unsigned RECENT = 4;
 
-  logic [TRACKERS-1:0] ready;
-  logic [TRACKERS-1:0] done;
-  logic [TRACKERS-1:0] ready_pick;
-  logic [TRACKERS-1:0] end_request;
-  logic [TRACKERS-1:0] end_pick;
-  logic                end_pick_valid;
-  logic [TRACKERS-1:0] end_onehot;
-  logic [TRACKERS-1:0] entry_ack_error;
-  logic [TRACKERS-1:0] entry_write_error;
-  logic [TRACKERS-1:0] entry_event_error;
-  logic [TRACKERS-1:0] entry_action_error;
-  logic [TRACKERS-1:0] exec_request;
-  logic [TRACKERS-1:0] exec_pick;
-  logic [  RECENT-2:0] end_history;
-  logic [  RECENT-2:0] vic_history;
-  logic                end_recent;
-  logic                vic_recent;
-
-  // Encode a one-hot tracker vector
-  // Each index bit is one OR reduction, so it maps as a balanced tree rather than a chain.
-  function automatic logic [TRK_INDEX_W-1:0] encode(input logic [TRACKERS-1:0] onehot);
-    logic [TRK_INDEX_W-1:0] index;
-    logic [   TRACKERS-1:0] column;
-    for (int unsigned position = 0; position < TRK_INDEX_W; position++) begin
-      for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
-        column[trk] = onehot[trk] && trk[position];
-      end
-      index[position] = |column;
-    end
-    return index;
-  endfunction
+  logic [   TRACKERS-1:0] ready;
+  logic [   TRACKERS-1:0] done;
+  logic [   TRACKERS-1:0] ready_pick;
+  logic [   TRACKERS-1:0] end_request;
+  logic [   TRACKERS-1:0] end_pick;
+  logic                   end_pick_valid;
+  logic [   TRACKERS-1:0] end_onehot;
+  logic [TRK_INDEX_W-1:0] end_pick_trk;
+  logic [   TRACKERS-1:0] ack_open;
+  logic [   TRACKERS-1:0] fill_open;
+  logic [   TRACKERS-1:0] snoop_open;
+  logic [   TRACKERS-1:0] mwr_open;
+  logic [   TRACKERS-1:0] exec_open;
+  logic [   TRACKERS-1:0] copy_open;
+  logic [   TRACKERS-1:0] pipe;
+  logic [   TRACKERS-1:0] exec_request;
+  logic [   TRACKERS-1:0] exec_pick;
+  logic [     RECENT-2:0] end_history;
+  logic [     RECENT-2:0] vic_history;
+  logic                   end_recent;
+  logic                   vic_recent;
+  logic                   alloc_early;
+  logic                   alloc_merge;
+  logic                   alloc_single;
+  logic                   replay_vic_live;
+  logic                   beat_taken;
+  logic [TRK_INDEX_W-1:0] beat_taken_trk;
+  logic                   beat_taken_index;
 
   // Pick the next tracker to re-enter HP1
   shn_rr_arb #(
@@ -145,7 +141,13 @@ module shn_trk_seq
       .grant      (ready_pick),
       .grant_valid(ready_valid)
   );
-  assign ready_trk   = encode(ready_pick);
+
+  shn_onehot_enc #(
+      .N(TRACKERS)
+  ) u_ready_enc (
+      .onehot(ready_pick),
+      .index (ready_trk)
+  );
 
   // End one finished tracker per cycle
   // The pick is registered, so the tracker ends a cycle after it is picked. Until then it still
@@ -163,6 +165,13 @@ module shn_trk_seq
       .grant_valid(end_pick_valid)
   );
 
+  shn_onehot_enc #(
+      .N(TRACKERS)
+  ) u_end_enc (
+      .onehot(end_pick),
+      .index (end_pick_trk)
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       end_onehot <= '0;
@@ -171,7 +180,7 @@ module shn_trk_seq
     end else begin
       end_onehot <= end_pick;
       end_valid  <= end_pick_valid;
-      end_trk    <= encode(end_pick);
+      end_trk    <= end_pick_trk;
     end
   end
 
@@ -186,7 +195,13 @@ module shn_trk_seq
       .grant      (exec_pick),
       .grant_valid(exec_valid)
   );
-  assign exec_trk = encode(exec_pick);
+
+  shn_onehot_enc #(
+      .N(TRACKERS)
+  ) u_exec_enc (
+      .onehot(exec_pick),
+      .index (exec_trk)
+  );
 
   // Remember ends and victim releases that a replayed lookup may have missed
   always_ff @(posedge clk) begin
@@ -201,6 +216,26 @@ module shn_trk_seq
   assign end_recent = end_valid || (|end_history);
   assign vic_recent = vic_done || (|vic_history);
 
+  // Register accepted write beats on their way to the entries
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_taken       <= 1'b0;
+      beat_taken_trk   <= '0;
+      beat_taken_index <= 1'b0;
+    end else begin
+      beat_taken       <= write_beat && write_window[write_trk];
+      beat_taken_trk   <= write_trk;
+      beat_taken_index <= write_beat_index;
+    end
+  end
+
+  // Decode the new request and the replay's victim once for every entry
+  assign alloc_early = (alloc_opcode == REQ_WR_FULL) || (alloc_opcode == REQ_WR_PARTIAL)
+                       || (alloc_opcode == REQ_ATOMIC);
+  assign alloc_merge = (alloc_opcode == REQ_WR_PARTIAL) || (alloc_opcode == REQ_ATOMIC);
+  assign alloc_single = alloc_opcode == REQ_ATOMIC;
+  assign replay_vic_live = vic_live[act.replay_vic];
+
   // Instantiate the entries
   for (genvar trk = 0; trk < TRACKERS; trk++) begin : g_entry
     shn_trk_entry u_entry (
@@ -208,8 +243,10 @@ module shn_trk_seq
         .rst_n           (rst_n),
         .alloc           (alloc && (alloc_trk == TRK_INDEX_W'(trk))),
         .alloc_chained   (alloc_chained),
-        .alloc_opcode    (alloc_opcode),
-        .reenter         (reenter && (ready_trk == TRK_INDEX_W'(trk))),
+        .alloc_early     (alloc_early),
+        .alloc_merge     (alloc_merge),
+        .alloc_single    (alloc_single),
+        .reenter         (reenter && ready_pick[trk]),
         .wake            (wake[trk]),
         .early_wake      (early_wake[trk]),
         .early_wake_err  (early_wake_err),
@@ -228,25 +265,26 @@ module shn_trk_seq
         .vic_done        (vic_done),
         .vic_done_index  (vic_done_index),
         .vic_recent      (vic_recent),
-        .vic_live        (vic_live),
+        .replay_vic_live (replay_vic_live),
         .fill            (fill && (fill_trk == TRK_INDEX_W'(trk))),
         .fill_err        (fill_err),
         .snoop_done      (snoop_done && (snoop_trk == TRK_INDEX_W'(trk))),
         .snoop_data      (snoop_data),
         .snoop_lost      (snoop_lost),
         .comp_ack        (comp_ack && (comp_ack_trk == TRK_INDEX_W'(trk))),
-        .write_beat      (write_beat && (write_trk == TRK_INDEX_W'(trk))),
-        .write_beat_index(write_beat_index),
+        .write_index     (write_beat_index),
+        .write_beat      (beat_taken && (beat_taken_trk == TRK_INDEX_W'(trk))),
+        .write_beat_index(beat_taken_index),
         .mwr_done        (mwr_done && (mwr_done_trk == TRK_INDEX_W'(trk))),
         .mwr_err         (mwr_err),
         .ordered         (ordered[trk]),
-        .exec_taken      (exec_valid && exec_ready && (exec_trk == TRK_INDEX_W'(trk))),
+        .exec_taken      (exec_ready && exec_pick[trk]),
         .exec_done       (exec_done && (exec_done_trk == TRK_INDEX_W'(trk))),
         .exec_err        (exec_err),
-        .rsp_taken       (rsp_taken && (rsp_taken_trk == TRK_INDEX_W'(trk))),
-        .dat_taken       (dat_taken && (dat_taken_trk == TRK_INDEX_W'(trk))),
+        .rsp_taken       (rsp_taken && rsp_taken_pick[trk]),
+        .dat_taken       (dat_taken && dat_taken_pick[trk]),
         .dat_sent        (dat_sent && (dat_sent_trk == TRK_INDEX_W'(trk))),
-        .mwr_taken       (mwr_taken && (mwr_taken_trk == TRK_INDEX_W'(trk))),
+        .mwr_taken       (mwr_taken && mwr_taken_pick[trk]),
         .ended           (end_onehot[trk]),
         .free            (free[trk]),
         .ready           (ready[trk]),
@@ -262,17 +300,22 @@ module shn_trk_seq
         .dat_single      (dat_single[trk]),
         .mwr_request     (mwr_request[trk]),
         .exec_request    (exec_request[trk]),
-        .ack_error       (entry_ack_error[trk]),
-        .write_error     (entry_write_error[trk]),
-        .event_error     (entry_event_error[trk]),
-        .action_error    (entry_action_error[trk])
+        .ack_open        (ack_open[trk]),
+        .fill_open       (fill_open[trk]),
+        .snoop_open      (snoop_open[trk]),
+        .mwr_open        (mwr_open[trk]),
+        .exec_open       (exec_open[trk]),
+        .copy_open       (copy_open[trk]),
+        .pipe            (pipe[trk])
     );
   end
 
-  // Collect errors
-  assign ack_error    = |entry_ack_error;
-  assign write_error  = |entry_write_error;
-  assign event_error  = |entry_event_error;
-  assign action_error = |entry_action_error;
+  // Flag events outside the addressed entry's window
+  assign ack_error = comp_ack && !ack_open[comp_ack_trk];
+  assign event_error  = (fill && !fill_open[fill_trk]) || (snoop_done && !snoop_open[snoop_trk])
+                        || (mwr_done && !mwr_open[mwr_done_trk])
+                        || (exec_done && !exec_open[exec_done_trk])
+                        || (copy_done && !copy_open[copy_done_trk]);
+  assign action_error = act_valid && !pipe[act.trk[TRK_INDEX_W-1:0]];
 
 endmodule
