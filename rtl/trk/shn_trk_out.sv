@@ -22,7 +22,11 @@ module shn_trk_out
     // Tracker fields
     input logic [TRACKERS-1:0][AGENT_W-1:0] trk_agent,
     input logic [TRACKERS-1:0][  TXN_W-1:0] trk_txn,
-    input logic [TRACKERS-1:0][ LINE_W-1:0] trk_line,
+
+    // Line of a new tracker
+    input logic                   alloc,
+    input logic [TRK_INDEX_W-1:0] alloc_trk,
+    input logic [     LINE_W-1:0] alloc_line,
 
     // Tracker responses
     input  logic        [TRACKERS-1:0] rsp_request,
@@ -361,14 +365,28 @@ module shn_trk_out
     if (!rst_n) begin
       mwr_valid <= 1'b0;
       mwr_htid  <= '0;
-      mwr_line  <= '0;
     end else if (mwr_load) begin
       mwr_valid <= 1'b1;
       mwr_htid  <= HTID_W'(mwr_trk);
-      mwr_line  <= trk_line[mwr_trk];
     end else if (mwr_ready) begin
       mwr_valid <= 1'b0;
     end
   end
+
+  // Read the line of the picked tracker from a copy written at admission
+  // A tracker's line never changes while it is held, and the read register keeps it until the
+  // next pick, so the copy replaces a 128-way line select.
+  shn_ram_1r1w #(
+      .WIDTH(LINE_W),
+      .DEPTH(TRACKERS)
+  ) u_line_ram (
+      .clk    (clk),
+      .rd_en  (mwr_load),
+      .rd_addr(mwr_trk),
+      .rd_data(mwr_line),
+      .wr_en  (alloc),
+      .wr_addr(alloc_trk),
+      .wr_data(alloc_line)
+  );
 
 endmodule
