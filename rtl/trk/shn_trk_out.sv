@@ -203,7 +203,6 @@ module shn_trk_out
   logic                            job_beat;
   logic                            job_single;
   logic                            job_last;
-  logic                            job_free;
   logic                            next_valid;
   logic          [TRK_INDEX_W-1:0] next_trk;
   logic                            next_single;
@@ -244,11 +243,11 @@ module shn_trk_out
 
   // Take a line whenever the next slot is empty
   // The arbiter advances on registered state alone, so the buffer's late ready never reaches
-  // its mask. The line goes straight to the job when the job is free, so an idle port adds no
-  // cycle, and otherwise waits in the next slot until the job's last beat issues.
+  // its mask. An idle job takes the line at once, so an idle port adds no cycle. A busy job
+  // leaves it in the next slot, and the job takes the slot's line as its last beat issues, so
+  // the late ready only selects between two registered values.
   // An atomic answer is one beat, whose data and beat number come from the operand store.
   assign job_last        = job_beat || job_single;
-  assign job_free        = !job_valid || (dat_issue && job_last);
   assign dat_taken       = dat_pick_valid && !next_valid;
   assign dat_taken_pick  = dat_pick;
   assign dat_sent        = dat_issue && job_last;
@@ -267,23 +266,27 @@ module shn_trk_out
       next_single <= 1'b0;
       dat_credits <= DAT_CREDIT_W'(DAT_OUT_CREDITS);
     end else begin
-      if (job_free && next_valid) begin
+      if (!job_valid && next_valid) begin
         job_valid  <= 1'b1;
         job_trk    <= next_trk;
         job_beat   <= 1'b0;
         job_single <= next_single;
         next_valid <= 1'b0;
-      end else if (job_free && dat_taken) begin
+      end else if (!job_valid && dat_taken) begin
         job_valid  <= 1'b1;
         job_trk    <= dat_pick_trk;
         job_beat   <= 1'b0;
         job_single <= dat_pick_single;
-      end else if (job_free) begin
-        job_valid <= 1'b0;
+      end else if (dat_issue && job_last) begin
+        job_valid  <= next_valid;
+        job_trk    <= next_trk;
+        job_beat   <= 1'b0;
+        job_single <= next_single;
+        next_valid <= 1'b0;
       end else if (dat_issue) begin
         job_beat <= 1'b1;
       end
-      if (dat_taken && !job_free) begin
+      if (dat_taken && job_valid) begin
         next_valid  <= 1'b1;
         next_trk    <= dat_pick_trk;
         next_single <= dat_pick_single;
