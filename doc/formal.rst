@@ -58,7 +58,7 @@ Proofs
      - none
      - 6
    * - ``shn_rr_arb_n4``, ``shn_rr_arb_n5``
-     - ``shn_rr_arb``, 4 and 5 requesters
+     - ``shn_rr_arb`` with ``shn_first_set``, 4 and 5 requesters
      - At most one grant, only to a requester, and one whenever any requests.
        A request that is held is granted before N grants go to others. The
        grants waited plus the requester's distance from the pointer stay below

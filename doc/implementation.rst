@@ -187,6 +187,12 @@ net drove 328 of them, and the worst setup slack was -19,630 ps. The hold miss
 is the operand RAM of the atomic unit, written straight from a flop, which the
 layout flow's hold repair would pad.
 
+Since these figures were taken, the tracker reads the line of a memory write
+from a RAM copy written at admission, one more ``fakeregfile_128x64``, in
+place of a 128-way select of 42 bits. Its hazard CAM loads entries and way
+records under decoded per-entry enables. In the ``make synth`` netlist before
+the RAM copy, the CAM took 99,400 cells where it took 114,209.
+
 Setup paths
 -----------
 
@@ -199,7 +205,9 @@ the pool. They were changed in the RTL as follows.
   predecessor, hand-off and busy-way logic, the lowest free tracker) were
   mapped as chains of up to 128 gates. Each is now a set of OR reductions.
   The round-robin arbiter keeps its pointer as a registered mask and finds
-  the first requester with a parallel-prefix OR.
+  the first requester with a parallel-prefix OR. The encoder
+  (``shn_onehot_enc``), the lowest-set-bit pick (``shn_first_set``) and the
+  adder tree (``shn_tree_sum``) are common modules.
 * The end selection of the trackers is registered, so a tracker ends one
   cycle after it is picked and every consumer of the end sees a flop.
 * The admission counts are a sum registered one cycle earlier plus that
@@ -212,6 +220,21 @@ the pool. They were changed in the RTL as follows.
   indices a cycle after the access.
 * The DAT_IN output stage, the snoop collection and the memory read side
   keep their own state off the data buffer's late ready.
+* The tracker keeps the data buffer's ready off its wide logic too. The
+  stray check of a write beat compares the source with every tracker's agent
+  before one tracker is selected, because the stray flag feeds the buffer's
+  arbitration and returns as its ready. An accepted write beat is registered
+  before it reaches the entries, and each entry counts the registered beat as
+  seen, so no decision waits a cycle longer. The DAT_OUT scheduler takes a
+  line into a one-line slot whenever that slot is empty, so its arbiter
+  advances on registered state. An idle port loads the line straight into
+  the job register, and the ready only chooses between the job and the slot.
+  The report that a line was sent is registered before it reaches the
+  entries.
+* The tracker error events select the addressed entry's window with the
+  event's tracker number, where they collected a flag from all 128 entries.
+  A stray write beat is the write data error itself, because the data buffer
+  takes and drops every stray beat.
 
 An ABC script with ``balance`` added was also tried on the first netlist.
 It gave -2,480 ps, so the chains came from the RTL and not from the
@@ -262,13 +285,13 @@ filter bank write queues -123 ps).
      - -123 ps
    * - Tracker error events
      - -725 ps
-     - -111 ps
+     - met
    * - Output arbiter mask of the DAT_OUT scheduler
      - not listed
-     - -100 ps
+     - met
    * - Tracker entry beat and data flags
      - -678 ps
-     - -77 ps
+     - met
    * - Pool free count and free list tail
      - not listed
      - -74 ps
@@ -278,6 +301,16 @@ filter bank write queues -123 ps).
    * - Atomic execution arbiter mask
      - not listed
      - -23 ps
+
+The three tracker rows were read from the ``make synth`` netlist of the
+tracker before its last three changes (the memory write line read from a
+RAM copy, the DAT_OUT job register, the registered sent report). That netlist
+had 1,000,565 cells and a worst slack of -188.8 ps, at the data buffer write
+data. Its tracker error events met by 1,442 ps, the DAT_OUT arbiter mask by
+1,600 ps and the entry beat flags by 884 ps. Behind the data buffer's ready,
+the DAT_OUT job register missed by 8 ps and the entry sent flags met by only
+23 ps. The last two changes address these two paths, and they have not been
+synthesized since.
 
 The admission path had two rounds of changes (the sums rewritten, then
 pipelined), and the other families of the first netlist one round each.
