@@ -10,7 +10,8 @@ echo "building shn_ioamo unit testbench in $build"
 verilator --binary --timing --assert -j ${JOBS:-2} -CFLAGS -O1 --output-split 8000 -Wno-fatal -Wno-lint -Wno-style \
   --top-module shn_ioamo_tb -Mdir "$build" -o shn_ioamo_tb \
   "$rtl/shn_pkg.sv" "$rtl"/if/*.sv \
-  "$rtl/common/shn_fifo.sv" "$rtl/common/shn_first_set.sv" "$rtl/common/shn_rr_arb.sv" "$rtl/common/shn_ram_1r1w.sv" \
+  "$rtl/common/shn_fifo.sv" "$rtl/common/shn_first_set.sv" "$rtl/common/shn_onehot_enc.sv" \
+  "$rtl/common/shn_tree_sum.sv" "$rtl/common/shn_rr_arb.sv" "$rtl/common/shn_ram_1r1w.sv" \
   "$rtl/common/shn_secded_enc.sv" "$rtl/common/shn_secded_dec.sv" \
   "$rtl/trk/shn_trk_entry.sv" "$rtl/trk/shn_trk_cam.sv" "$rtl/trk/shn_trk_admit.sv" "$rtl/trk/shn_trk_occ.sv" \
   "$rtl/trk/shn_trk_seq.sv" "$rtl/trk/shn_trk_out.sv" "$rtl/trk/shn_trk.sv" \
