@@ -229,8 +229,6 @@ the pool. They were changed in the RTL as follows.
   line into a one-line slot whenever that slot is empty, so its arbiter
   advances on registered state. An idle port loads the line straight into
   the job register, and the ready only chooses between the job and the slot.
-  The report that a line was sent is registered before it reaches the
-  entries.
 * The tracker error events select the addressed entry's window with the
   event's tracker number, where they collected a flag from all 128 entries.
   A stray write beat is the write data error itself, because the data buffer
@@ -303,14 +301,16 @@ filter bank write queues -123 ps).
      - -23 ps
 
 The three tracker rows were read from the ``make synth`` netlist of the
-tracker before its last three changes (the memory write line read from a
-RAM copy, the DAT_OUT job register, the registered sent report). That netlist
-had 1,000,565 cells and a worst slack of -188.8 ps, at the data buffer write
-data. Its tracker error events met by 1,442 ps, the DAT_OUT arbiter mask by
-1,600 ps and the entry beat flags by 884 ps. Behind the data buffer's ready,
-the DAT_OUT job register missed by 8 ps and the entry sent flags met by only
-23 ps. The last two changes address these two paths, and they have not been
-synthesized since.
+tracker before its last two changes (the memory write line read from a RAM
+copy, the DAT_OUT job register). That netlist had 1,000,565 cells and a
+worst slack of -188.8 ps, at the data buffer write data. Its tracker error
+events met by 1,442 ps, the DAT_OUT arbiter mask by 1,600 ps and the entry
+beat flags by 884 ps. Behind the data buffer's ready, the DAT_OUT job
+register missed by 8 ps and the entry sent flags met by only 23 ps. The last
+change addresses the job register and has not been synthesized since.
+Registering the sent report would add a cycle to the end of every read,
+which the idle forwarding latency showed, so the sent flags keep their thin
+margin.
 
 The admission path had two rounds of changes (the sums rewritten, then
 pipelined), and the other families of the first netlist one round each.

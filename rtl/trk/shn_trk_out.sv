@@ -250,6 +250,8 @@ module shn_trk_out
   assign job_last        = job_beat || job_single;
   assign dat_taken       = dat_pick_valid && !next_valid;
   assign dat_taken_pick  = dat_pick;
+  assign dat_sent        = dat_issue && job_last;
+  assign dat_sent_trk    = job_trk;
   assign old_read        = dat_issue && job_single;
   assign old_read_trk    = job_trk;
 
@@ -290,19 +292,6 @@ module shn_trk_out
         next_single <= dat_pick_single;
       end
       dat_credits <= dat_credits - DAT_CREDIT_W'(dat_issue) + DAT_CREDIT_W'(dat_out_crd_rtn);
-    end
-  end
-
-  // Report a sent line a cycle after its last beat issues
-  // The late ready then reaches one flop here and not a flag in every tracker. The requester
-  // sees the beat two cycles after the issue, so its acknowledgment still finds the flag set.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      dat_sent     <= 1'b0;
-      dat_sent_trk <= '0;
-    end else begin
-      dat_sent     <= dat_issue && job_last;
-      dat_sent_trk <= job_trk;
     end
   end
 
