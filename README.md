@@ -119,10 +119,10 @@ on the current design, timed before placement (see
 | Filter-hit reads without snoop accepted per cycle | 1 | 1.00 | perf_hit_rate |
 | Full-map filter hits accepted per cycle | 1 | 1.00 | perf_fullmap_hits |
 | Filter-hit lookups spread over the banks, per cycle | 1 | 1.00 | unit sf |
-| Forwarding snoop after acceptance, idle | at most 8 cycles | 6 cycles | perf_fwd_latency |
+| Forwarding snoop after acceptance, idle | at most 8 cycles | 8 cycles | perf_fwd_latency |
 | Forwarding snoop after acceptance, under snoop load | at most 8 cycles | 7 cycles | perf_fwd_latency |
-| Random memory reads returned per cycle | at least 0.45 lines | 0.454 lines | perf_mem_rate |
-| Worst same-line atomic chain latency | at most 2,000 cycles | 386 cycles | dir_amo_chain_latency |
+| Random memory reads returned per cycle | at least 0.45 lines | 0.459 lines | perf_mem_rate |
+| Worst same-line atomic chain latency | at most 2,000 cycles | 393 cycles | dir_amo_chain_latency |
 | Worst miss in a set whose four masked ways are held by hot lines | at most 2,000 cycles | 240 cycles | dir_busy_way_starve |
 | Data mismatches in random sharing, seeds 11 and 12 of 30,000 transactions each | 0 over 200,000 transactions | 0 in 48,131 checked loads | rand_sharing |
 | Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,276 cycles | rand_sharing |
@@ -208,7 +208,7 @@ open points:
   waiting agents), close to the 2,000-cycle bound that the testbench
   checks for every request. The requests wait in same-line chains of up to 16
   requests, and the latency has not been broken down further.
-- Random memory reads return 0.454 lines per cycle (`perf_mem_rate` in
+- Random memory reads return 0.459 lines per cycle (`perf_mem_rate` in
   `make test`), close to the 0.45 target. Each read costs two lookups and two
   filter writes (its own and its eviction's), and the filter input is held
   while the write queue of HP3's bank may be full in the next cycle.
@@ -224,8 +224,10 @@ open points:
 - The filter's input register added one cycle to every lookup, and the
   registered tracker end makes a request that reaches HP1 as its line's
   last tracker is picked to end chain behind it. `perf_fwd_latency` measured
-  6 cycles idle and 7 under snoop load, against the 8-cycle bound (5 and 7
-  before both changes), so at most one more cycle fits on that path.
+  8 cycles idle and 7 under snoop load, against the 8-cycle bound (5 and 7
+  before both changes, 6 idle before the tracker's DAT_OUT job register and
+  memory write line copy moved the end of the owner's tracker), so no
+  further cycle fits on that path.
 - `QOS_CTRL.AGING_LIMIT` bounds little under a retry storm. A refused FIFO
   head moves to the tail, so in `retry_aged_head` (aging limit 8 cycles) the
   worst wait from retry to grant was 1,201 cycles with equal class weights,
