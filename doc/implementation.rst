@@ -308,9 +308,8 @@ events met by 1,442 ps, the DAT_OUT arbiter mask by 1,600 ps and the entry
 beat flags by 884 ps. Behind the data buffer's ready, the DAT_OUT job
 register missed by 8 ps and the entry sent flags met by only 23 ps. The last
 change addresses the job register and has not been synthesized since.
-Registering the sent report would add a cycle to the end of every read,
-which the idle forwarding latency showed, so the sent flags keep their thin
-margin.
+Registering the sent report would add a cycle to the end of every read, so
+the sent flags keep their thin margin.
 
 The admission path had two rounds of changes (the sums rewritten, then
 pipelined), and the other families of the first netlist one round each.

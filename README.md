@@ -225,9 +225,9 @@ open points:
   registered tracker end makes a request that reaches HP1 as its line's
   last tracker is picked to end chain behind it. `perf_fwd_latency` measured
   8 cycles idle and 7 under snoop load, against the 8-cycle bound (5 and 7
-  before both changes, 6 idle before the tracker's DAT_OUT job register and
-  memory write line copy moved the end of the owner's tracker), so no
-  further cycle fits on that path.
+  before both changes, 6 idle before the DAT_OUT job register and the
+  memory write line copy, one of which moves the end of the owner's tracker),
+  so no further cycle fits on that path.
 - `QOS_CTRL.AGING_LIMIT` bounds little under a retry storm. A refused FIFO
   head moves to the tail, so in `retry_aged_head` (aging limit 8 cycles) the
   worst wait from retry to grant was 1,201 cycles with equal class weights,
