@@ -97,6 +97,7 @@ module shn_ca_agent
     model.ID = int'(agent_id);
     model.rst_n = rst_n;
     model.entry_limit = entry_limit;
+    model.note_limit();
     model.slot_limit = slot_limit;
     model.class_select = class_select;
   endfunction

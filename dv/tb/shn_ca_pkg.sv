@@ -38,6 +38,7 @@ package shn_ca_pkg;
     int unsigned                   ID;
     logic                          rst_n;
     int unsigned                   entry_limit;
+    int unsigned                   entry_reach;
     int unsigned                   slot_limit;
     logic          [          1:0] class_select;
 
@@ -95,6 +96,14 @@ package shn_ca_pkg;
     int unsigned                   upgrades_with_data;
     int unsigned                   held_grants        [      2];
 
+    // Raw mode: the test drives this agent's requests and takes every answer itself
+    logic                          raw_mode;
+    rsp_out_flit_t                 raw_responses      [      $];
+    dat_out_flit_t                 raw_data           [      $];
+
+    // Entries exported on the next export, the whole cache once after construction
+    int unsigned                   export_span;
+
     function new();
       errors = 0;
       loads = 0;
@@ -104,7 +113,14 @@ package shn_ca_pkg;
       upgrades_with_data = 0;
       armed_valid = 1'b0;
       armed_flit = '0;
-      for (int index = 0; index < ENTRIES; index++) entry_valid[index] = 1'b0;
+      entry_reach = 1;
+      export_span = ENTRIES;
+      raw_mode = 1'b0;
+      for (int index = 0; index < ENTRIES; index++) begin
+        entry_valid[index]   = 1'b0;
+        entry_state[index]   = CS_I;
+        entry_pending[index] = 1'b0;
+      end
       for (int slot = 0; slot < SLOTS; slot++) begin
         sequence_counter[slot] = 0;
         slot_aborted[slot] = 1'b0;
@@ -130,8 +146,13 @@ package shn_ca_pkg;
     endfunction
 
     // Find helpers
+    // Only entries below the largest depth set so far can be valid
+    function void note_limit();
+      if (entry_limit > entry_reach) entry_reach = entry_limit > ENTRIES ? ENTRIES : entry_limit;
+    endfunction
+
     function int find_entry(input logic [LINE_W-1:0] line);
-      for (int index = 0; index < ENTRIES; index++) begin
+      for (int index = 0; index < ENTRIES && index < entry_reach; index++) begin
         if (entry_valid[index] && entry_line[index] == line) return index;
       end
       return -1;
@@ -465,6 +486,10 @@ package shn_ca_pkg;
 
     function void handle_data(input dat_out_flit_t flit, input logic forwarded);
       int slot;
+      if (raw_mode) begin
+        raw_data.push_back(flit);
+        return;
+      end
       slot = int'(flit.txn);
       if (flit.dst != AGENT_W'(ID)) fail($sformatf("data for agent %0d delivered here", flit.dst));
       if (slot >= SLOTS || !slot_valid[slot] || slot_done[slot] ||
@@ -510,6 +535,10 @@ package shn_ca_pkg;
       int pick;
       if (flit.dst != AGENT_W'(ID))
         fail($sformatf("response for agent %0d delivered here", flit.dst));
+      if (raw_mode) begin
+        raw_responses.push_back(flit);
+        return;
+      end
 
       // Credit grant: resend the oldest retried request of its class
       if (flit.opcode == RSPO_CREDIT_GRANT) begin
@@ -607,7 +636,9 @@ package shn_ca_pkg;
 
     // Reset clears the cache and fails waiting commands
     function void clear_state();
-      for (int index = 0; index < ENTRIES; index++) begin
+      raw_responses.delete();
+      raw_data.delete();
+      for (int index = 0; index < ENTRIES && index < entry_reach; index++) begin
         if (armed_slot >= 0 && slot_entry[armed_slot] == index) continue;
         if (entry_valid[index] && entry_state[index] != CS_I) begin
           shn_sb_pkg::sb_ca_holds(int'(ID), entry_line[index], 1'b0);
@@ -645,16 +676,18 @@ package shn_ca_pkg;
     endfunction
 
     // Copies for the checker: cache entries, then eviction buffers
-    function void export_copies(output logic [ENTRIES+SLOTS-1:0] valid,
-                                output logic [ENTRIES+SLOTS-1:0][LINE_W-1:0] line,
-                                output logic [ENTRIES+SLOTS-1:0][2:0] state,
+    // Entries past the reach keep the invalid copies of the first export
+    function void export_copies(inout logic [ENTRIES+SLOTS-1:0] valid,
+                                inout logic [ENTRIES+SLOTS-1:0][LINE_W-1:0] line,
+                                inout logic [ENTRIES+SLOTS-1:0][2:0] state,
                                 output logic [SLOTS-1:0] busy,
                                 output logic [SLOTS-1:0][31:0] sequence_number);
-      for (int index = 0; index < ENTRIES; index++) begin
+      for (int index = 0; index < ENTRIES && index < export_span; index++) begin
         valid[index] = entry_valid[index] && entry_state[index] != CS_I;
         line[index]  = entry_line[index];
         state[index] = entry_state[index];
       end
+      export_span = entry_reach;
       for (int slot = 0; slot < SLOTS; slot++) begin
         valid[ENTRIES+slot] = slot_valid[slot] && !slot_done[slot] && evict_state[slot] != CS_I &&
             !evict_answered[slot] && (slot_op[slot] == REQ_WRITE_BACK || slot_op[slot] == REQ_EVICT);

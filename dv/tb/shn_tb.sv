@@ -5,9 +5,11 @@ module shn_tb
 ;
 
   localparam int unsigned CA_ENTRIES = 16;
+  // Cache capacity of a CA model; tests set the depth they use
+  localparam int unsigned CA_CACHE_ENTRIES = 512;
   localparam int unsigned AGENT_SLOTS = 24;
   localparam int unsigned IO_SLOTS = 12;
-  localparam int unsigned CA_COPIES = CA_ENTRIES + AGENT_SLOTS;
+  localparam int unsigned CA_COPIES = CA_CACHE_ENTRIES + AGENT_SLOTS;
   localparam int unsigned LINE_BITS = LINE_BYTES * 8;
 
   // Commands understood by the agents
@@ -312,7 +314,7 @@ module shn_tb
   // Caching agents
   for (genvar ca = 0; ca < NUM_CA; ca++) begin : g_ca
     shn_ca_agent #(
-        .ENTRIES(CA_ENTRIES),
+        .ENTRIES(CA_CACHE_ENTRIES),
         .SLOTS  (AGENT_SLOTS)
     ) u_agent (
         .clk             (clk),
@@ -711,6 +713,7 @@ module shn_tb
   `include "shn_limit_tests.svh"
   `include "shn_order_tests.svh"
   `include "shn_owner_ack_tests.svh"
+  `include "shn_pressure_tests.svh"
 
   // Finish with a verdict
   task automatic finish_test(input string reason);
