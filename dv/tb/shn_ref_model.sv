@@ -73,6 +73,7 @@ module shn_ref_model
   localparam ca_mask_t ALL_CA = '1;
   localparam logic [APB_ADDR_W-1:0] POOL_LIMIT_OFFSET = 12'h070;
   localparam int unsigned POOL_LIMIT_FIELD_W = 11;
+  localparam int unsigned RETRY_PENDING_MAX = 255;
 
   // Directory entry of one line
   typedef struct {
@@ -310,6 +311,7 @@ module shn_ref_model
   int rsp_out_credits;
   int dat_out_credits;
   int retried[NUM_AGENTS][NUM_QOS];
+  int unsigned full_count_drops;
   int granted[NUM_AGENTS][NUM_QOS];
 
   // Statistics
@@ -1141,6 +1143,14 @@ module shn_ref_model
       return;
     end
 
+    // A fresh request refused while its class's pending retry count is full is dropped (code 11)
+    if (retried[flit.src][flit.qos] >= RETRY_PENDING_MAX) begin
+      full_count_drops++;
+      $display("[%0t] REF request of agent %0d txn %0d class %0d meets a full pending retry count and is dropped",
+               $time, flit.src, flit.txn, flit.qos);
+      return;
+    end
+
     // New request
     // The agent may reuse a txn once it has sent RSPI_COMP_ACK or its write-back data, and the new
     // request can reach the home first, so a transaction that only waits for those lets go of the txn.
@@ -1699,6 +1709,7 @@ module shn_ref_model
     buffer_error_lines.delete();
     foreach (req_held[agent]) req_held[agent] = 0;
     foreach (retried[agent, qos]) retried[agent][qos] = 0;
+    full_count_drops = 0;
     foreach (granted[agent, qos]) granted[agent][qos] = 0;
     rsp_in_taken = 0;
     dat_in_taken = 0;
