@@ -85,6 +85,10 @@ tests=(
   "victim_buffer_full 126"
   "retry_aged_head 127 +storm_txns=8"
   "set_reserve_second 128"
+  "cc_pool_empty 129"
+  "qos_weights 130"
+  "err_retry_count_full 131"
+  "maint_wait_full 132"
 )
 if [ $# -gt 0 ]; then
   selected=()

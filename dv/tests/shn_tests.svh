@@ -869,6 +869,9 @@ task automatic run_test(input string name);
     "snp_credit_kept", "victim_buffer_full", "retry_aged_head", "set_reserve_second": fork
       run_cov_test(name);
     join
+    "cc_pool_empty", "qos_weights", "err_retry_count_full", "maint_wait_full": fork
+      run_pressure_test(name);
+    join
     default: run_err_test(name);
   endcase
 endtask
