@@ -470,8 +470,8 @@ module shn_ref_model
 
   // Add a sharer, taking a vector for the third
   // The home decides in pipeline order, which the port does not show. When the count is within
-  // the number of open requests of the limit, the choice is kept flexible and the first snoops
-  // or answers that tell the two modes apart settle it.
+  // the number of open requests of the limit or of the pool size, the choice is kept flexible and
+  // the first snoops or answers that tell the two modes apart settle it.
   function automatic void add_sharer(line_t line, int agent);
     entry_t entry;
     int unsigned slack;
@@ -485,6 +485,9 @@ module shn_ref_model
         entry.flexible = 1'b1;
       end
       if (limit_in_flight(entry.part)) entry.flexible = 1'b1;
+
+      // The same holds near an empty pool, whichever partition took the other vectors
+      if (pool_total + slack >= POOL_VECTORS && pool_total < POOL_VECTORS + slack) entry.flexible = 1'b1;
       if (pool_total < POOL_VECTORS && pool_used[entry.part] < pool_limit[entry.part]) begin
         entry.mode = MODE_MAP;
         pool_used[entry.part]++;
