@@ -17,11 +17,12 @@ localparam int unsigned SLOT_WARMUP_CYCLES = 3000;
 localparam int unsigned WEIGHT_WINDOW_CYCLES = 6000;
 localparam real WEIGHT_SHARE_TOLERANCE = 0.05;
 localparam int unsigned INGRESS_AGING_LIMIT = 64;
-localparam int unsigned INGRESS_AGED_PICKS = NUM_AGENTS * REQ_CREDITS + 4;
+localparam int unsigned INGRESS_AGED_PICKS = NUM_AGENTS + 4;
 localparam int unsigned GRANT_AGING_LIMIT = 4;
 localparam int unsigned GRANT_AGED_SLACK = 5;
 localparam int unsigned GRANT_MIN_EVENTS = 400;
-localparam int unsigned GRANT_TRIGGER_RESERVE = 60;
+localparam int unsigned GRANT_TRIGGER_RESERVE = 108;
+localparam int unsigned GRANT_TRIGGER_CYCLES = 5000;
 
 localparam int unsigned COUNT_RAW_AGENT = 15;
 localparam int unsigned COUNT_HOLDERS = 14;
@@ -149,13 +150,12 @@ always @(posedge clk) begin
       end
     end
 
-    // Note the pick count at which each waiting request passes the aging limit
+    // Note the pick count at which the oldest request of each agent is past the aging limit; a younger one
+    // cannot leave before it
     for (int agent = 0; agent < NUM_AGENTS; agent++) begin
-      foreach (press_arrivals[agent][index]) begin
-        if (ingress_aged_pick[agent][index] == 0 && ingress_limit != 0 &&
-            cycle - press_arrivals[agent][index] > longint'(ingress_limit)) begin
-          ingress_aged_pick[agent][index] = press_picks;
-        end
+      if (press_arrivals[agent].size() != 0 && ingress_aged_pick[agent][0] == 0 && ingress_limit != 0 &&
+          cycle - press_arrivals[agent][0] > longint'(ingress_limit)) begin
+        ingress_aged_pick[agent][0] = press_picks;
       end
     end
     if (req_valid && req_flit.src < NUM_AGENTS) begin
@@ -479,6 +479,7 @@ endtask
 
 task automatic test_qos_weights();
   int unsigned retries_before;
+  int unsigned waited;
   review_settle();
   slot_start();
   repeat (SLOT_WARMUP_CYCLES) @(posedge clk);
@@ -494,7 +495,8 @@ task automatic test_qos_weights();
                "%0d requests retried during the ingress windows", press_retries[0] + press_retries[1] - retries_before
                ));
 
-  // Ingress aging: with class 1 starved by the weights, an aged request still leaves within one buffer's worth of picks
+  // Ingress aging: with class 1 starved by the weights, the oldest request of an agent leaves within one pick of
+  // each agent once it is past the limit
   ingress_window(15, 1, INGRESS_AGING_LIMIT);
   $display(
       "INFO qos_weights: ingress aging limit %0d, %0d requests aged, at most %0d picks after aging (bound %0d), worst waits %0d and %0d cycles",
@@ -507,8 +509,19 @@ task automatic test_qos_weights();
   // Grants: partition 3 is owed trackers until both classes are retried, then waiting agents keep fresh requests retried
   set_qos(1, 1, 1023);
   reg_write(REG_TRK_MIN0 + 12'hC, GRANT_TRIGGER_RESERVE);
-  while (press_retries[0] < 50 || press_retries[1] < 50) @(posedge clk);
+  waited = 0;
+  while ((press_retries[0] < 50 || press_retries[1] < 50) && waited < GRANT_TRIGGER_CYCLES) begin
+    @(posedge clk);
+    waited++;
+  end
   reg_write(REG_TRK_MIN0 + 12'hC, 0);
+  if (press_retries[0] < 50 || press_retries[1] < 50)
+    test_error($sformatf(
+               "%0d and %0d retries while partition 3 was owed %0d trackers",
+               press_retries[0],
+               press_retries[1],
+               GRANT_TRIGGER_RESERVE
+               ));
   grant_window(3, 1, 1023);
   expect_share("grants", grant_class_events, grant_both_events, 3, 1, GRANT_MIN_EVENTS);
   grant_window(1, 4, 1023);
