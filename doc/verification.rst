@@ -241,9 +241,137 @@ Top-level tests
    * - ``set_reserve_second``
      - 128
      - a second set finds every masked way busy while a reservation is held
+   * - ``cc_pool_empty``
+     - 129
+     - all 1,024 pool vectors in use in mid-traffic, several times, with
+       CAs of 320 lines
+   * - ``qos_weights``
+     - 130
+     - class weights above one and the aging limit, in the ingress
+       arbitration and in the credit grants
+   * - ``err_retry_count_full``
+     - 131
+     - a fresh request meets its agent's full pending retry count
+   * - ``maint_wait_full``
+     - 132
+     - scrub operations wait out their count under saturating traffic
 
 ``make scale`` runs ``rand_sharing`` at 200,000 transactions and
 ``perf_stream_share`` over 100,000 cycles, outside CI.
+
+Pool, class weight, retry count and maintenance tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cc_pool_empty`` gives every CA model 320 lines (the model holds up to 512,
+and the other tests set 16 or fewer). The pool lines fall in four groups of
+360, each shared by four CAs, and CAs 8 to 15 are moved to partition 1, so
+the pool runs empty while neither partition is at its limit. All 20 agents
+run. The CAs read, write and evict, and each IO agent reads once from any
+group and writes the lines of its own group. The test reads ``OCC_POOL0`` and
+``OCC_POOL1`` every 16 cycles. When their sum reaches 1,024 the pool is empty,
+and the agents turn to writes until the sum is back at 768, which needs
+released vectors. The test then turns back to reads. It passes when the pool
+has run empty and come back three times, when an invalidation has reached a
+CA outside its line's group (which only a broadcast entry sends), and when the
+usual checks hold: no data mismatch, the single-owner checker over every
+copy, the filter superset monitor, the 2,000-cycle bound on every request,
+the reference model, and the occupancy registers against the reference model
+at the end.
+
+``qos_weights`` keeps the request buffers full with short transactions. Each
+CA owns two lines that the other CAs read (forwarded) and evict again, so no
+request is retried and both classes wait (even CAs are class 0, odd CAs
+class 1). A request leaves the request buffer when its CRD pulse is sent, so
+the test counts the CRD pulses of each class while both classes have requests
+in the buffers. With weights of 3 and 1, and of 1 and 4, class 0 must take
+75% and 20% of those picks, within 5 points. With weights of 15 and 1 and an
+aging limit of 64 cycles, the oldest request of an agent must leave within
+24 picks once it is past the limit (one pick for each agent and a margin).
+The test then sets a minimum of 108 for partition 3, which has no agents,
+until both classes are retried, and returns it to zero, after which fresh
+requests stay retried while other agents wait for grants. It counts the
+``RSPO_CREDIT_GRANT`` flits of each class while both classes have retries
+pending, which must follow the same two weight settings, and with weights of
+15 and 1 and an aging limit of 4 cycles no more than 12 class 0 grants may
+follow each other while class 1 has a retry pending (the limit, the other
+three FIFO heads and a margin).
+
+``err_retry_count_full`` keeps the trackers full with reads whose
+acknowledgments the fabric holds back, while CA 15, driven flit by flit by the
+test, holds one tracker and has 255 fresh requests refused, so its class 0
+count is full. It then sends one more fresh request, reusing a ``txn``
+against the agent rules, because an agent that keeps to them cannot have a
+256th request outstanding. That request must be dropped with its credit
+returned and no answer, logged as code 11 from source 2 with the agent and
+line, counted as a protocol error, and must raise ``IRQ_STATUS.PROTOCOL``.
+After the release exactly 255 grants must reach CA 15, and every request is
+answered once.
+
+``maint_wait_full`` runs the traffic of ``qos_weights`` with equal weights,
+puts a single-bit error into an empty row of each of sets 0 to 47, and
+enables scrub with an interval of zero. Each operation waits at most 63
+cycles for a free slot and then takes one, so the 48 corrections (counted in
+``ERR_COUNT0``) must come within 48 times 80 cycles. They must also take at
+least 48 cycles a set, which shows that the traffic left the walker no free
+slot. The rate at which requests leave the buffers during the scrub must be
+at least 63/64 of the rate before it, less 0.02.
+
+The four tests are listed in ``dv/known_issues.txt``. They ran once on a
+build of a copy of the tree that adds, in the RTL of the copy only, one
+fault for each test, selected by a plusarg. Without a plusarg that build is
+the design of this tree. The runs gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Test
+     - No fault selected
+     - Fault selected
+   * - ``cc_pool_empty``
+     - the pool ran empty three times and came back three times within
+       42,362 cycles (82,236 commands, 76,775 loads checked, no data
+       mismatch, no single-owner report, worst request 905 cycles), and 108
+       invalidations showed broadcast entries. ``cov_fmp_pool_empty`` was
+       hit in 16 cycles. The reference model lost step with the design at
+       the first empty pool, because it decided full map against broadcast
+       by port order, so the run failed on its reports and on the superset
+       monitor, which compares with it. The reference model now keeps those
+       decisions open near an empty pool, and that has not been run.
+     - releases ignored by the pool (free list and ``OCC_POOL``). The bound
+       free-list checker stopped the run at cycle 6,035, before the test's
+       own checks, so these have not been shown to catch the fault.
+   * - ``qos_weights``
+     - class 0 took 0.750 and 0.200 of the ingress picks. The aging check
+       of that run counted picks from the moment any waiting request passed
+       the limit and failed (130 picks against 84). The grant windows did
+       not run, because a minimum of 60 for partition 3 started no retry
+       and the test waited until its watchdog. The aging bound above and
+       the minimum of 108 have not been run.
+     - both class weights forced to one in the ingress arbiter and the grant
+       engine. Class 0 took 0.500 of the picks in both windows, and the
+       test failed on both shares.
+   * - ``err_retry_count_full``
+     - 255 retries and no grant while the trackers were full, then code 11
+       from source 2 for agent 15 with ``ERR_COUNT6`` and ``PROTOCOL`` as
+       specified. The dropped request was also answered ``RSPO_RETRY``
+       (256 retries against 255 grants at the end), and ``ERR_LOG_LINE``
+       read zero. These two are the design's faults against Errors and
+       Registers.
+     - no error reported at a full count. The test failed on the count, the
+       log, the source and the interrupt.
+   * - ``maint_wait_full``
+     - the traffic reached only 0.71 requests a cycle, because same-line
+       chains on its 32 lines limit it, so scrub took 7.4 cycles a set and
+       the test failed its own saturation check
+     - a maintenance operation never takes a slot ahead of requests. The
+       same result, so this run shows nothing about the fault.
+
+The CA model's larger capacity widens the copies that the single-owner
+checker reads in every test. A ``rand_sharing`` run of 3,000 transactions
+(seed 11) took the same 8,442 cycles with the same worst latency on the
+build of the current tree (with coverage) as on the build of the tree before
+the change (without coverage), and 16.7 against 13.1 CPU seconds.
 
 Unit tests
 ----------
@@ -347,7 +475,7 @@ point in the run given under Results, those with the most hits first.
      - ``cc_pool_exhaust``, ``dir_pool_exhaust_upgrade``
    * - ``cov_fmp_pool_empty``
      - a pool vector is refused because all 1,024 vectors are in use
-     - none (known issue)
+     - ``cc_pool_empty``
    * - ``cov_trk_partial_write_dirty``
      - a partial I/O write collects dirty data from the line's owner
      - ``dir_dat_in_stall``, ``cc_partial_dirty``, ``dir_dbuf_dbe`` and 1 more
