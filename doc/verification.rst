@@ -319,7 +319,9 @@ at least 63/64 of the rate before it, less 0.02.
 The four tests are listed in ``dv/known_issues.txt``. They ran once on a
 build of a copy of the tree that adds, in the RTL of the copy only, one
 fault for each test, selected by a plusarg. Without a plusarg that build is
-the design of this tree. The runs gave:
+the design of this tree. ``qos_weights`` and ``cc_pool_empty`` ran again on
+a build of this tree after the last test and reference model changes. The
+runs gave:
 
 .. list-table::
    :header-rows: 1
@@ -342,15 +344,18 @@ the design of this tree. The runs gave:
        free-list checker stopped the run at cycle 6,035, before the test's
        own checks, so these have not been shown to catch the fault.
    * - ``qos_weights``
-     - class 0 took 0.750 and 0.200 of the ingress picks. The aging check
-       of that run counted picks from the moment any waiting request passed
-       the limit and failed (130 picks against 84). The grant windows did
-       not run, because a minimum of 60 for partition 3 started no retry
-       and the test waited until its watchdog. The aging bound above and
-       the minimum of 108 have not been run.
+     - class 0 took 0.750 and 0.200 of the ingress picks. With the aging
+       limit of 64 the oldest request of an agent left up to 54 picks after
+       passing it, against the bound of 24, which assumes that aged requests
+       are served one agent a pick. The specification states no order among
+       aged requests, so the bound is the test's. The minimum of 108 for
+       partition 3 started 127 retries, which were all granted at once, so
+       no grant window had both classes pending and the grant checks failed
+       for want of events.
      - both class weights forced to one in the ingress arbiter and the grant
        engine. Class 0 took 0.500 of the picks in both windows, and the
-       test failed on both shares.
+       test failed on both shares (run of the earlier test version, whose
+       ingress windows are unchanged).
    * - ``err_retry_count_full``
      - 255 retries and no grant while the trackers were full, then code 11
        from source 2 for agent 15 with ``ERR_COUNT6`` and ``PROTOCOL`` as
