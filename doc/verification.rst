@@ -333,13 +333,16 @@ runs gave:
    * - ``cc_pool_empty``
      - the pool ran empty three times and came back three times within
        42,362 cycles (82,236 commands, 76,775 loads checked, no data
-       mismatch, no single-owner report, worst request 905 cycles), and 108
-       invalidations showed broadcast entries. ``cov_fmp_pool_empty`` was
-       hit in 16 cycles. The reference model lost step with the design at
-       the first empty pool, because it decided full map against broadcast
-       by port order, so the run failed on its reports and on the superset
-       monitor, which compares with it. The reference model now keeps those
-       decisions open near an empty pool, and that has not been run.
+       mismatch, no single-owner report, no superset or reference model
+       report, worst request 905 cycles), and 108 invalidations showed
+       broadcast entries. ``cov_fmp_pool_empty`` was hit in 16 cycles. The
+       test failed only at rest, where ``OCC_POOL0`` and ``OCC_POOL1`` read
+       381 and 379 and the reference model held 377 and 374. The model
+       counts entries whose mode near the empty pool no later request
+       settled by its own choice, so it is not yet decided which side is
+       wrong. The first run, before the reference model kept those
+       decisions open near an empty pool, lost step with the design at the
+       first empty pool.
      - releases ignored by the pool (free list and ``OCC_POOL``). The bound
        free-list checker stopped the run at cycle 6,035, before the test's
        own checks, so these have not been shown to catch the fault.
