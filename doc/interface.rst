@@ -2136,9 +2136,10 @@ is the one numbered by its ``htid``. Beat *b* of line *t* is word *t* of the
 array ``u_dbuf.g_bank[b].u_ram.g_flops.memory``. That word holds four 72-bit
 codewords in the codeword layout above, codeword *k* at bits 72 *k* to
 72 *k* + 71, and codeword *k* protects bytes 8 *k* to 8 *k* + 7 of the beat,
-lowest byte in the lowest data bits. A flipped bit takes effect the next time
-the buffer reads the word, for an outbound beat, a memory write or a merge. A
-write of the whole beat replaces it.
+lowest byte in the lowest data bits. Bits 288 to 319 hold the beat's byte
+mask, bit 288 + *i* for byte *i*, without check bits. A flipped bit takes
+effect the next time the buffer reads the word, for an outbound beat, a memory
+write or a merge. A write of the whole beat replaces it.
 
 These arrays, like the filter array, exist in simulation builds only. With
 ``SHN_ASAP7`` defined the RAM wrapper maps them to RAM macros, which have no

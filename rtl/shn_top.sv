@@ -323,7 +323,9 @@ module shn_top
   );
 
   // Data buffer
-  shn_dbuf u_dbuf (
+  shn_dbuf #(
+    .LINES(TRACKERS)
+  ) u_dbuf (
     .clk       (clk),
     .rst_n     (rst_n),
     .datin     (datin_bus),

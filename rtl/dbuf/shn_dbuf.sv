@@ -20,7 +20,8 @@ module shn_dbuf
 
   localparam int unsigned WORDS = BEAT_W / DBUF_WORD_W;
   localparam int unsigned WORD_BYTES = DBUF_WORD_W / 8;
-  localparam int unsigned ROW_W = WORDS * DBUF_CODE_W;
+  localparam int unsigned CODE_ROW_W = WORDS * DBUF_CODE_W;
+  localparam int unsigned ROW_W = CODE_ROW_W + BEAT_BYTES;
   localparam int unsigned READERS = 5;
   localparam int unsigned SOURCES = 3;
   localparam int unsigned SOURCE_W = $clog2(SOURCES);
@@ -50,8 +51,11 @@ module shn_dbuf
     COPY_WRITE
   } copy_state_e;
 
-  // Byte mask and filled flags per line
-  logic        [       LINES-1:0][    LINE_BYTES-1:0] mask;
+  // Beat flags per line
+  // The byte mask of a beat sits in its RAM row beside the data. It is valid only while the
+  // beat is masked, so a clear resets the flags and leaves the row alone.
+  logic        [       LINES-1:0][BEATS_PER_LINE-1:0] masked;
+  logic        [       LINES-1:0][BEATS_PER_LINE-1:0] covered;
   logic        [       LINES-1:0][BEATS_PER_LINE-1:0] filled;
 
   // Write sources
@@ -60,11 +64,13 @@ module shn_dbuf
   logic                                               write_beat       [       SOURCES];
   logic        [      BEAT_W-1:0]                     write_data       [       SOURCES];
   logic        [       WORDS-1:0]                     write_poison     [       SOURCES];
-  logic        [  BEAT_BYTES-1:0]                     write_enable     [       SOURCES];
-  logic        [  BEAT_BYTES-1:0]                     write_old_mask   [       SOURCES];
+  logic                                               write_agent      [       SOURCES];
+  logic        [  BEAT_BYTES-1:0]                     write_be         [       SOURCES];
+  logic                                               write_old_masked [       SOURCES];
+  logic                                               write_old_covered[       SOURCES];
   logic                                               write_old_filled [       SOURCES];
-  logic        [  BEAT_BYTES-1:0]                     write_sets_mask  [       SOURCES];
-  logic                                               write_sets_filled[       SOURCES];
+  logic                                               write_direct     [       SOURCES];
+  logic                                               write_skip       [       SOURCES];
   logic                                               write_needs_merge[       SOURCES];
   logic                                               write_open       [       SOURCES];
   logic                                               write_candidate  [       SOURCES];
@@ -97,15 +103,39 @@ module shn_dbuf
   logic                                               merge_active     [BEATS_PER_LINE];
   logic        [LINE_INDEX_W-1:0]                     merge_line       [BEATS_PER_LINE];
   logic        [      BEAT_W-1:0]                     merge_data       [BEATS_PER_LINE];
-  logic        [  BEAT_BYTES-1:0]                     merge_enable     [BEATS_PER_LINE];
-  logic        [  BEAT_BYTES-1:0]                     merge_keeps_valid[BEATS_PER_LINE];
+  logic                                               merge_agent      [BEATS_PER_LINE];
+  logic        [  BEAT_BYTES-1:0]                     merge_be         [BEATS_PER_LINE];
+  logic                                               merge_masked     [BEATS_PER_LINE];
+  logic                                               merge_filled     [BEATS_PER_LINE];
+  logic                                               merge_stale      [BEATS_PER_LINE];
   logic        [       WORDS-1:0]                     merge_poison     [BEATS_PER_LINE];
+  logic        [  BEAT_BYTES-1:0]                     merge_enable     [BEATS_PER_LINE];
+  logic        [  BEAT_BYTES-1:0]                     merge_mask       [BEATS_PER_LINE];
+  logic        [  BEAT_BYTES-1:0]                     merge_keeps_valid[BEATS_PER_LINE];
+
+  // Full-beat write stage per bank
+  logic                                               direct_active    [BEATS_PER_LINE];
+  logic        [LINE_INDEX_W-1:0]                     direct_line      [BEATS_PER_LINE];
+  logic        [      BEAT_W-1:0]                     direct_data      [BEATS_PER_LINE];
+  logic                                               direct_masked    [BEATS_PER_LINE];
+  logic        [       WORDS-1:0]                     direct_poison    [BEATS_PER_LINE];
 
   // Decoded bank read data
   logic        [      BEAT_W-1:0]                     bank_data        [BEATS_PER_LINE];
+  logic        [  BEAT_BYTES-1:0]                     bank_mask        [BEATS_PER_LINE];
   logic        [       WORDS-1:0]                     bank_single      [BEATS_PER_LINE];
   logic        [       WORDS-1:0]                     bank_double      [BEATS_PER_LINE];
   logic                                               bank_read_used   [BEATS_PER_LINE];
+
+  // Full-beat stage data for a read of the line it writes
+  logic                                               bypass_hit       [BEATS_PER_LINE];
+  logic        [      BEAT_W-1:0]                     bypass_data      [BEATS_PER_LINE];
+  logic        [       WORDS-1:0]                     bypass_poison    [BEATS_PER_LINE];
+
+  // Bank read data as the readers see it
+  logic        [      BEAT_W-1:0]                     read_data        [BEATS_PER_LINE];
+  logic        [       WORDS-1:0]                     read_single      [BEATS_PER_LINE];
+  logic        [       WORDS-1:0]                     read_double      [BEATS_PER_LINE];
 
   // Read responses
   logic                                               out_pending;
@@ -125,50 +155,53 @@ module shn_dbuf
     write_beat[SOURCE_DATIN] = datin.flit.beat;
     write_data[SOURCE_DATIN] = datin.flit.data;
     write_poison[SOURCE_DATIN] = '0;
+    write_agent[SOURCE_DATIN] = datin.flit.kind == DATI_WRITE;
+    write_be[SOURCE_DATIN] = datin.flit.be;
     write_valid[SOURCE_FILL] = fill.valid;
-    write_line[SOURCE_FILL] = fill.line[LINE_INDEX_W-1:0];
+    write_line[SOURCE_FILL] = LINE_INDEX_W'(fill.line);
     write_beat[SOURCE_FILL] = fill.beat;
     write_data[SOURCE_FILL] = fill.data;
     write_poison[SOURCE_FILL] = '0;
+    write_agent[SOURCE_FILL] = 1'b0;
+    write_be[SOURCE_FILL] = '0;
     write_valid[SOURCE_COPY] = copy_state == COPY_WRITE;
     write_line[SOURCE_COPY] = copy_target;
     write_beat[SOURCE_COPY] = copy_beat;
     write_data[SOURCE_COPY] = copy_data;
     write_poison[SOURCE_COPY] = copy_poison;
+    write_agent[SOURCE_COPY] = 1'b0;
+    write_be[SOURCE_COPY] = '0;
 
     for (int source = 0; source < SOURCES; source++) begin
-      write_old_mask[source] = mask[write_line[source]][write_beat[source]*BEAT_BYTES+:BEAT_BYTES];
-      write_old_filled[source] = filled[write_line[source]][write_beat[source]];
+      write_old_masked[source]  = masked[write_line[source]][write_beat[source]];
+      write_old_covered[source] = covered[write_line[source]][write_beat[source]];
+      write_old_filled[source]  = filled[write_line[source]][write_beat[source]];
     end
 
     // Agent bytes go in with their enables, snoop, fill and copied bytes only where unmasked
-    if (datin.flit.kind == DATI_WRITE) begin
-      write_enable[SOURCE_DATIN]      = datin.flit.be;
-      write_sets_mask[SOURCE_DATIN]   = datin.flit.be;
-      write_sets_filled[SOURCE_DATIN] = 1'b0;
-    end else begin
-      write_enable[SOURCE_DATIN]      = ~write_old_mask[SOURCE_DATIN];
-      write_sets_mask[SOURCE_DATIN]   = '0;
-      write_sets_filled[SOURCE_DATIN] = 1'b1;
-    end
-    for (int source = SOURCE_FILL; source < SOURCES; source++) begin
-      write_enable[source]      = ~write_old_mask[source];
-      write_sets_mask[source]   = '0;
-      write_sets_filled[source] = 1'b1;
-    end
-
+    // Only a beat that is partly masked, or a partial agent beat, needs the row read first.
     for (int source = 0; source < SOURCES; source++) begin
-      write_needs_merge[source] = write_enable[source] != '0 && write_enable[source] != '1;
+      if (write_agent[source]) begin
+        write_direct[source] = write_be[source] == '1;
+        write_skip[source]   = write_be[source] == '0;
+      end else begin
+        write_direct[source] = !write_old_masked[source];
+        write_skip[source]   = write_old_covered[source];
+      end
+      write_needs_merge[source] = !write_direct[source] && !write_skip[source];
     end
   end
 
   // Pick one source per bank
   // A copy goes first, because it is rare and its successor waits for it. Fabric data and
-  // memory fill aimed at one bank alternate, so neither starves.
+  // memory fill aimed at one bank alternate, so neither starves. A merge waits while the
+  // full-beat stage still holds a write to its line, because the row read would miss it.
   always_comb begin
     for (int source = 0; source < SOURCES; source++) begin
       write_open[source] = write_valid[source] && !merge_active[write_beat[source]]
-                           && !(amo.wr_valid && amo.wr_beat == write_beat[source]);
+          && !(amo.wr_valid && amo.wr_beat == write_beat[source])
+          && !(write_needs_merge[source] && direct_active[write_beat[source]]
+               && direct_line[write_beat[source]] == write_line[source]);
     end
     write_candidate[SOURCE_COPY] = write_open[SOURCE_COPY];
     for (int source = SOURCE_DATIN; source < SOURCE_COPY; source++) begin
@@ -197,6 +230,7 @@ module shn_dbuf
   end
 
   // Hold a read behind a merge into the same line and beat
+  // A read of the line in the full-beat stage goes ahead and takes the stage's data instead.
   assign out_blocked = merge_active[out_rd.beat] && merge_line[out_rd.beat] == LINE_INDEX_W'(out_rd.line);
   assign mem_blocked = merge_active[mem_rd.beat] && merge_line[mem_rd.beat] == LINE_INDEX_W'(mem_rd.line);
   assign amo_blocked = merge_active[amo.rd_beat] && merge_line[amo.rd_beat] == LINE_INDEX_W'(amo.rd_line);
@@ -211,6 +245,7 @@ module shn_dbuf
     logic                    write_enable_bank;
     logic [LINE_INDEX_W-1:0] write_line_bank;
     logic [      BEAT_W-1:0] write_word_data;
+    logic [  BEAT_BYTES-1:0] write_mask_bank;
     logic [       ROW_W-1:0] write_row;
     logic [      BEAT_W-1:0] merged;
     logic                    direct_valid;
@@ -255,16 +290,48 @@ module shn_dbuf
       direct_valid  = 1'b0;
       direct_source = '0;
       for (int source = 0; source < SOURCES; source++) begin
-        if (write_candidate[source] && !write_needs_merge[source] && write_enable[source] == '1
-            && write_beat[source] == 1'(bank)) begin
+        if (write_candidate[source] && write_direct[source] && write_beat[source] == 1'(bank)) begin
           direct_valid  = 1'b1;
           direct_source = SOURCE_W'(source);
         end
       end
     end
 
+    // Register a full-beat write
+    // The write reaches the RAM a cycle after it is accepted, so the SECDED encoder sits
+    // behind a flop instead of behind the DAT_IN routing decision.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        direct_active[bank] <= 1'b0;
+      end else begin
+        direct_active[bank] <= direct_valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (direct_valid) begin
+        direct_line[bank]   <= write_line[direct_source];
+        direct_data[bank]   <= write_data[direct_source];
+        direct_masked[bank] <= write_agent[direct_source];
+        direct_poison[bank] <= write_poison[direct_source];
+      end
+    end
+
     // Merge old and new bytes
+    // A beat that is not masked ignores the mask bits of its row, which a clear leaves behind.
+    assign bank_mask[bank] = read_row[CODE_ROW_W+:BEAT_BYTES];
+
     always_comb begin
+      logic [BEAT_BYTES-1:0] old_mask;
+      old_mask = merge_masked[bank] ? bank_mask[bank] : '0;
+      if (merge_agent[bank]) begin
+        merge_enable[bank] = merge_be[bank];
+        merge_mask[bank]   = old_mask | merge_be[bank];
+      end else begin
+        merge_enable[bank] = ~old_mask;
+        merge_mask[bank]   = old_mask;
+      end
+      merge_keeps_valid[bank] = ~merge_enable[bank] & (old_mask | {BEAT_BYTES{merge_filled[bank]}});
       for (int byte_index = 0; byte_index < BEAT_BYTES; byte_index++) begin
         merged[byte_index*8+:8] = merge_enable[bank][byte_index] ? merge_data[bank][byte_index*8+:8]
                                                                  : bank_data[bank][byte_index*8+:8];
@@ -272,23 +339,27 @@ module shn_dbuf
     end
 
     // Choose what the write port writes
-    // A merge in its second cycle owns the write port, so a new write to this bank waits.
-    // An atomic result comes next and holds off new writes to its bank until it is written.
-    assign amo_write[bank] = amo.wr_valid && amo.wr_beat == 1'(bank) && !merge_active[bank];
+    // A merge in its second cycle or a registered full-beat write owns the write port. An
+    // atomic result comes next and holds off new writes to its bank until it is written.
+    assign amo_write[bank] = amo.wr_valid && amo.wr_beat == 1'(bank) && !merge_active[bank]
+        && !direct_active[bank];
 
     always_comb begin
       if (merge_active[bank]) begin
         write_enable_bank = 1'b1;
         write_line_bank   = merge_line[bank];
         write_word_data   = merged;
-      end else if (amo_write[bank]) begin
+        write_mask_bank   = merge_mask[bank];
+      end else if (direct_active[bank]) begin
         write_enable_bank = 1'b1;
+        write_line_bank   = direct_line[bank];
+        write_word_data   = direct_data[bank];
+        write_mask_bank   = {BEAT_BYTES{direct_masked[bank]}};
+      end else begin
+        write_enable_bank = amo_write[bank];
         write_line_bank   = LINE_INDEX_W'(amo.wr_line);
         write_word_data   = amo.wr_data;
-      end else begin
-        write_enable_bank = direct_valid;
-        write_line_bank   = write_line[direct_source];
-        write_word_data   = write_data[direct_source];
+        write_mask_bank   = '1;
       end
     end
 
@@ -315,12 +386,21 @@ module shn_dbuf
       // Poison a merged word that kept bytes it could not read
       // Flipping two check bits makes every later read report a double-bit error.
       // An atomic result and a copied word keep the poison of a word that read back uncorrectable.
-      assign poison = (merge_active[bank] && ((bank_double[bank][word]
-          && merge_keeps_valid[bank][word*WORD_BYTES+:WORD_BYTES] != '0) || merge_poison[bank][word]))
-          || (amo_write[bank] && amo.wr_poison[word])
-          || (!merge_active[bank] && !amo_write[bank] && direct_valid && write_poison[direct_source][word]);
+      always_comb begin
+        if (merge_active[bank]) begin
+          poison = (bank_double[bank][word] && merge_keeps_valid[bank][word*WORD_BYTES+:WORD_BYTES] != '0)
+              || (merge_poison[bank][word] && merge_enable[bank][word*WORD_BYTES+:WORD_BYTES] != '0);
+        end else if (direct_active[bank]) begin
+          poison = direct_poison[bank][word];
+        end else begin
+          poison = amo.wr_poison[word];
+        end
+      end
+
       assign write_row[word*DBUF_CODE_W+:DBUF_CODE_W] = code ^ {{(DBUF_CODE_W - 3) {1'b0}}, poison, poison, 1'b0};
     end
+
+    assign write_row[CODE_ROW_W+:BEAT_BYTES] = write_mask_bank;
 
     shn_ram_1r1w #(
         .WIDTH(ROW_W),
@@ -334,6 +414,30 @@ module shn_dbuf
         .wr_addr(write_line_bank),
         .wr_data(write_row)
     );
+
+    // Take a full-beat write that reaches the row in the cycle of the read
+    // The row still returns its old content then, so the read takes the stage's copy.
+    always_ff @(posedge clk) begin
+      if (read_enable) begin
+        bypass_hit[bank] <= direct_active[bank] && direct_line[bank] == read_line;
+      end
+      if (direct_active[bank]) begin
+        bypass_data[bank]   <= direct_data[bank];
+        bypass_poison[bank] <= direct_poison[bank];
+      end
+    end
+
+    always_comb begin
+      if (bypass_hit[bank]) begin
+        read_data[bank]   = bypass_data[bank];
+        read_single[bank] = '0;
+        read_double[bank] = bypass_poison[bank];
+      end else begin
+        read_data[bank]   = bank_data[bank];
+        read_single[bank] = bank_single[bank];
+        read_double[bank] = bank_double[bank];
+      end
+    end
 
     // Register the merge stage
     always_ff @(posedge clk) begin
@@ -350,13 +454,13 @@ module shn_dbuf
       if (read_grant[bank][USER_MERGE]) begin
         merge_line[bank] <= write_line[merge_source[bank]];
         merge_data[bank] <= write_data[merge_source[bank]];
-        merge_enable[bank] <= write_enable[merge_source[bank]];
-        merge_keeps_valid[bank] <= ~write_enable[merge_source[bank]]
-            & (write_old_mask[merge_source[bank]] | {BEAT_BYTES{write_old_filled[merge_source[bank]]}});
-        for (int word = 0; word < WORDS; word++) begin
-          merge_poison[bank][word] <= write_poison[merge_source[bank]][word]
-              && write_enable[merge_source[bank]][word*WORD_BYTES+:WORD_BYTES] != '0;
-        end
+        merge_agent[bank] <= write_agent[merge_source[bank]];
+        merge_be[bank] <= write_be[merge_source[bank]];
+        merge_masked[bank] <= write_old_masked[merge_source[bank]];
+        merge_filled[bank] <= write_old_filled[merge_source[bank]];
+        merge_poison[bank] <= write_poison[merge_source[bank]];
+        merge_stale[bank]  <= dbctl.clear
+            && LINE_INDEX_W'(dbctl.clear_line) == write_line[merge_source[bank]];
       end
     end
   end
@@ -382,27 +486,44 @@ module shn_dbuf
   assign out_rd.ready = out_accept;
   assign mem_rd.ready = mem_accept;
   assign amo.rd_ready = amo_accept;
-  assign amo.wr_ready = amo.wr_valid && !merge_active[amo.wr_beat];
+  assign amo.wr_ready = amo.wr_valid && !merge_active[amo.wr_beat] && !direct_active[amo.wr_beat];
 
-  // Update masks and filled flags
-  // A clear at admission wins over a beat of the line's previous transaction in the same cycle.
+  // Update the beat flags
+  // A merge marks its beat covered once it is written, and an atomic result covers its beat.
+  // A clear at admission wins over a beat of the line's previous transaction in the same
+  // cycle, and over a merge of that line accepted in the cycle of the clear.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      mask   <= '0;
-      filled <= '0;
+      masked  <= '0;
+      covered <= '0;
+      filled  <= '0;
     end else begin
       for (int source = 0; source < SOURCES; source++) begin
         if (write_accept[source]) begin
-          mask[write_line[source]][write_beat[source]*BEAT_BYTES+:BEAT_BYTES] <=
-              write_old_mask[source] | write_sets_mask[source];
-          if (write_sets_filled[source]) begin
+          if (write_agent[source] && write_be[source] != '0) begin
+            masked[write_line[source]][write_beat[source]] <= 1'b1;
+          end
+          if (write_agent[source] && write_be[source] == '1) begin
+            covered[write_line[source]][write_beat[source]] <= 1'b1;
+          end
+          if (!write_agent[source]) begin
             filled[write_line[source]][write_beat[source]] <= 1'b1;
           end
         end
       end
+      for (int bank = 0; bank < BEATS_PER_LINE; bank++) begin
+        if (merge_active[bank] && merge_agent[bank] && !merge_stale[bank] && merge_mask[bank] == '1) begin
+          covered[merge_line[bank]][bank] <= 1'b1;
+        end
+        if (amo_write[bank]) begin
+          masked[LINE_INDEX_W'(amo.wr_line)][bank]  <= 1'b1;
+          covered[LINE_INDEX_W'(amo.wr_line)][bank] <= 1'b1;
+        end
+      end
       if (dbctl.clear) begin
-        mask[dbctl.clear_line[LINE_INDEX_W-1:0]]   <= '0;
-        filled[dbctl.clear_line[LINE_INDEX_W-1:0]] <= '0;
+        masked[LINE_INDEX_W'(dbctl.clear_line)]  <= '0;
+        covered[LINE_INDEX_W'(dbctl.clear_line)] <= '0;
+        filled[LINE_INDEX_W'(dbctl.clear_line)]  <= '0;
       end
     end
   end
@@ -469,8 +590,8 @@ module shn_dbuf
       dbctl.copy_done_line <= dbctl.copy_target;
     end
     if (copy_state == COPY_CAPTURE) begin
-      copy_data   <= bank_data[copy_beat];
-      copy_poison <= bank_double[copy_beat];
+      copy_data   <= read_data[copy_beat];
+      copy_poison <= read_double[copy_beat];
     end
   end
 
@@ -501,20 +622,20 @@ module shn_dbuf
 
   // Return read data
   assign out_rd.rsp_valid = out_pending;
-  assign out_rd.rsp_data = bank_data[out_beat];
-  assign out_rd.rsp_err = out_pending && bank_double[out_beat] != '0;
+  assign out_rd.rsp_data = read_data[out_beat];
+  assign out_rd.rsp_err = out_pending && read_double[out_beat] != '0;
   assign mem_rd.rsp_valid = mem_pending;
-  assign mem_rd.rsp_data = bank_data[mem_beat];
-  assign mem_rd.rsp_err = mem_pending && bank_double[mem_beat] != '0;
+  assign mem_rd.rsp_data = read_data[mem_beat];
+  assign mem_rd.rsp_err = mem_pending && read_double[mem_beat] != '0;
   assign amo.rd_rsp_valid = amo_pending;
-  assign amo.rd_rsp_data = bank_data[amo_beat];
-  assign amo.rd_rsp_double = amo_pending ? bank_double[amo_beat] : '0;
+  assign amo.rd_rsp_data = read_data[amo_beat];
+  assign amo.rd_rsp_double = amo_pending ? read_double[amo_beat] : '0;
 
   // Report errors
   always_comb begin
     err_events = '0;
     for (int bank = 0; bank < BEATS_PER_LINE; bank++) begin
-      if (bank_read_used[bank] && bank_single[bank] != '0) begin
+      if (bank_read_used[bank] && read_single[bank] != '0) begin
         err_events[EVENT_CORRECTED] = 1'b1;
       end
       if (merge_active[bank] && bank_double[bank] != '0 && merge_keeps_valid[bank] != '0) begin

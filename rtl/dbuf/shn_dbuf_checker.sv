@@ -21,6 +21,8 @@ module shn_dbuf_checker
     input logic datin_write,
     input logic out_beat,
     input logic mem_beat,
+    input logic [BEATS_PER_LINE-1:0] merge_active,
+    input logic [BEATS_PER_LINE-1:0] direct_active,
 
     // Cover points
     input logic read_blocked
@@ -83,6 +85,15 @@ module shn_dbuf_checker
   assert property (one_reader_p)
   else $error("shn_dbuf two reads accepted from one bank");
 
+  // Give each bank's write port one stage at a time
+  property one_write_stage_p;
+    @(posedge clk) disable iff (!rst_n) (merge_active & direct_active) == '0;
+  endproperty
+
+  a_one_write_stage :
+  assert property (one_write_stage_p)
+  else $error("shn_dbuf merge and full-beat write in one bank in one cycle");
+
   // Hold a read behind a merge into its line and beat
   cov_dbuf_read_behind_merge :
   cover property (@(posedge clk) disable iff (!rst_n) read_blocked);
@@ -108,6 +119,8 @@ bind shn_dbuf shn_dbuf_checker u_shn_dbuf_checker (
     .datin_write(write_accept[0]),
     .out_beat(out_rd.beat),
     .mem_beat(mem_rd.beat),
+    .merge_active({merge_active[1], merge_active[0]}),
+    .direct_active({direct_active[1], direct_active[0]}),
 
     // Cover points
     .read_blocked((out_rd.valid && out_blocked) || (mem_rd.valid && mem_blocked))

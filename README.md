@@ -285,11 +285,13 @@ open points:
   with all 1,024 vectors in use cannot be reached with this testbench,
   because each CA model holds 16 lines. The unit tests are not
   instrumented.
-- Mutants: 30 rows in `dv/mutants/mutants.tsv` (two were removed because
+- Mutants: 28 rows in `dv/mutants/mutants.tsv` (two were removed because
   they do not build, m13 because the admission sums it changed were
-  rewritten, and m25 because the victim buffer no longer reports write
-  responses, and m33 and m34 were drawn later for the I/O and atomic
-  units), and the rows of every unit run in CI. At most two rows that
+  rewritten, m25 because the victim buffer no longer reports write
+  responses, and m29 and m30 because the data buffer's byte masks that they
+  changed moved into its RAM rows, and m33 and m34 were drawn later for the
+  I/O and atomic units), and the rows of every unit run in CI. No row has
+  been drawn for the data buffer since. At most two rows that
   rebuild the top-level testbench run at once, because each build takes
   about 3 GB in Verilator. The I/O and atomic unit test catches m33 and
   m34. One tracker survivor
@@ -297,8 +299,7 @@ open points:
   register survivor (m18) is proved equivalent by eqy. Since the admission
   flags were pipelined, m9 (`primed` set in reset) is caught by the tracker
   checker's free-flag assertion in the tracker unit test. The filter unit test
-  checks the pseudo-LRU order, which kills m32. The data buffer's two rows are
-  caught by `cc_partial_dirty`, because `rand_sharing` makes no partial writes.
+  checks the pseudo-LRU order, which kills m32.
   In the ingress, snoop and memory units m27 is caught by `rand_sharing`.
   The other four rows escaped the random tests and
   each has a directed test: `err_req_no_credit` (m23, a request sent without
