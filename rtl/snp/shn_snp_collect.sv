@@ -65,8 +65,6 @@ module shn_snp_collect
 
   logic [  ENTRIES-1:0]                       active;
   logic [  ENTRIES-1:0][NUM_CA-1:0]           outstanding;
-  logic [  ENTRIES-1:0]                       fwd_valid;
-  logic [  ENTRIES-1:0][  CA_W-1:0]           fwd_target;
   logic [  ENTRIES-1:0]                       data_seen;
   logic [  ENTRIES-1:0]                       dirty;
   logic [  ENTRIES-1:0]                       complete;
@@ -74,8 +72,11 @@ module shn_snp_collect
   logic [  ENTRY_W-1:0]                       track_entry;
   logic [  ENTRY_W-1:0]                       victim_entry;
 
-  // Tracker beats, one data answer per job from its SNP_INV_HOME target
+  // Tracker beats and forward target, one data answer per job from its SNP_INV_HOME target
   logic [ TRACKERS-1:0][       1:0]           beats;
+  logic [ TRACKERS-1:0][       1:0]           beats_seen;
+  logic [ TRACKERS-1:0]                       fwd_valid;
+  logic [ TRACKERS-1:0][  CA_W-1:0]           fwd_target;
   logic [ TRACKERS-1:0]                       home_valid;
   logic [ TRACKERS-1:0][  CA_W-1:0]           home_agent;
   logic                                       track_home_valid;
@@ -117,6 +118,7 @@ module shn_snp_collect
   logic         [ ENTRY_W-1:0] response_entry;
   logic         [VICTIM_W-1:0] response_slot;
   logic         [    CA_W-1:0] response_agent;
+  logic         [  NUM_CA-1:0] response_agent_bit;
   logic                        response_match;
   logic                        response_data;
   logic                        response_ack;
@@ -131,6 +133,7 @@ module shn_snp_collect
   assign response_entry = entry_of(response.htid);
   assign response_slot = slot_of(response.htid);
   assign response_agent = response.src[CA_W-1:0];
+  assign response_agent_bit = NUM_CA'(1) << response_agent;
 
   // Accept only an answer that a snoop of this job still owes
   // A tracker job sends SNP_INV_HOME to one CA at most, so it takes one data
@@ -140,8 +143,8 @@ module shn_snp_collect
     response_match = response_snoop && entry_ok(response.htid) && (response.src < AGENT_W'(NUM_CA))
         && active[response_entry] && outstanding[response_entry][response_agent];
     if (response.opcode == RSPI_SNP_FWD) begin
-      response_match = response_match && fwd_valid[response_entry]
-          && (fwd_target[response_entry] == response_agent);
+      response_match = response_match && !response_victim && fwd_valid[TRACKER_W'(response.htid)]
+          && (fwd_target[TRACKER_W'(response.htid)] == response_agent);
     end
     if (response.opcode == RSPI_SNP_DATA) begin
       response_match = response_match && (response_victim
@@ -166,9 +169,7 @@ module shn_snp_collect
         response_had_beats[half] = (half == 1) ? beat_high[response_slot][response_agent]
                                                : beat_low[response_slot][response_agent];
       end else begin
-        response_had_beats[half] = response_home && (beats[TRACKER_W'(response.htid)][half]
-            || (record_valid && (record_tracker == TRACKER_W'(response.htid))
-                && (record_beat == 1'(half))));
+        response_had_beats[half] = response_home && beats_seen[TRACKER_W'(response.htid)][half];
       end
     end
   end
@@ -197,6 +198,8 @@ module shn_snp_collect
   logic         [TRACKER_W-1:0] beat_tracker;
   logic         [ VICTIM_W-1:0] beat_slot;
   logic         [     CA_W-1:0] beat_agent;
+  logic         [   NUM_CA-1:0] beat_agent_bit;
+  logic         [   NUM_CA-1:0] beat_outstanding;
   logic                         beat_known;
   logic                         beat_owed;
   logic                         beat_acked_now;
@@ -216,8 +219,13 @@ module shn_snp_collect
   assign beat_tracker = TRACKER_W'(beat_flit.htid);
   assign beat_slot = slot_of(beat_flit.htid);
   assign beat_agent = beat_flit.src[CA_W-1:0];
+  assign beat_agent_bit = NUM_CA'(1) << beat_agent;
 
-  // Record a tracker beat a cycle late, and see it meanwhile in the record
+  // Read the job's outstanding CAs once, for the beat's CA and for the CA of a kept beat
+  assign beat_outstanding = outstanding[beat_entry];
+
+  // Record a tracker beat a cycle late
+  // The table as the record will leave it serves both the beat and the response lookup.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       record_valid <= 1'b0;
@@ -231,8 +239,14 @@ module shn_snp_collect
     record_beat    <= beat_flit.beat;
   end
 
-  assign tracker_seen = beats[beat_tracker][beat_flit.beat]
-      || (record_valid && (record_tracker == beat_tracker) && (record_beat == beat_flit.beat));
+  always_comb begin
+    beats_seen = beats;
+    if (record_valid) begin
+      beats_seen[record_tracker][record_beat] = 1'b1;
+    end
+  end
+
+  assign tracker_seen = beats_seen[beat_tracker][beat_flit.beat];
 
   // Owe a beat to a CA that owes or gave a data answer
   // A beat that meets its CA's acknowledgment in one cycle is owed nothing.
@@ -242,11 +256,11 @@ module shn_snp_collect
   always_comb begin
     if (beat_victim) begin
       beat_owed = data_allowed[beat_slot][beat_agent]
-          && (outstanding[beat_entry][beat_agent] || data_from[beat_slot][beat_agent])
+          && (beat_outstanding[beat_agent] || data_from[beat_slot][beat_agent])
           && !(beat_flit.beat ? beat_high[beat_slot][beat_agent] : beat_low[beat_slot][beat_agent]);
     end else begin
       beat_owed = home_valid[beat_tracker] && (home_agent[beat_tracker] == beat_agent)
-          && (outstanding[beat_entry][beat_agent] || data_seen[beat_entry])
+          && (beat_outstanding[beat_agent] || data_seen[beat_entry])
           && !tracker_seen;
     end
   end
@@ -272,7 +286,7 @@ module shn_snp_collect
   // Hold a second dirty beat while the CA of the kept one has not answered
   // Either that CA acknowledges, and the held beat takes the half, or it
   // answers with data, and the held beat is dropped.
-  assign beat_kept_owed = outstanding[beat_entry][kept_agent[beat_slot][beat_flit.beat]];
+  assign beat_kept_owed = beat_outstanding[kept_agent[beat_slot][beat_flit.beat]];
   assign datin.hold = beat_match && beat_victim && beat_flit.dirty
       && kept_dirty[beat_slot][beat_flit.beat] && beat_kept_owed;
 
@@ -314,18 +328,14 @@ module shn_snp_collect
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       if (track_start && (track_entry == ENTRY_W'(entry))) begin
         outstanding[entry] <= track_targets;
-        fwd_valid[entry]   <= track_fwd_valid;
-        fwd_target[entry]  <= track_fwd_target;
         data_seen[entry]   <= 1'b0;
         dirty[entry]       <= 1'b0;
       end else if (victim_start && (victim_entry == ENTRY_W'(entry))) begin
         outstanding[entry] <= victim_targets;
-        fwd_valid[entry]   <= 1'b0;
-        fwd_target[entry]  <= '0;
         data_seen[entry]   <= 1'b0;
         dirty[entry]       <= 1'b0;
       end else if (response_match && (response_entry == ENTRY_W'(entry))) begin
-        outstanding[entry][response_agent] <= 1'b0;
+        outstanding[entry] <= outstanding[entry] & ~response_agent_bit;
         if (response.opcode == RSPI_SNP_DATA) begin
           data_seen[entry] <= 1'b1;
           dirty[entry]     <= dirty[entry] || response.dirty;
@@ -341,8 +351,10 @@ module shn_snp_collect
         beats[entry]      <= '0;
         home_valid[entry] <= track_home_valid;
         home_agent[entry] <= track_home_agent;
-      end else if (record_valid && (record_tracker == TRACKER_W'(entry))) begin
-        beats[entry][record_beat] <= 1'b1;
+        fwd_valid[entry]  <= track_fwd_valid;
+        fwd_target[entry] <= track_fwd_target;
+      end else begin
+        beats[entry] <= beats_seen[entry];
       end
     end
   end
@@ -358,13 +370,13 @@ module shn_snp_collect
         kept_dirty[slot]   <= '0;
       end else begin
         if (response_data && response_victim && (response_slot == VICTIM_W'(slot))) begin
-          data_from[slot][response_agent] <= 1'b1;
+          data_from[slot] <= data_from[slot] | response_agent_bit;
         end
         if (victim_accepted && (beat_slot == VICTIM_W'(slot))) begin
           if (beat_flit.beat) begin
-            beat_high[slot][beat_agent] <= 1'b1;
+            beat_high[slot] <= beat_high[slot] | beat_agent_bit;
           end else begin
-            beat_low[slot][beat_agent] <= 1'b1;
+            beat_low[slot] <= beat_low[slot] | beat_agent_bit;
           end
         end
         if (victim_accepted && beat_store && beat_flit.dirty && (beat_slot == VICTIM_W'(slot))) begin
