@@ -630,7 +630,9 @@ an owner). The owner must answer it with ``RSPI_SNP_DATA``, because the home
 does not read memory for that request. An ``RSPI_SNP_ACK`` from the owner is
 logged as code 13 and still ends its snoop. The request then completes as
 after a failed memory read, with the error flags given in Errors, and never
-waits for the missing line.
+waits for the missing line. Every byte of the line that the requester did not
+send reads as zero, both in the flagged DAT_OUT beats of an atomic or upgrade
+and in the line that a partial write writes to memory.
 
 Message flows
 -------------
@@ -1095,7 +1097,7 @@ after that line. ``RSPO_WRITE_COMP`` has ``err`` set when the AXI write
 response was an error
 or the merged line had an uncorrectable data-buffer error. A full write whose
 byte enables are not all set is a protocol error, and the bytes without an
-enable are then undefined in memory.
+enable are then written to memory as zero.
 
 Atomics
 =======
@@ -2140,6 +2142,11 @@ lowest byte in the lowest data bits. Bits 288 to 319 hold the beat's byte
 mask, bit 288 + *i* for byte *i*, without check bits. A flipped bit takes
 effect the next time the buffer reads the word, for an outbound beat, a memory
 write or a merge. A write of the whole beat replaces it.
+
+A byte of a line that, since the line's tracker was admitted, was neither
+written by the agent nor filled from memory, a snoop or a predecessor's line
+reads as zero. A codeword none of whose bytes was written that way reports no
+error when it is read for an outbound beat, a memory write or an atomic.
 
 These arrays, like the filter array, exist in simulation builds only. With
 ``SHN_ASAP7`` defined the RAM wrapper maps them to RAM macros, which have no

@@ -241,6 +241,10 @@ Top-level tests
    * - ``set_reserve_second``
      - 128
      - a second set finds every masked way busy while a reservation is held
+   * - ``err_owner_ack_slot``
+     - 129
+     - as ``err_owner_ack``, with the tracker's data-buffer slot holding
+       another line first, so the bytes not sent must read as zero
 
 ``make scale`` runs ``rand_sharing`` at 200,000 transactions and
 ``perf_stream_share`` over 100,000 cycles, outside CI.

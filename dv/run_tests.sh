@@ -85,6 +85,7 @@ tests=(
   "victim_buffer_full 126"
   "retry_aged_head 127 +storm_txns=8"
   "set_reserve_second 128"
+  "err_owner_ack_slot 129"
 )
 if [ $# -gt 0 ]; then
   selected=()

@@ -133,3 +133,96 @@ task automatic test_err_owner_ack();
   review_finish(20000);
   check_occupancy("err_owner_ack");
 endtask
+
+// Leave a known line in the lowest free tracker's data-buffer slot
+// With every tracker idle, the next request takes the same tracker and so finds this line
+// in its slot.
+localparam logic [63:0] OWNER_ACK_STAIN = 64'h5a5a_c3c3_0000_0100;
+
+task automatic owner_ack_stain(input int agent, input logic [LINE_W-1:0] line);
+  io_write(agent, addr_of(line, 0), OWNER_ACK_STAIN, '1, 0, 1'b0);
+  repeat (300) @(posedge clk);
+  $display("INFO stain line %h written by agent %0d at cycle %0d", line, agent, cycle);
+endtask
+
+// Partial write whose owner acknowledges, behind a stained slot
+task automatic owner_ack_slot_partial(input int owner, input logic [LINE_W-1:0] line,
+                                      input logic [LINE_W-1:0] stain_line);
+  logic ok;
+  logic [LINE_BITS-1:0] data;
+  logic [LINE_BITS-1:0] memory_line;
+  int unsigned io_before;
+  int htid;
+  $display("INFO slot partial write: ca%0d owns line %h in M", owner, line);
+  owner_ack_setup(owner, line, 64'h0a11_0000_0000_0003);
+  owner_ack_stain(NUM_CA, stain_line);
+  io_before = io_errors(NUM_CA);
+  u_ref.ref_expect_buffer_error(line);
+
+  // Send the write and turn the owner's snoop
+  fork
+    agent_run(NUM_CA, CMD_IO_WRITE_PARTIAL, addr_of(line, 0), 64'h0000_0000_0000_7700,
+              64'h0000_0000_0000_ff00, 8'd1, ok, data);
+    turn_owner_snoop(owner, line, htid);
+  join
+  $display("INFO slot partial write: htid %0d completed at cycle %0d", htid, cycle);
+  excuse_io_fault(NUM_CA, io_before, "slot partial write");
+
+  // Agent's bytes in memory, every other byte zero
+  repeat (200) @(posedge clk);
+  memory_line = u_mem.read_line(line);
+  for (int word = 0; word < 8; word++) begin
+    if (word == 1) begin
+      if (memory_line[word*64+:64] != 64'h0000_0000_0000_7701) begin
+        test_error($sformatf("slot partial write: memory word 1 reads %h, expected the written 7701",
+                             memory_line[word*64+:64]));
+      end
+    end else if (memory_line[word*64+:64] != '0) begin
+      test_error($sformatf("slot partial write: memory word %0d reads %h, expected zero for a byte not sent",
+                           word, memory_line[word*64+:64]));
+    end
+  end
+  shn_sb_pkg::sb_set_line(line, memory_line);
+  expect_state(owner, line, 3'd0);
+  expect_owner_ack_logged("slot partial write", owner);
+endtask
+
+// Atomic whose owner acknowledges, behind a stained slot
+task automatic owner_ack_slot_atomic(input int owner, input logic [LINE_W-1:0] line,
+                                     input logic [LINE_W-1:0] stain_line);
+  logic ok;
+  logic [LINE_BITS-1:0] data;
+  int unsigned io_before;
+  int htid;
+  $display("INFO slot atomic: ca%0d owns line %h in M", owner, line);
+  owner_ack_setup(owner, line, 64'h0a11_0000_0000_0004);
+  owner_ack_stain(NUM_CA + 1, stain_line);
+  io_before = io_errors(NUM_CA + 1);
+
+  // Send the atomic and turn the owner's snoop
+  fork
+    agent_run(NUM_CA + 1, CMD_ATOMIC, addr_of(line, 2), 64'd5, '0, 8'(AMO_ADD), ok, data);
+    turn_owner_snoop(owner, line, htid);
+  join
+  $display("INFO slot atomic: htid %0d completed at cycle %0d", htid, cycle);
+
+  // Flagged beat of zeros
+  if (ok) test_error("slot atomic: the old value came back without err after the owner's acknowledgment");
+  if (io_errors(NUM_CA + 1) != io_before) test_error("slot atomic: the agent flagged a fault");
+  if (data[BEAT_W-1:0] != '0) begin
+    test_error($sformatf("slot atomic: the flagged beat carries %h, expected zero", data[BEAT_W-1:0]));
+  end
+
+  repeat (200) @(posedge clk);
+  shn_sb_pkg::sb_set_line(line, u_mem.read_line(line));
+  expect_state(owner, line, 3'd0);
+  expect_owner_ack_logged("slot atomic", owner);
+endtask
+
+task automatic test_err_owner_ack_slot();
+  review_settle();
+  owner_ack_slot_partial(3, line_in_set(1704, 0), line_in_set(1705, 0));
+  owner_ack_slot_atomic(5, line_in_set(1706, 0), line_in_set(1707, 0));
+  review_finish(20000);
+  check_occupancy("err_owner_ack_slot");
+endtask

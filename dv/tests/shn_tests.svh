@@ -866,6 +866,12 @@ task automatic run_test(input string name);
         test_err_owner_ack();
       join
     end
+    "err_owner_ack_slot": begin
+      watchdog_cycles = 100000;
+      fork
+        test_err_owner_ack_slot();
+      join
+    end
     "snp_credit_kept", "victim_buffer_full", "retry_aged_head", "set_reserve_second": fork
       run_cov_test(name);
     join

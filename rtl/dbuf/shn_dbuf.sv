@@ -130,9 +130,13 @@ module shn_dbuf
   // Full-beat stage data for a read of the line it writes
   logic                                               bypass_hit       [BEATS_PER_LINE];
   logic        [      BEAT_W-1:0]                     bypass_data      [BEATS_PER_LINE];
+  logic                                               bypass_masked    [BEATS_PER_LINE];
   logic        [       WORDS-1:0]                     bypass_poison    [BEATS_PER_LINE];
 
-  // Bank read data as the readers see it
+  // Bank read data as the readers see it, written bytes only
+  logic                                               read_filled      [BEATS_PER_LINE];
+  logic                                               read_masked      [BEATS_PER_LINE];
+  logic        [  BEAT_BYTES-1:0]                     read_bytes       [BEATS_PER_LINE];
   logic        [      BEAT_W-1:0]                     read_data        [BEATS_PER_LINE];
   logic        [       WORDS-1:0]                     read_single      [BEATS_PER_LINE];
   logic        [       WORDS-1:0]                     read_double      [BEATS_PER_LINE];
@@ -415,6 +419,24 @@ module shn_dbuf
         .wr_data(write_row)
     );
 
+    // Keep only the written bytes of a read
+    // A byte that no agent, fill, snoop or copy wrote since the line was cleared reads as
+    // zero, and a word with no such byte reports no error, so a line left without its data
+    // never shows what an earlier transaction left in the row. A merge reads the row whole.
+    always_ff @(posedge clk) begin
+      if (read_enable) begin
+        read_filled[bank] <= read_grant[bank][USER_MERGE]
+            || (read_grant[bank][USER_OUT] && filled[LINE_INDEX_W'(out_rd.line)][bank])
+            || (read_grant[bank][USER_MEM] && filled[LINE_INDEX_W'(mem_rd.line)][bank])
+            || (read_grant[bank][USER_AMO] && filled[LINE_INDEX_W'(amo.rd_line)][bank])
+            || (read_grant[bank][USER_COPY] && filled[copy_source][bank]);
+        read_masked[bank] <= (read_grant[bank][USER_OUT] && masked[LINE_INDEX_W'(out_rd.line)][bank])
+            || (read_grant[bank][USER_MEM] && masked[LINE_INDEX_W'(mem_rd.line)][bank])
+            || (read_grant[bank][USER_AMO] && masked[LINE_INDEX_W'(amo.rd_line)][bank])
+            || (read_grant[bank][USER_COPY] && masked[copy_source][bank]);
+      end
+    end
+
     // Take a full-beat write that reaches the row in the cycle of the read
     // The row still returns its old content then, so the read takes the stage's copy.
     always_ff @(posedge clk) begin
@@ -423,19 +445,40 @@ module shn_dbuf
       end
       if (direct_active[bank]) begin
         bypass_data[bank]   <= direct_data[bank];
+        bypass_masked[bank] <= direct_masked[bank];
         bypass_poison[bank] <= direct_poison[bank];
       end
     end
 
     always_comb begin
+      logic [BEAT_W-1:0] data;
+      logic [BEAT_BYTES-1:0] row_mask;
+      logic [WORDS-1:0] single;
+      logic [WORDS-1:0] double;
       if (bypass_hit[bank]) begin
-        read_data[bank]   = bypass_data[bank];
-        read_single[bank] = '0;
-        read_double[bank] = bypass_poison[bank];
+        data     = bypass_data[bank];
+        row_mask = {BEAT_BYTES{bypass_masked[bank]}};
+        single   = '0;
+        double   = bypass_poison[bank];
       end else begin
-        read_data[bank]   = bank_data[bank];
-        read_single[bank] = bank_single[bank];
-        read_double[bank] = bank_double[bank];
+        data     = bank_data[bank];
+        row_mask = bank_mask[bank];
+        single   = bank_single[bank];
+        double   = bank_double[bank];
+      end
+      if (read_filled[bank]) begin
+        read_bytes[bank] = '1;
+      end else if (read_masked[bank]) begin
+        read_bytes[bank] = row_mask;
+      end else begin
+        read_bytes[bank] = '0;
+      end
+      for (int byte_index = 0; byte_index < BEAT_BYTES; byte_index++) begin
+        read_data[bank][byte_index*8+:8] = read_bytes[bank][byte_index] ? data[byte_index*8+:8] : '0;
+      end
+      for (int word = 0; word < WORDS; word++) begin
+        read_single[bank][word] = single[word] && read_bytes[bank][word*WORD_BYTES+:WORD_BYTES] != '0;
+        read_double[bank][word] = double[word] && read_bytes[bank][word*WORD_BYTES+:WORD_BYTES] != '0;
       end
     end
 

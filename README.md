@@ -215,12 +215,10 @@ open points:
 - An owner that answers a request's `SNP_INV_HOME` with `RSPI_SNP_ACK`
   breaks the snoop rules, and the home logs code 13 and ends the request with
   `err` set (`err_owner_ack` covers a partial write and an atomic). The
-  line is then taken from the tracker's data-buffer slot as it was left, so
-  the flagged DAT_OUT beats of an atomic or upgrade, and the bytes of a
-  partial write's memory line that the writer did not send, can hold data of
-  an earlier line, possibly of another partition. This follows from reading
-  the RTL and has not been observed in a test. No test sends the
-  acknowledgment to an upgrade under a broadcast entry.
+  bytes of the line that the requester did not send then read as zero
+  (`err_owner_ack_slot` checks a partial write's memory line and an
+  atomic's flagged beat behind a slot that held another line). No test sends
+  the acknowledgment to an upgrade under a broadcast entry.
 - The filter's input register added one cycle to every lookup, and the
   registered tracker end makes a request that reaches HP1 as its line's
   last tracker is picked to end chain behind it. `perf_fwd_latency` measured
