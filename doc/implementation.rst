@@ -152,15 +152,15 @@ design. ``make pnr`` has not been run.
    * - Cells, full size, macros included
      - ``make synth``
      - none
-     - 1,013,569
+     - 823,570
    * - Area, full size, macros included
      - ``make synth``
      - none
-     - 241,461 um2
+     - 220,965 um2
    * - Worst setup slack at WC, full size
      - ``make synth``
      - 0 ps or more
-     - -202 ps (missed)
+     - -147 ps (missed)
    * - Worst hold slack at BC, full size
      - ``make synth``
      - 0 ps or more
@@ -187,6 +187,13 @@ net drove 328 of them, and the worst setup slack was -19,630 ps. The hold miss
 is the operand RAM of the atomic unit, written straight from a flop, which the
 layout flow's hold repair would pad.
 
+The data buffer (``shn_dbuf``, without its SECDED decoders and RAM macros)
+takes 39,369 cells. It took 228,815 while each line's byte masks were flops
+with three write ports and three read multiplexers. The masks now sit in the
+RAM rows beside the data, where the 288-bit rows already padded the macros
+to 320 bits, and three flags per beat stay in flops. The snoop collection
+(``shn_snp_collect``) takes 51,972 cells.
+
 Setup paths
 -----------
 
@@ -212,6 +219,9 @@ the pool. They were changed in the RTL as follows.
   indices a cycle after the access.
 * The DAT_IN output stage, the snoop collection and the memory read side
   keep their own state off the data buffer's late ready.
+* The data buffer registers a full-beat write before its SECDED encoder, so
+  the DAT_IN routing decision ends at a flop. A read of the line in that
+  stage takes the stage's data, so the stage adds no read latency.
 
 An ABC script with ``balance`` added was also tried on the first netlist.
 It gave -2,480 ps, so the chains came from the RTL and not from the
@@ -220,11 +230,14 @@ mapping, and the script was left as it was.
 The table gives the worst slack of each family, at WC before placement, in
 the first netlist and in the current one. The current figures were read
 with OpenSTA, timed to flop data pins, macro inputs and outputs, from the
-``make synth`` netlist of the design before its last change (an owner's
-acknowledgment without data ends the request), which adds one registered
-select per tracker. The current netlist has the same worst endpoints (data
-buffer write data -202 ps, ``apb_pslverr`` -147 ps, ``apb_prdata`` -118 ps,
-filter bank write queues -123 ps).
+``make synth`` netlist of the design before an owner's acknowledgment
+without data ended the request, which adds one registered select per
+tracker, except the data buffer row. That row and the worst endpoints of the
+current netlist (``apb_pslverr`` -147 ps, filter bank write queues -123 ps,
+``apb_prdata`` -118 ps) come from the current ``make synth`` netlist. There
+the data buffer's RAM write data have +1,082 ps, its worst endpoint is a RAM
+read address at +246 ps, and the worst endpoint in the snoop collection has
++296 ps.
 
 .. list-table:: Setup slack by path family (``make synth``, WC)
    :header-rows: 1
@@ -251,7 +264,7 @@ filter bank write queues -123 ps).
    * - Data buffer RAM write data, from DAT_IN through the snoop collection
        and the SECDED encoder
      - not listed
-     - -203 ps
+     - met
    * - ``apb_pslverr`` and ``apb_prdata`` outputs, against the 30% output
        budget
      - not listed
@@ -281,16 +294,16 @@ filter bank write queues -123 ps).
 
 The admission path had two rounds of changes (the sums rewritten, then
 pipelined), and the other families of the first netlist one round each.
-The families marked as not listed had no change. The remaining misses are
-within 205 ps. They have not been placed, so neither the wire delay nor the
-layout flow's repair is in these figures.
+The families marked as not listed had no change, except the data buffer
+row. The remaining misses are within 150 ps. They have not been placed, so
+neither the wire delay nor the layout flow's repair is in these figures.
 
 Run time
 --------
 
-The full-size ``make synth`` above took 31 minutes in Yosys and ABC on one
-core, with 2.2 GB of memory at most, on an 8-core machine that was also
-running CI. Timing the netlist took about 4 minutes more.
+The full-size ``make synth`` above took 24 minutes in Yosys and ABC on one
+core, with 2.3 GB of memory at most, on an 8-core machine that was also
+running other builds. Timing the netlist took about 4 minutes more.
 
 Gate-level reset check
 ======================

@@ -136,9 +136,9 @@ on the current design, timed before placement (see
 | RTL branch points covered by the top-level tests | at least 90% | 95.6% | `make coverage` |
 | Cover points of the test plan reached | all 53 | 47 | `make coverage` |
 | Partition A's fewest trackers (held, reserved or held for A) while A waits | at least its minimum (48) | 55 | uc_isolation |
-| Cells at full size, macros included | none | 1,013,569 | `make synth` |
-| Area at full size, macros included | none | 241,461 um2 | `make synth` |
-| Worst setup slack at WC, 360 MHz, before placement | 0 ps or more | -202 ps (missed) | `make synth` |
+| Cells at full size, macros included | none | 823,570 | `make synth` |
+| Area at full size, macros included | none | 220,965 um2 | `make synth` |
+| Worst setup slack at WC, 360 MHz, before placement | 0 ps or more | -147 ps (missed) | `make synth` |
 | Worst hold slack at BC, before placement | 0 ps or more | -2.0 ps (missed) | `make synth` |
 
 The fairness figures are measured at the reset configuration. Each
@@ -250,12 +250,11 @@ open points:
 - Under saturated traffic a flush takes one pipeline slot in 64, and a set
   with a busy in-range way holds the walker until that way is idle. A flush,
   scrub or clear also evicts any idle way of its set with a lost word.
-- The design misses 360 MHz on ASAP7 after synthesis by 202 ps (`make synth`,
+- The design misses 360 MHz on ASAP7 after synthesis by 147 ps (`make synth`,
   WC, before placement), down from 2,416 ps. The remaining failing paths are
-  the data buffer's RAM write data from DAT_IN through the snoop collection
-  (-202 ps), `apb_pslverr` and `apb_prdata` against their output budget (-147
-  ps), the filter bank write queues (-123 ps), the tracker's error events
-  (-111 ps) and five smaller families (`doc/implementation.rst`, Setup paths).
+  `apb_pslverr` and `apb_prdata` against their output budget (-147 ps), the
+  filter bank write queues (-123 ps), the tracker's error events (-111 ps)
+  and five smaller families (`doc/implementation.rst`, Setup paths).
   `make pnr` has not been run.
 - `make formal` proves the FIFO, the round-robin arbiter, the pool free list
   and the hazard CAM's line chains at reduced sizes. The retry engine has no
