@@ -119,8 +119,8 @@ on the current design, timed before placement (see
 | Filter-hit reads without snoop accepted per cycle | 1 | 1.00 | perf_hit_rate |
 | Full-map filter hits accepted per cycle | 1 | 1.00 | perf_fullmap_hits |
 | Filter-hit lookups spread over the banks, per cycle | 1 | 1.00 | unit sf |
-| Forwarding snoop after acceptance, idle | at most 8 cycles | 6 cycles | perf_fwd_latency |
-| Forwarding snoop after acceptance, under snoop load | at most 8 cycles | 7 cycles | perf_fwd_latency |
+| Forwarding snoop after acceptance, idle | at most 8 cycles | 8 cycles | perf_fwd_latency |
+| Forwarding snoop after acceptance, under snoop load | at most 8 cycles | 9 cycles (missed) | perf_fwd_latency |
 | Random memory reads returned per cycle | at least 0.45 lines | 0.454 lines | perf_mem_rate |
 | Worst same-line atomic chain latency | at most 2,000 cycles | 386 cycles | dir_amo_chain_latency |
 | Worst miss in a set whose four masked ways are held by hot lines | at most 2,000 cycles | 240 cycles | dir_busy_way_starve |
@@ -223,7 +223,10 @@ open points:
   registered tracker end makes a request that reaches HP1 as its line's
   last tracker is picked to end chain behind it. `perf_fwd_latency` measured
   6 cycles idle and 7 under snoop load, against the 8-cycle bound (5 and 7
-  before both changes), so at most one more cycle fits on that path.
+  before both changes). Since the data buffer's byte masks moved into its
+  RAM rows it measures 8 idle and 9 under snoop load, which misses the
+  bound, and the cause of the two extra cycles has not been found. The test
+  is listed in `dv/known_issues.txt`.
 - `QOS_CTRL.AGING_LIMIT` bounds little under a retry storm. A refused FIFO
   head moves to the tail, so in `retry_aged_head` (aging limit 8 cycles) the
   worst wait from retry to grant was 1,201 cycles with equal class weights,
