@@ -631,7 +631,9 @@ an owner). The owner must answer it with ``RSPI_SNP_DATA``, because the home
 does not read memory for that request. An ``RSPI_SNP_ACK`` from the owner is
 logged as code 13 and still ends its snoop. The request then completes as
 after a failed memory read, with the error flags given in Errors, and never
-waits for the missing line.
+waits for the missing line. Every byte of the line that the requester did not
+send reads as zero, both in the flagged DAT_OUT beats of an atomic or upgrade
+and in the line that a partial write writes to memory.
 
 Message flows
 -------------
@@ -1096,7 +1098,7 @@ after that line. ``RSPO_WRITE_COMP`` has ``err`` set when the AXI write
 response was an error
 or the merged line had an uncorrectable data-buffer error. A full write whose
 byte enables are not all set is a protocol error, and the bytes without an
-enable are then undefined in memory.
+enable are then written to memory as zero.
 
 Atomics
 =======
@@ -2211,9 +2213,15 @@ is the one numbered by its ``htid``. Beat *b* of line *t* is word *t* of the
 array ``u_dbuf.g_bank[b].u_ram.g_flops.memory``. That word holds four 72-bit
 codewords in the codeword layout above, codeword *k* at bits 72 *k* to
 72 *k* + 71, and codeword *k* protects bytes 8 *k* to 8 *k* + 7 of the beat,
-lowest byte in the lowest data bits. A flipped bit takes effect the next time
-the buffer reads the word, for an outbound beat, a memory write or a merge. A
-write of the whole beat replaces it.
+lowest byte in the lowest data bits. Bits 288 to 319 hold the beat's byte
+mask, bit 288 + *i* for byte *i*, without check bits. A flipped bit takes
+effect the next time the buffer reads the word, for an outbound beat, a memory
+write or a merge. A write of the whole beat replaces it.
+
+A byte of a line that, since the line's tracker was admitted, was neither
+written by the agent nor filled from memory, a snoop or a predecessor's line
+reads as zero. A codeword none of whose bytes was written that way reports no
+error when it is read for an outbound beat, a memory write or an atomic.
 
 These arrays, like the filter array, exist in simulation builds only. With
 ``SHN_ASAP7`` defined the RAM wrapper maps them to RAM macros, which have no

@@ -89,6 +89,7 @@ tests=(
   "qos_weights 130"
   "err_retry_count_full 131"
   "maint_wait_full 132"
+  "err_owner_ack_slot 129"
 )
 if [ $# -gt 0 ]; then
   selected=()

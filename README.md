@@ -140,9 +140,9 @@ been laid out (the `make pnr` rows).
 | RTL branch points covered by the top-level tests | at least 90% | 95.6% | `make coverage` |
 | Cover points of the test plan reached | all 53 | 47 | `make coverage` |
 | Partition A's fewest trackers (held, reserved or held for A) while A waits | at least its minimum (48) | 55 | uc_isolation |
-| Cells at full size, macros included | none | 1,013,569 | `make synth` |
-| Area at full size, macros included | none | 241,461 um2 | `make synth` |
-| Worst setup slack at WC, 360 MHz, before placement | 0 ps or more | -202 ps (missed) | `make synth` |
+| Cells at full size, macros included | none | 823,570 | `make synth` |
+| Area at full size, macros included | none | 220,965 um2 | `make synth` |
+| Worst setup slack at WC, 360 MHz, before placement | 0 ps or more | -147 ps (missed) | `make synth` |
 | Worst hold slack at BC, before placement | 0 ps or more | -2.0 ps (missed) | `make synth` |
 | Unrouted nets and router violations, `shn_csr` laid out alone | 0 | 0 and 0 | `make pnr` |
 | Worst setup slack of `shn_csr` at WC and BC, routed | 0 ps or more | -274.6 ps (missed) and 463.5 ps | `make pnr` |
@@ -226,12 +226,10 @@ open points:
 - An owner that answers a request's `SNP_INV_HOME` with `RSPI_SNP_ACK`
   breaks the snoop rules, and the home logs code 13 and ends the request with
   `err` set (`err_owner_ack` covers a partial write and an atomic). The
-  line is then taken from the tracker's data-buffer slot as it was left, so
-  the flagged DAT_OUT beats of an atomic or upgrade, and the bytes of a
-  partial write's memory line that the writer did not send, can hold data of
-  an earlier line, possibly of another partition. This follows from reading
-  the RTL and has not been observed in a test. No test sends the
-  acknowledgment to an upgrade under a broadcast entry.
+  bytes of the line that the requester did not send then read as zero
+  (`err_owner_ack_slot` checks a partial write's memory line and an
+  atomic's flagged beat behind a slot that held another line). No test sends
+  the acknowledgment to an upgrade under a broadcast entry.
 - The filter's input register added one cycle to every lookup, and the
   registered tracker end makes a request that reaches HP1 as its line's
   last tracker is picked to end chain behind it. `perf_fwd_latency` measured
@@ -265,7 +263,7 @@ open points:
 - Under saturated traffic a flush takes one pipeline slot in 64, and a set
   with a busy in-range way holds the walker until that way is idle. A flush,
   scrub or clear also evicts any idle way of its set with a lost word.
-- The design misses 360 MHz on ASAP7 after synthesis by 202 ps (`make synth`,
+- The design misses 360 MHz on ASAP7 after synthesis by 147 ps (`make synth`,
   WC, before placement), down from 2,416 ps. The remaining failing paths are
   the data buffer's RAM write data from DAT_IN through the snoop collection
   (-202 ps), `apb_pslverr` and `apb_prdata` against their output budget (-147
@@ -305,11 +303,13 @@ open points:
   with all 1,024 vectors in use cannot be reached with this testbench,
   because each CA model holds 16 lines. The unit tests are not
   instrumented.
-- Mutants: 30 rows in `dv/mutants/mutants.tsv` (two were removed because
+- Mutants: 28 rows in `dv/mutants/mutants.tsv` (two were removed because
   they do not build, m13 because the admission sums it changed were
-  rewritten, and m25 because the victim buffer no longer reports write
-  responses, and m33 and m34 were drawn later for the I/O and atomic
-  units), and the rows of every unit run in CI. At most two rows that
+  rewritten, m25 because the victim buffer no longer reports write
+  responses, and m29 and m30 because the data buffer's byte masks that they
+  changed moved into its RAM rows, and m33 and m34 were drawn later for the
+  I/O and atomic units), and the rows of every unit run in CI. No row has
+  been drawn for the data buffer since. At most two rows that
   rebuild the top-level testbench run at once, because each build takes
   about 3 GB in Verilator. The I/O and atomic unit test catches m33 and
   m34. One tracker survivor
@@ -317,8 +317,7 @@ open points:
   register survivor (m18) is proved equivalent by eqy. Since the admission
   flags were pipelined, m9 (`primed` set in reset) is caught by the tracker
   checker's free-flag assertion in the tracker unit test. The filter unit test
-  checks the pseudo-LRU order, which kills m32. The data buffer's two rows are
-  caught by `cc_partial_dirty`, because `rand_sharing` makes no partial writes.
+  checks the pseudo-LRU order, which kills m32.
   In the ingress, snoop and memory units m27 is caught by `rand_sharing`.
   The other four rows escaped the random tests and
   each has a directed test: `err_req_no_credit` (m23, a request sent without
