@@ -1131,6 +1131,14 @@ module shn_ref_model
         requests[key].dropped = 1'b1;
         return;
       end
+      // The agent resends the oldest retried request of the class first
+      foreach (requests[other]) begin
+        if (requests[other].state == TS_RETRIED && requests[other].req.src == flit.src &&
+            requests[other].req.qos == flit.qos && requests[other].serial < requests[key].serial) begin
+          agent_fail($sformatf("agent %0d resent txn %0d ahead of its older retried txn %0d of class %0d", flit.src,
+                               flit.txn, requests[other].req.txn, flit.qos));
+        end
+      end
       granted[flit.src][flit.qos]--;
       retried[flit.src][flit.qos]--;
       requests[key].state = TS_WAITING;
