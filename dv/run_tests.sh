@@ -85,6 +85,15 @@ tests=(
   "victim_buffer_full 126"
   "retry_aged_head 127 +storm_txns=8"
   "set_reserve_second 128"
+  "review_trk_held_min_lowered 130"
+  "review_trk_held_first_tracker 131 +axi_pace_pct=0 +axi_stall_pct=0"
+  "review_order_after_retry 132 +fab_lat=0"
+  "review_trk_moved_agent_first 133"
+  "bank_queue_full 134"
+  "park_release_invalid 135"
+  "early_wake_copy_port 136"
+  "dbuf_read_behind_merge 137"
+  "pool_vector_bypass 138"
 )
 if [ $# -gt 0 ]; then
   selected=()

@@ -711,6 +711,7 @@ module shn_tb
   `include "shn_limit_tests.svh"
   `include "shn_order_tests.svh"
   `include "shn_owner_ack_tests.svh"
+  `include "shn_admit_tests.svh"
 
   // Finish with a verdict
   task automatic finish_test(input string reason);

@@ -869,6 +869,11 @@ task automatic run_test(input string name);
     "snp_credit_kept", "victim_buffer_full", "retry_aged_head", "set_reserve_second": fork
       run_cov_test(name);
     join
+    "review_trk_held_min_lowered", "review_trk_held_first_tracker", "review_order_after_retry",
+        "review_trk_moved_agent_first", "bank_queue_full", "park_release_invalid", "early_wake_copy_port",
+        "dbuf_read_behind_merge", "pool_vector_bypass": fork
+      run_admit_test(name);
+    join
     default: run_err_test(name);
   endcase
 endtask
