@@ -151,19 +151,6 @@ function automatic void admit_release_all(input int agent);
   end
 endfunction
 
-// Take one held acknowledgment out of the fabric
-function automatic logic admit_take_ack(input int agent, output rsp_in_flit_t flit);
-  foreach (u_fabric.rsp_in_queue[agent][index]) begin
-    if (u_fabric.rsp_in_queue[agent][index].flit.opcode == RSPI_COMP_ACK) begin
-      flit = u_fabric.rsp_in_queue[agent][index].flit;
-      u_fabric.rsp_in_queue[agent].delete(index);
-      return 1'b1;
-    end
-  end
-  flit = '0;
-  return 1'b0;
-endfunction
-
 // ---------------------------------------------------------------------------
 // Helpers
 
@@ -378,7 +365,6 @@ endtask
 
 task automatic test_review_trk_held_first_tracker();
   logic [LINE_BITS-1:0] value;
-  rsp_in_flit_t kept;
   int unsigned acks_before;
   int unsigned writes_before;
   int unsigned responses_before;
@@ -463,9 +449,12 @@ task automatic test_review_trk_held_first_tracker();
     admit_expect_trackers($sformatf("review_trk_held_first_tracker, round %0d start", round), -1, 0, FIRST_MIN + 3, 0,
                           0);
 
-    // Let the memory write go, and time one of the CA's acknowledgments against its response
-    if (!admit_take_ack(TOGETHER_CA, kept))
+    // Let the memory write go, and time the CA's oldest held acknowledgment against its response
+    if (u_fabric.rsp_in_queue[TOGETHER_CA].size() == 0 ||
+        u_fabric.rsp_in_queue[TOGETHER_CA][0].flit.opcode != RSPI_COMP_ACK) begin
       test_error($sformatf("round %0d: no acknowledgment of CA %0d held", round, TOGETHER_CA));
+      break;
+    end
     writes_before = admit_write_last_count;
     responses_before = admit_write_response_count;
     acks_before = admit_ack_cycles[TOGETHER_CA].size();
@@ -478,7 +467,7 @@ task automatic test_review_trk_held_first_tracker();
     if (admit_write_last_count == writes_before)
       test_error($sformatf("round %0d: the atomic's memory write never left", round));
     due = admit_write_last_fabric_cycle + longint'(TOGETHER_B_DELAY + offset);
-    u_fabric.rsp_in_queue[TOGETHER_CA].push_front('{due: due, flit: kept});
+    u_fabric.rsp_in_queue[TOGETHER_CA][0].due = due;
     waited = 0;
     while ((admit_write_response_count == responses_before || admit_ack_cycles[TOGETHER_CA].size() == acks_before) &&
            waited < ADMIT_ANSWER_LIMIT) begin
@@ -744,6 +733,24 @@ task automatic test_review_trk_moved_agent_first();
   end
   admit_expect_trackers("review_trk_moved_agent_first, C asked", NUM_TRK - 6, 4, 1, 1, 0);
 
+  // B's minimum becomes 1; CA 5's tracker in B is its first there and exempt, so B is owed one, and CA 5's next
+  // request lowers what is owed and is admitted with 122 free and 123 owed
+  reg_write(REG_TRK_MIN0 + 12'h4, 1);
+  repeat (10) @(posedge clk);
+  retried_before = admit_retries_of(MOVED_AGENT, MOVED_AGENT + 1);
+  answers_before = admit_answers(MOVED_AGENT, MOVED_AGENT + 1);
+  fork
+    begin
+      logic [LINE_BITS-1:0] data;
+      ca_read(MOVED_AGENT, addr_of(admit_line(8'h61, MOVED_AGENT, 2), 0), data);
+    end
+  join_none
+  admit_wait_answers(MOVED_AGENT, MOVED_AGENT + 1, answers_before, 1, "review_trk_moved_agent_first, B");
+  if (admit_retries_of(MOVED_AGENT, MOVED_AGENT + 1) != retried_before) begin
+    test_error("CA 5's second request in B was retried, so its first tracker in B was not exempt there");
+  end
+  admit_expect_trackers("review_trk_moved_agent_first, B owed one", NUM_TRK - 7, 4, 2, 1, 0);
+
   // Let everything end
   admit_clear_minimums();
   admit_release_all(MOVED_HOLDER);
@@ -975,11 +982,12 @@ task automatic test_early_wake_copy_port();
       start[index] = start_line[63:0];
     end
 
-    // Each line gets one atomic from every IO agent, and the lines' first memory reads return together
+    // Each line gets four atomics from one IO agent, and the lines' first memory reads return together
+    // One agent per line keeps the old values of a line in the order the agent checks them.
     for (int index = 0; index < WAKE_LINES; index++) begin
       for (int agent = 0; agent < NUM_IO; agent++) begin
         fork
-          automatic int worker = NUM_CA + (agent + index) % NUM_IO;
+          automatic int worker = NUM_CA + index % NUM_IO;
           automatic logic [LINE_W-1:0] line = wake_line(round, index);
           begin
             logic [63:0] old_value;
