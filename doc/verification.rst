@@ -241,6 +241,41 @@ Top-level tests
    * - ``set_reserve_second``
      - 128
      - a second set finds every masked way busy while a reservation is held
+   * - ``review_trk_held_min_lowered``
+     - 130
+     - a partition's minimum is lowered while trackers are held for it, and
+       another partition and an idle agent are owed more than is free
+   * - ``review_trk_held_first_tracker``
+     - 131
+     - an agent's first tracker while a tracker is held for its partition,
+       and a read and an atomic of one partition that end in or near one
+       cycle
+   * - ``review_order_after_retry``
+     - 132
+     - a fresh request sent while an older retried request of its agent and
+       class waits for its resend
+   * - ``review_trk_moved_agent_first``
+     - 133
+     - a moved agent's trackers in its old and new partitions, with as many
+       trackers free as owed
+   * - ``bank_queue_full``
+     - 134
+     - every CA writes and then reads lines of one filter bank at once
+   * - ``park_release_invalid``
+     - 135
+     - an I/O write invalidates the reserved way's line before the reserving
+       lookup takes the way
+   * - ``early_wake_copy_port``
+     - 136
+     - chains of atomics on twelve lines whose handoffs meet
+   * - ``dbuf_read_behind_merge``
+     - 137
+     - partial writes whose beats arrive late, each followed by an atomic and
+       a read once of its line
+   * - ``pool_vector_bypass``
+     - 138
+     - every CA shares full-map lines, then evicts and reads them again at
+       once
 
 ``make scale`` runs ``rand_sharing`` at 200,000 transactions and
 ``perf_stream_share`` over 100,000 cycles, outside CI.
@@ -321,7 +356,10 @@ tables below over all top-level tests. A cover point that no test reaches
 fails the target unless ``dv/known_issues.txt`` lists it with its reason, as
 it does for a failing test, and a cover point in the data that these tables
 do not name fails it too. The last column gives the tests that reached each
-point in the run given under Results, those with the most hits first.
+point in the run given under Results, those with the most hits first. The
+tests from ``bank_queue_full`` to ``pool_vector_bypass`` were added after
+that run, and the points they reach are given from runs of those tests alone
+with ``COVERAGE=1``.
 
 .. list-table:: Corner cases of the requirements
    :header-rows: 1
@@ -415,7 +453,7 @@ point in the run given under Results, those with the most hits first.
      - ``dir_busy_way_starve``
    * - ``cov_cam_park_release``
      - the parked request is released when the reservation ends
-     - none (known issue)
+     - ``park_release_invalid``
    * - ``cov_cam_park_behind_victim``
      - the parked request waits behind the reserved line's victim
      - ``dir_busy_way_starve``
@@ -424,7 +462,7 @@ point in the run given under Results, those with the most hits first.
      - ``io_atomic_cas``, ``uc_cas_counter``, ``dir_dat_in_stall`` and 2 more
    * - ``cov_trk_early_wake_held``
      - an early wake waits for the data buffer's copy port
-     - none (known issue)
+     - ``early_wake_copy_port``, ``dbuf_read_behind_merge``
    * - ``cov_io_stream_chained``
      - a stream write is admitted while an older write of its stream is live
      - ``io_read_write``, ``dir_stream_slow_snoop``
