@@ -878,6 +878,11 @@ task automatic run_test(input string name);
     "cc_pool_empty", "qos_weights", "err_retry_count_full", "maint_wait_full": fork
       run_pressure_test(name);
     join
+    "review_trk_held_min_lowered", "review_trk_held_first_tracker", "review_order_after_retry",
+        "review_trk_moved_agent_first", "bank_queue_full", "park_release_invalid", "early_wake_copy_port",
+        "dbuf_read_behind_merge", "pool_vector_bypass": fork
+      run_admit_test(name);
+    join
     default: run_err_test(name);
   endcase
 endtask
