@@ -11,7 +11,10 @@ module shn_rty_formal
     input logic               retry,
     input logic [AGENT_W-1:0] retry_agent,
     input logic               retry_qos,
-    input logic               grant_ready
+    input logic               grant_ready,
+
+    // Full pending counts, which the checker compares with the counts
+    output logic [NUM_AGENTS-1:0][NUM_QOS-1:0] full
 );
 
   logic err_events;
@@ -23,6 +26,7 @@ module shn_rty_formal
   assign rty.retry_agent = retry_agent;
   assign rty.retry_qos   = retry_qos;
   assign rty.grant_ready = grant_ready;
+  assign full            = rty.full;
 
   // Start in reset
   always_ff @(posedge clk) begin

@@ -16,6 +16,7 @@ module shn_rty_flat
     output logic                               grant_qos,
     input  logic                               grant_ready,
     output logic [NUM_AGENTS-1:0][NUM_QOS-1:0] waiting,
+    output logic [NUM_AGENTS-1:0][NUM_QOS-1:0] full,
 
     output logic err_events
 );
@@ -31,6 +32,7 @@ module shn_rty_flat
   assign grant_agent         = rty_bus.grant_agent;
   assign grant_qos           = rty_bus.grant_qos;
   assign waiting             = rty_bus.waiting;
+  assign full                = rty_bus.full;
 
   shn_rty u_rty (
       .clk(clk),

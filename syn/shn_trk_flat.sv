@@ -85,6 +85,7 @@ module shn_trk_flat
     input  logic                               rty_grant_qos,
     output logic                               rty_grant_ready,
     input  logic [NUM_AGENTS-1:0][NUM_QOS-1:0] rty_waiting,
+    input  logic [NUM_AGENTS-1:0][NUM_QOS-1:0] rty_full,
 
     // I/O write streams
     output logic                io_admit,
@@ -218,6 +219,7 @@ module shn_trk_flat
   assign rty_bus.grant_qos        = rty_grant_qos;
   assign rty_grant_ready          = rty_bus.grant_ready;
   assign rty_bus.waiting          = rty_waiting;
+  assign rty_bus.full             = rty_full;
 
   // Connect the I/O streams
   assign io_admit                 = io_bus.admit;

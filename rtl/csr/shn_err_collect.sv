@@ -71,7 +71,7 @@ module shn_err_collect
       request_context       <= named(request_agent, request_line);
       response_context      <= named(response_agent, '0);
       beat_context          <= named(beat_agent, '0);
-      retry_context         <= named(retry_agent, '0);
+      retry_context         <= named(retry_agent, request_line);
     end
   end
 

@@ -6,6 +6,7 @@ module shn_rty
     // Fewer agents are used only by the proof harness.
     parameter  int unsigned AGENTS    = NUM_AGENTS,
     localparam int unsigned PENDING_W = 8,
+    localparam logic [PENDING_W-1:0] PENDING_MAX = '1,
     localparam int unsigned QUEUES = 2 * NUM_QOS,
     localparam int unsigned AGE_W = 10,
     localparam int unsigned WEIGHT_W = 4,
@@ -28,6 +29,7 @@ module shn_rty
 
   logic [        AGENTS-1:0][ NUM_QOS-1:0][PENDING_W-1:0] pending;
   logic [        AGENTS-1:0][ NUM_QOS-1:0]                queued;
+  logic [        AGENTS-1:0][ NUM_QOS-1:0]                full;
 
   logic [        QUEUES-1:0]                              push_valid;
   logic [        QUEUES-1:0][ AGENT_W-1:0]                push_agent;
@@ -44,6 +46,8 @@ module shn_rty
   logic                                                   refuse;
   logic                                                   load;
   logic                                                   retry_legal;
+  logic                                                   retry_full;
+  logic                                                   retry_counted;
   logic                                                   accept_again;
   logic [     PENDING_W-1:0]                              accept_pending;
 
@@ -57,6 +61,8 @@ module shn_rty
   logic                                                   turn_class;
 
   assign retry_legal     = rty.retry && (rty.retry_agent < AGENT_W'(AGENTS));
+  assign retry_full      = full[rty.retry_agent][rty.retry_qos];
+  assign retry_counted   = retry_legal && !retry_full;
   assign accept          = offer_valid && rty.grant_ready;
   assign refuse          = offer_valid && !rty.grant_ready;
 
@@ -65,10 +71,12 @@ module shn_rty
   assign rty.grant_agent = offer_agent;
   assign rty.grant_qos   = offer_qos;
 
-  // Drive the waiting flags, clear above a reduced agent count
+  // Drive the waiting and full flags, clear above a reduced agent count
   always_comb begin
     rty.waiting             = '0;
     rty.waiting[AGENTS-1:0] = queued;
+    rty.full                = '0;
+    rty.full[AGENTS-1:0]    = full;
   end
 
   // Queue agents whose first retry arrives
@@ -78,7 +86,7 @@ module shn_rty
     for (int unsigned qos = 0; qos < NUM_QOS; qos++) begin
       push_agent[FIRST_BASE+qos] = rty.retry_agent;
       push_agent[ROUND_BASE+qos] = offer_agent;
-      if (retry_legal && (rty.retry_qos == 1'(qos)) && !queued[rty.retry_agent][qos]) begin
+      if (retry_counted && (rty.retry_qos == 1'(qos)) && !queued[rty.retry_agent][qos]) begin
         push_valid[FIRST_BASE+qos] = 1'b1;
       end
     end
@@ -93,7 +101,7 @@ module shn_rty
 
   // Count what the granted agent still waits for
   assign accept_pending = pending[offer_agent][offer_qos] - PENDING_W'(1)
-                          + PENDING_W'(retry_legal && (rty.retry_agent == offer_agent)
+                          + PENDING_W'(retry_counted && (rty.retry_agent == offer_agent)
                                        && (rty.retry_qos == offer_qos));
   assign accept_again = accept_pending != '0;
 
@@ -211,24 +219,30 @@ module shn_rty
   end
 
   // Count pending retries
+  // A refused request that meets a full count is dropped by the tracker and reported here.
+  // The registered full flag decides, so a grant taken in the same cycle does not make room
+  // for it, and a taken grant always leaves the count below full.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pending    <= '0;
       queued     <= '0;
+      full       <= '0;
       err_events <= '0;
     end else begin
       err_events <= '0;
-      if (retry_legal) begin
-        if (pending[rty.retry_agent][rty.retry_qos] == '1) begin
-          err_events[0] <= 1'b1;
-        end else begin
-          pending[rty.retry_agent][rty.retry_qos] <= pending[rty.retry_agent][rty.retry_qos] + 1'b1;
-        end
+      if (retry_legal && retry_full) begin
+        err_events[0] <= 1'b1;
+      end
+      if (retry_counted) begin
+        pending[rty.retry_agent][rty.retry_qos] <= pending[rty.retry_agent][rty.retry_qos] + 1'b1;
         queued[rty.retry_agent][rty.retry_qos] <= 1'b1;
+        full[rty.retry_agent][rty.retry_qos]    <= pending[rty.retry_agent][rty.retry_qos]
+                                                   == PENDING_MAX - PENDING_W'(1);
       end
       if (accept) begin
         pending[offer_agent][offer_qos] <= accept_pending;
         queued[offer_agent][offer_qos]  <= accept_again;
+        full[offer_agent][offer_qos]    <= 1'b0;
       end
     end
   end

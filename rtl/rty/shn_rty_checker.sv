@@ -17,6 +17,8 @@ module shn_rty_checker
     input logic                                                     grant_ready,
     input logic [           AGENTS-1:0][NUM_QOS-1:0][PENDING_W-1:0] pending,
     input logic [           AGENTS-1:0][NUM_QOS-1:0]                queued,
+    input logic [           AGENTS-1:0][NUM_QOS-1:0]                full,
+    input logic                                                     err_event,
     input logic [        2*NUM_QOS-1:0]                             push_valid,
     input logic [        2*NUM_QOS-1:0][AGENT_W-1:0]                push_agent,
     input logic                                                     load,
@@ -54,18 +56,49 @@ module shn_rty_checker
   queued_matches_pending :
   assert property (@(posedge clk) disable iff (!rst_n) queued == has_pending);
 
+  logic [AGENTS-1:0][NUM_QOS-1:0] at_limit;
+
+  // Flag exactly the pending counts at their limit
+  always_comb begin
+    for (int unsigned agent = 0; agent < AGENTS; agent++) begin
+      for (int unsigned qos = 0; qos < NUM_QOS; qos++) begin
+        at_limit[agent][qos] = pending[agent][qos] == '1;
+      end
+    end
+  end
+
+  full_matches_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) full == at_limit);
+
+  logic                                          retry_legal;
+  logic                                          retry_dropped;
   logic                                          retry_counted;
+  logic                                          dropped_last;
   logic                                          grant_taken;
   logic [AGENTS-1:0][NUM_QOS-1:0][PENDING_W-1:0] expected_pending;
   logic                                          expected_valid;
   logic                                          joins_match;
 
-  assign retry_counted = retry && (32'(retry_agent) < AGENTS);
+  assign retry_legal   = retry && (32'(retry_agent) < AGENTS);
+  assign retry_dropped = retry_legal && (pending[retry_agent][retry_qos] == '1);
+  assign retry_counted = retry_legal && !retry_dropped;
   assign grant_taken   = grant && grant_ready;
 
+  // Report exactly the retries dropped at a full count, one cycle later
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dropped_last <= 1'b0;
+    end else begin
+      dropped_last <= retry_dropped;
+    end
+  end
+
+  dropped_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) err_event == dropped_last);
+
   // Count each retry and each taken grant in a pending count of its own
-  // A retry into a full count is dropped and reported as an error, unless a grant to the same
-  // agent and class is taken in that cycle and makes room for it.
+  // A retry into a full count is dropped and reported, also when a grant to the same agent
+  // and class is taken in that cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       expected_valid <= 1'b0;
@@ -76,8 +109,8 @@ module shn_rty_checker
         expected_pending[grant_agent][grant_qos] <= pending[grant_agent][grant_qos] - 1'b1
             + PENDING_W'(retry_counted && retry_agent == grant_agent && retry_qos == grant_qos);
       end
-      if (retry_counted && !(grant_taken && retry_agent == grant_agent && retry_qos == grant_qos)
-          && pending[retry_agent][retry_qos] != '1) begin
+      if (retry_counted && !(grant_taken && retry_agent == grant_agent && retry_qos == grant_qos))
+      begin
         expected_pending[retry_agent][retry_qos] <= pending[retry_agent][retry_qos] + 1'b1;
       end
     end
@@ -152,6 +185,8 @@ bind shn_rty shn_rty_checker #(
     .grant_ready (rty.grant_ready),
     .pending     (pending),
     .queued      (queued),
+    .full        (full),
+    .err_event   (err_events[0]),
     .push_valid  (push_valid),
     .push_agent  (push_agent),
     .load        (load),

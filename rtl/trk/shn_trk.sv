@@ -130,6 +130,8 @@ module shn_trk
   logic                                         resv_valid;
   logic                                         resv_admit;
   logic                                         admitted;
+  logic                                         refused;
+  logic                                         count_full;
   logic                                         retried;
   logic                                         chained;
   logic          [TRK_INDEX_W-1:0]              alloc_trk;
@@ -193,7 +195,11 @@ module shn_trk
   assign fresh_valid = take_new && request_legal && req.flit.allow_retry;
   assign resv_valid  = take_new && request_legal && !req.flit.allow_retry;
   assign admitted    = fresh_admit || resv_admit;
-  assign retried     = fresh_valid && !fresh_admit;
+  assign refused     = fresh_valid && !fresh_admit;
+
+  // Drop a refused request whose pending retry count is full, without an answer
+  assign count_full  = rty.full[req.flit.src][req.flit.qos];
+  assign retried     = refused && !count_full;
 
   shn_trk_admit #(
       .TRACKERS(TRACKERS)
@@ -206,6 +212,7 @@ module shn_trk
       .fresh_valid  (fresh_valid),
       .fresh_agent  (req.flit.src),
       .fresh_qos    (req.flit.qos),
+      .fresh_full   (count_full),
       .fresh_admit  (fresh_admit),
       .resv_valid   (resv_valid),
       .resv_admit   (resv_admit),
@@ -258,8 +265,8 @@ module shn_trk
     end
   end
 
-  // Notify the retry engine
-  assign rty.retry       = retried;
+  // Notify the retry engine, which also reports the drops
+  assign rty.retry       = refused;
   assign rty.retry_agent = req.flit.src;
   assign rty.retry_qos   = req.flit.qos;
   assign rty.grant_ready = grant_accept;

@@ -12,10 +12,11 @@ module shn_trk_admit
     input logic [ NUM_PARTS-1:0][    TRK_W:0] trk_min,
     input logic [NUM_AGENTS-1:0][NUM_QOS-1:0] waiting,
 
-    // Fresh request that may be retried
+    // Fresh request that may be retried, or dropped while its pending retry count is full
     input  logic               fresh_valid,
     input  logic [AGENT_W-1:0] fresh_agent,
     input  logic               fresh_qos,
+    input  logic               fresh_full,
     output logic               fresh_admit,
 
     // Request resent on a reservation
@@ -342,7 +343,7 @@ module shn_trk_admit
   assign fresh_pool = fresh_views[grant_accept].pool;
   assign fresh_admit = fresh_valid && primed && !blocked && (fresh_ready || fresh_rule)
                        && (grant_accept ? unused_two : unused_one);
-  assign fresh_retry = fresh_valid && !fresh_admit;
+  assign fresh_retry = fresh_valid && !fresh_admit && !fresh_full;
 
   // Admit on a reservation
   assign resv_admit = resv_valid && (reserved[fresh_agent] != '0);
