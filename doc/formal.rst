@@ -99,7 +99,10 @@ Proofs
        pending. Each FIFO hands out agents in the order they joined it, and a
        class's round-robin FIFO is served while its first-retry FIFO holds an
        agent only when the round-robin head is aged. A grant names an agent
-       with retries pending.
+       with retries pending. The full flag of a count is set exactly at 255,
+       and a retry that meets a full count is dropped and reported in the
+       next cycle, also when that agent's grant of the class is taken in the
+       same cycle.
      - none
      - 6
    * - ``shn_sf_decide_table``
@@ -156,7 +159,8 @@ proof harness sets (to 3), and the FIFOs and pending counts follow it. At
 its default of 20 the engine is unchanged. The bound queue checker and the
 retry checker, which run in simulation at full size, are the ones proved. The
 order within each FIFO is proved by the FIFO's order checker, bound in the
-same proof.
+same proof. The pending counts keep their 8 bits, so a full count lies beyond
+the six steps of the base case and only the induction step reaches it.
 
 The pool proof covers the free list and the per-vector bookkeeping. It does
 not cover the per-partition limits, the vector store or its SECDED code, whose

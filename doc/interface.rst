@@ -1391,7 +1391,9 @@ agent's requests of one class keep their order:
 * while its own agent has a retried request of class c that it has not yet
   resent, from the cycle after the retry until the cycle after the resend.
   The home counts, per agent and class, the retries less the requests of
-  that class admitted on a reservation, and the count never falls below 0.
+  that class admitted on a reservation, and the count never falls below 0. A
+  request dropped at a full pending retry count (see Retry and grant) is not
+  counted.
 
 Trackers held for a partition
 -----------------------------
@@ -1462,6 +1464,16 @@ The agent then resends one retried request of that class with
 ``allow_retry`` clear. This request is always admitted, on the reserved
 tracker. A request with ``allow_retry`` clear from an agent that holds no
 reservation is a protocol error.
+
+A pending count holds at most 255 retries. A fresh request that is refused
+while its agent's pending count of its class is 255 is dropped instead of
+retried. It gets no answer, its request credit is returned on CRD, the count
+stays at 255, and the error is logged with code 11 from the retry engine
+(source 2). The count is judged as it stood before the cycle in which the
+request is refused, so a request refused in the cycle in which that agent's
+grant of the class is taken is also dropped, and the grant leaves the count at
+254. Every ``RSPO_RETRY`` is therefore answered by exactly one
+``RSPO_CREDIT_GRANT``.
 
 The aging limit bounds the wait from retry to grant, which the fair-sharing
 figure measures.
@@ -1537,6 +1549,11 @@ The log keeps the first error after it was last cleared.
      - ``PROTOCOL``
    * - REQ with a reserved opcode or atomic operation, from the wrong kind
        of agent, or with a misaligned address
+     - dropped, the request credit returned on CRD, no answer
+     - 11
+     - ``PROTOCOL``
+   * - fresh REQ refused while its agent's pending retry count of its class
+       is 255
      - dropped, the request credit returned on CRD, no answer
      - 11
      - ``PROTOCOL``
