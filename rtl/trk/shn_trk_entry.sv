@@ -148,6 +148,7 @@ module shn_trk_entry
   logic                              snoop_window;
   logic                              mwr_window;
   logic                              complete;
+  logic                              acked;
   logic                              early_grant_due;
   logic                              rsp_finished;
   logic                              line_ready;
@@ -252,12 +253,17 @@ module shn_trk_entry
   assign exec_window = active && (kind == ACT_ATOMIC) && exec_loaded && !exec_finished;
   assign copy_window = buffered_flag && !fill_done && (state != TS_FREE);
 
+  // Count an acknowledgment that arrives now as seen
+  // The entry then ends a cycle sooner, and a request chained behind it on the line (the next
+  // reader of a line just written) re-enters HP1 a cycle sooner.
+  assign acked = ack_seen || (comp_ack && ack_open);
+
   // Decide completion
   always_comb begin
     case (kind)
-      ACT_READ_MEM:   complete = dat_done && ack_seen;
-      ACT_READ_FWD:   complete = snoop_seen && ack_seen && (!fwd_unique || rsp_sent);
-      ACT_UPGRADE:    complete = ack_seen;
+      ACT_READ_MEM:   complete = dat_done && acked;
+      ACT_READ_FWD:   complete = snoop_seen && acked && (!fwd_unique || rsp_sent);
+      ACT_UPGRADE:    complete = acked;
       ACT_WRITE_BACK: complete = mwr_finished;
       ACT_STALE:      complete = rsp_sent;
       ACT_EVICT:      complete = rsp_sent;
