@@ -123,8 +123,8 @@ been laid out (the `make pnr` rows).
 | Filter-hit reads without snoop accepted per cycle | 1 | 1.00 | perf_hit_rate |
 | Full-map filter hits accepted per cycle | 1 | 1.00 | perf_fullmap_hits |
 | Filter-hit lookups spread over the banks, per cycle | 1 | 1.00 | unit sf |
-| Forwarding snoop after acceptance, idle | at most 8 cycles | 8 cycles | perf_fwd_latency |
-| Forwarding snoop after acceptance, under snoop load | at most 8 cycles | 7 cycles | perf_fwd_latency |
+| Forwarding snoop after acceptance, idle | at most 8 cycles | 6 cycles | perf_fwd_latency |
+| Forwarding snoop after acceptance, under snoop load | at most 8 cycles | 8 cycles | perf_fwd_latency |
 | Random memory reads returned per cycle | at least 0.45 lines | 0.459 lines | perf_mem_rate |
 | Worst same-line atomic chain latency | at most 2,000 cycles | 393 cycles | dir_amo_chain_latency |
 | Worst miss in a set whose four masked ways are held by hot lines | at most 2,000 cycles | 240 cycles | dir_busy_way_starve |
@@ -232,10 +232,11 @@ open points:
   the acknowledgment to an upgrade under a broadcast entry.
 - The filter's input register added one cycle to every lookup, and the
   registered tracker end makes a request that reaches HP1 as its line's
-  last tracker is picked to end chain behind it. `perf_fwd_latency` measured
-  8 cycles idle and 7 under snoop load, against the 8-cycle bound (5 and 7
-  before both changes, 6 idle before the DAT_OUT job register and the
-  memory write line copy, one of which moves the end of the owner's tracker),
+  last tracker is picked to end chain behind it. Under snoop load the
+  reader's request often reaches the home a cycle after the owner's
+  `RSPI_COMP_ACK` and chains behind the owner's tracker, which now completes
+  in the cycle that the acknowledgment reaches it. `perf_fwd_latency`
+  measured 6 cycles idle and 8 under snoop load, against the 8-cycle bound,
   so no further cycle fits on that path.
 - `QOS_CTRL.AGING_LIMIT` bounds little under a retry storm. A refused FIFO
   head moves to the tail, so in `retry_aged_head` (aging limit 8 cycles) the
