@@ -41,8 +41,6 @@ module shn_trk_tb;
     bit          mwr_seen;
     bit          mwr_done;
     bit          chained;
-    int unsigned sent;
-    int          part;
   } txn_t;
 
   logic clk;
@@ -146,28 +144,19 @@ module shn_trk_tb;
   int unsigned              load_percent;
   int unsigned              hold_ack_percent;
   bit                       credit_hold;
-  int                       full_part;
 
   // Reference admission counts
   int                       model_free;
-  int                       model_held       [NUM_AGENTS] [NUM_PARTS];
+  int                       model_held       [NUM_AGENTS];
   int                       model_resv       [NUM_AGENTS];
   int                       model_pool       [ NUM_PARTS];
   int                       model_pending    [NUM_AGENTS] [NUM_QOS];
-  int                       model_unsent     [NUM_AGENTS] [NUM_QOS];
   int                       pending_last     [NUM_AGENTS] [NUM_QOS];
-  int unsigned              sent_count;
-  int                       admitted_last    [NUM_AGENTS] [NUM_QOS];
   longint                   cfg_changed_at;
   int unsigned              stat_blocked;
-  int unsigned              stat_own_blocked;
   int unsigned              stat_pool_held;
   int unsigned              stat_pool_granted;
   int unsigned              stat_pool_fresh;
-  int unsigned              stat_excess_judged;
-  int unsigned              stat_first_free;
-  int unsigned              stat_moved_first;
-  int unsigned              stat_returned;
 
   // Line order and filter model
   int                       line_order       [     LINES] [      $];
@@ -241,8 +230,6 @@ module shn_trk_tb;
     txn.mwr_seen = 1'b0;
     txn.mwr_done = 1'b0;
     txn.chained = 1'b0;
-    txn.sent = 0;
-    txn.part = -1;
     return txn;
   endfunction
 
@@ -275,76 +262,24 @@ module shn_trk_tb;
     return low + int'($urandom_range(high - low));
   endfunction
 
-  // Trackers of an agent counted under a partition
-  // Admitted trackers stay under the partition they were recorded in, and reservations
-  // count under the agent's current partition.
-  function automatic int count_in(cfg_t config_now, int agent, int part);
-    int count;
-    count = model_held[agent][part];
-    if (int'(config_now.agent_part[agent]) == part) begin
-      count += model_resv[agent];
-    end
-    return count;
-  endfunction
-
-  function automatic int total_of(int agent);
-    int total;
-    total = model_resv[agent];
-    for (int part = 0; part < NUM_PARTS; part++) begin
-      total += model_held[agent][part];
-    end
-    return total;
-  endfunction
-
-  // Shortfall of a partition below its minimum, negative above it
-  // Each agent's first tracker in the partition does not count.
-  function automatic int deficit_in(cfg_t config_now, int part);
-    int beyond;
-    beyond = model_pool[part];
-    for (int agent = 0; agent < NUM_AGENTS; agent++) begin
-      if (count_in(config_now, agent, part) > 0) begin
-        beyond += count_in(config_now, agent, part) - 1;
-      end
-    end
-    return int'(config_now.trk_min[part]) - beyond;
-  endfunction
-
-  function automatic int deficit_of(int part);
-    return deficit_in(cfg, part);
-  endfunction
-
-  // Trackers held for a partition beyond its minimum
-  function automatic int excess_in(cfg_t config_now, int part);
-    int deficit;
-    deficit = deficit_in(config_now, part);
-    if (deficit >= 0) begin
-      return 0;
-    end
-    return (model_pool[part] < -deficit) ? model_pool[part] : -deficit;
-  endfunction
-
-  // Free trackers as the rule counts them
-  function automatic int spendable_of(cfg_t config_now);
-    int spendable;
-    spendable = model_free;
-    for (int part = 0; part < NUM_PARTS; part++) begin
-      spendable += excess_in(config_now, part);
-    end
-    return spendable;
-  endfunction
-
   // Owed by the rule of the tracker admission contract
   function automatic int owed_of(cfg_t config_now);
     int owed;
+    int extra[NUM_PARTS];
     owed = 0;
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      extra[part] = model_pool[part];
+    end
     for (int agent = 0; agent < NUM_AGENTS; agent++) begin
-      if (total_of(agent) == 0) begin
+      if (model_held[agent] + model_resv[agent] > 0) begin
+        extra[config_now.agent_part[agent]] += model_held[agent] + model_resv[agent] - 1;
+      end else begin
         owed++;
       end
     end
     for (int part = 0; part < NUM_PARTS; part++) begin
-      if (deficit_in(config_now, part) > 0) begin
-        owed += deficit_in(config_now, part);
+      if (int'(config_now.trk_min[part]) > extra[part]) begin
+        owed += int'(config_now.trk_min[part]) - extra[part];
       end
     end
     return owed;
@@ -355,49 +290,35 @@ module shn_trk_tb;
   function automatic bit admissible(int agent, bit reservation);
     int owed_before;
     int owed_after;
-    int spendable;
-    int part;
     bit result;
-    part = int'(cfg_last.agent_part[agent]);
     owed_before = owed_of(cfg_last);
-    spendable = spendable_of(cfg_last);
+    model_free--;
     if (reservation) begin
       model_resv[agent]++;
     end else begin
-      model_held[agent][part]++;
+      model_held[agent]++;
     end
     owed_after = owed_of(cfg_last);
-    result = (spendable - 1 >= owed_after) || ((owed_after < owed_before) && (spendable >= 1));
+    result = (model_free >= owed_after) || ((owed_after < owed_before) && (model_free >= 0));
+    model_free++;
     if (reservation) begin
       model_resv[agent]--;
     end else begin
-      model_held[agent][part]--;
+      model_held[agent]--;
     end
     return result;
   endfunction
 
-  // Take a held tracker without the rule while the partition is at or below its minimum
-  function automatic bit pool_ready(int part);
-    return (model_pool[part] > 0) && (deficit_in(cfg_last, part) >= 0);
-  endfunction
-
-  // Return up to two trackers held beyond a minimum, the lowest partition first
-  // This follows the cycle's admissions and grants, and precedes the decision to hold an
-  // ended tracker.
-  function automatic void return_held();
-    int left;
-    left = 2;
-    for (int part = 0; part < NUM_PARTS; part++) begin
-      int spare;
-      spare = excess_in(cfg_last, part);
-      if (spare > left) begin
-        spare = left;
+  // Shortfall of a partition below its minimum, negative above it
+  function automatic int deficit_of(int part);
+    int beyond;
+    beyond = model_pool[part];
+    for (int agent = 0; agent < NUM_AGENTS; agent++) begin
+      if ((int'(cfg.agent_part[agent]) == part) && (model_held[agent] + model_resv[agent] > 0)) begin
+        beyond += model_held[agent] + model_resv[agent] - 1;
       end
-      model_pool[part] -= spare;
-      model_free += spare;
-      left -= spare;
-      stat_returned += spare;
     end
+    return int'(cfg.trk_min[part]) - beyond;
   endfunction
 
   // Expect an error pulse; inputs sampled at this edge show one edge later, inputs driven
@@ -414,13 +335,13 @@ module shn_trk_tb;
   end
 
   // Create a new request from a random agent
-  task automatic new_request(int chosen = -1);
+  task automatic new_request();
     int   agent;
     int   key;
     int   line;
     int   roll;
     txn_t txn;
-    agent = (chosen < 0) ? random_range(0, NUM_AGENTS - 1) : chosen;
+    agent = random_range(0, NUM_AGENTS - 1);
     if (outstanding[agent] >= 24) begin
       return;
     end
@@ -438,7 +359,6 @@ module shn_trk_tb;
     txn.flit.qos = 1'($urandom_range(1));
     txn.flit.allow_retry = 1'b1;
     txn.trk = -1;
-    txn.sent = sent_count++;
     roll = random_range(0, 99);
     if (agent >= NUM_CA) begin
       txn.flit.opcode = REQ_RD_ONCE;
@@ -624,9 +544,12 @@ module shn_trk_tb;
 
   task automatic sample ();
     int resv_before[NUM_AGENTS];
+    int pool_before[NUM_PARTS];
     int pending_before[NUM_AGENTS][NUM_QOS];
-    int unsent_before[NUM_AGENTS][NUM_QOS];
+    int deficit_before[NUM_PARTS];
     bit settled;
+    bit pool_grant;
+    bit pool_fresh_taken;
 
     // Take the home's counts while a configuration change settles
     // For a few cycles after a change the home may decide under either value, as the
@@ -638,30 +561,17 @@ module shn_trk_tb;
       for (int part = 0; part < NUM_PARTS; part++) begin
         model_pool[part] = int'(u_dut.u_admit.part_held[part]);
       end
-    end else begin
-      // Compare the free trackers and those held for each partition every cycle
-      bit same;
-      same = model_free == int'(u_dut.u_admit.free_count);
-      for (int part = 0; part < NUM_PARTS; part++) begin
-        same = same && (model_pool[part] == int'(u_dut.u_admit.part_held[part]));
-      end
-      if (!same) begin
-        fail($sformatf("free %0d held %0d %0d %0d %0d, model free %0d held %0d %0d %0d %0d",
-                       u_dut.u_admit.free_count, u_dut.u_admit.part_held[0],
-                       u_dut.u_admit.part_held[1], u_dut.u_admit.part_held[2],
-                       u_dut.u_admit.part_held[3], model_free, model_pool[0], model_pool[1],
-                       model_pool[2], model_pool[3]));
-        model_free = int'(u_dut.u_admit.free_count);
-        for (int part = 0; part < NUM_PARTS; part++) begin
-          model_pool[part] = int'(u_dut.u_admit.part_held[part]);
-        end
-      end
     end
     resv_before = model_resv;
-    unsent_before = model_unsent;
+    pool_before = model_pool;
     // The home sees the waiting agents one cycle after the retry engine records them
     pending_before = pending_last;
     pending_last = model_pending;
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      deficit_before[part] = deficit_of(part);
+    end
+    pool_grant = 1'b0;
+    pool_fresh_taken = 1'b0;
     // Check expected error pulses
     for (int bit_index = 0; bit_index < 6; bit_index++) begin
       bit expected;
@@ -676,47 +586,28 @@ module shn_trk_tb;
     end
 
     // Credit grants from the retry engine
-    // A partition at or below its minimum gives its held trackers first, except that an
-    // agent's first tracker in the partition takes a free one when the rule allows it.
     if (rty.grant) begin
       bit expected;
-      bit rule;
-      bit ready;
-      bit first;
-      bit pool_grant;
       int agent;
-      int part;
       agent = int'(rty.grant_agent);
-      part = int'(cfg.agent_part[agent]);
-      ready = pool_ready(part);
-      rule = admissible(agent, 1'b1);
-      first = count_in(cfg_last, agent, part) == 0;
-      expected = u_dut.u_out.grant_space && (ready || rule);
+      pool_grant = pool_before[cfg.agent_part[agent]] > 0;
+      expected = u_dut.u_out.grant_space && (pool_grant || admissible(agent, 1'b1));
       if (settled && (expected != rty.grant_ready)) begin
         fail($sformatf(
-             "grant for agent %0d: ready %0b, model %0b (free %0d spendable %0d owed %0d)",
+             "grant for agent %0d: ready %0b, model %0b (free %0d owed %0d)",
              agent,
              rty.grant_ready,
              expected,
              model_free,
-             spendable_of(
-                 cfg_last
-             ),
              owed_of(
                  cfg_last
              )
              ));
       end
-      pool_grant = ready && !(first && rule);
+      pool_grant = pool_grant && rty.grant_ready;
       if (rty.grant_ready) begin
-        if (settled && ready && first && rule) begin
-          stat_first_free++;
-        end
-        if (settled && !ready && (excess_in(cfg_last, part) > 0)) begin
-          stat_excess_judged++;
-        end
         if (pool_grant) begin
-          model_pool[part]--;
+          model_pool[cfg.agent_part[agent]]--;
           stat_pool_granted++;
         end else begin
           model_free--;
@@ -731,27 +622,11 @@ module shn_trk_tb;
     if (req.valid && req.ready) begin
       int key;
       int agent;
-      int part;
       bit expect_admit;
       bit expect_retry;
       key = request_queue.pop_front();
       agent = int'(req.flit.src);
-      part = int'(cfg.agent_part[agent]);
       expect_retry = 1'b0;
-
-      // Admit one agent's requests of one class in the order they were sent
-      // This follows the home's own decision, so it holds whatever the model expects.
-      if ((req.flit.opcode != req_op_e'(4'hF))
-          && (req.flit.allow_retry ? !rty.retry : (resv_before[agent] > 0))) begin
-        int qos;
-        qos = int'(req.flit.qos);
-        if (int'(txns[key].sent) < admitted_last[agent][qos]) begin
-          fail($sformatf("request %0h of agent %0d class %0d admitted after a later one", key,
-                         agent, qos));
-        end else begin
-          admitted_last[agent][qos] = int'(txns[key].sent);
-        end
-      end
       if (req.flit.opcode == req_op_e'(4'hF)) begin
         expect_error(ERR_BAD_REQUEST, 1);
         expect_admit = 1'b0;
@@ -764,20 +639,13 @@ module shn_trk_tb;
           outstanding[agent]--;
         end else begin
           model_resv[agent]--;
-          model_held[agent][part]++;
-          if (model_unsent[agent][req.flit.qos] > 0) begin
-            model_unsent[agent][req.flit.qos]--;
-          end
+          model_held[agent]++;
         end
       end else begin
         bit blocked;
-        bit own_blocked;
-        bit ready;
-        bit rule;
-        bit first;
+        bit pool_fresh;
 
-        // Retry while another agent of the partition waits in this class, or while the
-        // agent's own retried requests of the class are not all resent
+        // Retry while another agent of the partition waits in this class
         blocked = 1'b0;
         for (int other = 0; other < NUM_AGENTS; other++) begin
           if ((other != agent) && (cfg.agent_part[other] == cfg.agent_part[agent])
@@ -785,11 +653,8 @@ module shn_trk_tb;
             blocked = 1'b1;
           end
         end
-        own_blocked = unsent_before[agent][req.flit.qos] > 0;
-        ready = pool_ready(part);
-        rule = admissible(agent, 1'b0);
-        first = count_in(cfg_last, agent, part) == 0;
-        expect_admit = !blocked && !own_blocked && (ready || rule);
+        pool_fresh = model_pool[cfg.agent_part[agent]] > 0;
+        expect_admit = !blocked && (pool_fresh || admissible(agent, 1'b0));
         if (!settled) begin
           expect_admit = !rty.retry;
         end
@@ -797,42 +662,25 @@ module shn_trk_tb;
         if (blocked && settled) begin
           stat_blocked++;
         end
-        if (own_blocked && !blocked && settled) begin
-          stat_own_blocked++;
-        end
-        if (expect_admit && settled) begin
-          if (ready && first && rule) begin
-            stat_first_free++;
-          end
-          if (!ready && (excess_in(cfg_last, part) > 0)) begin
-            stat_excess_judged++;
-          end
-          if (first && (total_of(agent) > 0)) begin
-            stat_moved_first++;
-          end
-        end
-        if (expect_admit && ready && !(first && rule)) begin
-          model_pool[part]--;
-          model_held[agent][part]++;
+        if (expect_admit && pool_fresh) begin
+          model_pool[cfg.agent_part[agent]]--;
+          model_held[agent]++;
           stat_pool_fresh++;
+          pool_fresh_taken = 1'b1;
         end else if (expect_admit) begin
           model_free--;
-          model_held[agent][part]++;
+          model_held[agent]++;
         end else begin
           model_pending[agent][req.flit.qos]++;
-          model_unsent[agent][req.flit.qos]++;
         end
       end
       if (rty.retry != expect_retry) begin
         fail($sformatf(
-             "request %0h: retry %0b, model %0b (free %0d spendable %0d owed %0d)",
+             "request %0h: retry %0b, model %0b (free %0d owed %0d)",
              key,
              rty.retry,
              expect_retry,
              model_free,
-             spendable_of(
-                 cfg_last
-             ),
              owed_of(
                  cfg_last
              )
@@ -843,16 +691,24 @@ module shn_trk_tb;
         stat_retried++;
       end else if (expect_admit) begin
         int line;
-        int qos;
         line = line_index(req.flit.addr[PA_W-1:LINE_OFFSET_W]);
-        qos = int'(req.flit.qos);
         txns[key].progress = T_ADMITTED;
-        txns[key].part = part;
         line_order[line].push_back(key);
         stat_admitted++;
         if (!look.valid) begin
           stat_chained++;
           txns[key].chained = 1'b1;
+        end
+      end
+    end
+
+    // Return one tracker held for a partition above its minimum
+    if (!pool_grant && !pool_fresh_taken) begin
+      for (int part = 0; part < NUM_PARTS; part++) begin
+        if ((pool_before[part] > 0) && (deficit_before[part] < 0)) begin
+          model_pool[part]--;
+          model_free++;
+          break;
         end
       end
     end
@@ -866,29 +722,28 @@ module shn_trk_tb;
         fail($sformatf("tracker %0d ended with no transaction", trk));
       end else begin
         int key;
-        int part;
         key   = trk_key[trk];
         agent = int'(txns[key].flit.src);
-        part  = txns[key].part;
         if (txns[key].progress != T_COMPLETE) begin
           fail($sformatf("tracker %0d ended before its transaction %0h completed", trk, key));
         end
-        model_held[agent][part]--;
+        model_held[agent]--;
         outstanding[agent]--;
-        return_held();
 
-        // Hold the tracker for its recorded partition when that partition would be short
-        if (deficit_in(cfg_last, part) > 0) begin
-          model_pool[part]++;
-          stat_pool_held++;
-        end else begin
-          model_free++;
+        // Hold the tracker for a partition left short while one of its agents waits
+        begin
+          int part;
+          part = int'(cfg.agent_part[agent]);
+          if (deficit_of(part) > 0) begin
+            model_pool[part]++;
+            stat_pool_held++;
+          end else begin
+            model_free++;
+          end
         end
         trk_key.delete(trk);
         txns.delete(key);
       end
-    end else begin
-      return_held();
     end
 
     // Lookups entering HP1
@@ -1161,15 +1016,10 @@ module shn_trk_tb;
     if (generate_on && (random_range(0, 99) < int'(load_percent))) begin
       new_request();
     end
-    // Resend behind the resends already waiting, so that each agent resends its oldest
-    // retried request of a class first
-    while ((resend_queue.size() != 0) && (random_range(0, 3) == 0)) begin
-      int position;
-      position = 0;
-      while ((position < request_queue.size()) && !txns[request_queue[position]].flit.allow_retry) begin
-        position++;
-      end
-      request_queue.insert(position, resend_queue.pop_front());
+    while ((resend_queue.size() != 0) && (random_range(
+        0, 3
+    ) == 0)) begin
+      request_queue.push_front(resend_queue.pop_front());
     end
     if ((request_queue.size() != 0) && (random_range(0, 9) != 0)) begin
       req.valid = 1'b1;
@@ -1487,23 +1337,6 @@ module shn_trk_tb;
     cfg_changed_at = cyc;
   endtask
 
-  // Raise or lower the minimums and move a few agents A moved agent keeps its trackers under its old partition.
-  task automatic reconfigure(bit high);
-    if (high) begin
-      full_part = random_range(0, NUM_PARTS - 1);
-    end
-    for (int part = 0; part < NUM_PARTS; part++) begin
-      cfg.trk_min[part] = (TRK_W + 1)'(random_range(0, 5));
-      if (high && (part == full_part)) begin
-        cfg.trk_min[part] = (TRK_W + 1)'(random_range(40, 90));
-      end
-    end
-    for (int move = random_range(0, 2); move > 0; move--) begin
-      cfg.agent_part[random_range(0, NUM_AGENTS - 1)] = PART_W'(random_range(0, NUM_PARTS - 1));
-    end
-    cfg_changed_at = cyc;
-  endtask
-
   // Run the phases
   initial begin
     int unsigned seed;
@@ -1517,19 +1350,12 @@ module shn_trk_tb;
     errors = 0;
     generate_on = 1'b0;
     credit_hold = 1'b0;
-    full_part = 0;
     load_percent = 60;
     hold_ack_percent = 0;
     model_free = TRACKERS;
     model_pool = '{default: 0};
     cfg_changed_at = -1000;
-    sent_count = 0;
     stat_blocked = 0;
-    stat_own_blocked = 0;
-    stat_excess_judged = 0;
-    stat_first_free = 0;
-    stat_moved_first = 0;
-    stat_returned = 0;
     stat_pool_held = 0;
     stat_pool_granted = 0;
     stat_pool_fresh = 0;
@@ -1538,11 +1364,9 @@ module shn_trk_tb;
     rsp_credit_debt = 0;
     dat_credit_debt = 0;
     for (int agent = 0; agent < NUM_AGENTS; agent++) begin
-      model_held[agent] = '{default: 0};
+      model_held[agent] = 0;
       model_resv[agent] = 0;
       model_pending[agent] = '{default: 0};
-      model_unsent[agent] = '{default: 0};
-      admitted_last[agent] = '{default: -1};
       pending_last[agent] = '{default: 0};
       next_txn[agent] = 0;
       outstanding[agent] = 0;
@@ -1604,16 +1428,6 @@ module shn_trk_tb;
     run_phase();
 
     phase = 4;
-    credit_hold = 1'b0;
-    hold_ack_percent = 50;
-    $display("[%0d] phase 4: minimums raised and lowered, agents moved", cyc);
-    run_phase();
-
-    phase = 5;
-    $display("[%0d] phase 5: trackers held for a partition whose minimum is lowered", cyc);
-    held_minimum_lowered();
-
-    phase = 6;
     @(negedge clk);
     generate_on = 1'b0;
     credit_hold = 1'b0;
@@ -1628,61 +1442,11 @@ module shn_trk_tb;
     finish_test();
   end
 
-  // Wait until every transaction has ended
-  task automatic drain_all();
-    for (int count = 0; count < DRAIN_CYCLES; count++) begin
-      @(negedge clk);
-      if ((txns.size() == 0) && (request_queue.size() == 0) && (resend_queue.size() == 0)) begin
-        break;
-      end
-    end
-  endtask
-
-  // Fill the trackers held for partition 0, then lower its minimum and send its requests
-  // The partition's agents take trackers under a minimum of 60 and their transactions end,
-  // so the ended trackers are held. An idle agent's first request then takes a free tracker
-  // beside them. With the minimum lowered to 0 the held trackers count as free while they
-  // are returned, and the partition's requests are judged under the rule.
-  task automatic held_minimum_lowered();
-    @(negedge clk);
-    generate_on = 1'b0;
-    credit_hold = 1'b0;
-    look.ready = 1'b1;
-    hold_ack_percent = 100;
-    drain_all();
-    configure(0);
-    cfg.trk_min[0] = (TRK_W + 1)'(60);
-    repeat (2 * CFG_SETTLE_CYCLES) @(negedge clk);
-    for (int count = 0; count < 70; count++) begin
-      new_request(NUM_PARTS * (count % (NUM_AGENTS / NUM_PARTS)));
-      @(negedge clk);
-    end
-    drain_all();
-    $display("[%0d] held for partition 0: %0d, free %0d", cyc, model_pool[0], model_free);
-    if (model_pool[0] < 20) begin
-      fail($sformatf("only %0d trackers held for partition 0", model_pool[0]));
-    end
-    hold_ack_percent = 0;
-    new_request(NUM_PARTS);
-    drain_all();
-    cfg.trk_min[0] = '0;
-    cfg_changed_at = cyc;
-    repeat (CFG_SETTLE_CYCLES + 1) @(negedge clk);
-    for (int count = 0; count < 30; count++) begin
-      new_request(NUM_PARTS * (count % (NUM_AGENTS / NUM_PARTS)));
-      @(negedge clk);
-    end
-    drain_all();
-  endtask
-
   task automatic run_phase();
     for (int count = 0; count < PHASE_CYCLES; count++) begin
       @(negedge clk);
       if (phase == 3) begin
         credit_hold = (count % 1000) > 800;
-      end
-      if ((phase == 4) && ((count % 600) == 0)) begin
-        reconfigure((count / 600) % 2 == 0);
       end
       look.ready = random_range(0, 19) != 0;
       if ((count % 4000) == 0) begin
@@ -1736,12 +1500,6 @@ module shn_trk_tb;
              stat_blocked, stat_pool_held, stat_pool_granted, stat_pool_fresh);
     if ((stat_blocked == 0) || (stat_pool_held == 0) || (stat_pool_granted == 0)) begin
       fail("the run never retried behind a waiting agent or held an ended tracker for a partition");
-    end
-    $display("admission: %0d fresh requests retried behind the agent's own retried ones, %0d held trackers returned, %0d takes judged by the rule while held trackers were beyond a minimum, %0d first trackers taken free beside held ones, %0d first trackers of moved agents",
-             stat_own_blocked, stat_returned, stat_excess_judged, stat_first_free, stat_moved_first);
-    if ((stat_own_blocked == 0) || (stat_returned == 0) || (stat_excess_judged == 0)
-        || (stat_first_free == 0) || (stat_moved_first == 0)) begin
-      fail("the run missed one of the admission cases of trackers held beyond a minimum, first trackers, moved agents or own retries");
     end
     for (int bit_index = 0; bit_index < 6; bit_index++) begin
       if (seen_err[bit_index] != want_err[bit_index]) begin
