@@ -12,6 +12,15 @@ of the admission rule. A test marked "known issue" exists and is run by
 ``make test``, but has not yet passed and is listed in ``dv/known_issues.txt``
 with its reason.
 
+The fixes of rows 19 to 22 were built once, passed their tests and the
+tracker unit test, and were then taken out of the RTL again, because the
+admission logic they added made the full-size netlist miss the clock by
+2,738 ps (``make synth``, WC, before placement), all of it in the admission
+flags. The specification and the RTL keep the admission rule as it stood
+before these rows. Each row's fix is described below as it was decided, and
+its top-level test fails on the current design and is listed as a known
+issue.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 37 8 30 20
@@ -245,7 +254,7 @@ with its reason.
        goes to partition 1 or to agent 19, and the other keeps waiting,
        below its minimum or without a tracker, until some transaction ends.
      - medium
-     - A request or grant of p takes a held tracker without the admission
+     - Decided, not built. A request or grant of p takes a held tracker without the admission
        check only while H'(p) is at most min(p). Above it, p's held trackers
        beyond its minimum count in F, and a request of p is judged under the
        admission rule like any other. The held trackers beyond a minimum are
@@ -253,9 +262,7 @@ with its reason.
        a cycle in which a request takes a held tracker. The admission flags count the
        held trackers as unused and each shortfall without them, which gives
        F less what is owed with no new sum.
-     - review_trk_held_min_lowered, the tracker unit testbench (phase 5 lowers
-       a minimum of 60 with 60 trackers held, phase 4 raises and lowers
-       minimums, every decision and count checked against its model)
+     - review_trk_held_min_lowered (known issue, fix not built)
    * - 20
      - ``TRK_MIN0`` is 4. Agent 0 of partition 0 holds five trackers, so
        H'(0) is 4, and agent 1 holds none. One of agent 0's trackers ends and
@@ -269,15 +276,14 @@ with its reason.
        from 5 to 3. The specification states that H'(p) never
        falls below min(p) once reached, so a checker written from it fires.
      - low
-     - A request that would be its agent's first tracker under p takes a free
+     - Decided, not built. A request that would be its agent's first tracker under p takes a free
        one when the rule allows it and a held one only when the rule refuses
        it, so an agent that holds no tracker takes a held one only when F is
        0. That case is the one exception to the kept minimum. The trackers
        that end in one cycle are judged one after another, each counting
        those judged before it (the RTL ends one tracker per cycle).
-     - review_trk_held_first_tracker, the tracker unit testbench (first
-       trackers beside held ones, and the checker's ``minimum_kept``
-       assertion)
+     - review_trk_held_first_tracker (known issue, fix not built, and its
+       second case does not yet bring two ends into one cycle)
    * - 21
      - Agent 3 sends request A of class 0, which is retried. It then sends
        request B of class 0, which the admission rule takes because an
@@ -287,7 +293,7 @@ with its reason.
        requests of one agent and one class, and it does not say that a
        retried request counts from its resend.
      - low
-     - A fresh request of class c is also retried while its own agent has a
+     - Decided, not built. A fresh request of class c is also retried while its own agent has a
        retried request of class c not yet resent, from the cycle after the
        retry to the cycle after the resend. The window runs to the resend and
        not to the grant, because a request sent while the grant crosses the
@@ -298,8 +304,7 @@ with its reason.
        ``perf_stream_share`` (``make test``) accepted 0.316 requests per
        cycle against 0.387 without this rule, with the fair-sharing and
        throughput figures of the README unchanged or better.
-     - review_order_after_retry, the tracker unit testbench (admission order
-       of every agent and class checked)
+     - review_order_after_retry (known issue, fix not built)
    * - 22
      - ``TRK_MIN0`` is 3. Agent 4 of partition 0 holds three trackers and
        agent 5 holds one. Agent 5 is moved to partition 1, whose minimum is
@@ -312,11 +317,10 @@ with its reason.
        reading and retried under the second, so the result at the port is
        not defined.
      - low
-     - An agent's first tracker is counted once in each recorded partition,
+     - Decided, not built. An agent's first tracker is counted once in each recorded partition,
        so a moved agent can have one exempt tracker in its old partition
        until that tracker ends. This is part of what a moved agent can leave
        owed beyond what is free, which the rule already allows. Trackers
        count under their recorded partition, reservations under the agent's
        current one, and an ended tracker is held for its recorded partition.
-     - review_trk_moved_agent_first, the tracker unit testbench (phases 2
-       and 4 move agents that hold trackers)
+     - review_trk_moved_agent_first (known issue, fix not built)
