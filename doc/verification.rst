@@ -299,6 +299,14 @@ Top-level tests
 ``make scale`` runs ``rand_sharing`` at 200,000 transactions and
 ``perf_stream_share`` over 100,000 cycles, outside CI.
 
+The four ``review_`` tests check the fixes of design review rows 19 to 22 as
+decided. Each failed on the design without the fix. On a build with the
+fixes, three passed, and ``review_trk_held_first_tracker`` passed its first
+case but not its second, which does not yet bring two tracker ends into one
+cycle. The fixes were then taken out of the RTL because they missed the clock
+(``doc/design_review.rst``), so all four are listed in
+``dv/known_issues.txt``.
+
 Pool, class weight, retry count and maintenance tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
