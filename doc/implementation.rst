@@ -142,8 +142,8 @@ out through a flat-port wrapper in ``syn/`` (``shn_sf_flat`` for
 each modport signal to a port of its own. ``shn_csr`` has flat ports and is
 laid out as it is. The wrappers take the top-level parameter names, so
 ``PNR_PARAMS`` sets every unit, and a unit ignores the names it does not
-have. The data buffer wrapper sizes the buffer to one line per tracker,
-whereas the block still builds it with 128 lines at every size.
+have. The data buffer has one line per tracker, in the wrapper and in the
+block.
 
 The constraint file gives a unit's ports the same budgets as the block's
 ports, 30% of the period outside the unit on each side. Paths inside a unit
@@ -196,10 +196,79 @@ Liberty files, macros included. ``shn_mem`` is too small to be kept, so its
 own logic is counted with the top level and its kept modules under
 ``shn_top.u_mem``.
 
-The table below was printed by ``make pnr`` (``pnr_netlist``) on the RTL of
-commit 6342ec6, at the layout sizes, with the data buffer still at 128
-lines. The
-full-size table of ``make synth`` has not been printed yet.
+The first table was printed by ``make synth`` on the RTL of this release,
+at the package sizes.
+
+.. list-table:: Cells by unit at full size (``make synth``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um2)
+   * - ``shn_trk``
+     - 256,083
+     - 1
+     - 30,376
+   * - ``shn_sf``
+     - 206,102
+     - 40
+     - 134,458
+   * - ``shn_snp``
+     - 85,007
+     - 4
+     - 11,349
+   * - ``shn_mem`` (kept modules)
+     - 75,078
+     - 7
+     - 10,732
+   * - ``shn_dbuf``
+     - 48,125
+     - 10
+     - 8,249
+   * - ``shn_rx``
+     - 44,230
+     - 7
+     - 6,504
+   * - ``shn_amo``
+     - 20,339
+     - 3
+     - 3,217
+   * - ``shn_io``
+     - 18,714
+     - 0
+     - 2,473
+   * - ``shn_rty``
+     - 9,959
+     - 0
+     - 1,152
+   * - ``shn_csr``
+     - 9,085
+     - 0
+     - 1,088
+   * - ``shn_err_collect``
+     - 4,139
+     - 0
+     - 414
+   * - ``shn_fmp``
+     - 2,463
+     - 16
+     - 4,691
+   * - ``shn_top``, own logic
+     - 79
+     - 0
+     - 10
+   * - Total
+     - 779,403
+     - 88
+     - 214,714
+
+The area in this table sums the Liberty areas of the cells. The result line of
+``make synth`` (216,815 um2) takes each instance's placement footprint, so
+the two differ slightly. The second table was printed by ``make pnr``
+(``pnr_netlist``) on the RTL of commit 6342ec6, an earlier design, at the
+layout sizes. There the data buffer still had 128 lines, and it has not been
+printed again since the buffer follows ``TRACKERS``.
 
 .. list-table:: Cells by unit at the layout sizes (``make pnr``)
    :header-rows: 1
@@ -265,17 +334,17 @@ full-size table of ``make synth`` has not been printed yet.
      - 199
      - 112,498
 
-At the layout sizes the block keeps 79% of its full-size cells (1,013,569),
-so most of its logic does not scale with the parameters. The data buffer
-keeps its 128 lines. Each filter bank holds 16 rows of about 1,200 bits,
+At the layout sizes that design kept 79% of its full-size cells (1,013,569),
+so most of its logic does not scale with the parameters. Its data buffer
+kept 128 lines. Each filter bank holds 16 rows of about 1,200 bits,
 which is over the 4,096-bit limit, so the RAM wrapper tiles the four banks
 into 176 macros of 64 by 28 bits.
 
 Results
 =======
 
-The full-size figures below were printed by ``make synth`` on the current
-design. The layout figures are in Unit layout results.
+The full-size figures below were printed by ``make synth`` on the RTL of
+this release. The layout figures are in Unit layout results.
 
 .. list-table:: Results
    :header-rows: 1
@@ -287,20 +356,20 @@ design. The layout figures are in Unit layout results.
    * - Cells, full size, macros included
      - ``make synth``
      - none
-     - 823,570
+     - 779,403
    * - Area, full size, macros included
      - ``make synth``
      - none
-     - 220,965 um2
+     - 216,815 um2
    * - Worst setup slack at WC, full size
      - ``make synth``
      - 0 ps or more
-     - -147 ps (missed)
+     - 87.0 ps
    * - Worst hold slack at BC, full size
      - ``make synth``
      - 0 ps or more
      - -2.0 ps (missed)
-   * - Cells at the layout sizes, macros included
+   * - Cells at the layout sizes, macros included (commit 6342ec6)
      - ``make pnr``
      - none
      - 798,032
@@ -314,25 +383,19 @@ design. The layout figures are in Unit layout results.
      - not run
 
 The netlist is timed before placement, so no net between modules or into a
-macro is buffered. The RAMs take 87 macros: 40 of ``fakeram7_256x256`` for
-the filter banks, 34 of ``fakeregfile_128x64`` and 13 of
-``fakeregfile_32x46``. Before the wrappers counted the placement halo, the
+macro is buffered. The RAMs take 88 macros. The worst setup endpoint is the
+pool's registered read index (87.0 ps). The hold miss is the snoop queue's
+target RAM, whose write data comes straight from a flop, which the layout
+flow's hold repair pads. Before the wrappers counted the placement halo, the
 filter banks were tiled into 1,312 macros of ``fakeram7_64x28``, one address
-net drove 328 of them, and the worst setup slack was -19,630 ps. The hold miss
-is the operand RAM of the atomic unit, written straight from a flop, which the
-layout flow's hold repair would pad.
+net drove 328 of them, and the worst setup slack was -19,630 ps.
 
-Since these figures were taken, the tracker reads the line of a memory write
-from a RAM copy written at admission, one more ``fakeregfile_128x64``, in
-place of a 128-way select of 42 bits. Its hazard CAM loads entries and way
-records under decoded per-entry enables. In the ``make synth`` netlist before
-the RAM copy, the CAM took 99,400 cells where it took 114,209.
-The data buffer (``shn_dbuf``, without its SECDED decoders and RAM macros)
-takes 39,369 cells. It took 228,815 while each line's byte masks were flops
-with three write ports and three read multiplexers. The masks now sit in the
-RAM rows beside the data, where the 288-bit rows already padded the macros
-to 320 bits, and three flags per beat stay in flops. The snoop collection
-(``shn_snp_collect``) takes 51,972 cells.
+The data buffer took 228,815 cells while each line's byte masks were flops
+with three write ports and three read multiplexers, and 48,125 now that the
+masks sit in the RAM rows beside the data (the 288-bit rows already padded
+the macros to 320 bits). The hazard CAM loads entries and way records under
+decoded per-entry enables, and the tracker reads the line of a memory write
+from a RAM copy written at admission in place of a 128-way select.
 
 Setup paths
 -----------
@@ -402,23 +465,8 @@ the filter pipeline's cycle behaviour.
   buffer's read grant. An atomic takes one cycle more.
 
 The table gives the worst slack of each family, at WC before placement, in
-the first netlist and in the current one. The current figures were read
-with OpenSTA, timed to flop data pins, macro inputs and outputs, from the
-``make synth`` netlist of the design before its last change (an owner's
-acknowledgment without data ends the request), which adds one registered
-select per tracker. The netlist of that change had the same worst endpoints
-(data buffer write data -202 ps, ``apb_pslverr`` -147 ps, ``apb_prdata``
--118 ps, filter bank write queues -123 ps). The figures of the four families
-of the later round were read the same way from the ``make synth`` netlist
-after that round.
-``make synth`` netlist of the design before an owner's acknowledgment
-without data ended the request, which adds one registered select per
-tracker, except the data buffer row. That row and the worst endpoints of the
-current netlist (``apb_pslverr`` -147 ps, filter bank write queues -123 ps,
-``apb_prdata`` -118 ps) come from the current ``make synth`` netlist. There
-the data buffer's RAM write data have +1,082 ps, its worst endpoint is a RAM
-read address at +246 ps, and the worst endpoint in the snoop collection has
-+296 ps.
+the first netlist and in the netlist of this release. In the latter every
+endpoint meets, with 87.0 ps at the worst, so every family is marked met.
 
 .. list-table:: Setup slack by path family (``make synth``, WC)
    :header-rows: 1
@@ -447,13 +495,13 @@ read address at +246 ps, and the worst endpoint in the snoop collection has
      - not listed
      - met
    * - ``apb_pslverr`` and ``apb_prdata`` outputs, against the 30% output
-       budget
+       budget (now registered, behind one wait state)
      - not listed
-     - -147 ps
+     - met
    * - Filter bank write queue rows, behind the pool read, its SECDED decode
        and the transition table in HP4
      - -624 ps
-     - met, 709 ps
+     - met
    * - Tracker error events
      - -725 ps
      - met
@@ -465,48 +513,41 @@ read address at +246 ps, and the worst endpoint in the snoop collection has
      - met
    * - Pool free count and free list tail
      - not listed
-     - met, 732 ps
+     - met
    * - Memory write order queue
      - not listed
-     - met, 156 ps
+     - met
    * - Atomic execution arbiter mask
      - not listed
-     - met, 1,766 ps
-
-The three tracker rows were read from the ``make synth`` netlist of the
-tracker before its last two changes (the memory write line read from a RAM
-copy, the DAT_OUT job register). That netlist had 1,000,565 cells and a
-worst slack of -188.8 ps, at the data buffer write data. Its tracker error
-events met by 1,442 ps, the DAT_OUT arbiter mask by 1,600 ps and the entry
-beat flags by 884 ps. Behind the data buffer's ready, the DAT_OUT job
-register missed by 8 ps and the entry sent flags met by only 23 ps. The last
-change addresses the job register and has not been synthesized since.
-Registering the sent report would add a cycle to the end of every read, so
-the sent flags keep their thin margin.
+     - met
 
 The admission path had two rounds of changes (the sums rewritten, then
-pipelined), and the other families of the first netlist one round each.
-The families marked as not listed had no change before the later round.
-The remaining misses are within 205 ps. They have not been placed, so
-The families marked as not listed had no change, except the data buffer
-row. The remaining misses are within 150 ps. They have not been placed, so
-neither the wire delay nor the layout flow's repair is in these figures.
+pipelined), and the other families of the first netlist one round each. The
+fixes of design review rows 19 to 22 were built in the admission logic once,
+and that netlist missed the clock by 2,738 ps, every failing endpoint in the
+admission flags and the held-tracker counts, so they were taken out again
+(``doc/design_review.rst``). These figures have not been placed, so neither
+the wire delay nor the layout flow's repair is in them.
 
 Run time
 --------
 
-The full-size ``make synth`` above took 24 minutes in Yosys and ABC on one
-core, with 2.3 GB of memory at most, on an 8-core machine that was also
-running other builds. Timing the netlist took about 4 minutes more.
+The full-size ``make synth`` above took 28 minutes in Yosys and ABC, with
+1.6 GB of memory at most, on an 8-core machine that was also running CI and
+a layout. Timing the netlist took about 3 minutes more.
 
 Unit layout results
 ===================
 
-The figures below were printed by ``make pnr PNR_UNIT=...`` on the RTL of
-commit 6342ec6, with ``SYN_CORES=3`` on a shared 8-core machine, one layout
-at a time, at the layout sizes. ``shn_csr`` ran before ``TNS_END_PERCENT``
-was set, so its timing repair treated every failing endpoint. The cells are the placed instances, with buffers, tap cells
-and fillers. The flow time is the sum of the flow's step times.
+The figures below were printed by ``make pnr PNR_UNIT=...`` with
+``SYN_CORES=3`` on a shared 8-core machine, one layout at a time, at the
+layout sizes. ``shn_io`` was laid out on the RTL of commit 6342ec6, an
+earlier design whose I/O unit still reset its link fields. ``shn_csr`` and
+``shn_rty`` were laid out on this release's register unit and on the retry
+engine before it gained the drop at a full pending count (one registered flag
+per agent and class, and its output). The cells are the placed instances,
+with buffers, tap cells and fillers. The flow time is the sum of the flow's
+step times.
 
 .. list-table:: Unit layouts (``make pnr``)
    :header-rows: 1
@@ -520,12 +561,12 @@ and fillers. The flow time is the sum of the flow's step times.
      - Flow time
      - Peak memory
    * - ``shn_csr``
-     - 24,535
+     - 23,900
      - 0
      - 0
-     - -274.6 (missed) / 463.5
-     - 52.4 / 54.0
-     - 84 min
+     - 318.2 / 995.5
+     - 49.2 / 46.2
+     - 38 min
      - 3.6 GB
    * - ``shn_io``
      - 15,767
@@ -535,24 +576,25 @@ and fillers. The flow time is the sum of the flow's step times.
      - 40.0 / 61.0
      - 32 min
      - 3.5 GB
+   * - ``shn_rty``
+     - 24,596
+     - 0
+     - 0
+     - 558.0 / 1,340.4
+     - 68.3 / 51.5
+     - 53 min
+     - 4.0 GB
 
-``shn_csr`` misses setup at WC on its APB path. The worst path runs from
-``apb_paddr[7]`` through the register decode and the error selection to
-``apb_pslverr`` in the same cycle, 1,386 ps of logic against the 1,111 ps
-that the input and output budgets leave. After synthesis ``apb_prdata``
-also missed its output budget (see Setup paths). Registering the read data
-and the error in the setup phase of the APB access would take these paths
-off the ports.
+Each of the three meets every check. A first layout of ``shn_csr``, before
+its read data and error were registered, missed setup at WC by 274.6 ps on
+``apb_paddr`` through the register decode to ``apb_pslverr`` in one cycle.
 
-``shn_io`` meets every check. The other units have not been laid out.
-``shn_csr`` (8,866 cells after synthesis) took 84 minutes and ``shn_io``
-(6,341 cells) 32 minutes, most of it in routing. ``shn_rty`` and
-``shn_fmp`` (about 11,000 and 13,000 cells) were not started for lack of
-time. ``shn_mem``, ``shn_rx``
-and ``shn_amo`` have 33,000 to 51,000 cells at the layout sizes, which
-would take several hours each here. ``shn_snp``, ``shn_trk``, ``shn_sf``
-and ``shn_dbuf`` have 74,000 to 238,000 cells, and about 60,000 cells
-already take 18 GB in the router, which is more than this machine has free.
+The other units have not been laid out. ``shn_fmp`` was started last and had
+not finished. ``shn_mem``, ``shn_rx`` and ``shn_amo`` have 33,000 to 51,000
+cells at the layout sizes, which would take several hours each here.
+``shn_snp``, ``shn_trk``, ``shn_sf`` and ``shn_dbuf`` had 74,000 to 238,000
+cells at the layout sizes of commit 6342ec6, and about 60,000 cells already
+take 18 GB in the router, more than these machines have free.
 
 Gate-level tests
 ================
@@ -592,7 +634,7 @@ reset. It passes on the RTL in Verilator at the package sizes, and it fails
 there when the memory write side flips one data bit.
 
 Neither test has been run on the netlist yet. At the layout sizes the
-netlist has 798,032 cells, and Icarus had taken 8 GB while still elaborating
+netlist of commit 6342ec6 had 798,032 cells, and Icarus had taken 8 GB while still elaborating
 it after eight minutes, on a machine shared with other builds, so the run
 was stopped. Both benches compile in Icarus, and the line test fails there
 against a netlist without logic. The tests need a machine with more free

@@ -364,7 +364,9 @@ least 48 cycles a set, which shows that the traffic left the walker no free
 slot. The rate at which requests leave the buffers during the scrub must be
 at least 63/64 of the rate before it, less 0.02.
 
-The four tests are listed in ``dv/known_issues.txt``. They ran once on a
+``cc_pool_empty``, ``qos_weights`` and ``maint_wait_full`` are listed in
+``dv/known_issues.txt``. ``err_retry_count_full`` passes since the home drops
+such a request without an answer and logs its line. The four tests ran once on a
 build of a copy of the tree that adds, in the RTL of the copy only, one
 fault for each test, selected by a plusarg. Without a plusarg that build is
 the design of this tree. ``qos_weights`` and ``cc_pool_empty`` ran again on
@@ -716,12 +718,10 @@ with ``COVERAGE=1``.
 Results
 -------
 
-The figures below were printed by ``make coverage`` after the top-level tests
-of ``make test`` ran with ``JOBS=2`` on an 8-core machine shared with other
-builds. Under that load seven tests ran past the 300 s wall-clock limit of
-``dv/run_tests.sh`` and left no data, which ``make coverage`` reported as
-missing. They were run again into the same folder with
-``TEST_TIMEOUT=2400 REUSE_BUILD=1`` and passed, and the figures include them.
+The figures below were printed by ``make coverage`` in the last CI
+rehearsal of ``.ci/run`` on this release, on a clean clone with an empty
+HOME, on an 8-core machine that was also running a synthesis and a layout.
+All 88 top-level tests left their data.
 
 .. list-table::
    :header-rows: 1
@@ -733,15 +733,15 @@ missing. They were run again into the same folder with
      - Make target
    * - RTL line points covered
      - 90%
-     - 95.9% (838 of 874)
+     - 95.6% (874 of 914)
      - ``make coverage``
    * - RTL branch points covered
      - 90%
-     - 95.6% (1,052 of 1,100)
+     - 95.9% (1,126 of 1,174)
      - ``make coverage``
    * - Cover points reached
      - all 53
-     - 47 of 53
+     - 50 of 53
      - ``make coverage``
 
 The cover points that no test reaches are listed in ``dv/known_issues.txt``.
@@ -750,8 +750,13 @@ Least covered files
 ~~~~~~~~~~~~~~~~~~~
 
 The table gives the files with the lowest share of covered points, as
-``make coverage`` lists them, what their missed points are, and the kind of
-test that would reach them.
+``make coverage`` listed them in an earlier run, what their missed points
+are, and the kind of test that would reach them. In this release's run the
+least covered files were the two SECDED files, ``shn_fifo.sv``,
+``shn_sf_decide.sv`` (91.3% of lines), ``shn_wrr_arb.sv`` (92.9% of
+branches, with ``qos_weights`` now running weights above one),
+``shn_snp_victim.sv``, ``shn_fmp.sv``, ``shn_sf_walk.sv``,
+``shn_trk_admit.sv`` and ``shn_mem_wr.sv``, each above 90% of its branches.
 
 .. list-table::
    :header-rows: 1
