@@ -305,19 +305,19 @@ Results
 -------
 
 The figures below were produced by ``make model`` (``model/run.sh``) with two
-checker threads each, one run at a time, on an 8-core machine whose load
-average was between 17 and 24 from other builds. The runs
-``msg_errors_one_line`` and ``msg_evict_buffer_dirty`` were repeated after the
-eviction buffer rule entered the specification, with a load average between
-15 and 19. Times on an idle machine are shorter. For a counterexample run, the
-states are those explored before the error, and their number varies from run
-to run with the order in which the two threads explore. Settings are listed in Message model runs for the
-message model and in ``model/run.sh`` for the pipeline model. The six pipeline
-runs were run again after the HP2 queue search and the bank hold runs were
-written into the model, on the same machine at a load average of about 17.
-The two bank hold runs were run again, at a load average of about 5, after
-the narrower hold became the model's default. All six were run again after
-the input register was added, at a load average of about 27.
+checker threads each, one run at a time, on the specification of this
+release, on an 8-core machine that was also running builds, a synthesis and
+a layout. In that run ``msg_retry`` did not finish within its five-minute
+limit, at a load average near 30. It was run again alone
+(``model/run.sh BUILD msg_retry``) at a load average near 10 and passed, and
+the table gives that run. For a counterexample run, the states are those
+explored before the error, and their number varies from run to run with the
+order in which the two threads explore. Settings are listed in Message model
+runs for the message model and in ``model/run.sh`` for the pipeline model.
+The models were not changed for this release. Its admission and retry
+changes (the drop at a full pending retry count, and the agent rule that an
+agent resends its oldest retried request first) are not in the message
+model, which has one tracker in ``msg_retry``.
 
 .. list-table::
    :header-rows: 1
@@ -328,62 +328,62 @@ the input register was added, at a load average of about 27.
      - Verdict
    * - ``msg_races``
      - 538,447
-     - 154 s
+     - 95 s
      - pass
    * - ``msg_retry``
      - 368,094
-     - 90 s
+     - 57 s
      - pass
    * - ``msg_pool``
      - 364,904
-     - 83 s
+     - 171 s
      - pass
    * - ``msg_victims``
      - 80,069
-     - 21 s
+     - 12 s
      - pass
    * - ``msg_errors``
      - 561,340
-     - 121 s
+     - 85 s
      - pass
    * - ``msg_one_line``
      - 237,440
-     - 29 s
+     - 88 s
      - pass
    * - ``msg_errors_one_line``
      - 400,403
-     - 117 s
+     - 54 s
      - pass
    * - ``msg_upgrade_forwarded``
-     - 82,179
-     - 7 s
+     - 65,609
+     - 4 s
      - counterexample, as expected
    * - ``msg_evict_buffer_dirty``
-     - 218,277
-     - 36 s
+     - 203,423
+     - 13 s
      - counterexample, as expected
    * - ``pipe``
      - 86,429
-     - 11 s
+     - 2 s
      - pass
    * - ``pipe_no_victim_replay``
-     - 449
+     - 427
      - under 1 s
      - counterexample, as expected
    * - ``pipe_drain_in_hp2``
-     - 2,034
+     - 2,118
      - under 1 s
      - counterexample, as expected
    * - ``pipe_bank_hold``
      - 563,752
-     - 145 s
+     - 30 s
      - pass
    * - ``pipe_any_bank_hold``
      - 357,688
-     - 82 s
+     - 16 s
      - pass
    * - ``pipe_no_bank_hold``
-     - 1,202
+     - 1,470
      - under 1 s
      - counterexample, as expected
 

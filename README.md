@@ -176,11 +176,10 @@ make no back-invalidation, because the random pool fits the filter. All five
 unit tests pass. In the last rehearsal `make test` ended with 86 passed, 0
 failed, and 7 listed known issues failed as listed.
 
-`make model` was run on this release's specification. Of its fifteen runs,
-fourteen gave their expected verdicts within five minutes. `msg_retry` did
-not finish within its five-minute limit on a machine that was also running
-CI, a synthesis and a layout, although it took 90 s on an earlier run
-(`doc/models.rst`).
+`make model` was run on this release's specification, and its fifteen runs
+gave their expected verdicts, each within five minutes. `msg_retry` had to be
+run again alone, because under a load average near 30 it did not finish
+within its limit (`doc/models.rst`).
 
 ## Known issues
 
