@@ -275,15 +275,14 @@ open points:
 - The message model leaves out some combinations (retry with victims or
   errors, races between requests with pool exhaustion), and checks no
   liveness.
-- CI has not been timed on two cores here. The last full rehearsal of
-  `.ci/run` on a clean clone with an empty HOME took 2,613 s on an 8-core
-  machine that was also running a synthesis and a layout, far over the
-  half-hour aim. Lint, elab, test, coverage and mutants passed in it, and
-  `make formal` failed because the weighted arbiter's proof did not list the
-  lowest-set-bit module that the arbiter had come to use. The proof's file
-  list was corrected after it, and `make formal` then passed on its own. The
-  top-level testbench build needs about 1,300 CPU-seconds, so on two cores
-  it would take more than ten minutes.
+- CI has not been timed on two cores here. The last rehearsal of `.ci/run`
+  on a clean clone of this release with an empty HOME passed in 2,004 s on
+  an 8-core machine, over the half-hour aim. The rehearsal before it, on a
+  machine also running a synthesis and a layout, took 2,613 s and failed
+  only in `make formal`, because the weighted arbiter's proof did not list
+  the lowest-set-bit module that the arbiter had come to use. The top-level
+  testbench build needs about 1,300 CPU-seconds, so on two cores it would
+  take more than ten minutes.
 - Mutants: 30 rows in `dv/mutants/mutants.tsv`, the rows of every unit run
   in CI, and the table's header names the rows that left it and why (m8 and
   m31 do not build, the lines of m13, m25, m29 and m30 are gone). m35 and
