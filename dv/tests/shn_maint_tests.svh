@@ -395,3 +395,278 @@ task automatic test_maint_scrub_clear();
   end
   review_finish(20000);
 endtask
+
+// ---------------------------------------------------------------------------
+// Scrub under saturating traffic
+
+localparam int unsigned WAIT_SETS = 48;
+localparam int unsigned WAIT_COUNT = 63;
+localparam int unsigned WAIT_VISIT_SLACK = 16;
+localparam int unsigned WAIT_CA_FIRST_SET = 1024;
+localparam int unsigned WAIT_IO_FIRST_SET = 1600;
+localparam int unsigned WAIT_CA_THREADS = 8;
+localparam int unsigned WAIT_IO_THREADS = 4;
+localparam int unsigned WAIT_WARMUP_CYCLES = 3000;
+localparam int unsigned WAIT_RATE_CYCLES = 2000;
+
+// Traffic settings, which plusargs can change
+int unsigned wait_ca_threads;
+int unsigned wait_io_threads;
+
+// Traffic state and counts
+logic wait_stop;
+int unsigned wait_pairs;
+int unsigned wait_writes;
+int unsigned wait_picks;
+int unsigned wait_lookups;
+int unsigned wait_chained;
+int unsigned wait_refused;
+int unsigned wait_empty_slots;
+
+// Scrub operations seen at the walker
+logic wait_probe_on;
+int unsigned wait_refused_cycles;
+int wait_take_set[$];
+int unsigned wait_take_count[$];
+longint unsigned wait_take_cycle[$];
+
+initial begin
+  wait_stop = 1'b0;
+  wait_probe_on = 1'b0;
+  wait_picks = 0;
+  wait_lookups = 0;
+  wait_chained = 0;
+  wait_refused = 0;
+  wait_empty_slots = 0;
+end
+
+// Count requests leaving the buffers, the pipeline slots and what took them, and record each scrub operation
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (crd_valid && crd_agent < NUM_AGENTS) wait_picks++;
+    if (u_dut.u_sf.look_take) wait_lookups++;
+    if (!u_dut.u_sf.hp1_valid) wait_empty_slots++;
+    if (u_dut.u_trk.admitted && u_dut.u_trk.chained) wait_chained++;
+    if (u_dut.u_trk.refused) wait_refused++;
+    if (wait_probe_on) begin
+      if (u_dut.u_sf.u_walk.op_urgent && u_dut.look_bus.valid && !u_dut.look_bus.ready) wait_refused_cycles++;
+      if (u_dut.u_sf.u_walk.op_take && u_dut.u_sf.u_walk.op_kind == shn_sf_pkg::MAINT_SCRUB) begin
+        wait_take_set.push_back(int'(u_dut.u_sf.u_walk.op_set));
+        wait_take_count.push_back(int'(u_dut.u_sf.u_walk.wait_cycles));
+        wait_take_cycle.push_back(cycle);
+      end
+    end
+  end
+end
+
+// Line of one reader thread, held by an owner that never requests it
+function automatic int wait_owner(input int reader, input int unsigned thread);
+  return (reader + 1 + int'(thread)) % NUM_CA;
+endfunction
+
+function automatic logic [LINE_W-1:0] wait_ca_line(input int reader, input int unsigned thread);
+  return line_in_set(WAIT_CA_FIRST_SET + reader * wait_ca_threads + thread, 0);
+endfunction
+
+function automatic logic [LINE_W-1:0] wait_io_line(input int io, input int unsigned thread);
+  return line_in_set(WAIT_IO_FIRST_SET + io * wait_io_threads + thread, 0);
+endfunction
+
+// Read the thread's own line, which its owner forwards, then evict it
+task automatic wait_ca_worker(input int reader, input int unsigned thread);
+  logic [LINE_BITS-1:0] data;
+  while (!wait_stop) begin
+    ca_read(reader, addr_of(wait_ca_line(reader, thread), 0), data);
+    ca_evict(reader, addr_of(wait_ca_line(reader, thread), 0));
+    wait_pairs++;
+  end
+endtask
+
+// Write the thread's own line, which no CA holds, on a stream of its own
+task automatic wait_io_worker(input int io, input int unsigned thread);
+  int unsigned count;
+  count = 0;
+  while (!wait_stop) begin
+    io_write(NUM_CA + io, addr_of(wait_io_line(io, thread), 0), {16'h3c0b, 8'(io), 8'(thread), 32'(count)}, '1,
+             int'(io * wait_io_threads + thread) % NUM_STREAMS, 1'b0);
+    wait_writes++;
+    count++;
+  end
+endtask
+
+// Every thread has lines of its own, so that no request is chained behind another on its line, because a chained
+// request leaves its pipeline slot empty. The CA threads read lines that another CA owns and evict them again, and
+// the IO threads write lines that no CA holds. Reads and evicts alone would need one RSP_IN flit per lookup, so the
+// writes carry part of the load.
+task automatic wait_traffic_start();
+  if (!$value$plusargs("wait_ca_threads=%d", wait_ca_threads)) wait_ca_threads = WAIT_CA_THREADS;
+  if (!$value$plusargs("wait_io_threads=%d", wait_io_threads)) wait_io_threads = WAIT_IO_THREADS;
+  $display("INFO maint_wait_full: %0d reader threads a CA, %0d writer threads an IO agent", wait_ca_threads,
+           wait_io_threads);
+  fair_deep_agents();
+  for (int owner = 0; owner < NUM_CA; owner++) begin
+    fork
+      automatic int writer = owner;
+      for (int reader = 0; reader < NUM_CA; reader++) begin
+        for (int unsigned thread = 0; thread < wait_ca_threads; thread++) begin
+          if (wait_owner(reader, thread) == writer) begin
+            ca_write(writer, addr_of(wait_ca_line(reader, thread), 0), {16'h3c0a, 8'(writer), 8'(reader), 32'(thread)});
+          end
+        end
+      end
+    join_none
+  end
+  wait fork;
+  wait_stop   = 1'b0;
+  wait_pairs  = 0;
+  wait_writes = 0;
+  for (int reader = 0; reader < NUM_CA; reader++) begin
+    for (int unsigned thread = 0; thread < wait_ca_threads; thread++) begin
+      fork
+        automatic int worker = reader;
+        automatic int unsigned lane = thread;
+        wait_ca_worker(worker, lane);
+      join_none
+    end
+  end
+  for (int io = 0; io < NUM_IO; io++) begin
+    for (int unsigned thread = 0; thread < wait_io_threads; thread++) begin
+      fork
+        automatic int writer = io;
+        automatic int unsigned lane = thread;
+        wait_io_worker(writer, lane);
+      join_none
+    end
+  end
+endtask
+
+// Report the load of a window
+function automatic void wait_report(input string when, input longint unsigned cycles, input int unsigned picks,
+                                    input int unsigned lookups, input int unsigned empty, input int unsigned chained,
+                                    input int unsigned refused);
+  $display({"INFO maint_wait_full: %s, %0.3f requests a cycle left the buffers, lookups took %0.3f of the slots, ",
+            "%0d slots empty, %0d requests chained and %0d retried in %0d cycles"}, when, real'(picks) / real'(cycles),
+           real'(lookups) / real'(cycles), empty, chained, refused, cycles);
+endfunction
+
+// Scrub sets with single-bit errors while the traffic leaves the walker no free slot, so that each operation
+// waits out its count, takes the slot that the pipeline then keeps free, and the walk goes on to the next set
+task automatic test_maint_wait_full();
+  logic [APB_DATA_W-1:0] value;
+  logic [APB_DATA_W-1:0] start_count;
+  longint unsigned started;
+  longint unsigned finished;
+  int unsigned picks_start;
+  int unsigned lookups_start;
+  int unsigned empty_start;
+  int unsigned chained_start;
+  int unsigned refused_start;
+  int unsigned bound;
+  real rate_before;
+  real rate_during;
+  review_settle();
+  clear_error_state();
+  wait_traffic_start();
+  repeat (WAIT_WARMUP_CYCLES) @(posedge clk);
+
+  // Put a single-bit error into a tag word of each of the first sets, which no request reads
+  for (int set = 0; set < WAIT_SETS; set++) sf_flip_word(set, 0, 1'b1, '{4});
+  reg_read(REG_ERR_COUNT0, start_count);
+
+  // Measure the load before the scrub
+  started = cycle;
+  picks_start = wait_picks;
+  lookups_start = wait_lookups;
+  empty_start = wait_empty_slots;
+  chained_start = wait_chained;
+  refused_start = wait_refused;
+  repeat (WAIT_RATE_CYCLES) @(posedge clk);
+  rate_before = real'(wait_picks - picks_start) / real'(cycle - started);
+  wait_report("before the scrub", cycle - started, wait_picks - picks_start, wait_lookups - lookups_start,
+              wait_empty_slots - empty_start, wait_chained - chained_start, wait_refused - refused_start);
+
+  // Scrub back to back until every error is corrected
+  wait_refused_cycles = 0;
+  wait_take_set.delete();
+  wait_take_count.delete();
+  wait_take_cycle.delete();
+  wait_probe_on = 1'b1;
+  started = cycle;
+  picks_start = wait_picks;
+  lookups_start = wait_lookups;
+  empty_start = wait_empty_slots;
+  chained_start = wait_chained;
+  refused_start = wait_refused;
+  bound = WAIT_SETS * (WAIT_COUNT + 1 + WAIT_VISIT_SLACK);
+  reg_write(REG_SCRUB_CTRL, 32'h0000_0001);
+  do begin
+    repeat (8) @(posedge clk);
+    reg_read(REG_ERR_COUNT0, value);
+  end while (value - start_count < WAIT_SETS && cycle - started < 2 * bound);
+  finished = cycle;
+  rate_during = real'(wait_picks - picks_start) / real'(finished - started);
+  reg_write(REG_SCRUB_CTRL, 32'h0100_0000);
+  wait_probe_on = 1'b0;
+  wait_report("during the scrub", finished - started, wait_picks - picks_start, wait_lookups - lookups_start,
+              wait_empty_slots - empty_start, wait_chained - chained_start, wait_refused - refused_start);
+  $display("INFO maint_wait_full: %0d rows corrected in %0d cycles, %0.1f cycles a set", value - start_count,
+           finished - started, real'(finished - started) / real'(WAIT_SETS));
+  $display("INFO maint_wait_full: %0d scrub operations, %0d cycles in which the walker refused a lookup",
+           wait_take_set.size(), wait_refused_cycles);
+
+  // Every error was corrected within the bound of one wait and one pass a set
+  if (value - start_count != WAIT_SETS) begin
+    test_error($sformatf("scrub corrected %0d of %0d rows in %0d cycles under traffic", value - start_count, WAIT_SETS,
+                         finished - started));
+  end else if (finished - started > bound) begin
+    test_error($sformatf("scrub took %0d cycles for %0d sets, bound %0d", finished - started, WAIT_SETS, bound));
+  end
+  if (finished - started < WAIT_SETS * (WAIT_COUNT + 1)) begin
+    test_error($sformatf("scrub took only %0d cycles for %0d sets, so it found free slots", finished - started,
+                         WAIT_SETS));
+  end
+  for (int set = 0; set < WAIT_SETS; set++) expect_row_clean(set, "maint_wait_full");
+
+  // Each operation on a set with an error waited out its count, then took a slot; the walk went on in set order
+  if (wait_take_set.size() < WAIT_SETS) begin
+    test_error($sformatf("%0d scrub operations seen at the walker, at least %0d expected", wait_take_set.size(),
+                         WAIT_SETS));
+  end else begin
+    for (int index = 0; index < int'(WAIT_SETS); index++) begin
+      if (wait_take_set[index] != index) begin
+        test_error($sformatf("scrub operation %0d visited set %0d", index, wait_take_set[index]));
+      end else if (wait_take_count[index] != WAIT_COUNT) begin
+        test_error($sformatf("scrub of set %0d took a slot after %0d cycles of waiting, expected %0d", index,
+                             wait_take_count[index], WAIT_COUNT));
+      end
+      if (index > 0 && wait_take_cycle[index] - wait_take_cycle[index-1] < WAIT_COUNT + 1) begin
+        test_error($sformatf("scrub of set %0d came %0d cycles after the previous one", index,
+                             wait_take_cycle[index] - wait_take_cycle[index-1]));
+      end
+    end
+  end
+
+  // The pipeline refused requests for one cycle for each operation
+  if (wait_refused_cycles > wait_take_set.size()) begin
+    test_error($sformatf("the walker refused waiting lookups in %0d cycles for %0d operations", wait_refused_cycles,
+                         wait_take_set.size()));
+  end
+
+  // Requests lost at most one slot in 64
+  if (rate_during < rate_before * real'(WAIT_COUNT) / real'(WAIT_COUNT + 1) - 0.02)
+    test_error($sformatf("requests left at %0.3f a cycle during the scrub, %0.3f before", rate_during, rate_before));
+
+  // The first correction is logged from the filter rows
+  reg_read(REG_ERR_LOG_INFO, value);
+  if (!value[31] || value[3:0] != 4'(ERR_CODE_SF_SBE) || value[26:24] != 3'd3 || value[23:13] != 11'd0) begin
+    test_error($sformatf("error log %h after the scrub, expected code %0d from source 3 in set 0", value,
+                         ERR_CODE_SF_SBE));
+  end
+  reg_read(REG_IRQ_STATUS, value);
+  if (!value[IRQ_SF_SBE_BIT]) test_error($sformatf("IRQ_STATUS %h after the scrub, SF_SBE not set", value));
+  wait_stop = 1'b1;
+  wait fork;
+  $display("INFO maint_wait_full: %0d read and evict pairs, %0d writes", wait_pairs, wait_writes);
+  review_finish(20000);
+  check_occupancy("maint_wait_full");
+endtask

@@ -1,4 +1,4 @@
-// Pool exhaustion, class weight, retry count and maintenance wait tests
+// Pool exhaustion, class weight and retry count tests
 
 localparam int unsigned POOL_GROUPS = 4;
 localparam int unsigned POOL_GROUP_LINES = 360;
@@ -30,11 +30,6 @@ localparam int unsigned COUNT_HOLD_THREADS = 10;
 localparam int unsigned COUNT_PENDING_MAX = 255;
 localparam int unsigned COUNT_FIRST_SET = 400;
 localparam int unsigned COUNT_HOLD_CYCLES = 12000;
-
-localparam int unsigned SCRUB_SETS = 48;
-localparam int unsigned SCRUB_WAIT_COUNT = 63;
-localparam int unsigned SCRUB_VISIT_SLACK = 16;
-localparam int unsigned SCRUB_VISIT_LEAST = 48;
 
 // ---------------------------------------------------------------------------
 // Port counters shared by the tests of this file
@@ -725,79 +720,6 @@ task automatic test_err_retry_count_full();
   check_grants_settled();
 endtask
 
-// ---------------------------------------------------------------------------
-// Maintenance under saturating traffic
-
-task automatic test_maint_wait_full();
-  logic [APB_DATA_W-1:0] value;
-  logic [APB_DATA_W-1:0] start_count;
-  longint unsigned started;
-  longint unsigned finished;
-  int unsigned picks_before;
-  int unsigned picks_during;
-  longint unsigned window;
-  real rate_before;
-  real rate_during;
-  review_settle();
-  clear_error_state();
-  slot_start();
-  repeat (SLOT_WARMUP_CYCLES) @(posedge clk);
-
-  // A single-bit error in each of the first sets, which no request reads
-  for (int set = 0; set < SCRUB_SETS; set++) sf_flip_word(set, 0, 1'b1, '{4});
-  reg_read(REG_ERR_COUNT0, start_count);
-
-  // Admission rate before the scrub
-  picks_before = press_picks;
-  window = cycle;
-  repeat (2000) @(posedge clk);
-  rate_before = real'(press_picks - picks_before) / real'(cycle - window);
-
-  // Scrub every set back to back; each operation must wait out its count and then take a slot
-  started = cycle;
-  picks_during = press_picks;
-  reg_write(REG_SCRUB_CTRL, 32'h0000_0001);
-  do begin
-    repeat (8) @(posedge clk);
-    reg_read(REG_ERR_COUNT0, value);
-  end while (value - start_count < SCRUB_SETS && cycle - started < SCRUB_SETS * 400);
-  finished = cycle;
-  rate_during = real'(press_picks - picks_during) / real'(finished - started);
-  reg_write(REG_SCRUB_CTRL, 32'h0100_0000);
-  $display("INFO maint_wait_full: %0d rows corrected in %0d cycles, %0.1f cycles a set", value - start_count,
-           finished - started, real'(finished - started) / real'(SCRUB_SETS));
-  $display("INFO maint_wait_full: requests left the buffers at %0.3f a cycle before the scrub and %0.3f during it",
-           rate_before, rate_during);
-  if (value - start_count < SCRUB_SETS) begin
-    test_error($sformatf(
-               "scrub corrected %0d of %0d rows in %0d cycles under traffic",
-               value - start_count,
-               SCRUB_SETS,
-               finished - started
-               ));
-  end else begin
-    if (finished - started > SCRUB_SETS * (SCRUB_WAIT_COUNT + 1 + SCRUB_VISIT_SLACK))
-      test_error($sformatf(
-                 "scrub took %0d cycles for %0d sets, bound %0d",
-                 finished - started,
-                 SCRUB_SETS,
-                 SCRUB_SETS * (SCRUB_WAIT_COUNT + 1 + SCRUB_VISIT_SLACK)
-                 ));
-    if (finished - started < SCRUB_SETS * SCRUB_VISIT_LEAST)
-      test_error(
-          $sformatf(
-          "scrub took only %0d cycles for %0d sets, so the traffic left it free slots", finished - started, SCRUB_SETS
-          ));
-  end
-  if (rate_during < rate_before * real'(SCRUB_WAIT_COUNT) / real'(SCRUB_WAIT_COUNT + 1) - 0.02)
-    test_error($sformatf("requests left at %0.3f a cycle during the scrub, %0.3f before", rate_during, rate_before));
-  for (int set = 0; set < SCRUB_SETS; set++) expect_row_clean(set, "maint_wait_full");
-  slot_stop = 1'b1;
-  wait fork;
-  $display("INFO maint_wait_full: %0d read and evict pairs", slot_done);
-  review_finish(20000);
-endtask
-
 task automatic run_pressure_test(input string name);
   case (name)
     "cc_pool_empty": begin
@@ -816,12 +738,6 @@ task automatic run_pressure_test(input string name);
       watchdog_cycles = 100000;
       fork
         test_err_retry_count_full();
-      join
-    end
-    "maint_wait_full": begin
-      watchdog_cycles = 100000;
-      fork
-        test_maint_wait_full();
       join
     end
     default: test_error($sformatf("unknown test %s", name));
