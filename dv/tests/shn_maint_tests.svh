@@ -404,19 +404,25 @@ localparam int unsigned WAIT_COUNT = 63;
 localparam int unsigned WAIT_VISIT_SLACK = 16;
 localparam int unsigned WAIT_CA_FIRST_SET = 1024;
 localparam int unsigned WAIT_IO_FIRST_SET = 1600;
+localparam int unsigned WAIT_READ_FIRST_SET = 1700;
 localparam int unsigned WAIT_CA_THREADS = 8;
-localparam int unsigned WAIT_IO_THREADS = 4;
+localparam int unsigned WAIT_IO_THREADS = 6;
+localparam int unsigned WAIT_IO_READERS = 2;
+localparam int unsigned WAIT_EVICT_DELAY = 16;
 localparam int unsigned WAIT_WARMUP_CYCLES = 3000;
 localparam int unsigned WAIT_RATE_CYCLES = 2000;
 
 // Traffic settings, which plusargs can change
 int unsigned wait_ca_threads;
 int unsigned wait_io_threads;
+int unsigned wait_io_readers;
+int unsigned wait_evict_delay;
 
 // Traffic state and counts
 logic wait_stop;
 int unsigned wait_pairs;
 int unsigned wait_writes;
+int unsigned wait_reads;
 int unsigned wait_picks;
 int unsigned wait_lookups;
 int unsigned wait_chained;
@@ -449,7 +455,7 @@ always @(posedge clk) begin
     if (u_dut.u_trk.admitted && u_dut.u_trk.chained) wait_chained++;
     if (u_dut.u_trk.refused) wait_refused++;
     if (wait_probe_on) begin
-      if (u_dut.u_sf.u_walk.op_urgent && u_dut.look_bus.valid && !u_dut.look_bus.ready) wait_refused_cycles++;
+      if (u_dut.u_sf.u_walk.op_urgent && (u_dut.req_bus.valid || u_dut.u_trk.ready_valid)) wait_refused_cycles++;
       if (u_dut.u_sf.u_walk.op_take && u_dut.u_sf.u_walk.op_kind == shn_sf_pkg::MAINT_SCRUB) begin
         wait_take_set.push_back(int'(u_dut.u_sf.u_walk.op_set));
         wait_take_count.push_back(int'(u_dut.u_sf.u_walk.wait_cycles));
@@ -472,11 +478,17 @@ function automatic logic [LINE_W-1:0] wait_io_line(input int io, input int unsig
   return line_in_set(WAIT_IO_FIRST_SET + io * wait_io_threads + thread, 0);
 endfunction
 
+function automatic logic [LINE_W-1:0] wait_read_line(input int io, input int unsigned thread);
+  return line_in_set(WAIT_READ_FIRST_SET + io * wait_io_readers + thread, 0);
+endfunction
+
 // Read the thread's own line, which its owner forwards, then evict it
+// The evict waits until the read's acknowledgment has surely ended its tracker, or it would be chained.
 task automatic wait_ca_worker(input int reader, input int unsigned thread);
   logic [LINE_BITS-1:0] data;
   while (!wait_stop) begin
     ca_read(reader, addr_of(wait_ca_line(reader, thread), 0), data);
+    repeat (wait_evict_delay) @(posedge clk);
     ca_evict(reader, addr_of(wait_ca_line(reader, thread), 0));
     wait_pairs++;
   end
@@ -494,15 +506,26 @@ task automatic wait_io_worker(input int io, input int unsigned thread);
   end
 endtask
 
+// Read the thread's own line once, which no CA holds, from memory
+task automatic wait_io_reader(input int io, input int unsigned thread);
+  logic [LINE_BITS-1:0] data;
+  while (!wait_stop) begin
+    io_read(NUM_CA + io, addr_of(wait_read_line(io, thread), 0), data);
+    wait_reads++;
+  end
+endtask
+
 // Every thread has lines of its own, so that no request is chained behind another on its line, because a chained
 // request leaves its pipeline slot empty. The CA threads read lines that another CA owns and evict them again, and
-// the IO threads write lines that no CA holds. Reads and evicts alone would need one RSP_IN flit per lookup, so the
-// writes carry part of the load.
+// the IO threads write or read once lines that no CA holds. Reads and evicts alone would need one RSP_IN flit per
+// lookup, and writes three RSP_OUT flits, so the mix keeps every channel below its rate.
 task automatic wait_traffic_start();
   if (!$value$plusargs("wait_ca_threads=%d", wait_ca_threads)) wait_ca_threads = WAIT_CA_THREADS;
   if (!$value$plusargs("wait_io_threads=%d", wait_io_threads)) wait_io_threads = WAIT_IO_THREADS;
-  $display("INFO maint_wait_full: %0d reader threads a CA, %0d writer threads an IO agent", wait_ca_threads,
-           wait_io_threads);
+  if (!$value$plusargs("wait_io_readers=%d", wait_io_readers)) wait_io_readers = WAIT_IO_READERS;
+  if (!$value$plusargs("wait_evict_delay=%d", wait_evict_delay)) wait_evict_delay = WAIT_EVICT_DELAY;
+  $display("INFO maint_wait_full: %0d threads a CA, %0d writers and %0d readers an IO agent, evicts %0d cycles late",
+           wait_ca_threads, wait_io_threads, wait_io_readers, wait_evict_delay);
   fair_deep_agents();
   for (int owner = 0; owner < NUM_CA; owner++) begin
     fork
@@ -520,6 +543,7 @@ task automatic wait_traffic_start();
   wait_stop   = 1'b0;
   wait_pairs  = 0;
   wait_writes = 0;
+  wait_reads  = 0;
   for (int reader = 0; reader < NUM_CA; reader++) begin
     for (int unsigned thread = 0; thread < wait_ca_threads; thread++) begin
       fork
@@ -537,6 +561,13 @@ task automatic wait_traffic_start();
         wait_io_worker(writer, lane);
       join_none
     end
+    for (int unsigned thread = 0; thread < wait_io_readers; thread++) begin
+      fork
+        automatic int reader = io;
+        automatic int unsigned lane = thread;
+        wait_io_reader(reader, lane);
+      join_none
+    end
   end
 endtask
 
@@ -544,9 +575,10 @@ endtask
 function automatic void wait_report(input string when, input longint unsigned cycles, input int unsigned picks,
                                     input int unsigned lookups, input int unsigned empty, input int unsigned chained,
                                     input int unsigned refused);
-  $display({"INFO maint_wait_full: %s, %0.3f requests a cycle left the buffers, lookups took %0.3f of the slots, ",
-            "%0d slots empty, %0d requests chained and %0d retried in %0d cycles"}, when, real'(picks) / real'(cycles),
-           real'(lookups) / real'(cycles), empty, chained, refused, cycles);
+  $display("INFO maint_wait_full: %s, %0.3f requests a cycle left the buffers, lookups took %0.3f of the slots",
+           when, real'(picks) / real'(cycles), real'(lookups) / real'(cycles));
+  $display("INFO maint_wait_full: %s, %0d slots empty, %0d requests chained and %0d retried in %0d cycles", when,
+           empty, chained, refused, cycles);
 endfunction
 
 // Scrub sets with single-bit errors while the traffic leaves the walker no free slot, so that each operation
@@ -611,7 +643,7 @@ task automatic test_maint_wait_full();
               wait_empty_slots - empty_start, wait_chained - chained_start, wait_refused - refused_start);
   $display("INFO maint_wait_full: %0d rows corrected in %0d cycles, %0.1f cycles a set", value - start_count,
            finished - started, real'(finished - started) / real'(WAIT_SETS));
-  $display("INFO maint_wait_full: %0d scrub operations, %0d cycles in which the walker refused a lookup",
+  $display("INFO maint_wait_full: %0d scrub operations, %0d cycles in which the walker refused waiting requests",
            wait_take_set.size(), wait_refused_cycles);
 
   // Every error was corrected within the bound of one wait and one pass a set
@@ -648,7 +680,7 @@ task automatic test_maint_wait_full();
 
   // The pipeline refused requests for one cycle for each operation
   if (wait_refused_cycles > wait_take_set.size()) begin
-    test_error($sformatf("the walker refused waiting lookups in %0d cycles for %0d operations", wait_refused_cycles,
+    test_error($sformatf("the walker refused waiting requests in %0d cycles for %0d operations", wait_refused_cycles,
                          wait_take_set.size()));
   end
 
@@ -666,7 +698,8 @@ task automatic test_maint_wait_full();
   if (!value[IRQ_SF_SBE_BIT]) test_error($sformatf("IRQ_STATUS %h after the scrub, SF_SBE not set", value));
   wait_stop = 1'b1;
   wait fork;
-  $display("INFO maint_wait_full: %0d read and evict pairs, %0d writes", wait_pairs, wait_writes);
+  $display("INFO maint_wait_full: %0d read and evict pairs, %0d writes, %0d reads once", wait_pairs, wait_writes,
+           wait_reads);
   review_finish(20000);
   check_occupancy("maint_wait_full");
 endtask
