@@ -71,7 +71,8 @@ module shn_sf_walk
   assign op_valid  = init_done && !outstanding && op_kind != MAINT_NONE;
 
   // Take a slot ahead of requests after a long wait
-  assign op_urgent = op_valid && wait_cycles == '1;
+  // Requests are refused only until the operation takes its slot, so that they lose no second slot.
+  assign op_urgent = op_valid && wait_cycles == '1 && !op_take;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
