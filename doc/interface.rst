@@ -97,6 +97,19 @@ request credit to the agent named by ``crd_agent``. The home returns it when
 the request leaves the request buffer, whether the request is then admitted,
 retried or dropped as an error.
 
+The request buffer passes one request a cycle to the pipeline input, the
+oldest of one agent (its head). Heads of the two QoS classes are picked by
+weighted round-robin with the weights ``QOS_CTRL.WEIGHT0`` and ``WEIGHT1`` (a
+weight of 0 counts as 1), and heads of one class by round-robin among agents.
+A head that has been its agent's oldest request for ``QOS_CTRL.AGING_LIMIT``
+cycles or more is aged, and aged heads are picked before any other, by
+round-robin among agents. While the limit is unchanged, at most
+``AGING_LIMIT`` + 19 requests of other agents are therefore picked from the
+cycle in which a request becomes its agent's head until it is picked, and at
+most 1,042 in any case, because the age stops at 1,023. A request becomes the
+head in the cycle after its agent's previous request is picked, and the CRD
+pulse of a picked request follows one cycle after the pick.
+
 The home returns an RSP_IN credit after it has taken the flit, and RSP_IN is
 never held back by anything else. The home returns a DAT_IN credit when the
 beat has left its 16-beat inbound buffer for the data buffer or the write-back
