@@ -99,8 +99,8 @@ retried or dropped as an error.
 
 The request buffer passes one request a cycle to the pipeline input, the
 oldest of one agent (its head). Heads of the two QoS classes are picked by
-weighted round-robin with the weights ``QOS_CTRL.WEIGHT0`` and ``WEIGHT1`` (a
-weight of 0 counts as 1), and heads of one class by round-robin among agents.
+weighted round-robin with the weights ``QOS_CTRL.WEIGHT0`` and ``WEIGHT1``,
+and heads of one class by round-robin among agents.
 A head that has been its agent's oldest request for ``QOS_CTRL.AGING_LIMIT``
 cycles or more is aged, and aged heads are picked before any other, by
 round-robin among agents. While the limit is unchanged, at most
