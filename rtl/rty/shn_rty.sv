@@ -38,6 +38,9 @@ module shn_rty
   logic [        QUEUES-1:0]                              pop;
   logic [        QUEUES-1:0][   AGE_W-1:0]                age;
   logic [        QUEUES-1:0]                              aged;
+  logic [        QUEUES-1:0]                              aged_pick;
+  logic                                                   aged_valid;
+  logic [$clog2(QUEUES)-1:0]                              aged_queue;
 
   logic                                                   offer_valid;
   logic [       AGENT_W-1:0]                              offer_agent;
@@ -59,6 +62,15 @@ module shn_rty
   logic [$clog2(QUEUES)-1:0]                              chosen_queue;
   logic                                                   chosen_class;
   logic                                                   turn_class;
+
+  // Flag the pending counts at their limit
+  always_comb begin
+    for (int unsigned agent = 0; agent < AGENTS; agent++) begin
+      for (int unsigned qos = 0; qos < NUM_QOS; qos++) begin
+        full[agent][qos] = pending[agent][qos] == PENDING_MAX;
+      end
+    end
+  end
 
   assign retry_legal     = rty.retry && (rty.retry_agent < AGENT_W'(AGENTS));
   assign retry_full      = full[rty.retry_agent][rty.retry_qos];
@@ -138,6 +150,27 @@ module shn_rty
     assign aged[queue] = head_valid[queue] && (age[queue] >= cfg.aging_limit);
   end
 
+  // Rotate among aged heads
+  // At a short limit every head is aged, so a fixed order could hold back the last FIFO for
+  // as long as the others refill. In rotation an aged head waits at most three offers.
+  shn_rr_arb #(
+      .N(QUEUES)
+  ) u_aged_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (aged),
+      .advance    (load && aged_valid),
+      .grant      (aged_pick),
+      .grant_valid(aged_valid)
+  );
+
+  shn_onehot_enc #(
+      .N(QUEUES)
+  ) u_aged_enc (
+      .onehot(aged_pick),
+      .index (aged_queue)
+  );
+
   // Treat a zero weight as one
   always_comb begin
     for (int unsigned qos = 0; qos < NUM_QOS; qos++) begin
@@ -150,17 +183,11 @@ module shn_rty
   // An aged head goes first; otherwise the classes share by weight and the first-retry
   // queue of a class goes before its round-robin queue.
   always_comb begin
-    chosen_valid = 1'b0;
-    chosen_queue = '0;
+    chosen_valid = aged_valid;
+    chosen_queue = aged_queue;
     chosen_class = current_class;
     turn_class   = current_class;
-    for (int queue = QUEUES - 1; queue >= 0; queue--) begin
-      if (aged[queue]) begin
-        chosen_valid = 1'b1;
-        chosen_queue = ($clog2(QUEUES))'(queue);
-      end
-    end
-    if (!chosen_valid && (|class_ready)) begin
+    if (!aged_valid && (|class_ready)) begin
       chosen_valid = 1'b1;
       if (served < weight[current_class]) begin
         turn_class = current_class;
@@ -220,13 +247,12 @@ module shn_rty
 
   // Count pending retries
   // A refused request that meets a full count is dropped by the tracker and reported here.
-  // The registered full flag decides, so a grant taken in the same cycle does not make room
-  // for it, and a taken grant always leaves the count below full.
+  // The count before the cycle decides, so a grant taken in the same cycle does not make
+  // room for it, and a taken grant always leaves the count below full.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pending    <= '0;
       queued     <= '0;
-      full       <= '0;
       err_events <= '0;
     end else begin
       err_events <= '0;
@@ -235,14 +261,11 @@ module shn_rty
       end
       if (retry_counted) begin
         pending[rty.retry_agent][rty.retry_qos] <= pending[rty.retry_agent][rty.retry_qos] + 1'b1;
-        queued[rty.retry_agent][rty.retry_qos] <= 1'b1;
-        full[rty.retry_agent][rty.retry_qos]    <= pending[rty.retry_agent][rty.retry_qos]
-                                                   == PENDING_MAX - PENDING_W'(1);
+        queued[rty.retry_agent][rty.retry_qos]  <= 1'b1;
       end
       if (accept) begin
         pending[offer_agent][offer_qos] <= accept_pending;
         queued[offer_agent][offer_qos]  <= accept_again;
-        full[offer_agent][offer_qos]    <= 1'b0;
       end
     end
   end

@@ -17,7 +17,6 @@ module shn_rty_checker
     input logic                                                     grant_ready,
     input logic [           AGENTS-1:0][NUM_QOS-1:0][PENDING_W-1:0] pending,
     input logic [           AGENTS-1:0][NUM_QOS-1:0]                queued,
-    input logic [           AGENTS-1:0][NUM_QOS-1:0]                full,
     input logic                                                     err_event,
     input logic [        2*NUM_QOS-1:0]                             push_valid,
     input logic [        2*NUM_QOS-1:0][AGENT_W-1:0]                push_agent,
@@ -55,20 +54,6 @@ module shn_rty_checker
 
   queued_matches_pending :
   assert property (@(posedge clk) disable iff (!rst_n) queued == has_pending);
-
-  logic [AGENTS-1:0][NUM_QOS-1:0] at_limit;
-
-  // Flag exactly the pending counts at their limit
-  always_comb begin
-    for (int unsigned agent = 0; agent < AGENTS; agent++) begin
-      for (int unsigned qos = 0; qos < NUM_QOS; qos++) begin
-        at_limit[agent][qos] = pending[agent][qos] == '1;
-      end
-    end
-  end
-
-  full_matches_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) full == at_limit);
 
   logic                                          retry_legal;
   logic                                          retry_dropped;
@@ -185,7 +170,6 @@ bind shn_rty shn_rty_checker #(
     .grant_ready (rty.grant_ready),
     .pending     (pending),
     .queued      (queued),
-    .full        (full),
     .err_event   (err_events[0]),
     .push_valid  (push_valid),
     .push_agent  (push_agent),
