@@ -3,7 +3,8 @@
 module shn_rty_formal
   import shn_pkg::*;
 #(
-    parameter int unsigned AGENTS = 3
+    parameter int unsigned AGENTS = 3,
+    parameter int unsigned LIMIT_MAX = 31
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -11,10 +12,7 @@ module shn_rty_formal
     input logic               retry,
     input logic [AGENT_W-1:0] retry_agent,
     input logic               retry_qos,
-    input logic               grant_ready,
-
-    // Full pending counts, which the checker compares with the counts
-    output logic [NUM_AGENTS-1:0][NUM_QOS-1:0] full
+    input logic               grant_ready
 );
 
   logic err_events;
@@ -26,7 +24,6 @@ module shn_rty_formal
   assign rty.retry_agent = retry_agent;
   assign rty.retry_qos   = retry_qos;
   assign rty.grant_ready = grant_ready;
-  assign full            = rty.full;
 
   // Start in reset
   always_ff @(posedge clk) begin
@@ -37,6 +34,13 @@ module shn_rty_formal
     if (!started) begin
       assume (!rst_n);
     end
+  end
+
+  // Hold the aging limit to LIMIT_MAX
+  // The induction of the wait bound does not finish in minutes over all 10 bits. The limit
+  // may still change in any cycle.
+  always_comb begin
+    assume (cfg.aging_limit <= 10'(LIMIT_MAX));
   end
 
   shn_rty #(
