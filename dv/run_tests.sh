@@ -88,6 +88,7 @@ tests=(
   "cc_pool_empty 129"
   "qos_weights 130"
   "err_retry_count_full 131"
+  "retry_aging_zero 139"
   "maint_wait_full 132"
   "err_owner_ack_slot 129"
   "review_trk_held_min_lowered 130"

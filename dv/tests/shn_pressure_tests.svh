@@ -31,6 +31,18 @@ localparam int unsigned COUNT_PENDING_MAX = 255;
 localparam int unsigned COUNT_FIRST_SET = 400;
 localparam int unsigned COUNT_HOLD_CYCLES = 12000;
 
+localparam int unsigned ZERO_AGENT = 15;
+localparam int unsigned ZERO_HOLDERS = 14;
+localparam int unsigned ZERO_HOLD_THREADS = 10;
+localparam int unsigned ZERO_HOLD_CYCLES = 10000;
+localparam int unsigned ZERO_FIRST_SET = 600;
+localparam int unsigned ZERO_REFUSED_CYCLES = 500;
+localparam int unsigned ZERO_LIMIT = 0;
+
+// Grant bound of the specification: 20 x (AGING_LIMIT + 4) + 32 cycles from the cycle from which a tracker can be
+// reserved for the agent
+localparam int unsigned ZERO_GRANT_BOUND = NUM_AGENTS * (ZERO_LIMIT + 4) + 32;
+
 localparam int unsigned SCRUB_SETS = 48;
 localparam int unsigned SCRUB_WAIT_COUNT = 63;
 localparam int unsigned SCRUB_VISIT_SLACK = 16;
@@ -726,6 +738,209 @@ task automatic test_err_retry_count_full();
 endtask
 
 // ---------------------------------------------------------------------------
+// Grant wait at an aging limit of zero
+
+logic zero_on;
+logic [LINE_W-1:0] zero_line[2];
+int unsigned zero_answers[2];
+logic [1:0] zero_beats[2];
+logic [LINE_BITS-1:0] zero_data[2];
+logic [HTID_W-1:0] zero_held_htid;
+int unsigned zero_retries;
+int unsigned zero_grants;
+longint unsigned zero_ack_cycle;
+longint unsigned zero_grant_cycle;
+
+initial zero_on = 1'b0;
+
+// Time the agent's grant and the acknowledgment that ends its tracker at the ports
+always @(posedge clk) begin
+  if (zero_on && rst_n) begin
+    if (rsp_out_valid && rsp_out_flit.dst == AGENT_W'(ZERO_AGENT) && rsp_out_flit.opcode == RSPO_CREDIT_GRANT &&
+        zero_grant_cycle == 0)
+      zero_grant_cycle = cycle;
+    if (rsp_in_valid && rsp_in_flit.src == AGENT_W'(ZERO_AGENT) && rsp_in_flit.opcode == RSPI_COMP_ACK &&
+        rsp_in_flit.htid == zero_held_htid && zero_ack_cycle == 0)
+      zero_ack_cycle = cycle;
+  end
+end
+
+task automatic zero_request(input int txn, input logic allow_retry);
+  req_flit_t flit;
+  flit = '0;
+  flit.opcode = REQ_RD_SHARED;
+  flit.src = AGENT_W'(ZERO_AGENT);
+  flit.txn = TXN_W'(txn);
+  flit.addr = addr_of(zero_line[txn], 0);
+  flit.allow_retry = allow_retry;
+  flit.qos = 1'b1;
+  u_fabric.req_queue[ZERO_AGENT].push_back('{due: u_fabric.cycle, flit: flit});
+endtask
+
+// Take every answer to the raw agent: resend on the grant, hold the first read's acknowledgment
+task automatic zero_handler();
+  while (zero_on) begin
+    @(posedge clk);
+    while (g_ca[ZERO_AGENT].u_agent.model.raw_responses.size() != 0) begin
+      rsp_out_flit_t flit;
+      flit = g_ca[ZERO_AGENT].u_agent.model.raw_responses.pop_front();
+      if (flit.opcode == RSPO_CREDIT_GRANT && flit.qos == 1'b1) begin
+        zero_grants++;
+        if (zero_retries != 1) test_error($sformatf("grant with %0d retries", zero_retries));
+        else zero_request(1, 1'b0);
+      end else if (flit.opcode == RSPO_RETRY && flit.qos == 1'b1 && flit.txn == TXN_W'(1)) begin
+        zero_retries++;
+      end else begin
+        test_error($sformatf("raw agent got %s class %0d for txn %0d", flit.opcode.name(), flit.qos, flit.txn));
+      end
+    end
+    while (g_ca[ZERO_AGENT].u_agent.model.raw_data.size() != 0) begin
+      dat_out_flit_t flit;
+      int txn;
+      flit = g_ca[ZERO_AGENT].u_agent.model.raw_data.pop_front();
+      txn = int'(flit.txn);
+      if (txn > 1) begin
+        test_error($sformatf("raw agent got data for txn %0d", txn));
+        continue;
+      end
+      zero_beats[txn][flit.beat] = 1'b1;
+      if (flit.beat) zero_data[txn][LINE_BITS-1:BEAT_W] = flit.data;
+      else zero_data[txn][BEAT_W-1:0] = flit.data;
+      if (zero_beats[txn] == 2'b11) begin
+        zero_answers[txn]++;
+        shn_sb_pkg::sb_check_read(zero_line[txn], zero_data[txn], ZERO_AGENT);
+        zero_beats[txn] = 2'b00;
+        if (txn == 0) zero_held_htid = flit.htid;
+        else send_raw_response(ZERO_AGENT, RSPI_COMP_ACK, flit.htid);
+      end
+    end
+  end
+endtask
+
+// With AGING_LIMIT at 0, fourteen class 0 agents fill the trackers and keep retries pending while the
+// fabric holds back their acknowledgments. A class 1 agent that holds one tracker is retried and refused
+// its grants until it ends that tracker. It then holds none, so a tracker can always be reserved for it,
+// and its grant must follow within the bound of the specification.
+task automatic test_retry_aging_zero();
+  longint unsigned hold_until;
+  longint unsigned waited;
+  int class0_waiting;
+  int unsigned class0_retries;
+  review_settle();
+  set_qos(1, 1, ZERO_LIMIT);
+  $display("INFO retry_aging_zero: AGING_LIMIT %0d, grant bound %0d cycles", ZERO_LIMIT, ZERO_GRANT_BOUND);
+  for (int txn = 0; txn < 2; txn++) begin
+    zero_line[txn] = line_in_set(ZERO_FIRST_SET + txn, 5);
+    zero_answers[txn] = 0;
+    zero_beats[txn] = 2'b00;
+  end
+  zero_retries = 0;
+  zero_grants = 0;
+  zero_ack_cycle = 0;
+  zero_grant_cycle = 0;
+  zero_held_htid = '1;
+  zero_on = 1'b1;
+  u_checker.latency_free[ZERO_AGENT] = 1'b1;
+  g_ca[ZERO_AGENT].u_agent.model.raw_mode = 1'b1;
+  fork
+    zero_handler();
+  join_none
+
+  // The class 1 agent takes its first tracker and keeps it
+  zero_request(0, 1'b1);
+  waited = 0;
+  while (zero_answers[0] == 0 && waited < 2000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (zero_answers[0] == 0) test_error("the first read of the class 1 agent was not answered");
+
+  // Class 0 holders fill the trackers and are retried
+  hold_until = u_fabric.cycle + ZERO_HOLD_CYCLES;
+  count_hold_finished = 0;
+  for (int agent = 0; agent < ZERO_HOLDERS; agent++) begin
+    u_fabric.rsp_in_last[agent] = hold_until;
+    u_checker.latency_free[agent] = 1'b1;
+    ca_slot_limit[agent] = AGENT_SLOTS;
+    ca_class_select[agent] = 2'b10;
+    for (int thread = 0; thread < ZERO_HOLD_THREADS; thread++) begin
+      fork
+        automatic int worker = agent;
+        automatic int lane = thread;
+        count_hold_worker(worker, lane, 4);
+      join_none
+    end
+  end
+  waited = 0;
+  while (press_retries[0] < 100 && waited < 5000) begin
+    @(posedge clk);
+    waited++;
+  end
+  $display("INFO retry_aging_zero: %0d class 0 retries by cycle %0d", press_retries[0], cycle);
+  if (press_retries[0] < 100) test_error($sformatf("only %0d class 0 retries", press_retries[0]));
+
+  // A second request of the class 1 agent is retried, and its grant refused while it holds its tracker
+  zero_request(1, 1'b1);
+  waited = 0;
+  while (zero_retries == 0 && waited < 2000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (zero_retries != 1) test_error($sformatf("the second class 1 request was retried %0d times", zero_retries));
+  repeat (ZERO_REFUSED_CYCLES) @(posedge clk);
+  if (zero_grants != 0) test_error("the class 1 agent was granted while it held its tracker and the trackers were full");
+
+  // End its tracker; from then on it holds none and can be reserved
+  class0_retries = press_retries[0];
+  class0_waiting = int'(press_retries[0]) - int'(press_grants[0]);
+  $display("INFO retry_aging_zero: cycle %0d, %0d class 0 retries waiting for grants, acknowledging the held read",
+           cycle, class0_waiting);
+  if (class0_waiting < 2) test_error($sformatf("only %0d class 0 retries waiting", class0_waiting));
+  send_raw_response(ZERO_AGENT, RSPI_COMP_ACK, zero_held_htid);
+  waited = 0;
+  while ((zero_ack_cycle == 0 || zero_grant_cycle == 0) && waited < ZERO_GRANT_BOUND + 1000) begin
+    @(posedge clk);
+    waited++;
+  end
+  class0_waiting = int'(press_retries[0]) - int'(press_grants[0]);
+  if (zero_ack_cycle == 0) begin
+    test_error("the acknowledgment never reached the home");
+  end else if (zero_grant_cycle == 0) begin
+    test_error($sformatf("no grant within %0d cycles of the acknowledgment, bound %0d, with %0d class 0 retries waiting",
+                         cycle - zero_ack_cycle, ZERO_GRANT_BOUND, class0_waiting));
+  end else begin
+    $display("INFO retry_aging_zero: grant %0d cycles after the acknowledgment, bound %0d, %0d class 0 retries waiting",
+             zero_grant_cycle - zero_ack_cycle, ZERO_GRANT_BOUND, class0_waiting);
+    if (zero_grant_cycle - zero_ack_cycle > ZERO_GRANT_BOUND)
+      test_error($sformatf("grant %0d cycles after the acknowledgment, bound %0d", zero_grant_cycle - zero_ack_cycle,
+                           ZERO_GRANT_BOUND));
+  end
+  if (class0_waiting < 2 || u_fabric.cycle >= hold_until)
+    test_error($sformatf("the class 0 storm ended during the window (%0d retries waiting)", class0_waiting));
+  $display("INFO retry_aging_zero: %0d class 0 retries during the window", press_retries[0] - class0_retries);
+
+  // Release the holders; every request is answered once
+  while (u_fabric.cycle < hold_until) @(posedge clk);
+  waited = 0;
+  while ((count_hold_finished < ZERO_HOLDERS * ZERO_HOLD_THREADS || zero_answers[1] == 0) && waited < 40000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (count_hold_finished < ZERO_HOLDERS * ZERO_HOLD_THREADS)
+    test_error($sformatf("%0d of %0d holder threads finished", count_hold_finished, ZERO_HOLDERS * ZERO_HOLD_THREADS));
+  for (int txn = 0; txn < 2; txn++) begin
+    if (zero_answers[txn] != 1) test_error($sformatf("class 1 txn %0d answered %0d times", txn, zero_answers[txn]));
+  end
+  if (zero_grants != 1) test_error($sformatf("%0d grants to the class 1 agent, expected 1", zero_grants));
+  zero_on = 1'b0;
+  wait fork;
+  g_ca[ZERO_AGENT].u_agent.model.raw_mode = 1'b0;
+  set_qos(1, 1, 128);
+  review_finish(20000);
+  check_grants_settled();
+endtask
+
+// ---------------------------------------------------------------------------
 // Maintenance under saturating traffic
 
 task automatic test_maint_wait_full();
@@ -816,6 +1031,12 @@ task automatic run_pressure_test(input string name);
       watchdog_cycles = 100000;
       fork
         test_err_retry_count_full();
+      join
+    end
+    "retry_aging_zero": begin
+      watchdog_cycles = 100000;
+      fork
+        test_retry_aging_zero();
       join
     end
     "maint_wait_full": begin
