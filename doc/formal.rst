@@ -99,11 +99,16 @@ Proofs
        pending. Each FIFO hands out agents in the order they joined it, and a
        class's round-robin FIFO is served while its first-retry FIFO holds an
        agent only when the round-robin head is aged. A grant names an agent
-       with retries pending. The full flag of a count is set exactly at 255,
-       and a retry that meets a full count is dropped and reported in the
-       next cycle, also when that agent's grant of the class is taken in the
-       same cycle.
-     - none
+       with retries pending. A retry that meets a count of 255 is dropped and
+       reported in the next cycle, also when that agent's grant of the class
+       is taken in the same cycle. While the aging limit is unchanged, an
+       agent leaves a FIFO, with a grant offer, within 3 × (``aging_limit``
+       + 4) cycles of joining it. Inductive form: an aged head's cycles aged
+       plus its distance from the aged arbiter's pointer stay below 4, and an
+       agent's cycles in its FIFO, plus ``aging_limit`` + 4 for each agent
+       ahead of it, plus the most cycles the head can still wait, stay within
+       that bound.
+     - ``aging_limit`` is at most 31. It may change in any cycle.
      - 6
    * - ``shn_sf_decide_table``
      - ``shn_sf_decide``, full size (16 CAs, 4 I/O agents)
@@ -162,6 +167,21 @@ order within each FIFO is proved by the FIFO's order checker, bound in the
 same proof. The pending counts keep their 8 bits, so a full count lies beyond
 the six steps of the base case and only the induction step reaches it.
 
+The wait bound is proved for aging limits of 0 to 31. Over all 10 bits of the
+limit the induction did not finish within the 300-second time-out with
+Bitwuzla, and runs with Yices, with a limit held constant, and with limits up
+to 255 were stopped after two to five minutes without a result. With limits
+up to 3, 7 and 31 it took 29, 32 and 47 seconds. At full size the queue
+checker asserts in simulation that an agent leaves its FIFO within 20 ×
+(``QOS_CTRL.AGING_LIMIT`` + 4) cycles of joining it, for any limit, unless the
+limit changed during its stay. On a copy of the tree whose engine picks aged
+heads in the fixed order of its FIFOs, the proof fails, because the induction
+breaks on the aged heads' distance. A bounded run of that copy at 2 agents,
+with the limit at 0 and every offer refused (ABC ``bmc3``, the bound and
+queue checkers only), finds in 13 steps an agent that stays in its FIFO past
+the bound of 2 × 4 cycles. The same run on this tree finds none in 24
+steps.
+
 The pool proof covers the free list and the per-vector bookkeeping. It does
 not cover the per-partition limits, the vector store or its SECDED code, whose
 inputs are left free. It runs at 4 vectors only. At 8 vectors the induction
@@ -183,13 +203,10 @@ fewer than 144 cycles can pass unseen.
 Not proved
 ----------
 
-The retry engine's wait from retry to grant has no proof of a bound. The
-agent at the head of a FIFO can be refused for as long as no tracker can be
-reserved for it, and an aged head is picked by a fixed order of the four
-FIFOs. With ``AGING_LIMIT`` at zero every head counts as aged, so the
-round-robin FIFO of class 1 is served only when the other three FIFOs are
-empty, and a sustained class 0 retry storm can hold it back without bound.
-This is listed in ``dv/known_issues.txt``.
+The retry engine's wait from retry to grant has no proof of a bound, only
+each stay in a FIFO. An agent whose offer is refused, because no tracker can
+be reserved for it, joins the round-robin FIFO again, for as long as no
+tracker ends. The stay bound itself is proved only for aging limits up to 31.
 
 The weighted arbiter's proof gives no bound on the cycles of a wait, only on
 the grants, and no bound on a class's share. The fair-sharing figures are
@@ -200,7 +217,10 @@ Results
 
 The last run of ``make formal`` took 41 seconds in all. An earlier run of the
 same proofs without ``shn_wrr_arb_n5``, on a machine loaded with other builds,
-took 207 seconds, of which the CAM proof took 109.
+took 207 seconds, of which the CAM proof took 109. ``shn_rty_agents3`` was
+proved again on its own (``sby -f shn_rty.sby`` in ``formal/``) after the
+wait bound was added, and took 36 seconds. The other tasks were not run
+again for that change.
 
 .. list-table::
    :header-rows: 1
@@ -231,7 +251,7 @@ took 207 seconds, of which the CAM proof took 109.
      - 5 s
    * - ``shn_rty_agents3``
      - proved
-     - 4 s
+     - 36 s
    * - ``shn_fmp_vectors4``
      - proved
      - 2 s

@@ -197,7 +197,9 @@ own logic is counted with the top level and its kept modules under
 ``shn_top.u_mem``.
 
 The first table was printed by ``make synth`` on the RTL of this release,
-at the package sizes.
+at the package sizes, before the retry engine's aged FIFO heads were served
+in rotation and its full flags were formed from the pending counts. That
+change to ``shn_rty`` has not been synthesized.
 
 .. list-table:: Cells by unit at full size (``make synth``)
    :header-rows: 1
@@ -544,8 +546,9 @@ The figures below were printed by ``make pnr PNR_UNIT=...`` with
 layout sizes. ``shn_io`` was laid out on the RTL of commit 6342ec6, an
 earlier design whose I/O unit still reset its link fields. ``shn_csr`` and
 ``shn_rty`` were laid out on this release's register unit and on the retry
-engine before it gained the drop at a full pending count (one registered flag
-per agent and class, and its output). The cells are the placed instances,
+engine before it gained the drop at a full pending count (a comparison of
+each count with 255, and its output) and the rotation among aged FIFO heads
+(a four-input round-robin arbiter). The cells are the placed instances,
 with buffers, tap cells and fillers. The flow time is the sum of the flow's
 step times.
 

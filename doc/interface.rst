@@ -1409,8 +1409,16 @@ IDs in which an agent appears at most once:
    the tail of the round-robin FIFO.
 #. In each class the first-retry FIFO is served before the round-robin FIFO.
    The classes are served by weighted round-robin with the weights
-   ``QOS_CTRL.WEIGHT0`` and ``WEIGHT1``, and a FIFO head that has waited
-   longer than ``QOS_CTRL.AGING_LIMIT`` cycles is served first.
+   ``QOS_CTRL.WEIGHT0`` and ``WEIGHT1``.
+#. A FIFO head is aged once it has been at the head for
+   ``QOS_CTRL.AGING_LIMIT`` cycles, counted from 0 in its first cycle there.
+   Aged heads are served before all others, in rotation over the four FIFOs
+   in the order first-retry class 0, first-retry class 1, round-robin class
+   0, round-robin class 1. After an aged head is served, the rotation
+   continues with the FIFO after it. With ``AGING_LIMIT`` at 0 every head is
+   aged as soon as it reaches the head, so the four FIFOs are served in
+   rotation and the weights have no effect. A limit of 0 does not turn aging
+   off.
 #. A grant is given only when a tracker is held for the agent's partition or
    one physical tracker can be reserved for the agent under the admission
    rule. It is sent as ``RSPO_CREDIT_GRANT`` with
@@ -1435,8 +1443,49 @@ grant of the class is taken is also dropped, and the grant leaves the count at
 254. Every ``RSPO_RETRY`` is therefore answered by exactly one
 ``RSPO_CREDIT_GRANT``.
 
-The aging limit bounds the wait from retry to grant, which the fair-sharing
-figure measures.
+Grant wait
+----------
+
+The home takes an agent from a FIFO for a grant offer in every cycle in
+which a FIFO holds one, and makes the offer in the next cycle. A head is aged
+after ``AGING_LIMIT`` cycles at the head, and at most three other aged heads
+come before it in the rotation, so it leaves its FIFO within ``AGING_LIMIT``
++ 3 cycles of reaching the head. The next agent reaches the head one cycle
+later. At most 19 agents are ahead of an agent that joins a FIFO, so while
+``AGING_LIMIT`` is unchanged, an agent that joins a FIFO in cycle t leaves it
+by cycle t + 20 × (``AGING_LIMIT`` + 4) and is offered a grant in the next
+cycle.
+
+.. list-table:: Longest stay in a retry FIFO
+   :header-rows: 1
+
+   * - ``AGING_LIMIT``
+     - Cycles
+   * - 0
+     - 80
+   * - 128 (reset)
+     - 2,640
+   * - 1,023
+     - 20,540
+
+An offer is refused when no tracker is held for the agent's partition and
+none can be reserved for it, and also while more than two ``RSPO_RETRY`` and
+``RSPO_CREDIT_GRANT`` flits wait for RSP_OUT. The agent then joins the tail
+of the round-robin FIFO and its wait starts again, so the wait from retry to
+grant also depends on when trackers end. The fair-sharing figure measures
+it under load.
+
+At the ports the bound reads as follows. Let T be a cycle after an agent's
+``RSPO_RETRY`` of class c from which, in every cycle, a tracker is held for
+the agent's partition or can be reserved for it, and no offer is refused for
+RSP_OUT. While ``AGING_LIMIT`` is unchanged, the agent's
+``RSPO_CREDIT_GRANT`` of class c is on RSP_OUT by cycle T + 20 ×
+(``AGING_LIMIT`` + 4) + 32, provided the fabric returns RSP_OUT credits at
+once. The 32 cycles cover the end of the tracker, an offer to the agent
+already refused, and the flits ahead of the grant on RSP_OUT. A tracker that a message from an agent ends (see the table of home
+actions) counts as ended in the cycle in which that message arrives. An
+agent that holds no tracker and no reservation can always be reserved, by
+the admission rule.
 
 Errors
 ======
@@ -1758,7 +1807,8 @@ any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
      - RW
      - 0x0080_0011
      - ``WEIGHT0`` [3:0], ``WEIGHT1`` [7:4], ``AGING_LIMIT`` [25:16] in
-       cycles. A zero weight is refused.
+       cycles. At 0 every retry FIFO head is aged at once (see Retry and
+       grant). A zero weight is refused.
    * - 0x050 + 4 *p*
      - ``TRK_MIN``\ *p* (*p* = 0 to 3)
      - RW

@@ -256,6 +256,9 @@ Top-level tests
    * - ``maint_wait_full``
      - 132
      - scrub operations wait out their count under saturating traffic
+   * - ``retry_aging_zero``
+     - 139
+     - a class 1 grant at ``AGING_LIMIT`` 0 while class 0 retries wait
    * - ``err_owner_ack_slot``
      - 129
      - as ``err_owner_ack``, with the tracker's data-buffer slot holding
@@ -363,6 +366,23 @@ cycles for a free slot and then takes one, so the 48 corrections (counted in
 least 48 cycles a set, which shows that the traffic left the walker no free
 slot. The rate at which requests leave the buffers during the scrub must be
 at least 63/64 of the rate before it, less 0.02.
+
+``retry_aging_zero`` sets ``QOS_CTRL.AGING_LIMIT`` to 0. CA 15, driven flit
+by flit by the test in class 1, takes one tracker and keeps it by holding back
+its acknowledgment. CAs 0 to 13 then fill the trackers in class 0 with reads
+whose acknowledgments the fabric holds back, so their further requests are
+retried and wait for grants that cannot be reserved. A second class 1 request
+of CA 15 is retried, and no grant may reach CA 15 in the next 500 cycles,
+while it holds its tracker. CA 15 then acknowledges its first read. From then
+it holds no tracker, so one can always be reserved for it, and its
+``RSPO_CREDIT_GRANT`` must follow the acknowledgment within 20 × (0 + 4) +
+32 = 112 cycles (Grant wait in the specification), while at least two class
+0 retries still wait. The test then releases the holders, and every request
+must be answered once and every retry granted once. On a build of this tree
+the grant came 7 cycles after the acknowledgment, with 214 class 0 retries
+waiting. On a copy of the tree whose retry engine picks aged heads in the
+fixed order of its FIFOs, the test failed, because no grant came within 1,111
+cycles of the acknowledgment.
 
 ``cc_pool_empty``, ``qos_weights`` and ``maint_wait_full`` are listed in
 ``dv/known_issues.txt``. ``err_retry_count_full`` passes since the home drops
