@@ -219,7 +219,7 @@ The last run of ``make formal`` took 41 seconds in all. An earlier run of the
 same proofs without ``shn_wrr_arb_n5``, on a machine loaded with other builds,
 took 207 seconds, of which the CAM proof took 109. ``shn_rty_agents3`` was
 proved again on its own (``sby -f shn_rty.sby`` in ``formal/``) after the
-wait bound was added, and took 36 seconds. The other tasks were not run
+wait bound was added, and took 28 seconds. The other tasks were not run
 again for that change.
 
 .. list-table::
@@ -251,7 +251,7 @@ again for that change.
      - 5 s
    * - ``shn_rty_agents3``
      - proved
-     - 36 s
+     - 28 s
    * - ``shn_fmp_vectors4``
      - proved
      - 2 s

@@ -191,8 +191,8 @@ module shn_rty_queue_checker
     waits_bounded = 1'b1;
     for (int unsigned index = 0; index < QUEUES; index++) begin
       distance = QUEUE_W'(index) - aged_pointer;
-      if (aged[index] && ({1'b0, aged_time[index]} + (QUEUE_W + 1)'(distance))
-                         > (QUEUE_W + 1)'(QUEUES - 1)) begin
+      if (aged[index] && ({1'b0, aged_time[index]} + (QUEUE_W + 2)'(distance))
+                         > (QUEUE_W + 2)'(QUEUES - 1)) begin
         heads_ahead = 1'b0;
       end
     end
