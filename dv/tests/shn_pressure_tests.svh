@@ -39,8 +39,7 @@ localparam int unsigned ZERO_FIRST_SET = 600;
 localparam int unsigned ZERO_REFUSED_CYCLES = 500;
 localparam int unsigned ZERO_LIMIT = 0;
 
-// Grant bound of the specification: 20 x (AGING_LIMIT + 4) + 32 cycles from the cycle from which a tracker can be
-// reserved for the agent
+// Longest wait for a grant once a tracker can be reserved for the agent, 20 x (AGING_LIMIT + 4) + 32 cycles
 localparam int unsigned ZERO_GRANT_BOUND = NUM_AGENTS * (ZERO_LIMIT + 4) + 32;
 
 localparam int unsigned SCRUB_SETS = 48;
