@@ -28,6 +28,7 @@ module shn_rty
   localparam int unsigned ROUND_BASE = NUM_QOS;
 
   logic [        AGENTS-1:0][ NUM_QOS-1:0][PENDING_W-1:0] pending;
+  // A nonzero count kept as a flop, because admission reads it late in the cycle
   logic [        AGENTS-1:0][ NUM_QOS-1:0]                queued;
   logic [        AGENTS-1:0][ NUM_QOS-1:0]                full;
 
