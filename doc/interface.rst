@@ -1158,9 +1158,12 @@ The home serializes every transaction on a line in the order of admission.
 Each request waits until the transaction before it on the line has ended, and
 then sees the state it left. Requests that are still waiting in the request
 buffers, or that were retried, have no place in that order yet. Requests of
-one agent and one QoS class are admitted in the order they were sent. Between
-agents, and between the two classes of one agent, the admission order is
-decided by arbitration and is free.
+one agent and one QoS class are admitted in the order they were sent, retried
+requests included. The agent resends its oldest retried request first, and
+the home retries a fresh request while an older one of the same agent and
+class waits to be resent (see Admission rule). Between agents, and between
+the two classes of one agent, the admission order is decided by arbitration
+and is free.
 
 A successor of an atomic or of a partial write does not wait for the memory
 write. It is woken as soon as the line is final in the data buffer and takes
@@ -1331,25 +1334,40 @@ Admission rule
 --------------
 
 Each agent belongs to one of four partitions (register ``PART_MAP``). The home
-counts physical trackers. Let F be the number of free trackers, not counting
-trackers reserved by outstanding credit grants or held for a partition. An
-agent takes a tracker when one of its requests is admitted or a credit grant
-reserves one for it. For each partition p, let H'(p) be the number of trackers
-held or reserved by p's agents beyond each agent's first, plus the trackers
-held for p, so an agent's first tracker does not count towards its
-partition's minimum. What is owed is
+counts physical trackers. Each tracker records its agent and partition at
+admission, and keeps them until it ends. A reservation made by a credit grant
+counts under its agent's current partition, and the tracker on which the
+request is resent records the partition at the resend. An agent takes a
+tracker when one of its requests is admitted or a credit grant reserves one
+for it. A tracker that ends still counts as its agent's in the next cycle, and
+is freed or held for its partition at the end of that cycle.
+
+For each partition p, let H'(p) be the number of trackers recorded under p
+and reservations of agents now in p, beyond each agent's first in p, plus the
+trackers held for p (see Trackers held for a partition). An agent's first
+tracker therefore does not count towards a partition's minimum, and it is
+exempt once in every partition under which the agent has trackers. An agent
+moved to another partition can thus keep one exempt tracker in its old
+partition until that tracker ends.
+
+Let E(p) be the number of trackers held for p beyond its minimum, that is the
+smaller of the trackers held for p and H'(p) - min(p), or 0 when H'(p) is at
+most min(p). Let F be the number of free trackers, not counting trackers
+reserved by outstanding credit grants or held for a partition, plus E(p) for
+every partition. What is owed is
 
   owed = sum over p of max(min(p) - H'(p), 0)
   + the number of agents that hold no tracker and no reservation
 
-where min(p) is the partition's tracker minimum (register ``TRK_MIN``). A
-fresh request is admitted, and a credit grant reserves a tracker, if F - 1 is
-at least the amount owed computed as if the tracker had been taken. A tracker
-that lowers what is owed (its agent's first, or one of a partition below its
-minimum) is also taken whenever F is at least 1. An agent can therefore
-always get one tracker, a partition can always hold its minimum in addition
-to its agents' first trackers, and no partition takes what is owed to
-another.
+where min(p) is the partition's tracker minimum (register ``TRK_MIN``). An
+agent that holds a tracker in any partition is not counted in the second
+term. A fresh request is admitted, and a credit grant reserves a tracker, if
+F - 1 is at least the amount owed computed as if the tracker had been taken.
+A tracker that lowers what is owed (the first of an agent that holds no
+tracker and no reservation, or one of a partition below its minimum) is also
+taken whenever F is at least 1. An agent can therefore always get one
+tracker, a partition can always hold its minimum in addition to its agents'
+first trackers, and no partition takes what is owed to another.
 
 A reservation counts towards the minimum because a partition whose agents
 all wait for grants would otherwise be refused every grant while free
@@ -1358,43 +1376,71 @@ trackers. When a fresh request and a grant are taken in the same cycle, the
 grant is judged first and the request against what it left. A request resent
 on a reservation changes neither F nor what is owed.
 
-Each tracker records its agent and partition at admission, and a register
-change alters only what is owed from then on. A raised minimum or a moved
-agent can leave more owed than is free, because no tracker is taken back.
-Until enough trackers have ended, the second condition hands every freed
-tracker to a request that lowers what is owed, in the order such requests
-arrive, and the other requests wait. The rule then refuses a request of a
-partition below its minimum only while no tracker is free.
+A register change alters only what is owed from then on. A raised minimum or
+a moved agent can leave more owed than is free, because no tracker is taken
+back. Until enough trackers have ended, the second condition hands every
+freed tracker to a request that lowers what is owed, in the order such
+requests arrive, and the other requests wait. The rule then refuses a request
+that counts towards a partition below its minimum only while F is 0. While
+the home forms its counts under a new ``TRK_MIN`` or ``PART_MAP`` value, it
+takes no request and gives no credit grant for four cycles (see Registers).
 
-A fresh request of class c from an agent in partition p is also retried while
-another agent of partition p waits for a credit grant of class c, so freed
-trackers go to waiting agents first. For this rule, an agent waits for a
-grant of class c from the second cycle after a retry of that class until the
-second cycle after the grant that answers its last pending retry of that
-class. The agent's own waiting retries do not hold back its fresh requests.
+A fresh request of class c from an agent in partition p is also retried in
+two further cases, so that freed trackers go to waiting agents first and one
+agent's requests of one class keep their order:
+
+* while another agent of partition p waits for a credit grant of class c. For
+  this rule, an agent waits for a grant of class c from the second cycle
+  after a retry of that class until the second cycle after the grant that
+  answers its last pending retry of that class.
+* while its own agent has a retried request of class c that it has not yet
+  resent, from the cycle after the retry until the cycle after the resend.
+  The home counts, per agent and class, the retries less the requests of
+  that class admitted on a reservation, and the count never falls below 0. A
+  request dropped at a full pending retry count (see Retry and grant) is not
+  counted.
 
 Trackers held for a partition
 -----------------------------
 
-A tracker that ends is held for its agent's partition p, instead of being
-freed, when p would be below its minimum without it, that is when min(p) is
-greater than H'(p) after every other admission, grant and return of that
-cycle. A held tracker counts in ``OCC_TRK`` of p and not in ``TRK_FREE``.
-Because it only keeps what is already owed to p, holding it changes neither
-the slack of the other partitions nor what they are owed.
+A tracker that ends is held for the partition p it was recorded under,
+instead of being freed, when p would be below its minimum without it, that is
+when min(p) is greater than H'(p) after every other admission, grant and
+return of the cycle in which it is freed or held. The home ends at most one
+tracker per cycle, so no two trackers are judged in one cycle. A held tracker
+counts in ``OCC_TRK`` of p and not in ``TRK_FREE``. Because it only keeps
+what is already owed to p, holding it changes neither the slack of the other
+partitions nor what they are owed.
 
-The requests of p take held trackers first, whatever F and the amount owed
-are. A credit grant offered to an agent of p takes one and becomes that
-agent's reservation, and a fresh request of p that the rule above does not
-retry is admitted on one. When a grant in the same cycle takes the last held
-tracker, the fresh request is judged under the admission rule. Trackers held
-for p are returned one per cycle while p is above its minimum (H'(p) greater
-than min(p)), the lowest partition first, except in a cycle in which a
-request takes a held tracker.
+While H'(p) is at most min(p), the requests of p take held trackers first,
+whatever F and the amount owed are. A credit grant offered to an agent of p
+takes one and becomes that agent's reservation, and a fresh request of p that
+the rules above do not retry is admitted on one. When a grant in the same
+cycle takes the last held tracker, the fresh request is judged under the
+admission rule.
+
+A request or grant that would be its agent's first tracker under p is the
+exception, because a held tracker used as a first no longer counts towards the
+minimum. It takes a free tracker when the admission rule allows it, and a held
+one only when the rule refuses it. For an agent that holds no tracker and no
+reservation this means a free tracker while F is at least 1, and a held one
+only when F is 0.
+
+While H'(p) is greater than min(p), the E(p) trackers held for p beyond its
+minimum count in F, and a request or grant of p is judged under the admission
+rule like any other. At the end of each cycle the trackers that were held
+beyond a minimum at its start are returned to the free trackers, two at most,
+the lowest partition first. Trackers that a partition's own admissions leave
+beyond its minimum are returned from the next cycle on. Because F counts them
+already, a return changes no admission. Until it is returned, a held tracker
+counts in ``OCC_TRK`` of p. A tracker taken under the admission rule is a free
+one, counting those returned in that cycle.
 
 Once H'(p) has reached min(p), it therefore stays at or above it until the
 minimum or the partition map changes, also while p's next requests are still
-on their way to the home.
+on their way to the home. The one exception is a first tracker under p taken
+from the held ones because the rule refused a free one, which lowers H'(p) by
+one until the next tracker of p ends and is held.
 
 Retry and grant
 ---------------
@@ -1411,9 +1457,10 @@ IDs in which an agent appears at most once:
    The classes are served by weighted round-robin with the weights
    ``QOS_CTRL.WEIGHT0`` and ``WEIGHT1``, and a FIFO head that has waited
    longer than ``QOS_CTRL.AGING_LIMIT`` cycles is served first.
-#. A grant is given only when a tracker is held for the agent's partition or
-   one physical tracker can be reserved for the agent under the admission
-   rule. It is sent as ``RSPO_CREDIT_GRANT`` with
+#. A grant is given only when it can take a tracker held for the agent's
+   partition (see Trackers held for a partition) or one tracker can be
+   reserved for the agent under the admission rule. It is sent as
+   ``RSPO_CREDIT_GRANT`` with
    the class, and at most one grant is sent per cycle. A head that cannot be
    reserved now leaves its FIFO for the tail of the round-robin FIFO of its
    class, and its class's turn ends. An agent that cannot be reserved then
@@ -2022,6 +2069,12 @@ is in flight, and the home may decide its admission, victim way or pool vector
 under either the old or the new value. For a pool vector you can tell which
 from the snoops and answers of the line's next unique request, write or
 victim, as near a pool limit.
+
+A write that changes ``TRK_MIN`` or ``PART_MAP`` also pauses admission in
+cycles T + 1 to T + 4. The home takes no request from its request buffers and
+gives no credit grant in those cycles, while it forms its tracker counts under
+the new value. Requests wait in the request buffers, so none is refused or
+lost.
 
 Maintenance
 -----------
