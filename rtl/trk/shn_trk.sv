@@ -92,6 +92,9 @@ module shn_trk
   logic          [   TRACKERS-1:0]              swept;
   logic                                         end_valid;
   logic          [TRK_INDEX_W-1:0]              end_trk;
+  logic                                         release_valid;
+  logic          [    AGENT_W-1:0]              release_agent;
+  logic          [     PART_W-1:0]              release_part;
 
   // Scheduler handshakes
   logic          [   TRACKERS-1:0]              rsp_request;
@@ -203,6 +206,20 @@ module shn_trk
   assign count_full  = rty.full[req.flit.src][req.flit.qos];
   assign retried     = refused && !count_full;
 
+  // Count an ended tracker as its agent's for one more cycle
+  // The release mux stays off the admission logic, which then starts from flops.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_valid <= 1'b0;
+      release_agent <= '0;
+      release_part  <= '0;
+    end else begin
+      release_valid <= end_valid;
+      release_agent <= trk_agent[end_trk];
+      release_part  <= trk_part[end_trk];
+    end
+  end
+
   shn_trk_admit #(
       .TRACKERS(TRACKERS)
   ) u_admit (
@@ -214,14 +231,16 @@ module shn_trk
       .fresh_valid  (fresh_valid),
       .fresh_agent  (req.flit.src),
       .fresh_qos    (req.flit.qos),
+      .fresh_full   (count_full),
       .fresh_admit  (fresh_admit),
       .resv_valid   (resv_valid),
       .resv_admit   (resv_admit),
       .grant_valid  (rty.grant && grant_space),
       .grant_agent  (rty.grant_agent),
       .grant_accept (grant_accept),
-      .release_valid(end_valid),
-      .release_agent(trk_agent[end_trk]),
+      .release_valid(release_valid),
+      .release_agent(release_agent),
+      .release_part (release_part),
       .reserved     (reserved),
       .part_held    (part_held),
       .free_count   (admit_free),
@@ -236,8 +255,8 @@ module shn_trk
       .rst_n      (rst_n),
       .admit_valid(admitted),
       .admit_part (cfg.agent_part[req.flit.src]),
-      .end_valid  (end_valid),
-      .end_part   (trk_part[end_trk]),
+      .end_valid  (release_valid),
+      .end_part   (release_part),
       .agent_part (cfg.agent_part),
       .reserved   (reserved),
       .part_held  (part_held),

@@ -24,25 +24,30 @@ module shn_trk_checker
     input logic [ENTRIES-1:0][TRK_INDEX_W-1:0] cam_succ,
 
     // Accounting
-    input logic [  TRACKERS-1:0]              free,
-    input logic [   COUNT_W-1:0]              free_count,
-    input logic [NUM_AGENTS-1:0][COUNT_W-1:0] held,
-    input logic [NUM_AGENTS-1:0][COUNT_W-1:0] reserved,
-    input logic [NUM_AGENTS-1:0][COUNT_W-1:0] taken,
-    input logic [ NUM_PARTS-1:0][COUNT_W-1:0] part_held,
-    input logic                               primed,
-    input logic                               slack_one,
-    input logic                               slack_two,
-    input logic                               slack_zero,
-    input logic                               free_one,
-    input logic                               free_two,
-    input logic [ NUM_PARTS-1:0]              short_one,
-    input logic [ NUM_PARTS-1:0]              short_two,
-    input logic [ NUM_PARTS-1:0]              even,
-    input logic                               resv_admit,
-    input logic [   AGENT_W-1:0]              fresh_agent,
-    input logic                               release_valid,
-    input logic [   AGENT_W-1:0]              release_agent,
+    input logic [  TRACKERS-1:0]                             free,
+    input logic [   COUNT_W-1:0]                             free_count,
+    input logic [   COUNT_W-1:0]                             unused,
+    input logic [NUM_AGENTS-1:0][NUM_PARTS-1:0][COUNT_W-1:0] held,
+    input logic [NUM_AGENTS-1:0][  COUNT_W-1:0]              reserved,
+    input logic [NUM_AGENTS-1:0][  COUNT_W-1:0]              taken,
+    input logic [ NUM_PARTS-1:0][  COUNT_W-1:0]              part_held,
+    input logic                                              primed,
+    input logic                                              slack_one,
+    input logic                                              slack_two,
+    input logic                                              free_one,
+    input logic                                              free_two,
+    input logic [ NUM_PARTS-1:0]                             short_one,
+    input logic [ NUM_PARTS-1:0]                             short_two,
+    input logic [ NUM_PARTS-1:0]                             even,
+    input logic [ NUM_PARTS-1:0]                             gap_one,
+    input logic [ NUM_PARTS-1:0]                             pool_ready,
+    input logic [ NUM_PARTS-1:0]                             pool_two,
+    input logic                                              resv_admit,
+    input logic [   AGENT_W-1:0]                             fresh_agent,
+    input logic                                              release_valid,
+    input logic [   AGENT_W-1:0]                             release_agent,
+    input logic [    PART_W-1:0]                             release_part,
+    input logic [ NUM_PARTS-1:0]                             first_pool_parts,
 
     // Occupancy for the registers
     input logic [NUM_PARTS-1:0][TRK_W:0] occupancy,
@@ -76,8 +81,11 @@ module shn_trk_checker
   int unsigned                     occupancy_total;
   int unsigned                     part_held_total;
   int                              owed;
+  int                              spendable;
   int                              deficit         [NUM_PARTS];
   int                              beyond          [NUM_PARTS];
+  logic        [    NUM_PARTS-1:0] at_minimum;
+  logic        [    NUM_PARTS-1:0] at_minimum_last;
   logic                            taken_adds_up;
   logic                            covered;
   logic                            covered_last;
@@ -130,12 +138,16 @@ module shn_trk_checker
     reserved_total = 0;
     busy_trackers  = 0;
     for (int unsigned agent = 0; agent < NUM_AGENTS; agent++) begin
-      held_total     = held_total + 32'(held[agent]);
+      for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+        held_total = held_total + 32'(held[agent][part]);
+      end
       reserved_total = reserved_total + 32'(reserved[agent]);
     end
+    // A tracker that ended last cycle still counts as taken
     for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
       busy_trackers = busy_trackers + 32'(!free[trk]);
     end
+    busy_trackers   = busy_trackers + 32'(release_valid);
     part_held_total = 0;
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
       part_held_total = part_held_total + 32'(part_held[part]);
@@ -146,40 +158,62 @@ module shn_trk_checker
     end
   end
 
-  // Recompute what is owed from the counts
+  // Recompute what is owed and what may be spent from the counts
+  // Trackers count under their recorded partition and reservations under the agent's current
+  // one, with each agent's first exempt once per partition. Trackers held for a partition
+  // beyond its minimum count as free.
   always_comb begin
     owed = 0;
+    spendable = int'(free_count);
     taken_adds_up = 1'b1;
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
       beyond[part] = int'(part_held[part]);
     end
     for (int unsigned agent = 0; agent < NUM_AGENTS; agent++) begin
-      if (taken[agent] != held[agent] + reserved[agent]) begin
+      int total;
+      total = int'(reserved[agent]);
+      for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+        int count;
+        count = int'(held[agent][part]);
+        total = total + count;
+        if (cfg.agent_part[agent] == PART_W'(part)) begin
+          count = count + int'(reserved[agent]);
+        end
+        if (count > 0) begin
+          beyond[part] = beyond[part] + count - 1;
+        end
+      end
+      if (32'(taken[agent]) != total) begin
         taken_adds_up = 1'b0;
       end
       if (taken[agent] == '0) begin
         owed = owed + 1;
-      end else begin
-        beyond[cfg.agent_part[agent]] = beyond[cfg.agent_part[agent]] + int'(taken[agent]) - 1;
       end
     end
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
       deficit[part] = int'(cfg.trk_min[part]) - beyond[part];
+      at_minimum[part] = deficit[part] <= 0;
       if (deficit[part] > 0) begin
         owed = owed + deficit[part];
+      end else if (-deficit[part] < int'(part_held[part])) begin
+        spendable = spendable - deficit[part];
+      end else begin
+        spendable = spendable + int'(part_held[part]);
       end
     end
-    covered = int'(free_count) >= owed;
+    covered = spendable >= owed;
   end
 
   // Trust the pipelined flags once the configuration has held for a few cycles
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cfg_same     <= '0;
-      covered_last <= 1'b0;
+      cfg_same        <= '0;
+      covered_last    <= 1'b0;
+      at_minimum_last <= '0;
     end else begin
-      cfg_same     <= {cfg_same[STABLE_CYCLES-2:0], cfg == cfg_last};
-      covered_last <= covered;
+      cfg_same        <= {cfg_same[STABLE_CYCLES-2:0], cfg == cfg_last};
+      covered_last    <= covered;
+      at_minimum_last <= at_minimum;
     end
     cfg_last <= cfg;
   end
@@ -198,24 +232,42 @@ module shn_trk_checker
   taken_is_held_and_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) taken_adds_up);
 
+  unused_is_free_and_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(unused) == 32'(free_count) + part_held_total);
+
   // Check the registered flags against the recomputed counts
   slack_flags_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-    stable |-> ((slack_one == (int'(free_count) - owed >= 1))
-                && (slack_two == (int'(free_count) - owed >= 2))
-                && (slack_zero == (int'(free_count) - owed >= 0))));
+    stable |-> ((slack_one == (spendable - owed >= 1))
+                && (slack_two == (spendable - owed >= 2))));
 
   free_flags_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-    primed |-> ((free_one == (free_count >= COUNT_W'(1)))
-                && (free_two == (free_count >= COUNT_W'(2)))));
+    stable |-> ((free_one == (spendable >= 1)) && (free_two == (spendable >= 2))));
 
   for (genvar part = 0; part < NUM_PARTS; part++) begin : g_part
     short_flags_exact :
     assert property (@(posedge clk) disable iff (!rst_n)
       stable |-> ((short_one[part] == (deficit[part] >= 1))
                   && (short_two[part] == (deficit[part] >= 2))
-                  && (even[part] == (deficit[part] >= 0))));
+                  && (even[part] == (deficit[part] >= 0))
+                  && (gap_one[part] == (deficit[part] + int'(part_held[part]) >= 1))));
+
+    pool_flags_exact :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      stable |-> ((pool_ready[part] == ((part_held[part] != '0) && (deficit[part] >= 0)))
+                  && (pool_two[part] == (part_held[part] >= COUNT_W'(2)))));
+
+    // Keep a partition at its minimum once it is there
+    // The one exception is an agent's first tracker in the partition taken from the held
+    // ones because the rule refused a free one.
+    minimum_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) (stable && $past(
+        stable
+    ) && at_minimum_last[part] && !$past(
+        first_pool_parts[part]
+    )) |-> at_minimum[part]);
   end
 
   held_matches :
@@ -226,7 +278,7 @@ module shn_trk_checker
 
   release_not_negative :
   assert property (@(posedge clk) disable iff (!rst_n)
-    release_valid |-> (held[release_agent] != '0));
+    release_valid |-> (held[release_agent][release_part] != '0));
 
   reservation_not_negative :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -288,39 +340,47 @@ endmodule
 bind shn_trk shn_trk_checker #(
     .TRACKERS(TRACKERS)
 ) u_shn_trk_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .cfg            (cfg),
-    .cam_valid      (u_cam.valid),
-    .cam_tail       (u_cam.tail),
-    .cam_line       (u_cam.line),
-    .cam_succ_valid (u_cam.succ_valid),
-    .cam_succ       (u_cam.succ),
-    .free           (free),
-    .free_count     (u_admit.free_count),
-    .held           (u_admit.held),
-    .reserved       (u_admit.reserved),
-    .taken          (u_admit.taken),
-    .part_held      (u_admit.part_held),
-    .primed         (u_admit.primed),
-    .slack_one      (u_admit.slack_one),
-    .slack_two      (u_admit.slack_two),
-    .free_one       (u_admit.free_one),
-    .free_two       (u_admit.free_two),
-    .short_one      (u_admit.short_one),
-    .short_two      (u_admit.short_two),
-    .even           (u_admit.even),
-    .slack_zero     (u_admit.slack_zero),
-    .resv_admit     (resv_admit),
-    .fresh_agent    (req.flit.src),
-    .release_valid  (end_valid),
-    .release_agent  (trk_agent[end_trk]),
-    .occupancy      (occupancy),
-    .occupancy_free (free_count),
-    .rsp_credits    (u_out.rsp_credits),
-    .dat_credits    (u_out.dat_credits),
-    .rsp_send       (u_out.rsp_send),
-    .dat_issue      (u_out.dat_issue),
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg(cfg),
+    .cam_valid(u_cam.valid),
+    .cam_tail(u_cam.tail),
+    .cam_line(u_cam.line),
+    .cam_succ_valid(u_cam.succ_valid),
+    .cam_succ(u_cam.succ),
+    .free(free),
+    .free_count(u_admit.free_count),
+    .unused(u_admit.unused),
+    .held(u_admit.held),
+    .reserved(u_admit.reserved),
+    .taken(u_admit.taken),
+    .part_held(u_admit.part_held),
+    .primed(u_admit.primed),
+    .slack_one(u_admit.now.slack_one),
+    .slack_two(u_admit.now.slack_two),
+    .free_one(u_admit.now.free_one),
+    .free_two(u_admit.now.free_two),
+    .short_one(u_admit.now.short_one),
+    .short_two(u_admit.now.short_two),
+    .even(u_admit.now.even),
+    .gap_one(u_admit.now.gap_one),
+    .pool_ready(u_admit.now.pool_ready),
+    .pool_two(u_admit.now.pool_two),
+    .resv_admit(resv_admit),
+    .fresh_agent(req.flit.src),
+    .release_valid(release_valid),
+    .release_agent(release_agent),
+    .release_part(release_part),
+    .first_pool_parts((NUM_PARTS'(u_admit.grant_accept && u_admit.grant_first_pool)
+                       << u_admit.grant_part)
+                      | (NUM_PARTS'(u_admit.fresh_take && u_admit.fresh_pool
+                                    && u_admit.fresh_views[u_admit.grant_accept].first) << u_admit.fresh_part)),
+    .occupancy(occupancy),
+    .occupancy_free(free_count),
+    .rsp_credits(u_out.rsp_credits),
+    .dat_credits(u_out.dat_credits),
+    .rsp_send(u_out.rsp_send),
+    .dat_issue(u_out.dat_issue),
     .rsp_out_crd_rtn(rsp_out_crd_rtn),
     .dat_out_crd_rtn(dat_out_crd_rtn),
 
