@@ -41,6 +41,8 @@ module shn_trk_tb;
     bit          mwr_seen;
     bit          mwr_done;
     bit          chained;
+    int unsigned sent;
+    int          part;
   } txn_t;
 
   logic clk;
@@ -78,16 +80,16 @@ module shn_trk_tb;
   assign dbctl.copy_done = 1'b0;
   assign dbctl.copy_done_line = '0;
 
-  logic                rsp_out_valid;
-  rsp_out_flit_t       rsp_out_flit;
-  logic                rsp_out_crd_rtn;
-  logic                dat_out_valid;
-  dat_out_flit_t       dat_out_flit;
-  logic                dat_out_crd_rtn;
-  logic          [5:0] err_events;
+  logic                                   rsp_out_valid;
+  rsp_out_flit_t                          rsp_out_flit;
+  logic                                   rsp_out_crd_rtn;
+  logic                                   dat_out_valid;
+  dat_out_flit_t                          dat_out_flit;
+  logic                                   dat_out_crd_rtn;
+  logic          [          5:0]          err_events;
   logic          [NUM_PARTS-1:0][TRK_W:0] trk_held;
-  logic          [TRK_W:0] trk_free;
-  logic          [0:0] rty_err_events;
+  logic          [      TRK_W:0]          trk_free;
+  logic          [          0:0]          rty_err_events;
 
   shn_trk #(
       .TRACKERS(TRACKERS)
@@ -130,13 +132,13 @@ module shn_trk_tb;
   );
 
   // Testbench state
-  txn_t                     txns             [int];
-  int                       trk_key          [int];
-  int                       request_queue    [         $];
-  int                       resend_queue     [         $];
-  int                       retried          [NUM_AGENTS] [NUM_QOS] [$];
-  int unsigned              next_txn         [NUM_AGENTS];
-  int unsigned              outstanding      [NUM_AGENTS];
+  txn_t                     txns               [int];
+  int                       trk_key            [int];
+  int                       request_queue      [         $];
+  int                       resend_queue       [         $];
+  int                       retried            [NUM_AGENTS] [  NUM_QOS] [$];
+  int unsigned              next_txn           [NUM_AGENTS];
+  int unsigned              outstanding        [NUM_AGENTS];
   longint                   cyc;
   int unsigned              errors;
   int unsigned              phase;
@@ -144,63 +146,77 @@ module shn_trk_tb;
   int unsigned              load_percent;
   int unsigned              hold_ack_percent;
   bit                       credit_hold;
+  int                       full_part;
 
   // Reference admission counts
   int                       model_free;
-  int                       model_held       [NUM_AGENTS];
-  int                       model_resv       [NUM_AGENTS];
-  int                       model_pool       [ NUM_PARTS];
-  int                       model_pending    [NUM_AGENTS] [NUM_QOS];
-  int                       pending_last     [NUM_AGENTS] [NUM_QOS];
+  int                       model_held         [NUM_AGENTS] [NUM_PARTS];
+  int                       model_resv         [NUM_AGENTS];
+  int                       model_pool         [ NUM_PARTS];
+  int                       model_pending      [NUM_AGENTS] [  NUM_QOS];
+  int                       model_unsent       [NUM_AGENTS] [  NUM_QOS];
+  int                       pending_last       [NUM_AGENTS] [  NUM_QOS];
+  int unsigned              sent_count;
+  int                       admitted_last      [NUM_AGENTS] [  NUM_QOS];
   longint                   cfg_changed_at;
+  bit                       release_due;
+  int                       release_agent;
+  int                       release_part;
   int unsigned              stat_blocked;
+  int unsigned              stat_own_blocked;
+  int unsigned              stat_paused;
+  longint                   cfg_moved_at;
   int unsigned              stat_pool_held;
   int unsigned              stat_pool_granted;
   int unsigned              stat_pool_fresh;
+  int unsigned              stat_excess_judged;
+  int unsigned              stat_first_free;
+  int unsigned              stat_moved_first;
+  int unsigned              stat_returned;
 
   // Line order and filter model
-  int                       line_order       [     LINES] [      $];
-  int                       line_active      [     LINES];
-  int                       line_owner       [     LINES];
-  bit          [NUM_CA-1:0] line_sharers     [     LINES];
-  int                       line_record_key  [     LINES];
-  longint                   line_record_since[     LINES];
-  int                       line_last_key    [     LINES];
-  int                       line_way         [     LINES];
-  longint                   line_idle_since  [     LINES];
-  int                       victim_line      [   NUM_VIC];
-  longint                   victim_due       [   NUM_VIC];
+  int                       line_order         [     LINES] [        $];
+  int                       line_active        [     LINES];
+  int                       line_owner         [     LINES];
+  bit          [NUM_CA-1:0] line_sharers       [     LINES];
+  int                       line_record_key    [     LINES];
+  longint                   line_record_since  [     LINES];
+  int                       line_last_key      [     LINES];
+  int                       line_way           [     LINES];
+  longint                   line_idle_since    [     LINES];
+  int                       victim_line        [   NUM_VIC];
+  longint                   victim_due         [   NUM_VIC];
 
   // Pipeline model
-  int                       hp_key           [         4];
-  bit                       hp_valid         [         4];
+  int                       hp_key             [         4];
+  bit                       hp_valid           [         4];
 
   // Scheduled events
-  longint                   snoop_due        [int];
-  longint                   fill_due         [int];
-  longint                   ack_due          [int];
-  longint                   mwr_due          [int];
-  int                       beat_queue       [         $];
-  longint                   beat_due         [         $];
-  int                       bogus_ack_queue  [         $];
+  longint                   snoop_due          [int];
+  longint                   fill_due           [int];
+  longint                   ack_due            [int];
+  longint                   mwr_due            [int];
+  int                       beat_queue         [         $];
+  longint                   beat_due           [         $];
+  int                       bogus_ack_queue    [         $];
   int                       rsp_credit_debt;
   int                       dat_credit_debt;
   int                       rsp_credits_held;
   int                       dat_credits_held;
 
   // Data buffer reads
-  int                       read_line_queue  [         $];
-  int                       read_beat_queue  [         $];
-  bit                       read_err_queue   [         $];
+  int                       read_line_queue    [         $];
+  int                       read_beat_queue    [         $];
+  bit                       read_err_queue     [         $];
   bit                       dbr_pending;
   int                       dbr_pending_line;
   int                       dbr_pending_beat;
   bit                       dbr_pending_err;
 
   // Expected errors
-  int                       expect_err       [         6] [longint];
-  int unsigned              seen_err         [         6];
-  int unsigned              want_err         [         6];
+  int                       expect_err         [         6] [longint];
+  int unsigned              seen_err           [         6];
+  int unsigned              want_err           [         6];
 
   // Statistics
   int unsigned              stat_admitted;
@@ -230,6 +246,8 @@ module shn_trk_tb;
     txn.mwr_seen = 1'b0;
     txn.mwr_done = 1'b0;
     txn.chained = 1'b0;
+    txn.sent = 0;
+    txn.part = -1;
     return txn;
   endfunction
 
@@ -262,24 +280,76 @@ module shn_trk_tb;
     return low + int'($urandom_range(high - low));
   endfunction
 
+  // Trackers of an agent counted under a partition
+  // Admitted trackers stay under the partition they were recorded in, and reservations
+  // count under the agent's current partition.
+  function automatic int count_in(cfg_t config_now, int agent, int part);
+    int count;
+    count = model_held[agent][part];
+    if (int'(config_now.agent_part[agent]) == part) begin
+      count += model_resv[agent];
+    end
+    return count;
+  endfunction
+
+  function automatic int total_of(int agent);
+    int total;
+    total = model_resv[agent];
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      total += model_held[agent][part];
+    end
+    return total;
+  endfunction
+
+  // Shortfall of a partition below its minimum, negative above it
+  // Each agent's first tracker in the partition does not count.
+  function automatic int deficit_in(cfg_t config_now, int part);
+    int beyond;
+    beyond = model_pool[part];
+    for (int agent = 0; agent < NUM_AGENTS; agent++) begin
+      if (count_in(config_now, agent, part) > 0) begin
+        beyond += count_in(config_now, agent, part) - 1;
+      end
+    end
+    return int'(config_now.trk_min[part]) - beyond;
+  endfunction
+
+  function automatic int deficit_of(int part);
+    return deficit_in(cfg, part);
+  endfunction
+
+  // Trackers held for a partition beyond its minimum
+  function automatic int excess_in(cfg_t config_now, int part);
+    int deficit;
+    deficit = deficit_in(config_now, part);
+    if (deficit >= 0) begin
+      return 0;
+    end
+    return (model_pool[part] < -deficit) ? model_pool[part] : -deficit;
+  endfunction
+
+  // Free trackers as the rule counts them
+  function automatic int spendable_of(cfg_t config_now);
+    int spendable;
+    spendable = model_free;
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      spendable += excess_in(config_now, part);
+    end
+    return spendable;
+  endfunction
+
   // Owed by the rule of the tracker admission contract
   function automatic int owed_of(cfg_t config_now);
     int owed;
-    int extra[NUM_PARTS];
     owed = 0;
-    for (int part = 0; part < NUM_PARTS; part++) begin
-      extra[part] = model_pool[part];
-    end
     for (int agent = 0; agent < NUM_AGENTS; agent++) begin
-      if (model_held[agent] + model_resv[agent] > 0) begin
-        extra[config_now.agent_part[agent]] += model_held[agent] + model_resv[agent] - 1;
-      end else begin
+      if (total_of(agent) == 0) begin
         owed++;
       end
     end
     for (int part = 0; part < NUM_PARTS; part++) begin
-      if (int'(config_now.trk_min[part]) > extra[part]) begin
-        owed += int'(config_now.trk_min[part]) - extra[part];
+      if (deficit_in(config_now, part) > 0) begin
+        owed += deficit_in(config_now, part);
       end
     end
     return owed;
@@ -290,35 +360,56 @@ module shn_trk_tb;
   function automatic bit admissible(int agent, bit reservation);
     int owed_before;
     int owed_after;
+    int spendable;
+    int part;
     bit result;
+    part = int'(cfg_last.agent_part[agent]);
     owed_before = owed_of(cfg_last);
-    model_free--;
+    spendable = spendable_of(cfg_last);
     if (reservation) begin
       model_resv[agent]++;
     end else begin
-      model_held[agent]++;
+      model_held[agent][part]++;
     end
     owed_after = owed_of(cfg_last);
-    result = (model_free >= owed_after) || ((owed_after < owed_before) && (model_free >= 0));
-    model_free++;
+    result = (spendable - 1 >= owed_after) || ((owed_after < owed_before) && (spendable >= 1));
     if (reservation) begin
       model_resv[agent]--;
     end else begin
-      model_held[agent]--;
+      model_held[agent][part]--;
     end
     return result;
   endfunction
 
-  // Shortfall of a partition below its minimum, negative above it
-  function automatic int deficit_of(int part);
-    int beyond;
-    beyond = model_pool[part];
-    for (int agent = 0; agent < NUM_AGENTS; agent++) begin
-      if ((int'(cfg.agent_part[agent]) == part) && (model_held[agent] + model_resv[agent] > 0)) begin
-        beyond += model_held[agent] + model_resv[agent] - 1;
+  // Take a held tracker without the rule while the partition is at or below its minimum
+  function automatic bit pool_ready(int part);
+    return (model_pool[part] > 0) && (deficit_in(cfg_last, part) >= 0);
+  endfunction
+
+  // Return up to two trackers held beyond a minimum, the lowest partition first
+  // This follows the cycle's admissions and grants, and precedes the decision to hold an
+  // ended tracker.
+  // The trackers returned are those beyond a minimum at the start of the cycle, and they are
+  // returned after the cycle's admissions and grants, ahead of the decision to hold an ended
+  // tracker.
+  function automatic void count_returns(output int returns[NUM_PARTS]);
+    int left;
+    left = 2;
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      returns[part] = excess_in(cfg_last, part);
+      if (returns[part] > left) begin
+        returns[part] = left;
       end
+      left -= returns[part];
     end
-    return int'(cfg.trk_min[part]) - beyond;
+  endfunction
+
+  function automatic void return_held(int returns[NUM_PARTS]);
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      model_pool[part] -= returns[part];
+      model_free += returns[part];
+      stat_returned += returns[part];
+    end
   endfunction
 
   // Expect an error pulse; inputs sampled at this edge show one edge later, inputs driven
@@ -335,13 +426,13 @@ module shn_trk_tb;
   end
 
   // Create a new request from a random agent
-  task automatic new_request();
+  task automatic new_request(int chosen = -1);
     int   agent;
     int   key;
     int   line;
     int   roll;
     txn_t txn;
-    agent = random_range(0, NUM_AGENTS - 1);
+    agent = (chosen < 0) ? random_range(0, NUM_AGENTS - 1) : chosen;
     if (outstanding[agent] >= 24) begin
       return;
     end
@@ -359,6 +450,7 @@ module shn_trk_tb;
     txn.flit.qos = 1'($urandom_range(1));
     txn.flit.allow_retry = 1'b1;
     txn.trk = -1;
+    txn.sent = sent_count++;
     roll = random_range(0, 99);
     if (agent >= NUM_CA) begin
       txn.flit.opcode = REQ_RD_ONCE;
@@ -544,12 +636,10 @@ module shn_trk_tb;
 
   task automatic sample ();
     int resv_before[NUM_AGENTS];
-    int pool_before[NUM_PARTS];
     int pending_before[NUM_AGENTS][NUM_QOS];
-    int deficit_before[NUM_PARTS];
+    int unsent_before[NUM_AGENTS][NUM_QOS];
+    int returns[NUM_PARTS];
     bit settled;
-    bit pool_grant;
-    bit pool_fresh_taken;
 
     // Take the home's counts while a configuration change settles
     // For a few cycles after a change the home may decide under either value, as the
@@ -561,17 +651,51 @@ module shn_trk_tb;
       for (int part = 0; part < NUM_PARTS; part++) begin
         model_pool[part] = int'(u_dut.u_admit.part_held[part]);
       end
+    end else begin
+      // Compare the free trackers and those held for each partition every cycle
+      bit same;
+      same = model_free == int'(u_dut.u_admit.free_count);
+      for (int part = 0; part < NUM_PARTS; part++) begin
+        same = same && (model_pool[part] == int'(u_dut.u_admit.part_held[part]));
+      end
+      if (!same) begin
+        fail($sformatf(
+             "free %0d held %0d %0d %0d %0d, model free %0d held %0d %0d %0d %0d",
+             u_dut.u_admit.free_count,
+             u_dut.u_admit.part_held[0],
+             u_dut.u_admit.part_held[1],
+             u_dut.u_admit.part_held[2],
+             u_dut.u_admit.part_held[3],
+             model_free,
+             model_pool[0],
+             model_pool[1],
+             model_pool[2],
+             model_pool[3]
+             ));
+        model_free = int'(u_dut.u_admit.free_count);
+        for (int part = 0; part < NUM_PARTS; part++) begin
+          model_pool[part] = int'(u_dut.u_admit.part_held[part]);
+        end
+      end
     end
+    // Take no request and give no grant in the four cycles from a change of the minimums or
+    // the partition map
+    if ((cfg.agent_part != cfg_last.agent_part) || (cfg.trk_min != cfg_last.trk_min)) begin
+      cfg_moved_at = cyc;
+    end
+    if ((cyc - cfg_moved_at) < 4) begin
+      stat_paused++;
+      if ((req.valid && req.ready) || rty.grant_ready) begin
+        fail($sformatf(
+             "request or grant taken %0d cycles after a configuration change", cyc - cfg_moved_at));
+      end
+    end
+    count_returns(returns);
     resv_before = model_resv;
-    pool_before = model_pool;
+    unsent_before = model_unsent;
     // The home sees the waiting agents one cycle after the retry engine records them
     pending_before = pending_last;
     pending_last = model_pending;
-    for (int part = 0; part < NUM_PARTS; part++) begin
-      deficit_before[part] = deficit_of(part);
-    end
-    pool_grant = 1'b0;
-    pool_fresh_taken = 1'b0;
     // Check expected error pulses
     for (int bit_index = 0; bit_index < 6; bit_index++) begin
       bit expected;
@@ -586,28 +710,47 @@ module shn_trk_tb;
     end
 
     // Credit grants from the retry engine
+    // A partition at or below its minimum gives its held trackers first, except that an
+    // agent's first tracker in the partition takes a free one when the rule allows it.
     if (rty.grant) begin
       bit expected;
+      bit rule;
+      bit ready;
+      bit first;
+      bit pool_grant;
       int agent;
+      int part;
       agent = int'(rty.grant_agent);
-      pool_grant = pool_before[cfg.agent_part[agent]] > 0;
-      expected = u_dut.u_out.grant_space && (pool_grant || admissible(agent, 1'b1));
+      part = int'(cfg.agent_part[agent]);
+      ready = pool_ready(part);
+      rule = admissible(agent, 1'b1);
+      first = count_in(cfg_last, agent, part) == 0;
+      expected = u_dut.u_out.grant_space && (ready || rule);
       if (settled && (expected != rty.grant_ready)) begin
         fail($sformatf(
-             "grant for agent %0d: ready %0b, model %0b (free %0d owed %0d)",
+             "grant for agent %0d: ready %0b, model %0b (free %0d spendable %0d owed %0d)",
              agent,
              rty.grant_ready,
              expected,
              model_free,
+             spendable_of(
+                 cfg_last
+             ),
              owed_of(
                  cfg_last
              )
              ));
       end
-      pool_grant = pool_grant && rty.grant_ready;
+      pool_grant = ready && !(first && rule);
       if (rty.grant_ready) begin
+        if (settled && ready && first && rule) begin
+          stat_first_free++;
+        end
+        if (settled && !ready && (excess_in(cfg_last, part) > 0)) begin
+          stat_excess_judged++;
+        end
         if (pool_grant) begin
-          model_pool[cfg.agent_part[agent]]--;
+          model_pool[part]--;
           stat_pool_granted++;
         end else begin
           model_free--;
@@ -622,11 +765,27 @@ module shn_trk_tb;
     if (req.valid && req.ready) begin
       int key;
       int agent;
+      int part;
       bit expect_admit;
       bit expect_retry;
       key = request_queue.pop_front();
       agent = int'(req.flit.src);
+      part = int'(cfg.agent_part[agent]);
       expect_retry = 1'b0;
+
+      // Admit one agent's requests of one class in the order they were sent
+      // This follows the home's own decision, so it holds whatever the model expects.
+      if ((req.flit.opcode != req_op_e'(4'hF))
+          && (req.flit.allow_retry ? !rty.retry : (resv_before[agent] > 0))) begin
+        int qos;
+        qos = int'(req.flit.qos);
+        if (int'(txns[key].sent) < admitted_last[agent][qos]) begin
+          fail($sformatf(
+               "request %0h of agent %0d class %0d admitted after a later one", key, agent, qos));
+        end else begin
+          admitted_last[agent][qos] = int'(txns[key].sent);
+        end
+      end
       if (req.flit.opcode == req_op_e'(4'hF)) begin
         expect_error(ERR_BAD_REQUEST, 1);
         expect_admit = 1'b0;
@@ -639,13 +798,20 @@ module shn_trk_tb;
           outstanding[agent]--;
         end else begin
           model_resv[agent]--;
-          model_held[agent]++;
+          model_held[agent][part]++;
+          if (model_unsent[agent][req.flit.qos] > 0) begin
+            model_unsent[agent][req.flit.qos]--;
+          end
         end
       end else begin
         bit blocked;
-        bit pool_fresh;
+        bit own_blocked;
+        bit ready;
+        bit rule;
+        bit first;
 
-        // Retry while another agent of the partition waits in this class
+        // Retry while another agent of the partition waits in this class, or while the
+        // agent's own retried requests of the class are not all resent
         blocked = 1'b0;
         for (int other = 0; other < NUM_AGENTS; other++) begin
           if ((other != agent) && (cfg.agent_part[other] == cfg.agent_part[agent])
@@ -653,8 +819,11 @@ module shn_trk_tb;
             blocked = 1'b1;
           end
         end
-        pool_fresh = model_pool[cfg.agent_part[agent]] > 0;
-        expect_admit = !blocked && (pool_fresh || admissible(agent, 1'b0));
+        own_blocked = unsent_before[agent][req.flit.qos] > 0;
+        ready = pool_ready(part);
+        rule = admissible(agent, 1'b0);
+        first = count_in(cfg_last, agent, part) == 0;
+        expect_admit = !blocked && !own_blocked && (ready || rule);
         if (!settled) begin
           expect_admit = !rty.retry;
         end
@@ -662,25 +831,42 @@ module shn_trk_tb;
         if (blocked && settled) begin
           stat_blocked++;
         end
-        if (expect_admit && pool_fresh) begin
-          model_pool[cfg.agent_part[agent]]--;
-          model_held[agent]++;
+        if (own_blocked && !blocked && settled) begin
+          stat_own_blocked++;
+        end
+        if (expect_admit && settled) begin
+          if (ready && first && rule) begin
+            stat_first_free++;
+          end
+          if (!ready && (excess_in(cfg_last, part) > 0)) begin
+            stat_excess_judged++;
+          end
+          if (first && (total_of(agent) > 0)) begin
+            stat_moved_first++;
+          end
+        end
+        if (expect_admit && ready && !(first && rule)) begin
+          model_pool[part]--;
+          model_held[agent][part]++;
           stat_pool_fresh++;
-          pool_fresh_taken = 1'b1;
         end else if (expect_admit) begin
           model_free--;
-          model_held[agent]++;
+          model_held[agent][part]++;
         end else begin
           model_pending[agent][req.flit.qos]++;
+          model_unsent[agent][req.flit.qos]++;
         end
       end
       if (rty.retry != expect_retry) begin
         fail($sformatf(
-             "request %0h: retry %0b, model %0b (free %0d owed %0d)",
+             "request %0h: retry %0b, model %0b (free %0d spendable %0d owed %0d)",
              key,
              rty.retry,
              expect_retry,
              model_free,
+             spendable_of(
+                 cfg_last
+             ),
              owed_of(
                  cfg_last
              )
@@ -691,8 +877,11 @@ module shn_trk_tb;
         stat_retried++;
       end else if (expect_admit) begin
         int line;
+        int qos;
         line = line_index(req.flit.addr[PA_W-1:LINE_OFFSET_W]);
+        qos = int'(req.flit.qos);
         txns[key].progress = T_ADMITTED;
+        txns[key].part = part;
         line_order[line].push_back(key);
         stat_admitted++;
         if (!look.valid) begin
@@ -702,45 +891,37 @@ module shn_trk_tb;
       end
     end
 
-    // Return one tracker held for a partition above its minimum
-    if (!pool_grant && !pool_fresh_taken) begin
-      for (int part = 0; part < NUM_PARTS; part++) begin
-        if ((pool_before[part] > 0) && (deficit_before[part] < 0)) begin
-          model_pool[part]--;
-          model_free++;
-          break;
-        end
+    // Free or hold the tracker that ended last cycle
+    // It counts as its agent's until then, and it is held for its recorded partition when
+    // that partition would be short after every other change of the cycle.
+    return_held(returns);
+    if (release_due) begin
+      model_held[release_agent][release_part]--;
+      if (deficit_in(cfg_last, release_part) > 0) begin
+        model_pool[release_part]++;
+        stat_pool_held++;
+      end else begin
+        model_free++;
       end
+      release_due = 1'b0;
     end
 
-    // Trackers released
+    // Trackers ended
     if (u_dut.end_valid) begin
       int trk;
-      int agent;
       trk = int'(u_dut.end_trk);
       if (!trk_key.exists(trk)) begin
         fail($sformatf("tracker %0d ended with no transaction", trk));
       end else begin
         int key;
-        key   = trk_key[trk];
-        agent = int'(txns[key].flit.src);
+        key = trk_key[trk];
+        release_agent = int'(txns[key].flit.src);
+        release_part = txns[key].part;
+        release_due = 1'b1;
         if (txns[key].progress != T_COMPLETE) begin
           fail($sformatf("tracker %0d ended before its transaction %0h completed", trk, key));
         end
-        model_held[agent]--;
-        outstanding[agent]--;
-
-        // Hold the tracker for a partition left short while one of its agents waits
-        begin
-          int part;
-          part = int'(cfg.agent_part[agent]);
-          if (deficit_of(part) > 0) begin
-            model_pool[part]++;
-            stat_pool_held++;
-          end else begin
-            model_free++;
-          end
-        end
+        outstanding[release_agent]--;
         trk_key.delete(trk);
         txns.delete(key);
       end
@@ -1016,10 +1197,17 @@ module shn_trk_tb;
     if (generate_on && (random_range(0, 99) < int'(load_percent))) begin
       new_request();
     end
+    // Resend behind the resends already waiting, so that each agent resends its oldest
+    // retried request of a class first
     while ((resend_queue.size() != 0) && (random_range(
         0, 3
     ) == 0)) begin
-      request_queue.push_front(resend_queue.pop_front());
+      int position;
+      position = 0;
+      while ((position < request_queue.size()) && !txns[request_queue[position]].flit.allow_retry) begin
+        position++;
+      end
+      request_queue.insert(position, resend_queue.pop_front());
     end
     if ((request_queue.size() != 0) && (random_range(0, 9) != 0)) begin
       req.valid = 1'b1;
@@ -1173,8 +1361,10 @@ module shn_trk_tb;
     if (req.valid && generate_on && (random_range(0, 499) == 0)) begin
       int agent;
       agent = int'(req.flit.src);
-      if (req.flit.allow_retry && (model_resv[agent] == 0)
-          && (req.flit.opcode != req_op_e'(4'hF))) begin
+      // An agent with retries pending could get a reservation before the request is taken,
+      // which the request would then use, so only an agent with none is picked.
+      if (req.flit.allow_retry && (model_resv[agent] == 0) && (model_pending[agent][0] == 0)
+          && (model_pending[agent][1] == 0) && (req.flit.opcode != req_op_e'(4'hF))) begin
         // The request is dropped as a protocol error, so a fresh one takes its place later
         txns[request_queue[0]].flit.allow_retry = 1'b0;
         req.flit.allow_retry = 1'b0;
@@ -1337,6 +1527,23 @@ module shn_trk_tb;
     cfg_changed_at = cyc;
   endtask
 
+  // Raise or lower the minimums and move a few agents A moved agent keeps its trackers under its old partition.
+  task automatic reconfigure(bit high);
+    if (high) begin
+      full_part = random_range(0, NUM_PARTS - 1);
+    end
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      cfg.trk_min[part] = (TRK_W + 1)'(random_range(0, 5));
+      if (high && (part == full_part)) begin
+        cfg.trk_min[part] = (TRK_W + 1)'(random_range(40, 90));
+      end
+    end
+    for (int move = random_range(0, 2); move > 0; move--) begin
+      cfg.agent_part[random_range(0, NUM_AGENTS-1)] = PART_W'(random_range(0, NUM_PARTS - 1));
+    end
+    cfg_changed_at = cyc;
+  endtask
+
   // Run the phases
   initial begin
     int unsigned seed;
@@ -1350,12 +1557,22 @@ module shn_trk_tb;
     errors = 0;
     generate_on = 1'b0;
     credit_hold = 1'b0;
+    full_part = 0;
     load_percent = 60;
     hold_ack_percent = 0;
     model_free = TRACKERS;
     model_pool = '{default: 0};
     cfg_changed_at = -1000;
+    cfg_moved_at = -1000;
+    stat_paused = 0;
+    release_due = 1'b0;
+    sent_count = 0;
     stat_blocked = 0;
+    stat_own_blocked = 0;
+    stat_excess_judged = 0;
+    stat_first_free = 0;
+    stat_moved_first = 0;
+    stat_returned = 0;
     stat_pool_held = 0;
     stat_pool_granted = 0;
     stat_pool_fresh = 0;
@@ -1364,9 +1581,11 @@ module shn_trk_tb;
     rsp_credit_debt = 0;
     dat_credit_debt = 0;
     for (int agent = 0; agent < NUM_AGENTS; agent++) begin
-      model_held[agent] = 0;
+      model_held[agent] = '{default: 0};
       model_resv[agent] = 0;
       model_pending[agent] = '{default: 0};
+      model_unsent[agent] = '{default: 0};
+      admitted_last[agent] = '{default: -1};
       pending_last[agent] = '{default: 0};
       next_txn[agent] = 0;
       outstanding[agent] = 0;
@@ -1428,6 +1647,16 @@ module shn_trk_tb;
     run_phase();
 
     phase = 4;
+    credit_hold = 1'b0;
+    hold_ack_percent = 50;
+    $display("[%0d] phase 4: minimums raised and lowered, agents moved", cyc);
+    run_phase();
+
+    phase = 5;
+    $display("[%0d] phase 5: trackers held for a partition whose minimum is lowered", cyc);
+    held_minimum_lowered();
+
+    phase = 6;
     @(negedge clk);
     generate_on = 1'b0;
     credit_hold = 1'b0;
@@ -1442,11 +1671,61 @@ module shn_trk_tb;
     finish_test();
   end
 
+  // Wait until every transaction has ended
+  task automatic drain_all();
+    for (int count = 0; count < DRAIN_CYCLES; count++) begin
+      @(negedge clk);
+      if ((txns.size() == 0) && (request_queue.size() == 0) && (resend_queue.size() == 0)) begin
+        break;
+      end
+    end
+  endtask
+
+  // Fill the trackers held for partition 0, then lower its minimum and send its requests
+  // The partition's agents take trackers under a minimum of 60 and their transactions end,
+  // so the ended trackers are held. An idle agent's first request then takes a free tracker
+  // beside them. With the minimum lowered to 0 the held trackers count as free while they
+  // are returned, and the partition's requests are judged under the rule.
+  task automatic held_minimum_lowered();
+    @(negedge clk);
+    generate_on = 1'b0;
+    credit_hold = 1'b0;
+    look.ready = 1'b1;
+    hold_ack_percent = 100;
+    drain_all();
+    configure(0);
+    cfg.trk_min[0] = (TRK_W + 1)'(60);
+    repeat (2 * CFG_SETTLE_CYCLES) @(negedge clk);
+    for (int count = 0; count < 70; count++) begin
+      new_request(NUM_PARTS * (count % (NUM_AGENTS / NUM_PARTS)));
+      @(negedge clk);
+    end
+    drain_all();
+    $display("[%0d] held for partition 0: %0d, free %0d", cyc, model_pool[0], model_free);
+    if (model_pool[0] < 20) begin
+      fail($sformatf("only %0d trackers held for partition 0", model_pool[0]));
+    end
+    hold_ack_percent = 0;
+    new_request(NUM_PARTS);
+    drain_all();
+    cfg.trk_min[0] = '0;
+    cfg_changed_at = cyc;
+    repeat (CFG_SETTLE_CYCLES + 1) @(negedge clk);
+    for (int count = 0; count < 30; count++) begin
+      new_request(NUM_PARTS * (count % (NUM_AGENTS / NUM_PARTS)));
+      @(negedge clk);
+    end
+    drain_all();
+  endtask
+
   task automatic run_phase();
     for (int count = 0; count < PHASE_CYCLES; count++) begin
       @(negedge clk);
       if (phase == 3) begin
         credit_hold = (count % 1000) > 800;
+      end
+      if ((phase == 4) && ((count % 600) == 0)) begin
+        reconfigure((count / 600) % 2 == 0);
       end
       look.ready = random_range(0, 19) != 0;
       if ((count % 4000) == 0) begin
@@ -1485,21 +1764,41 @@ module shn_trk_tb;
       for (int part = 0; part < NUM_PARTS; part++) begin
         held_back += model_pool[part];
         if (model_pool[part] > int'(cfg.trk_min[part])) begin
-          fail($sformatf("%0d trackers held for partition %0d above its minimum %0d", model_pool[part], part,
-                         cfg.trk_min[part]));
+          fail($sformatf(
+               "%0d trackers held for partition %0d above its minimum %0d",
+               model_pool[part],
+               part,
+               cfg.trk_min[part]
+               ));
         end
       end
       if (model_free + held_back != TRACKERS) begin
-        fail($sformatf("free count %0d and %0d held for partitions at the end", model_free, held_back));
+        fail($sformatf(
+             "free count %0d and %0d held for partitions at the end", model_free, held_back));
       end
       if (int'(u_dut.u_admit.free_count) != model_free) begin
-        fail($sformatf("home's free count %0d, model %0d at the end", u_dut.u_admit.free_count, model_free));
+        fail($sformatf(
+             "home's free count %0d, model %0d at the end", u_dut.u_admit.free_count, model_free));
       end
     end
-    $display("admission: %0d fresh requests retried behind a waiting agent, %0d ended trackers held for a partition, %0d grants and %0d fresh requests on them",
-             stat_blocked, stat_pool_held, stat_pool_granted, stat_pool_fresh);
+    $display(
+        "admission: %0d fresh requests retried behind a waiting agent, %0d ended trackers held for a partition, %0d grants and %0d fresh requests on them",
+        stat_blocked, stat_pool_held, stat_pool_granted, stat_pool_fresh);
     if ((stat_blocked == 0) || (stat_pool_held == 0) || (stat_pool_granted == 0)) begin
       fail("the run never retried behind a waiting agent or held an ended tracker for a partition");
+    end
+    $display(
+        "admission: %0d fresh requests retried behind the agent's own retried ones, %0d held trackers returned, %0d takes judged by the rule while held trackers were beyond a minimum, %0d first trackers taken free beside held ones, %0d first trackers of moved agents",
+        stat_own_blocked, stat_returned, stat_excess_judged, stat_first_free, stat_moved_first);
+    if ((stat_own_blocked == 0) || (stat_returned == 0) || (stat_excess_judged == 0)
+        || (stat_first_free == 0) || (stat_moved_first == 0)) begin
+      fail(
+          "the run missed one of the admission cases of trackers held beyond a minimum, first trackers, moved agents or own retries");
+    end
+    $display("admission: %0d cycles paused after a change of the minimums or the partition map",
+             stat_paused);
+    if (stat_paused == 0) begin
+      fail("the run never changed the minimums or the partition map");
     end
     for (int bit_index = 0; bit_index < 6; bit_index++) begin
       if (seen_err[bit_index] != want_err[bit_index]) begin
