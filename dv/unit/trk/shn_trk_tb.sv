@@ -12,6 +12,7 @@ module shn_trk_tb;
   localparam int unsigned ERR_ACTION = 5;
   localparam int unsigned LINES = 24;
   localparam int unsigned PHASE_CYCLES = 12000;
+  localparam int unsigned LONE_AGENT = 3;
   localparam int unsigned DRAIN_CYCLES = 20000;
   localparam int unsigned CFG_SETTLE_CYCLES = 6;
 
@@ -164,6 +165,7 @@ module shn_trk_tb;
   int                       release_part;
   int unsigned              stat_blocked;
   int unsigned              stat_own_blocked;
+  int unsigned              stat_own_decisive;
   int unsigned              stat_paused;
   longint                   cfg_moved_at;
   int unsigned              stat_pool_held;
@@ -433,6 +435,9 @@ module shn_trk_tb;
     int   roll;
     txn_t txn;
     agent = (chosen < 0) ? random_range(0, NUM_AGENTS - 1) : chosen;
+    if ((chosen < 0) && (phase == 6) && (random_range(0, 1) == 0)) begin
+      agent = LONE_AGENT;
+    end
     if (outstanding[agent] >= 24) begin
       return;
     end
@@ -824,6 +829,9 @@ module shn_trk_tb;
         rule = admissible(agent, 1'b0);
         first = count_in(cfg_last, agent, part) == 0;
         expect_admit = !blocked && !own_blocked && (ready || rule);
+        if (own_blocked && !blocked && (ready || rule) && settled) begin
+          stat_own_decisive++;
+        end
         if (!settled) begin
           expect_admit = !rty.retry;
         end
@@ -1564,6 +1572,7 @@ module shn_trk_tb;
     model_pool = '{default: 0};
     cfg_changed_at = -1000;
     cfg_moved_at = -1000;
+    stat_own_decisive = 0;
     stat_paused = 0;
     release_due = 1'b0;
     sent_count = 0;
@@ -1656,7 +1665,23 @@ module shn_trk_tb;
     $display("[%0d] phase 5: trackers held for a partition whose minimum is lowered", cyc);
     held_minimum_lowered();
 
+    // Leave one agent alone in its partition beside a high minimum, so that its own retried
+    // requests are the only ones that hold back its fresh requests
     phase = 6;
+    @(negedge clk);
+    generate_on = 1'b1;
+    for (int agent = 0; agent < NUM_AGENTS; agent++) begin
+      cfg.agent_part[agent] = PART_W'(agent % (NUM_PARTS - 1));
+    end
+    cfg.agent_part[LONE_AGENT] = PART_W'(NUM_PARTS - 1);
+    cfg.trk_min = '0;
+    cfg.trk_min[0] = (TRK_W + 1)'(90);
+    cfg_changed_at = cyc;
+    hold_ack_percent = 50;
+    $display("[%0d] phase 6: one agent alone in its partition beside a minimum of 90", cyc);
+    run_phase();
+
+    phase = 7;
     @(negedge clk);
     generate_on = 1'b0;
     credit_hold = 1'b0;
@@ -1799,6 +1824,12 @@ module shn_trk_tb;
              stat_paused);
     if (stat_paused == 0) begin
       fail("the run never changed the minimums or the partition map");
+    end
+    $display(
+        "admission: %0d fresh requests that the rule would admit retried behind the agent's own retried ones",
+        stat_own_decisive);
+    if (stat_own_decisive == 0) begin
+      fail("no fresh request was held back by its agent's own retried ones alone");
     end
     for (int bit_index = 0; bit_index < 6; bit_index++) begin
       if (seen_err[bit_index] != want_err[bit_index]) begin
