@@ -12,14 +12,14 @@ of the admission rule. A test marked "known issue" exists and is run by
 ``make test``, but has not yet passed and is listed in ``dv/known_issues.txt``
 with its reason.
 
-The fixes of rows 19 to 22 were built once, passed their tests and the
-tracker unit test, and were then taken out of the RTL again, because the
-admission logic they added made the full-size netlist miss the clock by
-2,738 ps (``make synth``, WC, before placement), all of it in the admission
-flags. The specification and the RTL keep the admission rule as it stood
-before these rows. Each row's fix is described below as it was decided, and
-its top-level test fails on the current design and is listed as a known
-issue.
+The fixes of rows 19 to 22 were first built in one cycle of admission logic,
+which made the full-size netlist miss the clock by 2,738 ps (``make synth``,
+WC, before placement). They were then built again with every flag that the
+admission decisions read kept in a register. That form differs from the rows
+as decided in three points, which the specification states. An ended tracker
+is freed or held a cycle after its end, the held trackers beyond a minimum are
+returned from the counts at the start of a cycle, and admission pauses for four
+cycles after a change of ``TRK_MIN`` or ``PART_MAP``.
 
 .. list-table::
    :header-rows: 1
@@ -254,15 +254,18 @@ issue.
        goes to partition 1 or to agent 19, and the other keeps waiting,
        below its minimum or without a tracker, until some transaction ends.
      - medium
-     - Decided, not built. A request or grant of p takes a held tracker without the admission
+     - A request or grant of p takes a held tracker without the admission
        check only while H'(p) is at most min(p). Above it, p's held trackers
        beyond its minimum count in F, and a request of p is judged under the
-       admission rule like any other. The held trackers beyond a minimum are
-       returned, at most two per cycle, after the cycle's admissions, also in
-       a cycle in which a request takes a held tracker. The admission flags count the
-       held trackers as unused and each shortfall without them, which gives
-       F less what is owed with no new sum.
-     - review_trk_held_min_lowered (known issue, fix not built)
+       admission rule like any other. The held trackers that are beyond a
+       minimum at the start of a cycle are returned at its end, at most two,
+       also in a cycle in which a request takes a held tracker. Because F
+       counts them already, the time of their return changes no admission.
+       The admission flags count the held trackers as unused and each
+       shortfall without them, which gives F less what is owed with no new
+       sum.
+     - review_trk_held_min_lowered, tracker unit test (a lowered minimum
+       and the flags of the trackers held for a partition)
    * - 20
      - ``TRK_MIN0`` is 4. Agent 0 of partition 0 holds five trackers, so
        H'(0) is 4, and agent 1 holds none. One of agent 0's trackers ends and
@@ -276,14 +279,14 @@ issue.
        from 5 to 3. The specification states that H'(p) never
        falls below min(p) once reached, so a checker written from it fires.
      - low
-     - Decided, not built. A request that would be its agent's first tracker under p takes a free
+     - A request that would be its agent's first tracker under p takes a free
        one when the rule allows it and a held one only when the rule refuses
        it, so an agent that holds no tracker takes a held one only when F is
-       0. That case is the one exception to the kept minimum. The trackers
-       that end in one cycle are judged one after another, each counting
-       those judged before it (the RTL ends one tracker per cycle).
-     - review_trk_held_first_tracker (known issue, fix not built, and its
-       second case does not yet bring two ends into one cycle)
+       0. That case is the one exception to the kept minimum. The home ends
+       at most one tracker per cycle, and an ended tracker is freed or held
+       in the next cycle, so no two are judged in one cycle.
+     - review_trk_held_first_tracker (known issue, its first case passes and
+       its second waits for two ends in one cycle), tracker unit test
    * - 21
      - Agent 3 sends request A of class 0, which is retried. It then sends
        request B of class 0, which the admission rule takes because an
@@ -293,7 +296,7 @@ issue.
        requests of one agent and one class, and it does not say that a
        retried request counts from its resend.
      - low
-     - Decided, not built. A fresh request of class c is also retried while its own agent has a
+     - A fresh request of class c is also retried while its own agent has a
        retried request of class c not yet resent, from the cycle after the
        retry to the cycle after the resend. The window runs to the resend and
        not to the grant, because a request sent while the grant crosses the
@@ -301,10 +304,10 @@ issue.
        oldest retried request of the class first, so requests of one agent
        and one class are admitted in the order they were sent. Under
        saturation more requests then go through grants, and
-       ``perf_stream_share`` (``make test``) accepted 0.316 requests per
-       cycle against 0.387 without this rule, with the fair-sharing and
-       throughput figures of the README unchanged or better.
-     - review_order_after_retry (known issue, fix not built)
+       ``perf_stream_share`` (``make test``) accepted 0.318 requests per
+       cycle, with its share deviation within the target.
+     - review_order_after_retry, tracker unit test (an agent alone in its
+       partition)
    * - 22
      - ``TRK_MIN0`` is 3. Agent 4 of partition 0 holds three trackers and
        agent 5 holds one. Agent 5 is moved to partition 1, whose minimum is
@@ -317,10 +320,11 @@ issue.
        reading and retried under the second, so the result at the port is
        not defined.
      - low
-     - Decided, not built. An agent's first tracker is counted once in each recorded partition,
+     - An agent's first tracker is counted once in each recorded partition,
        so a moved agent can have one exempt tracker in its old partition
        until that tracker ends. This is part of what a moved agent can leave
        owed beyond what is free, which the rule already allows. Trackers
        count under their recorded partition, reservations under the agent's
        current one, and an ended tracker is held for its recorded partition.
-     - review_trk_moved_agent_first (known issue, fix not built)
+     - review_trk_moved_agent_first, tracker unit test (agents moved while
+       they hold trackers)

@@ -417,7 +417,9 @@ the pool. They were changed in the RTL as follows.
 * The admission counts are a sum registered one cycle earlier plus that
   cycle's registered change, the four outcomes of a fresh request and a
   grant are formed before the two decisions pick one, and the occupancy
-  module takes its free count from admission.
+  module takes its free count from admission. The ended tracker's agent and
+  partition are registered before admission counts the end, so the
+  128-way select of the end is off the admission logic.
 * The filter takes the lookup into an input register, chooses the HP3 way
   on the row as read with HP4's update applied as way masks, decides an
   entry's presence from the opcode, and compares the pool's read and write
@@ -522,12 +524,60 @@ endpoint meets, with 87.0 ps at the worst, so every family is marked met.
      - met
 
 The admission path had two rounds of changes (the sums rewritten, then
-pipelined), and the other families of the first netlist one round each. The
-fixes of design review rows 19 to 22 were built in the admission logic once,
-and that netlist missed the clock by 2,738 ps, every failing endpoint in the
-admission flags and the held-tracker counts, so they were taken out again
-(``doc/design_review.rst``). These figures have not been placed, so neither
-the wire delay nor the layout flow's repair is in them.
+pipelined), and the other families of the first netlist one round each. These
+figures have not been placed, so neither the wire delay nor the layout flow's
+repair is in them.
+
+The fixes of design review rows 19 to 22 were first built in the admission
+logic of one cycle, and that netlist missed the clock by 2,738 ps. Every
+failing endpoint was in the admission flags and the held-tracker counts, on
+paths from the registered tracker end through its 128-way select and about
+4.9 ns of admission logic. The rows were then built again so that every count
+and flag the decisions read is a register.
+
+* The end of a tracker reaches admission a cycle later, from registers. The
+  tracker counts as its agent's until then, so a minimum is never met late.
+* The held trackers beyond a minimum are returned from the counts at the
+  start of the cycle, at most two. The flags count them as free already, so
+  the returns depend on no decision of the cycle.
+* The decision to hold an ended tracker is formed for each of the four
+  outcomes. The excess of a partition does not depend on it, because a
+  tracker is held only for a partition at or below its minimum.
+* Admission pauses for four cycles after a change of ``TRK_MIN`` or
+  ``PART_MAP``, so no flag is formed from sums of two configurations and no
+  count has to be repaired.
+
+The tracker was synthesized alone at full size with this logic, through its
+flat wrapper ``syn/shn_trk_flat.sv`` and the project's configuration and
+constraints (the flow's ``synth`` step with ``DESIGN_NAME=shn_trk_flat``,
+timed before placement at WC). The table compares it with the admission
+logic before the rows, with setup slack at WC. Paths from the wrapper's
+input ports carry the constraint file's 30% input budget, which a signal
+from another unit's register does not use at the top level.
+
+.. list-table:: Tracker alone at full size, before placement
+   :header-rows: 1
+
+   * - Paths
+     - Before rows 19 to 22
+     - Rows 19 to 22 built
+   * - Register to register, worst
+     - 131 ps, tracker end to the admission slack flags
+     - 660 ps, admission flag ``free_two``
+   * - Input port to admission flag
+     - -188 ps, from ``rty_grant_agent``
+     - -87 ps, from ``rty_grant_agent``
+   * - Input port to output port
+     - -304 ps, ``rty_grant_agent`` to ``look_valid``
+     - -185 ps, ``cfg`` to ``look_valid``
+   * - Whole unit, WC setup and BC hold
+     - -304 ps and 47.5 ps, 256,295 cells
+     - -185 ps and 48.7 ps, 274,712 cells
+
+The new port path runs from the configuration through the check for a
+changed minimum or partition map into the request ready. At the top level the
+configuration comes from the register unit's flops, without the input budget.
+The full-size ``make synth`` has not been run on this logic.
 
 Run time
 --------
