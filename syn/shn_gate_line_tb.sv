@@ -11,6 +11,7 @@ module shn_gate_line_tb;
   localparam int unsigned READ_LATENCY = 12;
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned MEMORY_LINES = 4;
+  localparam int unsigned CONTROLS = 14;
 
   // Flit widths
   localparam int unsigned REQ_W = 75;
@@ -341,6 +342,27 @@ module shn_gate_line_tb;
   int unsigned                 rsp_in_credits;
   int unsigned                 dat_in_credits;
   int unsigned                 unknown_cycles;
+  logic        [ CONTROLS-1:0] control;
+
+  // Gather the control outputs
+  // Icarus returns true from $isunknown of any concatenation, even of known bits, so the check
+  // reads a vector.
+  assign control = {
+    crd_valid,
+    rsp_in_crd_rtn,
+    dat_in_crd_rtn,
+    snp_valid,
+    rsp_out_valid,
+    dat_out_valid,
+    axi_awvalid,
+    axi_wvalid,
+    axi_bready,
+    axi_arvalid,
+    axi_rready,
+    apb_pready,
+    apb_pslverr,
+    irq
+  };
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -356,24 +378,7 @@ module shn_gate_line_tb;
       rsp_out_crd_rtn <= 1'b0;
       dat_out_crd_rtn <= 1'b0;
     end else begin
-      if ($isunknown(
-              {
-                crd_valid,
-                rsp_in_crd_rtn,
-                dat_in_crd_rtn,
-                snp_valid,
-                rsp_out_valid,
-                dat_out_valid,
-                axi_awvalid,
-                axi_wvalid,
-                axi_bready,
-                axi_arvalid,
-                axi_rready,
-                apb_pready,
-                apb_pslverr,
-                irq
-              }
-          )) begin
+      if ($isunknown(control)) begin
         unknown_cycles <= unknown_cycles + 1;
       end
       if (rsp_out_valid === 1'b1) begin
