@@ -82,8 +82,16 @@ VVP ?= vvp
 
 # Reduced sizes for layout
 PNR_PARAMS ?= SETS 64 POOL_VECTORS 64 TRACKERS 32 VICTIMS 16 READ_IDS 16 WRITE_IDS 16
-PNR_TOP_FLOW = $(SYN_FLOW) FLOW_VARIANT=reduced VERILOG_TOP_PARAMS="$(PNR_PARAMS)"
-PNR_NETLIST = $(SYN_BUILD)/results/asap7/shn_top/reduced/1_2_yosys.v
+
+# Smallest sizes for the gate-level tests
+# Icarus needs about 10 kB per cell, so the netlist for the gate-level tests is synthesized at
+# the smallest sizes that elaborate. The filter's tags assume at least 16 sets, and the
+# admission counts at least 32 trackers.
+GATE_PARAMS ?= SETS 16 POOL_VECTORS 4 TRACKERS 32 VICTIMS 2 READ_IDS 2 WRITE_IDS 2 STREAMS 2
+GATE_FLOW = $(SYN_FLOW) FLOW_VARIANT=gate VERILOG_TOP_PARAMS="$(GATE_PARAMS)"
+GATE_NETLIST = $(SYN_BUILD)/results/asap7/shn_top/gate/1_2_yosys.v
+GATE_MEMORY_KB ?= 7000000
+GNU_TIME ?= /usr/bin/time
 
 # Units laid out one at a time, smallest first
 # The reduced top is too large to route on one machine, so each unit is laid out alone at the
@@ -118,7 +126,7 @@ synth:
 		END { if (lines != 4) { print "synth: FAIL, " lines + 0 " of 4 result lines"; exit 1 } }' \
 		$(SYN_LOGS)/full/synth_timing.log
 
-# Lay out every unit, then check the reduced top's netlist
+# Lay out every unit, then test the block's netlist at the gate-test sizes
 # Every unit is run even after one fails, and the target fails at the end.
 pnr:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FLOW_HOME does not hold the OpenROAD flow"; exit 1; }
@@ -149,18 +157,30 @@ pnr_unit:
 		END { if (lines != 7 || failed) { print "pnr: $(PNR_UNIT) FAIL, " lines + 0 " of 7 result lines, " failed + 0 " failed"; exit 1 } }' \
 		$(PNR_UNIT_LOGS)/pnr_check.log
 
-# Synthesize the reduced top and check its netlist in Icarus
+# Synthesize the block at the gate-test sizes and run the gate-level tests in Icarus
+# Each test compiles and runs under a memory limit, and the time and peak memory of each step
+# are printed as gate figures.
 pnr_netlist:
-	@echo "pnr: shn_top at $(PNR_PARAMS), flow synthesis in $(SYN_BUILD)"
-	$(PNR_TOP_FLOW) synth
-	@echo "pnr: cells by unit of the reduced top"
-	@python3 syn/unit_cells.py $(SYN_BUILD)/reports/asap7/shn_top/reduced/synth_stat.txt
-	@echo "pnr: gate-level tests of the synthesized netlist in Icarus"
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FLOW_HOME does not hold the OpenROAD flow"; exit 1; }
+	@echo "pnr: shn_top at $(GATE_PARAMS), flow synthesis in $(SYN_BUILD)"
+	$(GATE_FLOW) synth
+	@test -s $(GATE_NETLIST) || { echo "pnr: FAIL, no netlist at $(GATE_NETLIST)"; exit 1; }
+	@echo "pnr: cells by unit of the netlist for the gate-level tests"
+	@python3 syn/unit_cells.py $(SYN_BUILD)/reports/asap7/shn_top/gate/synth_stat.txt
+	@echo "pnr: gate-level tests of the netlist in Icarus, each within $(GATE_MEMORY_KB) kB"
 	@failed=""; \
 	for test in $(GATE_TESTS); do \
-		$(IVERILOG) -g2012 -o $(SYN_BUILD)/$$test.vvp -s $$test syn/$$test.sv $(PNR_NETLIST) \
-			$(GATE_MODELS) || { failed="$$failed $$test"; continue; }; \
-		$(VVP) -n $(SYN_BUILD)/$$test.vvp | tee $(SYN_BUILD)/$$test.log; \
-		grep -q '^PASS' $(SYN_BUILD)/$$test.log || failed="$$failed $$test"; \
+		log=$(SYN_BUILD)/$$test.log; \
+		rm -f $(SYN_BUILD)/$$test.vvp $$log; \
+		( ulimit -v $(GATE_MEMORY_KB) && \
+			$(GNU_TIME) -f "gate figures: $$test compile %e s, peak memory %M kB" \
+				$(IVERILOG) -g2012 -o $(SYN_BUILD)/$$test.vvp -s $$test syn/$$test.sv \
+				$(GATE_NETLIST) $(GATE_MODELS) && \
+			$(GNU_TIME) -f "gate figures: $$test run %e s, peak memory %M kB" \
+				$(VVP) -n $(SYN_BUILD)/$$test.vvp ) > $$log 2>&1; \
+		status=$$?; \
+		cat $$log; \
+		if [ $$status -ne 0 ] || ! grep -q '^PASS' $$log; then failed="$$failed $$test"; fi; \
 	done; \
-	if [ -n "$$failed" ]; then echo "pnr: FAIL:$$failed"; exit 1; fi
+	if [ -n "$$failed" ]; then echo "pnr: FAIL:$$failed"; exit 1; fi; \
+	echo "pnr: PASS, $(GATE_TESTS) on the netlist"
