@@ -100,8 +100,15 @@ PNR_UNITS ?= shn_io shn_csr shn_rty shn_fmp shn_mem shn_rx shn_amo shn_snp shn_t
 PNR_UNIT ?=
 PNR_RUN_UNITS = $(if $(PNR_UNIT),$(PNR_UNIT),$(PNR_UNITS))
 PNR_DESIGN = $(if $(wildcard syn/$(PNR_UNIT)_flat.sv),$(PNR_UNIT)_flat,$(PNR_UNIT))
+
+# Sizes of the units laid out at other sizes than PNR_PARAMS
+# The atomic unit's RAMs are flops at 32 trackers and macros at 128, where the unit has 60%
+# fewer cells. The snoop unit is smallest at the gate-test sizes, with two victim entries.
+PNR_PARAMS_shn_amo ?= TRACKERS 128
+PNR_PARAMS_shn_snp ?= $(GATE_PARAMS)
+PNR_UNIT_PARAMS = $(or $(PNR_PARAMS_$(PNR_UNIT)),$(PNR_PARAMS))
 PNR_UNIT_FLOW = $(SYN_FLOW) FLOW_VARIANT=$(PNR_UNIT) DESIGN_NAME=$(PNR_DESIGN) \
-	DESIGN_NICKNAME=shn_top VERILOG_TOP_PARAMS="$(PNR_PARAMS)"
+	DESIGN_NICKNAME=shn_top VERILOG_TOP_PARAMS="$(PNR_UNIT_PARAMS)"
 PNR_UNIT_LOGS = $(SYN_LOGS)/$(PNR_UNIT)
 
 # Gate-level tests with the project's RAM macro models
@@ -141,7 +148,7 @@ pnr:
 # Lay out one unit and check the routed result
 pnr_unit:
 	@test -n "$(PNR_UNIT)" || { echo "pnr: no PNR_UNIT given"; exit 1; }
-	@echo "pnr: $(PNR_DESIGN) at $(PNR_PARAMS), flow to a routed design in $(SYN_BUILD)"
+	@echo "pnr: $(PNR_DESIGN) at $(PNR_UNIT_PARAMS), flow to a routed design in $(SYN_BUILD)"
 	$(PNR_UNIT_FLOW) finish
 	@echo "pnr: $(PNR_UNIT) routing and timing checks at WC and BC"
 	@rm -f $(PNR_UNIT_LOGS)/pnr_check.log
