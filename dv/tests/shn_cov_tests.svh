@@ -399,6 +399,18 @@ task automatic test_set_reserve_second();
   check_occupancy("set_reserve_second");
 endtask
 
+// ---------------------------------------------------------------------------
+// Filter input held for a full bank write queue
+
+// Count the held cycles in which a new request or a woken tracker waits for the pipeline input
+longint unsigned queue_hold_waits;
+
+initial queue_hold_waits = 0;
+
+always @(posedge clk) begin
+  if (rst_n && u_dut.u_sf.hold_next && (u_dut.u_trk.req.valid || u_dut.u_trk.ready_valid)) queue_hold_waits++;
+end
+
 task automatic run_cov_test(input string name);
   case (name)
     "snp_credit_kept": begin

@@ -225,7 +225,9 @@ bind shn_sf shn_sf_checker u_checker (
     .hp2_from_queue(hp2_valid && bank_search_hit[hp2.set[BANK_W-1:0]]
                     && !(hp4_valid && write_row && hp4.set == hp2.set)),
     .hp3_from_hp4(hp3_valid && hp4_valid && write_row && hp4.set == hp3.set),
-    .bank_hold(look.valid && hold_next),
+    // Count every held cycle. The tracker raises look.valid only while look.ready is high, so a
+    // held cycle never shows a waiting lookup here.
+    .bank_hold(hold_next),
     .replay(hp4_valid && !hp4_maint && replay),
     .replay_no_victim(replay_cause == RPL_NO_VICTIM),
     .replay_all_busy(replay_cause == RPL_ALL_BUSY),
