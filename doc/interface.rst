@@ -2007,6 +2007,16 @@ install until its eviction, invalidation or flush. A poisoned way stays in the
 count of the partition it keeps until the poisoned-way clear returns it to
 invalid.
 
+``OCC_POOL`` counts vectors by the partition of the entry that holds them. A
+vector counts from the lookup that makes its entry full map until the lookup,
+flush or error eviction that returns it to the pool, so at rest the count
+equals the partition's full-map entries. The only exception is a vector whose
+index was lost with two state words of one row, which stays counted until
+reset (see Errors). Near an empty pool or a pool limit the pipeline order
+decides which entries got a vector, so you can predict the count at rest only
+once the next unique request, write or victim of each line decided there has
+shown its mode.
+
 A change of the partition map applies from the next admission or lookup.
 Each tracker and filter entry keeps the partition it was given, and occupancy
 counts follow the recorded partition.

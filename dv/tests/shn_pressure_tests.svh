@@ -8,6 +8,7 @@ localparam int unsigned POOL_EPISODES = 3;
 localparam int unsigned POOL_LOW_MARK = 768;
 localparam int unsigned POOL_SAMPLE_CYCLES = 16;
 localparam int unsigned POOL_CYCLE_LIMIT = 400000;
+localparam int unsigned POOL_IO_THREADS = 4;
 
 localparam int unsigned SLOT_LINE_FIRST_SET = 1024;
 localparam int unsigned SLOT_OWNED_LINES = 2;
@@ -287,6 +288,7 @@ task automatic test_cc_pool_empty();
   int unsigned episodes_wanted;
   longint unsigned started;
   int unsigned cycle_limit;
+  logic [LINE_W-1:0] settle[$];
   if (!$value$plusargs("pool_episodes=%d", episodes_wanted)) episodes_wanted = POOL_EPISODES;
   if (!$value$plusargs("pool_cycles=%d", cycle_limit)) cycle_limit = POOL_CYCLE_LIMIT;
   review_settle();
@@ -373,7 +375,54 @@ task automatic test_cc_pool_empty();
     if (press_req_of[agent] == 0) test_error($sformatf("agent %0d sent no request", agent));
   end
   review_finish(20000);
+
+  // Settle every entry whose mode near the empty pool is still open, then compare the counts at rest
+  // Only the next write, unique request or victim of such a line shows whether it got a vector.
+  settle.delete();
+  foreach (u_ref.directory[line]) begin
+    if (u_ref.directory[line].flexible) settle.push_back(line);
+  end
+  foreach (u_ref.ghost[line]) settle.push_back(line);
+  $display("INFO cc_pool_empty: writing %0d lines whose mode the reference model has not seen", settle.size());
+  pool_write_lines(settle, 16'h9003);
+  review_finish(20000);
+  foreach (u_ref.directory[line]) begin
+    if (u_ref.directory[line].flexible) test_error($sformatf("line %h still has an open mode after its write", line));
+  end
+  if (u_ref.ghost.num() != 0) test_error($sformatf("%0d emptied lines still have an open mode", u_ref.ghost.num()));
   check_occupancy("cc_pool_empty");
+
+  // Write every pool line, which must give back every vector
+  settle.delete();
+  for (int group = 0; group < POOL_GROUPS; group++) begin
+    foreach (pool_lines[group][index]) settle.push_back(pool_lines[group][index]);
+  end
+  pool_write_lines(settle, 16'h9004);
+  review_finish(20000);
+  check_occupancy("cc_pool_empty, every line written");
+  for (int part = 0; part < 2; part++) begin
+    reg_read(REG_OCC_POOL0 + APB_ADDR_W'(16 * part), value);
+    $display("INFO cc_pool_empty: OCC_POOL%0d reads %0d with every pool line written", part, value);
+    if (value != 0) test_error($sformatf("OCC_POOL%0d reads %0d with no full-map entry left", part, value));
+  end
+endtask
+
+// Write whole lines from every IO agent, one stream a thread
+task automatic pool_write_lines(input logic [LINE_W-1:0] lines[$], input logic [15:0] mark);
+  for (int io = 0; io < NUM_IO; io++) begin
+    for (int thread = 0; thread < POOL_IO_THREADS; thread++) begin
+      fork
+        automatic int worker = io;
+        automatic int lane = thread;
+        for (int index = worker * POOL_IO_THREADS + lane; index < lines.size();
+             index += NUM_IO * POOL_IO_THREADS) begin
+          io_write(NUM_CA + worker, addr_of(lines[index], 0), {mark, 16'(worker), 32'(index)}, '1,
+                   NUM_IO + worker * POOL_IO_THREADS + lane, 1'b0);
+        end
+      join_none
+    end
+  end
+  wait fork;
 endtask
 
 // ---------------------------------------------------------------------------
