@@ -414,8 +414,7 @@ task automatic pool_write_lines(input logic [LINE_W-1:0] lines[$], input logic [
       fork
         automatic int worker = io;
         automatic int lane = thread;
-        for (int index = worker * POOL_IO_THREADS + lane; index < lines.size();
-             index += NUM_IO * POOL_IO_THREADS) begin
+        for (int index = worker * POOL_IO_THREADS + lane; index < lines.size(); index += NUM_IO * POOL_IO_THREADS) begin
           io_write(NUM_CA + worker, addr_of(lines[index], 0), {mark, 16'(worker), 32'(index)}, '1,
                    NUM_IO + worker * POOL_IO_THREADS + lane, 1'b0);
         end
