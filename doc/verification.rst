@@ -279,7 +279,9 @@ Top-level tests
        trackers free as owed
    * - ``bank_queue_full``
      - 134
-     - every CA writes and then reads lines of one filter bank at once
+     - every CA writes and then reads lines of one filter bank at once, so
+       that a full bank write queue holds a waiting lookup at the pipeline
+       input
    * - ``park_release_invalid``
      - 135
      - an I/O write invalidates the reserved way's line before the reserving
@@ -324,7 +326,17 @@ CA outside its line's group (which only a broadcast entry sends), and when the
 usual checks hold: no data mismatch, the single-owner checker over every
 copy, the filter superset monitor, the 2,000-cycle bound on every request,
 the reference model, and the occupancy registers against the reference model
-at the end.
+at rest.
+
+Near the empty pool the port does not show which entries got a vector, so the
+reference model keeps the mode of such an entry open until the entry's next
+unique request, write or victim shows it. At rest the test therefore first
+writes every line whose mode is still open, from the IO agents, and checks
+that the reference model has settled each one. It then compares
+``OCC_SF``\ *p* and ``OCC_POOL``\ *p* with the reference model. Last, it
+writes every pool line, after which no full-map entry is left, and both
+``OCC_POOL`` registers must read zero. A vector that the filter dropped
+without giving it back to the pool stays counted and fails that check.
 
 ``qos_weights`` keeps the request buffers full with short transactions. Each
 CA owns two lines that the other CAs read (forwarded) and evict again, so no
@@ -364,14 +376,14 @@ least 48 cycles a set, which shows that the traffic left the walker no free
 slot. The rate at which requests leave the buffers during the scrub must be
 at least 63/64 of the rate before it, less 0.02.
 
-``cc_pool_empty``, ``qos_weights`` and ``maint_wait_full`` are listed in
+``qos_weights`` and ``maint_wait_full`` are listed in
 ``dv/known_issues.txt``. ``err_retry_count_full`` passes since the home drops
 such a request without an answer and logs its line. The four tests ran once on a
 build of a copy of the tree that adds, in the RTL of the copy only, one
 fault for each test, selected by a plusarg. Without a plusarg that build is
-the design of this tree. ``qos_weights`` and ``cc_pool_empty`` ran again on
-a build of this tree after the last test and reference model changes. The
-runs gave:
+the design of this tree. ``qos_weights`` ran again on a build of this tree
+after the last test and reference model changes, and ``cc_pool_empty`` on
+such a build of a copy with a pool leak as its fault. The runs gave:
 
 .. list-table::
    :header-rows: 1
@@ -381,21 +393,27 @@ runs gave:
      - No fault selected
      - Fault selected
    * - ``cc_pool_empty``
-     - the pool ran empty three times and came back three times within
-       42,362 cycles (82,236 commands, 76,775 loads checked, no data
+     - passed. The pool ran empty three times and came back three times
+       within 42,333 cycles (81,970 commands, 76,393 loads checked, no data
        mismatch, no single-owner report, no superset or reference model
-       report, worst request 905 cycles), and 108 invalidations showed
-       broadcast entries. ``cov_fmp_pool_empty`` was hit in 16 cycles. The
-       test failed only at rest, where ``OCC_POOL0`` and ``OCC_POOL1`` read
-       381 and 379 and the reference model held 377 and 374. The model
-       counts entries whose mode near the empty pool no later request
-       settled by its own choice, so it is not yet decided which side is
-       wrong. The first run, before the reference model kept those
-       decisions open near an empty pool, lost step with the design at the
-       first empty pool.
-     - releases ignored by the pool (free list and ``OCC_POOL``). The bound
-       free-list checker stopped the run at cycle 6,035, before the test's
-       own checks, so these have not been shown to catch the fault.
+       report, worst request 958 cycles), and 12 invalidations showed
+       broadcast entries. At rest 489 lines still had an open mode. After
+       their writes the occupancy registers matched the reference model's
+       934 entries, and with every pool line written both ``OCC_POOL``
+       registers read zero. Before the writes were added, the test failed
+       at rest with ``OCC_POOL0`` and ``OCC_POOL1`` at 379 and 381 against
+       the model's 377 and 380. A dump of the filter RAM at that point
+       found exactly 379 and 381 full-map entries holding 760 different
+       vectors, with 262 vectors in the free list and 2 prefetched, and the
+       nine entries whose mode differed from the model's were all entries
+       the model held open.
+     - a full-map entry invalidated by a write keeps its vector (one
+       episode, 40,000-cycle limit). The occupancy check after the settling
+       writes found ``OCC_POOL0`` and ``OCC_POOL1`` at 378 and 383 against
+       the model's 187 and 207, and with every line written they still
+       read 378 and 383. An earlier fault, releases ignored by the pool,
+       was stopped by the bound free-list checker before the test's own
+       checks.
    * - ``qos_weights``
      - class 0 took 0.750 and 0.200 of the ingress picks. With the aging
        limit of 64 the oldest request of an agent left up to 54 picks after
@@ -510,7 +528,9 @@ do not name fails it too. The last column gives the tests that reached each
 point in the run given under Results, those with the most hits first. The
 tests from ``bank_queue_full`` to ``pool_vector_bypass`` were added after
 that run, and the points they reach are given from runs of those tests alone
-with ``COVERAGE=1``.
+with ``COVERAGE=1``. ``cov_sf_queue_full_hold`` is given from the count that
+``bank_queue_full`` keeps of the held cycles in which a lookup waits, which
+are a subset of the cycles that the point counts.
 
 .. list-table:: Corner cases of the requirements
    :header-rows: 1
@@ -559,7 +579,7 @@ with ``COVERAGE=1``.
      - ``rand_sharing``, ``rand_cfg_rewrite``, ``cc_pool_exhaust`` and 20 more
    * - ``cov_sf_queue_full_hold``
      - the pipeline input is held while HP4 may push into a full bank write queue
-     - none (known issue)
+     - ``bank_queue_full``
    * - ``cov_sf_replay_no_victim``
      - a miss is replayed because its partition has no victim entry
      - ``dir_victim_kept_entry``
@@ -584,7 +604,27 @@ with ``COVERAGE=1``.
      - ``dir_busy_way_fill``, ``dir_busy_way_starve``
    * - ``cov_fmp_read_bypass``
      - a pool read takes the vector written in the cycle before (same-index bypass)
-     - none (known issue)
+     - none (cannot be reached, see below)
+
+``cov_sf_queue_full_hold`` counts every cycle in which the input is held. The
+tracker raises its lookup valid only in a cycle in which the filter is ready,
+so the filter itself never sees a held lookup. ``bank_queue_full`` therefore
+counts the held cycles in which a new request or a woken tracker waits in the
+tracker, and fails when there are none. In its run on this tree it counted
+1,474 such cycles, and the same count was zero in ``pool_vector_bypass``. On a
+copy whose RTL never holds the input, ``bank_queue_full`` stopped at the first
+lookup that met a held bank read (``shn_sf_checker``). With assertions off it
+read stale data, two CAs held one line in M, and it hung.
+
+``cov_fmp_read_bypass`` cannot be reached from the pipeline. A pool read in
+HP3 and a pool write in HP4 name one vector only when both lookups use one
+full-map entry, because a vector belongs to one entry at a time and HP3 sees
+every row that HP4 wrote before. A lookup of the line that HP4 writes is
+never in HP3, because requests on one line wait in the line's chain
+(``shn_sf_checker`` asserts it), and a victim or flush in HP3 never takes the
+way that HP4 changes. The ``sf`` unit test, which drives the pool directly,
+checks the bypass. ``pool_vector_bypass`` stays in the suite as a test of
+full-map entries whose sharers change quickly.
 
 .. list-table:: Line chains and early wake
    :header-rows: 1

@@ -132,7 +132,7 @@ each on the RTL named in `doc/implementation.rst`, Unit layout results.
 | Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,275 cycles | rand_sharing |
 | Data mismatches in random sharing, seeds 101 and 102 of 200,000 transactions each | 0 over 200,000 transactions | 0 in 320,846 checked loads | rand_sharing (`make scale`) |
 | Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,268 cycles | rand_sharing (`make scale`) |
-| Data mismatches with the 1,024 pool vectors running empty three times, all 20 agents | 0 | 0 | cc_pool_empty (known issue, see below) |
+| Data mismatches with the 1,024 pool vectors running empty three times, all 20 agents | 0 | 0 | cc_pool_empty |
 | Victim p99 wait from retry to grant, 15 agents saturating one class | at most 256 cycles | 17 cycles | perf_retry_fairness |
 | Largest deviation of a streaming agent's share from one sixteenth, 100,000 cycles | at most 10% | 0.8% | perf_stream_share (`make scale`) |
 | Largest deviation of a streaming agent's share from one sixteenth, 40,000 cycles | at most 10% | 1.3% | perf_stream_share |
@@ -197,12 +197,6 @@ open points:
   and the RTL keep the earlier rule, the decided fixes are described in
   `doc/design_review.rst`, and the four `review_` tests fail and are listed.
   The admission flags need another pipelined form before the fixes return.
-- `cc_pool_empty` runs the 1,024-vector pool empty three times with all 20
-  agents, with no mismatch and no reference-model, superset or single-owner
-  report, and then fails its last check: `OCC_POOL0` and `OCC_POOL1` read 379
-  and 381 at rest against the reference model's 377 and 380. The reference
-  model leaves the mode of some entries near an empty pool undecided, and it
-  has not been settled which side is wrong.
 - `qos_weights` finds the ingress shares at 0.750 and 0.200 for weights of 3
   to 1 and 1 to 4, as specified, but its own aging bound (24 picks, which
   the specification does not state) is exceeded (56 picks), and its grant
@@ -238,7 +232,10 @@ open points:
 - The reference model settles full map against broadcast near a partition's
   pool limit, and near an empty pool, from the first later snoop or answer,
   because the order of lookups of different lines is not visible at the
-  port. This looser check has not been run against a planted pool fault.
+  port. Near an empty pool it caught a planted fault in which a full-map
+  entry invalidated by a write kept its vector, through `cc_pool_empty`'s
+  occupancy checks, which first write every line whose mode is still open.
+  Near a partition's limit it has not been run against a planted fault.
 - The reference model cannot tell which atomic of a chain wrote memory, so an
   extra memory write to a line with an open atomic chain is not reported. The
   IO agent model checks atomics' old values in the order they reach the
@@ -253,9 +250,12 @@ open points:
   state words in one row, a full-map entry's pool vector stays allocated
   until reset. Under saturated traffic a flush takes one pipeline slot in 64,
   and a set with a busy in-range way holds the walker until that way is idle.
-- Three cover points are still unreached (`cov_fmp_read_bypass`,
-  `cov_sf_queue_full_hold`, `cov_dbuf_read_behind_merge`), though the
-  directed tests written for them pass their own checks.
+- Two cover points are unreached. `cov_dbuf_read_behind_merge` has a
+  directed test that passes its own checks but does not reach it.
+  `cov_fmp_read_bypass` cannot be reached from the pipeline, because the
+  lookups in HP3 and HP4 never share a full-map entry, and the pool's
+  same-index bypass is checked only by the `sf` unit test
+  (`doc/verification.rst`, Cover points).
 - Setup is met at full size before placement with 87.0 ps of slack
   (`make synth`), and hold misses by 2.0 ps at the snoop queue's target RAM
   write data, which the layout flow's hold repair pads. The margin for wires
