@@ -614,7 +614,8 @@ tracker, and fails when there are none. In its run on this tree it counted
 1,474 such cycles, and the same count was zero in ``pool_vector_bypass``. On a
 copy whose RTL never holds the input, ``bank_queue_full`` stopped at the first
 lookup that met a held bank read (``shn_sf_checker``). With assertions off it
-read stale data, two CAs held one line in M, and it hung.
+read stale data, two CAs held one line in M or E, and it did not finish
+within 600 seconds.
 
 ``cov_fmp_read_bypass`` cannot be reached from the pipeline. A pool read in
 HP3 and a pool write in HP4 name one vector only when both lookups use one
