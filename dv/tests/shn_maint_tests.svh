@@ -432,6 +432,7 @@ int unsigned wait_empty_slots;
 // Scrub operations seen at the walker
 logic wait_probe_on;
 int unsigned wait_refused_cycles;
+int unsigned wait_shared_cycles;
 int wait_take_set[$];
 int unsigned wait_take_count[$];
 longint unsigned wait_take_cycle[$];
@@ -455,7 +456,11 @@ always @(posedge clk) begin
     if (u_dut.u_trk.admitted && u_dut.u_trk.chained) wait_chained++;
     if (u_dut.u_trk.refused) wait_refused++;
     if (wait_probe_on) begin
-      if (u_dut.u_sf.u_walk.op_urgent && (u_dut.req_bus.valid || u_dut.u_trk.ready_valid)) wait_refused_cycles++;
+      // Count a refusal only where the walker alone holds back waiting requests, not the bank write queue
+      if (u_dut.u_sf.u_walk.op_urgent && !u_dut.u_sf.hold_next && !u_dut.u_sf.init_active && u_dut.u_sf.fmp.ready &&
+          (u_dut.req_bus.valid || u_dut.u_trk.ready_valid))
+        wait_refused_cycles++;
+      if (u_dut.u_sf.u_walk.op_urgent && u_dut.u_sf.hold_next) wait_shared_cycles++;
       if (u_dut.u_sf.u_walk.op_take && u_dut.u_sf.u_walk.op_kind == shn_sf_pkg::MAINT_SCRUB) begin
         wait_take_set.push_back(int'(u_dut.u_sf.u_walk.op_set));
         wait_take_count.push_back(int'(u_dut.u_sf.u_walk.wait_cycles));
@@ -619,6 +624,7 @@ task automatic test_maint_wait_full();
 
   // Scrub back to back until every error is corrected
   wait_refused_cycles = 0;
+  wait_shared_cycles = 0;
   wait_take_set.delete();
   wait_take_count.delete();
   wait_take_cycle.delete();
@@ -643,8 +649,9 @@ task automatic test_maint_wait_full();
               wait_empty_slots - empty_start, wait_chained - chained_start, wait_refused - refused_start);
   $display("INFO maint_wait_full: %0d rows corrected in %0d cycles, %0.1f cycles a set", value - start_count,
            finished - started, real'(finished - started) / real'(WAIT_SETS));
-  $display("INFO maint_wait_full: %0d scrub operations, %0d cycles in which the walker refused waiting requests",
-           wait_take_set.size(), wait_refused_cycles);
+  $display({"INFO maint_wait_full: %0d scrub operations, %0d cycles in which the walker alone refused waiting ",
+            "requests, %0d urgent cycles under a bank queue hold"}, wait_take_set.size(), wait_refused_cycles,
+           wait_shared_cycles);
 
   // Every error was corrected within the bound of one wait and one pass a set
   if (value - start_count != WAIT_SETS) begin
@@ -680,8 +687,8 @@ task automatic test_maint_wait_full();
 
   // The pipeline refused requests for one cycle for each operation
   if (wait_refused_cycles > wait_take_set.size()) begin
-    test_error($sformatf("the walker refused waiting requests in %0d cycles for %0d operations", wait_refused_cycles,
-                         wait_take_set.size()));
+    test_error($sformatf("the walker alone refused waiting requests in %0d cycles for %0d operations",
+                         wait_refused_cycles, wait_take_set.size()));
   end
 
   // Requests lost at most one slot in 64
