@@ -649,8 +649,9 @@ task automatic test_maint_wait_full();
               wait_empty_slots - empty_start, wait_chained - chained_start, wait_refused - refused_start);
   $display("INFO maint_wait_full: %0d rows corrected in %0d cycles, %0.1f cycles a set", value - start_count,
            finished - started, real'(finished - started) / real'(WAIT_SETS));
-  $display({"INFO maint_wait_full: %0d scrub operations, %0d cycles in which the walker alone refused waiting ",
-            "requests, %0d urgent cycles under a bank queue hold"}, wait_take_set.size(), wait_refused_cycles,
+  $display("INFO maint_wait_full: %0d scrub operations, %0d cycles in which the walker alone refused waiting requests",
+           wait_take_set.size(), wait_refused_cycles);
+  $display("INFO maint_wait_full: %0d urgent cycles in which a bank write queue also held the input",
            wait_shared_cycles);
 
   // Every error was corrected within the bound of one wait and one pass a set
