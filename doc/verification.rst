@@ -370,14 +370,31 @@ line, counted as a protocol error, and must raise ``IRQ_STATUS.PROTOCOL``.
 After the release exactly 255 grants must reach CA 15, and every request is
 answered once.
 
-``maint_wait_full`` runs the traffic of ``qos_weights`` with equal weights,
-puts a single-bit error into an empty row of each of sets 0 to 47, and
-enables scrub with an interval of zero. Each operation waits at most 63
-cycles for a free slot and then takes one, so the 48 corrections (counted in
-``ERR_COUNT0``) must come within 48 times 80 cycles. They must also take at
-least 48 cycles a set, which shows that the traffic left the walker no free
-slot. The rate at which requests leave the buffers during the scrub must be
-at least 63/64 of the rate before it, less 0.02.
+``maint_wait_full`` keeps a lookup in every pipeline slot, so that the walker
+finds no free slot. A request that is chained behind another on its line, or
+retried, leaves its slot empty, so every thread of the test has lines of its
+own. Each CA runs eight threads, and each thread reads its own line, which
+another CA holds in O and forwards, and evicts it again 16 cycles after the
+read has ended, by which time the read's tracker has ended too. Each IO agent
+runs six threads that write lines of their own and two that read once lines
+of their own, none of which a CA holds. Reads and evicts alone would need one
+RSP_IN flit per lookup, and writes need three RSP_OUT flits, so the mix keeps
+every channel below its rate, while the threads keep requests waiting in the
+request buffers. The test puts a single-bit error into an empty row of each
+of sets 0 to 47 and enables scrub with an interval of zero. The 48
+corrections (counted in ``ERR_COUNT0``) must come within 48 times 80 cycles
+and no sooner than 48 times 64, and every row must be clean afterwards. The
+test reads the walker's wait counter in the cycle in which each operation
+takes its slot. Every operation on sets 0 to 47 must visit them in order,
+take its slot with the counter at its full count of 63, and come at least 64
+cycles after the previous one. The walker alone may refuse waiting requests
+in at most one cycle for each operation. A cycle in which a bank write queue
+also holds the pipeline input is not counted, because requests lose that
+slot to the queue. The rate at which requests leave the buffers during the
+scrub must be at least 63/64 of the rate before it, less 0.02. The
+first-error log must hold code 1 from source 3 in set 0,
+``IRQ_STATUS.SF_SBE`` must be set, and the occupancy registers must match
+the reference model at the end.
 
 ``retry_aging_zero`` sets ``QOS_CTRL.AGING_LIMIT`` to 0. CA 15, driven flit
 by flit by the test in class 1, takes one tracker and keeps it by holding back
@@ -396,12 +413,13 @@ waiting. On a copy of the tree whose retry engine picks aged heads in the
 fixed order of its FIFOs, the test failed, because no grant came within 1,111
 cycles of the acknowledgment.
 
-``qos_weights`` and ``maint_wait_full`` are listed in
-``dv/known_issues.txt``. ``err_retry_count_full`` passes since the home drops
-such a request without an answer and logs its line. The four tests ran once on a
-build of a copy of the tree that adds, in the RTL of the copy only, one
-fault for each test, selected by a plusarg. Without a plusarg that build is
-the design of this tree. ``qos_weights`` ran again on a build of this tree
+``qos_weights`` is listed in ``dv/known_issues.txt``.
+``err_retry_count_full`` passes since the home drops such a request without
+an answer and logs its line. ``cc_pool_empty``, ``qos_weights`` and
+``err_retry_count_full`` ran once on a build of a copy of the tree that
+adds, in the RTL of the copy only, one fault for each test, selected by a
+plusarg. Without a plusarg that build is the design of this tree.
+``qos_weights`` ran again on a build of this tree
 after the last test and reference model changes, and ``cc_pool_empty`` on
 such a build of a copy with a pool leak as its fault. The runs gave:
 
@@ -456,12 +474,36 @@ such a build of a copy with a pool leak as its fault. The runs gave:
        Registers.
      - no error reported at a full count. The test failed on the count, the
        log, the source and the interrupt.
-   * - ``maint_wait_full``
-     - the traffic reached only 0.71 requests a cycle, because same-line
-       chains on its 32 lines limit it, so scrub took 7.4 cycles a set and
-       the test failed its own saturation check
-     - a maintenance operation never takes a slot ahead of requests. The
-       same result, so this run shows nothing about the fault.
+
+``maint_wait_full`` ran on a build of this tree and on builds of two copies
+of it, each of which changes only the assignment of the walker's urgent
+signal in ``shn_sf_walk.sv``. The first copy keeps requests refused in the
+cycle in which the operation takes its slot, as the RTL did before this
+release, so requests are refused in two cycles for each operation. The
+second copy never takes a slot ahead of requests. Every run used seed 132,
+and each one's traffic left the request buffers at 0.911 requests a cycle
+before the scrub, with no request chained or retried.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Build
+     - Result
+   * - this tree
+     - passed. The 48 corrections took 3,328 cycles (69.3 a set), each
+       operation took its slot at the full count of 63, in set order, and
+       requests left the buffers at 0.916 a cycle during the scrub. The
+       walker alone refused waiting requests in 48 cycles, and in 2 more
+       urgent cycles a bank write queue also held the input.
+   * - refused in the take cycle
+     - failed on the refusal count. The 48 corrections took 3,328 cycles,
+       every operation took its slot at the full count, and requests left
+       the buffers at 0.908 a cycle, within the rate bound, but the walker
+       alone refused waiting requests in 96 cycles for 48 operations.
+   * - no urgent path
+     - failed. No scrub operation took a slot in 7,684 cycles, so no row
+       was corrected and all 48 rows still held their errors.
 
 The CA model's larger capacity widens the copies that the single-owner
 checker reads in every test. A ``rand_sharing`` run of 3,000 transactions
@@ -680,7 +722,43 @@ full-map entries whose sharers change quickly.
      - ``io_read_write``, ``dir_stream_slow_snoop``
    * - ``cov_dbuf_read_behind_merge``
      - a data-buffer read waits behind a merge into its line and beat
-     - none (known issue)
+     - none (cannot be reached, see below)
+
+``cov_dbuf_read_behind_merge`` cannot be reached by a legal stimulus, and
+``dv/known_issues.txt`` lists it for that reason. A merge reads its row in
+the cycle of its grant and writes it in the next, and a DAT_OUT or memory
+write read of that line and beat is held only in that write cycle. DAT_OUT
+reads only the lines of reads and atomics. No agent write beat is written
+into such a line, because the tracker drops a write beat for a read as stray
+and the atomic unit takes an atomic's operand beats. An atomic's result marks
+its beat covered as it writes it. None of these beats is therefore masked,
+and every fill, snoop beat and copy into them is a full-beat write. The
+memory master reads the line of a write-back, an I/O write or an atomic only
+after the tracker has counted every agent beat, the fill or the owner's snoop
+answer, and the copy from a predecessor. A write never takes both a fill and
+a snoop answer, because its speculative read is cancelled when the owner is
+to answer with data. The tracker's write request can rise one cycle after the
+data buffer took the last agent beat, two cycles after a fill or a copy, and
+three after a snoop beat. It then passes the tracker's write register and the
+memory master's write queue, a cycle each, so the first memory read comes at
+least two cycles after the write cycle of the last merge into its line.
+
+A probe bound into the data buffer of a copy of this tree recorded, for
+every line and beat, the cycle of its last merge write, and for every cycle
+of a read request the cycles since then. It ran on ``dbuf_read_behind_merge``,
+``dir_dat_in_stall``, ``cc_partial_dirty``, ``io_read_write``,
+``err_owner_ack_slot``, ``rand_sharing`` (seeds 11 and 12 at 30,000
+transactions), ``early_wake_copy_port``, ``io_atomic_cas``,
+``uc_cas_counter``, ``dir_write_beat_stall`` and ``dir_dbuf_dbe``, with their
+seeds and arguments of ``dv/run_tests.sh``. Every test passed, and the probe
+counted 1,453 merges, 1,369 of them in ``dir_dat_in_stall``. No read request
+was held. The nearest memory write read came 2 cycles after a merge write of
+its line and beat (``dbuf_read_behind_merge``), the nearest DAT_OUT read 169
+cycles after one (``dir_dat_in_stall``), and the nearest copy read, which the
+point does not count, 1 cycle after one. The hold on the two ports is kept as
+a guard, and ``dbuf_read_behind_merge`` stays in the suite with its own data
+checks. The point could only be reached by a tracker that reads a line
+before its data has arrived.
 
 .. list-table:: Retry and grant
    :header-rows: 1
