@@ -482,7 +482,8 @@ Unit tests
      - the FIFO at several depths and the SECDED encoder and decoder at
        several widths
    * - ``csr``
-     - register access, refused writes, the error log and the interrupt
+     - register access, refused writes, the error log and the interrupt,
+       after the register header check below
    * - ``sf``
      - the filter pipeline and the full-map pool, with the pseudo-LRU order
        and filter-hit lookups spread over the banks
@@ -492,6 +493,27 @@ Unit tests
    * - ``ioamo``
      - the tracker with the I/O stream unit, the atomic unit and the data
        buffer (stream order, atomics, byte-enable merge)
+
+Before it builds, the ``csr`` unit test runs ``dv/unit/csr/check_regs.py``,
+which reads the register map, the ``STATUS`` fields, the interrupt bits and
+the error code, source and count class tables of ``doc/interface.rst``. It
+compiles a small C program against ``include/shn_regs.h`` with gcc and
+compares every register offset (each index of the indexed registers), every
+reset value, every field mask and shift, the partition map macros, the sizes,
+and the sets of error codes, sources and count classes. It also compares the
+register offsets that the unit and top-level tests type in, and it fails on a
+register or table that it cannot parse, a missing macro, and a header offset
+or reset macro that names no register of the map. The error codes, sources
+and count classes are compared only as sets of values, because their names
+in the header are not those of the specification, and the script prints the
+header macros that it did not compare.
+
+The check was run once on copies of the files, each with one planted
+difference: ``SHN_SCRUB_CTRL_RESET`` changed to ``0x00100000u``, the
+``SHN_OCC_SF`` stride changed from 16 to 4, ``ERR_LOG_INFO.SOURCE`` moved to
+bits [27:25] in the specification only, and ``REG_OCC_POOL0`` changed to
+``12'h10C`` in ``dv/tests/shn_review_tests.svh``. In each copy
+``dv/unit/csr/run.sh`` failed before its build, with the difference named.
 
 Coverage
 --------

@@ -7,6 +7,14 @@ root="$(cd "$here/../../.." && pwd)"
 build="${1:?usage: run.sh BUILD_FOLDER}"
 mkdir -p "$build"
 
+# Compare the register header with the specification
+echo "csr: checking the register header and the test offsets against doc/interface.rst"
+if ! python3 "$here/check_regs.py" "$root/doc/interface.rst" "$root/include/shn_regs.h" "$build/regs" \
+  "$here/shn_csr_tb.sv" "$root"/dv/tests/*.svh; then
+  echo "csr: FAIL: register header or test offsets"
+  exit 1
+fi
+
 # Build the test with the bound checker
 echo "csr: building in $build"
 if ! verilator --binary --timing --assert -j 2 \
