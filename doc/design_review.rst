@@ -154,9 +154,9 @@ cycles after a change of ``TRK_MIN`` or ``PART_MAP``.
        Requests for the reserved way's line admitted later wait behind its
        eviction instead of joining the chain. The home holds one
        reservation at a time.
-     - dir_busy_way_starve (passes, worst miss 251 cycles on seed 63. Run
-       against a copy without the reservation, its first miss did not finish
-       within 2,000 cycles.)
+     - dir_busy_way_starve (passes, worst miss 294 cycles on seed 63 in
+       ``make test``. Run against a copy without the reservation, its first
+       miss did not finish within 2,000 cycles.)
    * - 13
      - A tag word of a line held in M by one CA loses two bits while the
        line's way is busy with a chained read. The way is not yet poisoned,
