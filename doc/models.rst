@@ -304,20 +304,23 @@ testbench as well.
 Results
 -------
 
-The figures below were produced by ``make model`` (``model/run.sh``) with two
-checker threads each, one run at a time, on the specification of this
-release, on an 8-core machine that was also running builds, a synthesis and
-a layout. In that run ``msg_retry`` did not finish within its five-minute
-limit, at a load average near 30. It was run again alone
-(``model/run.sh BUILD msg_retry``) at a load average near 10 and passed, and
-the table gives that run. For a counterexample run, the states are those
-explored before the error, and their number varies from run to run with the
-order in which the two threads explore. Settings are listed in Message model
-runs for the message model and in ``model/run.sh`` for the pipeline model.
-The models were not changed for this release. Its admission and retry
-changes (the drop at a full pending retry count, and the agent rule that an
-agent resends its oldest retried request first) are not in the message
-model, which has one tracker in ``msg_retry``.
+The figures below were produced by one ``make model`` run of all fifteen runs,
+one after another, with rumur v2025.02.02 (Debian package 2025.02.02-1) and
+gcc 12.4.0, on the specification of this release. The machine has 8 cores and
+was also running testbench builds, a synthesis and layouts, at a load average
+between 6 and 15. Every run gave its expected verdict within its five-minute
+limit, and the target printed ``model: PASS``. The time is the checker's own,
+without the translation and the C compile. The whole target took 28 minutes,
+about 20 of them in the translation and the compile. For a counterexample run,
+the states are those explored before the error, and their number varies from
+run to run with the order in which the two threads explore. Settings are
+listed in Message model runs for the message model and in ``model/run.sh`` for
+the pipeline model. The models were not changed for this release. Its
+admission and retry changes (the drop at a full pending retry count, the agent
+rule that an agent resends its oldest retried request first, and the admission
+rules of design review rows 19 to 22) are not in the message model, which
+admits a request whenever a tracker is free and has one tracker in
+``msg_retry``.
 
 .. list-table::
    :header-rows: 1
@@ -328,62 +331,62 @@ model, which has one tracker in ``msg_retry``.
      - Verdict
    * - ``msg_races``
      - 538,447
-     - 95 s
+     - 127 s
      - pass
    * - ``msg_retry``
      - 368,094
-     - 57 s
+     - 80 s
      - pass
    * - ``msg_pool``
      - 364,904
-     - 171 s
+     - 80 s
      - pass
    * - ``msg_victims``
      - 80,069
-     - 12 s
+     - 19 s
      - pass
    * - ``msg_errors``
      - 561,340
-     - 85 s
+     - 90 s
      - pass
    * - ``msg_one_line``
      - 237,440
-     - 88 s
+     - 13 s
      - pass
    * - ``msg_errors_one_line``
      - 400,403
-     - 54 s
+     - 26 s
      - pass
    * - ``msg_upgrade_forwarded``
-     - 65,609
-     - 4 s
+     - 49,674
+     - 3 s
      - counterexample, as expected
    * - ``msg_evict_buffer_dirty``
-     - 203,423
-     - 13 s
+     - 108,661
+     - 7 s
      - counterexample, as expected
    * - ``pipe``
      - 86,429
      - 2 s
      - pass
    * - ``pipe_no_victim_replay``
-     - 427
+     - 524
      - under 1 s
      - counterexample, as expected
    * - ``pipe_drain_in_hp2``
-     - 2,118
+     - 1,989
      - under 1 s
      - counterexample, as expected
    * - ``pipe_bank_hold``
      - 563,752
-     - 30 s
+     - 28 s
      - pass
    * - ``pipe_any_bank_hold``
      - 357,688
-     - 16 s
+     - 17 s
      - pass
    * - ``pipe_no_bank_hold``
-     - 1,470
+     - 1,436
      - under 1 s
      - counterexample, as expected
 
