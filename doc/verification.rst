@@ -515,6 +515,12 @@ bits [27:25] in the specification only, and ``REG_OCC_POOL0`` changed to
 ``12'h10C`` in ``dv/tests/shn_review_tests.svh``. In each copy
 ``dv/unit/csr/run.sh`` failed before its build, with the difference named.
 
+Each mutant of ``make mutants`` runs in a copy of ``rtl/``, ``dv/``,
+``doc/`` and ``include/``. A copy without the specification and the header
+fails this check, so every register mutant would count as killed. Run in a
+copy of ``rtl/`` and ``dv/`` alone, the equivalent mutant m18 was reported as
+killed by ``unit:csr``, and in the full copy it survives as it should.
+
 Coverage
 --------
 

@@ -8,7 +8,8 @@ IFS=$'\t' read -r id file line old new test < <(sed -n "${4}p" "$3")
 work=$build/$id
 rm -rf "$work"
 mkdir -p "$work"
-cp -r "$root/rtl" "$root/dv" "$work/"
+# The csr unit test also reads the specification and the register header.
+cp -r "$root/rtl" "$root/dv" "$root/doc" "$root/include" "$work/"
 
 # Apply the fault
 if ! python3 "$root/dv/mutants/apply.py" "$work/$file" "$line" "$old" "$new"; then
