@@ -500,20 +500,26 @@ the error code, source and count class tables of ``doc/interface.rst``. It
 compiles a small C program against ``include/shn_regs.h`` with gcc and
 compares every register offset (each index of the indexed registers), every
 reset value, every field mask and shift, the partition map macros, the sizes,
-and the sets of error codes, sources and count classes. It also compares the
-register offsets that the unit and top-level tests type in, and it fails on a
+and the sets of error codes, sources and count classes. It then compares the
+register offsets and reset values that the unit and top-level tests type in,
+and every row of the register map of ``reg_reset_access`` (offset, stride,
+access type and reset value), which must list every register. It fails on a
 register or table that it cannot parse, a missing macro, and a header offset
 or reset macro that names no register of the map. The error codes, sources
 and count classes are compared only as sets of values, because their names
 in the header are not those of the specification, and the script prints the
-header macros that it did not compare.
+header macros that it did not compare. Field positions that the tests type
+in are not compared.
 
 The check was run once on copies of the files, each with one planted
 difference: ``SHN_SCRUB_CTRL_RESET`` changed to ``0x00100000u``, the
 ``SHN_OCC_SF`` stride changed from 16 to 4, ``ERR_LOG_INFO.SOURCE`` moved to
-bits [27:25] in the specification only, and ``REG_OCC_POOL0`` changed to
-``12'h10C`` in ``dv/tests/shn_review_tests.svh``. In each copy
-``dv/unit/csr/run.sh`` failed before its build, with the difference named.
+bits [27:25] in the specification only, ``REG_OCC_POOL0`` changed to
+``12'h10C`` in ``dv/tests/shn_review_tests.svh``, ``STATUS_RESET_VALUE``
+changed to ``32'h0008_8000`` in ``dv/tests/shn_err_tests.svh``, and, in the
+same file, ``SCRUB_CTRL`` made write-only and ``POISON_COUNT`` taken out of
+the test's register map. In each copy ``dv/unit/csr/run.sh`` failed before
+its build, with the difference named.
 
 Each mutant of ``make mutants`` runs in a copy of ``rtl/``, ``dv/``,
 ``doc/`` and ``include/``. A copy without the specification and the header

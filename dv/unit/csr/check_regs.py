@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-# Register header against the specification
+# Register header and the tests' register map against the specification
 
 import os
 import re
@@ -281,8 +281,11 @@ def main():
         if found[group] != expected:
             problem(f"SHN_{group}_ values {sorted(found[group])}, the specification lists {sorted(expected)}")
 
-    # Register offsets that the testbenches type in
+    # Register offsets and reset values that the testbenches type in
     offsets_seen = 0
+    resets_seen = 0
+    map_rows = 0
+    mapped = set()
     for path in sources:
         with open(path, encoding="utf-8") as handle:
             text = handle.read()
@@ -297,8 +300,42 @@ def main():
             offset = register["base"] + register["stride"] * (index or 0)
             if int(value, 16) != offset:
                 problem(f"{os.path.basename(path)}: {name} is 0x{value}, the specification gives {offset:#05x}")
+        for name, value in re.findall(r"localparam logic \[[^]]+\] (\w+)_RESET(?:_VALUE)? = 32'h([0-9A-Fa-f_]+);", text):
+            register = by_name.get(name)
+            if register is None or register["reset"] is None:
+                continue
+            resets_seen += 1
+            if number("0x" + value) != register["reset"]:
+                problem(f"{os.path.basename(path)}: {name} reset is 0x{value}, "
+                        f"the specification gives {register['reset']:#010x}")
+
+        # Rows of the top-level test's own register map
+        constants = dict(re.findall(r"localparam logic \[[^]]+\] (\w+) = (32'h[0-9A-Fa-f_]+);", text))
+        for offset, stride, name, indexed, access, reset in re.findall(
+                r"map_add\(12'h([0-9A-Fa-f]+)(?: \+ 12'\((\d+) \* \w+\))?, "
+                r"(?:\"(\w+)\"|\$sformatf\(\"(\w+?)%0d\", \w+\)), ACCESS_(\w+), ([^,]+),", text):
+            register = by_name.get(name or indexed)
+            map_rows += 1
+            mapped.add(name or indexed)
+            if register is None:
+                problem(f"{os.path.basename(path)}: map row {name or indexed} is not in the register map")
+                continue
+            if (int(offset, 16), int(stride or 0)) != (register["base"], register["stride"]):
+                problem(f"{os.path.basename(path)}: map row {register['name']} at 0x{offset} stride "
+                        f"{stride or 0}, the specification gives {register['base']:#05x} stride {register['stride']}")
+            if access != register["access"]:
+                problem(f"{os.path.basename(path)}: map row {register['name']} is {access}, "
+                        f"the specification gives {register['access']}")
+            reset = constants.get(reset.strip(), reset.strip())
+            expected = register["reset"] or 0
+            if not reset.startswith("32'h") or number("0x" + reset[4:]) != expected:
+                problem(f"{os.path.basename(path)}: map row {register['name']} resets to {reset}, "
+                        f"the specification gives {expected:#010x}")
+    if map_rows and set(by_name) - mapped:
+        problem(f"the tests' register map leaves out {' '.join(sorted(set(by_name) - mapped))}")
     if sources:
-        print(f"regs: {offsets_seen} register offsets compared in {len(sources)} testbench files")
+        print(f"regs: {offsets_seen} register offsets, {resets_seen} reset values and {map_rows} register "
+              f"map rows compared in {len(sources)} testbench files")
 
     # Name the header values that no check covers
     used = {m for _, e, _ in checks for m in re.findall(r"SHN_\w+", e)}

@@ -7,11 +7,11 @@ root="$(cd "$here/../../.." && pwd)"
 build="${1:?usage: run.sh BUILD_FOLDER}"
 mkdir -p "$build"
 
-# Compare the register header with the specification
-echo "csr: checking the register header and the test offsets against doc/interface.rst"
+# Compare the register header and the tests' register map with the specification
+echo "csr: checking the register header and the tests' register map against doc/interface.rst"
 if ! python3 "$here/check_regs.py" "$root/doc/interface.rst" "$root/include/shn_regs.h" "$build/regs" \
   "$here/shn_csr_tb.sv" "$root"/dv/tests/*.svh; then
-  echo "csr: FAIL: register header or test offsets"
+  echo "csr: FAIL: register header or the tests' register map"
   exit 1
 fi
 
