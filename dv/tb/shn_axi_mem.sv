@@ -112,6 +112,7 @@ module shn_axi_mem
   int unsigned error_permille;
   bit block_on_response;
   bit hold_write_data;
+  bit hold_write_response;
   logic [1:0] error_resp;
 
   // Queues
@@ -160,8 +161,9 @@ module shn_axi_mem
     // Refuse new transfers while a response waits, as a controller with a full response queue would
     block_on_response = $test$plusargs("axi_block_on_response");
 
-    // A test may hold WREADY low for a while
+    // A test may hold WREADY low, or hold back write responses, for a while
     hold_write_data = 1'b0;
+    hold_write_response = 1'b0;
   end
 
   // Return a line from memory
@@ -510,7 +512,7 @@ module shn_axi_mem
 
       // Offer the next write response
       if (!axi_bvalid || axi_bready) begin
-        pick = chance_pct(pace_pct) ? -1 : pick_write_resp();
+        pick = (hold_write_response || chance_pct(pace_pct)) ? -1 : pick_write_resp();
         if (pick >= 0) begin
           axi_bvalid <= 1'b1;
           axi_bid <= write_resps[pick].id;

@@ -233,6 +233,7 @@ package shn_ca_pkg;
       evict_state[slot] = CS_I;
       evict_answered[slot] = 1'b0;
       sequence_counter[slot]++;
+      slot_retry_order[slot] = retry_counter++;
       send_request(slot, 1'b1);
       return slot;
     endfunction
@@ -530,6 +531,19 @@ package shn_ca_pkg;
       check_complete(slot);
     endfunction
 
+    // Find the retried request of a class that was sent first, or -1
+    function int oldest_retried(input logic qos);
+      int pick;
+      pick = -1;
+      for (int other = 0; other < SLOTS; other++) begin
+        if (slot_valid[other] && slot_retried[other] && slot_qos[other] == qos &&
+            (pick < 0 || slot_retry_order[other] < slot_retry_order[pick])) begin
+          pick = other;
+        end
+      end
+      return pick;
+    endfunction
+
     function void handle_response(input rsp_out_flit_t flit);
       int slot;
       int pick;
@@ -540,15 +554,9 @@ package shn_ca_pkg;
         return;
       end
 
-      // Credit grant: resend the oldest retried request of its class
+      // Credit grant: resend the retried request of its class that was sent first
       if (flit.opcode == RSPO_CREDIT_GRANT) begin
-        pick = -1;
-        for (int other = 0; other < SLOTS; other++) begin
-          if (slot_valid[other] && slot_retried[other] && slot_qos[other] == flit.qos &&
-              (pick < 0 || slot_retry_order[other] < slot_retry_order[pick])) begin
-            pick = other;
-          end
-        end
+        pick = oldest_retried(flit.qos);
         // A grant may overtake its retry in the fabric; keep it for the next retry of the class
         if (pick < 0) begin
           held_grants[flit.qos]++;
@@ -568,13 +576,13 @@ package shn_ca_pkg;
         RSPO_RETRY: begin
           if (flit.qos != slot_qos[slot]) fail("retry with another class");
           slot_retried[slot] = 1'b1;
-          slot_retry_order[slot] = retry_counter++;
 
           // Resend at once on a grant that arrived first
           if (held_grants[flit.qos] != 0) begin
             held_grants[flit.qos]--;
-            slot_retried[slot] = 1'b0;
-            send_request(slot, 1'b0);
+            pick = oldest_retried(flit.qos);
+            slot_retried[pick] = 1'b0;
+            send_request(pick, 1'b0);
           end
         end
         RSPO_COMP: begin

@@ -135,6 +135,7 @@ module shn_io_agent
     slot_request[slot] = flit;
     slot_request[slot].txn = TXN_W'(slot);
     slot_retried[slot] = 1'b0;
+    slot_retry_order[slot] = retry_counter++;
     slot_beats[slot] = 2'b00;
     slot_data[slot] = '0;
     slot_granted[slot] = 1'b0;
@@ -244,7 +245,6 @@ module shn_io_agent
     case (flit.opcode)
       RSPO_RETRY: begin
         slot_retried[slot] = 1'b1;
-        slot_retry_order[slot] = retry_counter++;
       end
       RSPO_DBUF_GRANT: begin
         if (!(slot_request[slot].opcode inside {REQ_WR_FULL, REQ_WR_PARTIAL, REQ_ATOMIC}) ||

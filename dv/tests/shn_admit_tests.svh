@@ -20,8 +20,8 @@ localparam int unsigned FIRST_HOLDER = 0;
 localparam int unsigned FIRST_NEWCOMER = 1;
 localparam int unsigned TOGETHER_CA = 2;
 localparam int unsigned TOGETHER_IO = NUM_CA + 1;
-localparam int unsigned TOGETHER_ROUNDS = 11;
-localparam int unsigned TOGETHER_B_DELAY = 21;
+localparam int unsigned TOGETHER_ROUNDS = 8;
+localparam int unsigned TOGETHER_SAME_CYCLE = 3;
 localparam int unsigned TOGETHER_WAIT_CYCLES = 300;
 
 // Order after a retry
@@ -308,6 +308,11 @@ task automatic test_review_trk_held_min_lowered();
   $display("INFO review_trk_held_min_lowered: A's flood had %0d admissions and %0d retries by cycle %0d",
            flood_admitted, admit_retries_of(0, LOWERED_FIRST_B) - retried_before, cycle);
 
+  // A is above its minimum of 0, so every tracker held for it has been returned
+  admit_expect_trackers("review_trk_held_min_lowered, A's held trackers returned",
+                        NUM_TRK - 120 + (LOWERED_LINES - 1) * LOWERED_FIRST_B, LOWERED_FIRST_B,
+                        LOWERED_LINES * b_agents, 0, 0);
+
   // B asks for what it is owed beyond its agents' first, and the idle CA for its first tracker
   answers_before = admit_answers(LOWERED_FIRST_B, NUM_CA);
   retried_before = admit_retries_of(LOWERED_FIRST_B, NUM_CA);
@@ -369,10 +374,10 @@ task automatic test_review_trk_held_first_tracker();
   int unsigned writes_before;
   int unsigned responses_before;
   int unsigned same_cycle_rounds;
-  int offset;
+  int ack_lag;
+  int gap;
   int unsigned waited;
   logic atomic_done;
-  longint unsigned due;
   longint ack_cycle;
   review_settle();
   fair_deep_agents();
@@ -427,15 +432,17 @@ task automatic test_review_trk_held_first_tracker();
   io_read(TOGETHER_IO, addr_of(admit_line(8'h42, TOGETHER_IO, 0), 0), value);
   wait fork;
 
-  // Each round brings H'(1) to 5 and ends one read and one atomic near one cycle
-  // The atomic's tracker ends at its AXI write response and the read's at its acknowledgment, so the
-  // acknowledgment is placed at offsets around the expected write response.
+  // Each round brings H'(1) to 5 and then ends one read and one atomic in one cycle at the ports
+  // The read's tracker ends at its acknowledgment and the atomic's at its AXI write response. Both are held back
+  // and let go on falling edges, and after a round that misses, the earlier one is let go later by the gap seen.
   same_cycle_rounds = 0;
-  for (int round = 0; round < TOGETHER_ROUNDS; round++) begin
-    offset = round - int'(TOGETHER_ROUNDS / 2);
+  ack_lag = 0;
+  for (int round = 0; round < TOGETHER_ROUNDS && same_cycle_rounds < TOGETHER_SAME_CYCLE; round++) begin
 
-    // Another read of the CA and an atomic of the IO agent, whose memory write waits
-    u_mem.hold_write_data = 1'b1;
+    // Another read of the CA and an atomic of the IO agent, whose write response is held
+    writes_before = admit_write_last_count;
+    responses_before = admit_write_response_count;
+    u_mem.hold_write_response = 1'b1;
     ca_read(TOGETHER_CA, addr_of(admit_line(8'h42, TOGETHER_CA, FIRST_MIN + round), 0), value);
     atomic_done = 1'b0;
     fork
@@ -446,28 +453,35 @@ task automatic test_review_trk_held_first_tracker();
       end
     join_none
     repeat (TOGETHER_WAIT_CYCLES) @(posedge clk);
-    admit_expect_trackers($sformatf("review_trk_held_first_tracker, round %0d start", round), -1, 0, FIRST_MIN + 3, 0,
-                          0);
-
-    // Let the memory write go, and time the CA's oldest held acknowledgment against its response
+    if (admit_write_last_count != writes_before + 1 || admit_write_response_count != responses_before) begin
+      test_error($sformatf(
+                 "round %0d: %0d memory writes and %0d write responses before the release, expected 1 and 0",
+                 round,
+                 admit_write_last_count - writes_before,
+                 admit_write_response_count - responses_before
+                 ));
+      break;
+    end
+    admit_expect_trackers($sformatf("review_trk_held_first_tracker, round %0d start", round), NUM_TRK - 7, 0,
+                          FIRST_MIN + 3, 0, 0);
     if (u_fabric.rsp_in_queue[TOGETHER_CA].size() == 0 ||
         u_fabric.rsp_in_queue[TOGETHER_CA][0].flit.opcode != RSPI_COMP_ACK) begin
       test_error($sformatf("round %0d: no acknowledgment of CA %0d held", round, TOGETHER_CA));
       break;
     end
-    writes_before = admit_write_last_count;
-    responses_before = admit_write_response_count;
+
+    // Let the write response and the CA's oldest held acknowledgment go, ack_lag cycles apart
     acks_before = admit_ack_cycles[TOGETHER_CA].size();
-    u_mem.hold_write_data = 1'b0;
-    waited = 0;
-    while (admit_write_last_count == writes_before && waited < ADMIT_ANSWER_LIMIT) begin
-      @(posedge clk);
-      waited++;
+    @(negedge clk);
+    if (ack_lag < 0) begin
+      u_fabric.rsp_in_queue[TOGETHER_CA][0].due = u_fabric.cycle;
+      repeat (-ack_lag) @(negedge clk);
+      u_mem.hold_write_response = 1'b0;
+    end else begin
+      u_mem.hold_write_response = 1'b0;
+      repeat (ack_lag) @(negedge clk);
+      u_fabric.rsp_in_queue[TOGETHER_CA][0].due = u_fabric.cycle;
     end
-    if (admit_write_last_count == writes_before)
-      test_error($sformatf("round %0d: the atomic's memory write never left", round));
-    due = admit_write_last_fabric_cycle + longint'(TOGETHER_B_DELAY + offset);
-    u_fabric.rsp_in_queue[TOGETHER_CA][0].due = due;
     waited = 0;
     while ((admit_write_response_count == responses_before || admit_ack_cycles[TOGETHER_CA].size() == acks_before) &&
            waited < ADMIT_ANSWER_LIMIT) begin
@@ -476,19 +490,19 @@ task automatic test_review_trk_held_first_tracker();
     end
     if (admit_write_response_count == responses_before || admit_ack_cycles[TOGETHER_CA].size() == acks_before) begin
       test_error($sformatf(
-                 "round %0d: write responses %0d to %0d, acknowledgments %0d to %0d",
+                 "round %0d: %0d write responses and %0d acknowledgments after the release, expected 1 and 1",
                  round,
-                 responses_before,
-                 admit_write_response_count,
-                 acks_before,
-                 admit_ack_cycles[TOGETHER_CA].size()
+                 admit_write_response_count - responses_before,
+                 admit_ack_cycles[TOGETHER_CA].size() - acks_before
                  ));
       break;
     end
     ack_cycle = longint'(admit_ack_cycles[TOGETHER_CA][acks_before]);
+    gap = int'(ack_cycle - longint'(admit_write_response_cycle));
     $display("INFO review_trk_held_first_tracker: round %0d, acknowledgment at %0d, write response at %0d", round,
              ack_cycle, admit_write_response_cycle);
-    if (ack_cycle == longint'(admit_write_response_cycle)) same_cycle_rounds++;
+    if (gap == 0) same_cycle_rounds++;
+    else ack_lag -= gap;
 
     waited = 0;
     while (!atomic_done && waited < ADMIT_ANSWER_LIMIT) begin
@@ -501,13 +515,22 @@ task automatic test_review_trk_held_first_tracker();
     end
 
     // One of the two is held for B, so H'(1) stays at 4
-    admit_expect_trackers($sformatf("review_trk_held_first_tracker, round %0d end", round), -1, 0, FIRST_MIN + 2, 0, 0);
+    admit_expect_trackers($sformatf("review_trk_held_first_tracker, round %0d end", round), NUM_TRK - 6, 0,
+                          FIRST_MIN + 2, 0, 0);
   end
-  $display("INFO review_trk_held_first_tracker: %0d of %0d rounds had both at the port in one cycle",
-           same_cycle_rounds, TOGETHER_ROUNDS);
+
+  // Fail a run that never brought the two ends into one cycle
+  $display("INFO review_trk_held_first_tracker: %0d rounds had both ends at the ports in one cycle", same_cycle_rounds);
+  if (same_cycle_rounds < TOGETHER_SAME_CYCLE) begin
+    test_error($sformatf(
+               "stimulus: %0d of %0d rounds brought the acknowledgment and the write response into one cycle",
+               same_cycle_rounds,
+               TOGETHER_SAME_CYCLE
+               ));
+  end
 
   // Let everything end
-  u_mem.hold_write_data = 1'b0;
+  u_mem.hold_write_response = 1'b0;
   admit_clear_minimums();
   admit_release_all(TOGETHER_CA);
   admit_release_all(TOGETHER_IO);
@@ -546,7 +569,10 @@ task automatic test_review_order_after_retry();
   longint later_admission;
   longint later_arrival;
   longint second_grant;
+  logic later_retried;
+  logic [LINE_BITS-1:0] value;
   int arrivals_before;
+  int retries_before;
   int waited;
   review_settle();
   admit_clear_records();
@@ -652,7 +678,14 @@ task automatic test_review_order_after_retry();
   end
 
   // So it was retried, and the older request was admitted first
-  if (admit_retries[ORDER_AGENT].size() < 3) begin
+  later_retried = 1'b0;
+  foreach (admit_retries[ORDER_AGENT][index]) begin
+    if (admit_retries[ORDER_AGENT][index].txn == later_txn && longint'(admit_retries[ORDER_AGENT][index].cycle) >
+        later_arrival) begin
+      later_retried = 1'b1;
+    end
+  end
+  if (!later_retried) begin
     test_error("the later request was admitted while an older retried request of its class waited for its resend");
   end
   if (older_resend < 0 || later_admission < 0) begin
@@ -663,6 +696,13 @@ task automatic test_review_order_after_retry();
                later_admission,
                older_resend
                ));
+  end
+
+  // With every retried request of CA 3 resent, a fresh one of the class is judged by the admission rule alone
+  retries_before = admit_retries[ORDER_AGENT].size();
+  ca_read(ORDER_AGENT, addr_of(admit_line(8'h51, ORDER_AGENT, 4), 0), value);
+  if (admit_retries[ORDER_AGENT].size() != retries_before) begin
+    test_error("CA 3's fresh request was retried after every retried request of its class had been resent");
   end
 
   // Let everything end
@@ -750,6 +790,15 @@ task automatic test_review_trk_moved_agent_first();
     test_error("CA 5's second request in B was retried, so its first tracker in B was not exempt there");
   end
   admit_expect_trackers("review_trk_moved_agent_first, B owed one", NUM_TRK - 7, 4, 2, 1, 0);
+
+  // CA 5's tracker in A ends while A is below its minimum without it, and is held for A, where it was recorded
+  if (u_fabric.rsp_in_queue[MOVED_AGENT].size() == 0 ||
+      u_fabric.rsp_in_queue[MOVED_AGENT][0].flit.opcode != RSPI_COMP_ACK) begin
+    test_error("stimulus: no acknowledgment of CA 5 held");
+  end else begin
+    u_fabric.rsp_in_queue[MOVED_AGENT][0].due = u_fabric.cycle;
+  end
+  admit_expect_trackers("review_trk_moved_agent_first, CA 5's tracker in A ended", NUM_TRK - 7, 4, 2, 1, 0);
 
   // Let everything end
   admit_clear_minimums();
