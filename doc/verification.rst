@@ -267,8 +267,8 @@ Top-level tests
    * - ``review_trk_held_first_tracker``
      - 131
      - an agent's first tracker while a tracker is held for its partition,
-       and a read and an atomic of one partition that end in or near one
-       cycle
+       and a read's acknowledgment and an atomic's write response of one
+       partition that reach the home in one cycle
    * - ``review_order_after_retry``
      - 132
      - a fresh request sent while an older retried request of its agent and
@@ -276,7 +276,7 @@ Top-level tests
    * - ``review_trk_moved_agent_first``
      - 133
      - a moved agent's trackers in its old and new partitions, with as many
-       trackers free as owed
+       trackers free as owed, and the end of its tracker in the old one
    * - ``bank_queue_full``
      - 134
      - every CA writes and then reads lines of one filter bank at once
