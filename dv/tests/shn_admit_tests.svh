@@ -13,6 +13,10 @@ localparam int unsigned LOWERED_FIRST_B = 8;
 localparam int unsigned LOWERED_IDLE_CA = 15;
 localparam int unsigned LOWERED_FLOOD_CYCLES = 300;
 localparam int unsigned LOWERED_FIRST_SET = 256;
+localparam int unsigned LOWERED_WATCH_CYCLES = 48;
+localparam int unsigned TRK_PAUSE_CYCLES = 4;
+localparam int unsigned RETURNS_PER_CYCLE = 2;
+localparam int unsigned SAMPLE_LAG_CYCLES = 3;
 
 // First tracker and trackers ending together
 localparam int unsigned FIRST_MIN = 4;
@@ -23,6 +27,8 @@ localparam int unsigned TOGETHER_IO = NUM_CA + 1;
 localparam int unsigned TOGETHER_ROUNDS = 8;
 localparam int unsigned TOGETHER_SAME_CYCLE = 3;
 localparam int unsigned TOGETHER_WAIT_CYCLES = 300;
+localparam int unsigned TOGETHER_FIRSTS = 2;
+localparam int unsigned TOGETHER_MIN_READS = 100;
 
 // Order after a retry
 localparam int unsigned ORDER_AGENT = 3;
@@ -76,8 +82,17 @@ int unsigned admit_write_response_count;
 rsp_in_flit_t admit_kept_acks[NUM_AGENTS][$];
 logic admit_log_on;
 
+// Register watchers of the row 19 and row 20 tests
+logic lowered_watching;
+logic together_watching;
+logic together_stop;
+int together_lowest;
+int unsigned together_reads;
+
 initial begin
   admit_log_on = 1'b0;
+  lowered_watching = 1'b0;
+  together_watching = 1'b0;
   admit_write_last_count = 0;
   admit_write_response_count = 0;
 end
@@ -106,6 +121,17 @@ always @(posedge clk) begin
       admit_write_response_count++;
     end
   end
+end
+
+// Take the first access cycle of every register read, counted as the write monitor counts
+longint unsigned admit_read_access_cycle;
+logic admit_apb_access;
+
+initial admit_apb_access = 1'b0;
+
+always @(negedge clk) begin
+  if (apb_psel && apb_penable && !apb_pwrite && !admit_apb_access) admit_read_access_cycle = cycle;
+  admit_apb_access = apb_psel && apb_penable;
 end
 
 function automatic void admit_clear_records();
@@ -235,6 +261,13 @@ task automatic admit_expect_trackers(input string what, input int free, input in
   end
 endtask
 
+// Read a register and the cycle whose count it returns, three before the first access cycle
+task automatic admit_read_sampled(input logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] value,
+                                  output longint sampled);
+  reg_read(addr, value);
+  sampled = longint'(admit_read_access_cycle) - longint'(SAMPLE_LAG_CYCLES);
+endtask
+
 // Set every tracker minimum back to zero
 task automatic admit_clear_minimums();
   for (int part = NUM_PARTS - 1; part >= 0; part--) reg_write(REG_TRK_MIN0 + APB_ADDR_W'(4 * part), 0);
@@ -242,6 +275,49 @@ endtask
 
 // ---------------------------------------------------------------------------
 // Design review row 19: a lowered minimum with trackers still held for the partition
+
+// Read TRK_FREE while A's held trackers go back to the free ones, two a cycle at most. Each register write
+// pauses the home for four cycles, so every one is back by the count of cycle raised + 4 + held / 2 + 1.
+task automatic lowered_watch_returns(input longint lowered, input longint raised, input int start_free,
+                                     input int end_free);
+  logic [APB_DATA_W-1:0] value;
+  longint sampled;
+  longint previous_sample;
+  longint deadline;
+  longint back;
+  int previous_free;
+  int free_seen;
+  int unsigned samples;
+  deadline = raised + longint'(TRK_PAUSE_CYCLES) + longint'((end_free - start_free + 1) / int'(RETURNS_PER_CYCLE)) + 1;
+  previous_sample = lowered;
+  previous_free = start_free;
+  back = -1;
+  samples = 0;
+  do begin
+    admit_read_sampled(REG_STATUS, value, sampled);
+    free_seen = int'(value[15:8]);
+    samples++;
+    if (free_seen < previous_free) begin
+      test_error($sformatf("TRK_FREE fell from %0d in cycle %0d to %0d in cycle %0d while A's requests were refused",
+                           previous_free, previous_sample, free_seen, sampled));
+    end else if (free_seen - previous_free > int'(RETURNS_PER_CYCLE) * int'(sampled - previous_sample)) begin
+      test_error($sformatf(
+                 "TRK_FREE rose from %0d in cycle %0d to %0d in cycle %0d, more than %0d returns a cycle",
+                 previous_free, previous_sample, free_seen, sampled, RETURNS_PER_CYCLE));
+    end
+    if (sampled >= deadline && free_seen != end_free) begin
+      test_error($sformatf("TRK_FREE is %0d in cycle %0d, expected %0d once every held tracker is back by cycle %0d",
+                           free_seen, sampled, end_free, deadline));
+    end
+    if (free_seen == end_free && back < 0) back = sampled;
+    previous_sample = sampled;
+    previous_free   = free_seen;
+  end while (sampled < raised + longint'(LOWERED_WATCH_CYCLES));
+  $display("INFO review_trk_held_min_lowered: TRK_MIN0 written in cycle %0d and TRK_MIN1 in %0d, %0d free in cycle %0d",
+           lowered, raised, end_free, back);
+  $display("INFO review_trk_held_min_lowered: %0d TRK_FREE reads up to cycle %0d", samples, sampled);
+  lowered_watching = 1'b0;
+endtask
 
 task automatic test_review_trk_held_min_lowered();
   int unsigned retried_before;
@@ -286,6 +362,13 @@ task automatic test_review_trk_held_min_lowered();
   reg_write(REG_TRK_MIN0, 0);
   reg_write(REG_TRK_MIN0 + 12'h4, LOWERED_RAISED_MIN);
 
+  // Watch the held trackers go back while A floods
+  lowered_watching = 1'b1;
+  fork
+    lowered_watch_returns(write_cycle_of(REG_TRK_MIN0), write_cycle_of(REG_TRK_MIN0 + 12'h4), NUM_TRK - 120,
+                          NUM_TRK - 120 + (LOWERED_LINES - 1) * LOWERED_FIRST_B);
+  join_none
+
   // A sends a read from every agent on every free request slot
   $display("INFO review_trk_held_min_lowered: minimums rewritten at cycle %0d, A floods", cycle);
   answers_before = admit_answers(0, LOWERED_FIRST_B);
@@ -303,6 +386,7 @@ task automatic test_review_trk_held_min_lowered();
     end
   end
   repeat (LOWERED_FLOOD_CYCLES) @(posedge clk);
+  wait (!lowered_watching);
   flood_admitted = admit_answers(0, LOWERED_FIRST_B) - answers_before -
       (admit_retries_of(0, LOWERED_FIRST_B) - retried_before);
   $display("INFO review_trk_held_min_lowered: A's flood had %0d admissions and %0d retries by cycle %0d",
@@ -366,7 +450,27 @@ task automatic test_review_trk_held_min_lowered();
 endtask
 
 // ---------------------------------------------------------------------------
-// Design review row 20: a first tracker and trackers that end in one cycle keep H'(p) at its minimum
+// Design review row 20: a first tracker, and two completions in one cycle, keep H'(p) at its minimum
+
+// Read OCC_TRK1 until told to stop. Both agents of B keep their first tracker throughout, so H'(1) is
+// OCC_TRK1 less two.
+
+task automatic together_watch_occupancy();
+  logic [APB_DATA_W-1:0] value;
+  longint sampled;
+  together_lowest = NUM_TRK;
+  together_reads  = 0;
+  while (!together_stop) begin
+    admit_read_sampled(REG_OCC_TRK0 + APB_ADDR_W'(16), value, sampled);
+    together_reads++;
+    if (int'(value[7:0]) < together_lowest) together_lowest = int'(value[7:0]);
+    if (int'(value[7:0]) < FIRST_MIN + TOGETHER_FIRSTS) begin
+      test_error($sformatf("OCC_TRK1 is %0d in cycle %0d, so H'(1) fell to %0d below its minimum of %0d",
+                           value[7:0], sampled, int'(value[7:0]) - int'(TOGETHER_FIRSTS), FIRST_MIN));
+    end
+  end
+  together_watching = 1'b0;
+endtask
 
 task automatic test_review_trk_held_first_tracker();
   logic [LINE_BITS-1:0] value;
@@ -432,9 +536,11 @@ task automatic test_review_trk_held_first_tracker();
   io_read(TOGETHER_IO, addr_of(admit_line(8'h42, TOGETHER_IO, 0), 0), value);
   wait fork;
 
-  // Each round brings H'(1) to 5 and then ends one read and one atomic in one cycle at the ports
-  // The read's tracker ends at its acknowledgment and the atomic's at its AXI write response. Both are held back
-  // and let go on falling edges, and after a round that misses, the earlier one is let go later by the gap seen.
+  // Each round brings H'(1) to 5, and then a read's acknowledgment and an atomic's AXI write response reach the
+  // home in one cycle. The home ends at most one tracker per cycle, so one of the two is freed and the other held,
+  // and H'(1) ends the round at 4. Which one was held, and the cycle in which each ended, is not visible.
+  // Both messages are held back and let go on falling edges, and after a round that misses, the earlier one is let
+  // go later by the gap seen.
   same_cycle_rounds = 0;
   ack_lag = 0;
   for (int round = 0; round < TOGETHER_ROUNDS && same_cycle_rounds < TOGETHER_SAME_CYCLE; round++) begin
@@ -444,6 +550,15 @@ task automatic test_review_trk_held_first_tracker();
     responses_before = admit_write_response_count;
     u_mem.hold_write_response = 1'b1;
     ca_read(TOGETHER_CA, addr_of(admit_line(8'h42, TOGETHER_CA, FIRST_MIN + round), 0), value);
+
+    // H'(1) has reached 4, and from now on it must never read below it
+    if (round == 0) begin
+      together_stop = 1'b0;
+      together_watching = 1'b1;
+      fork
+        together_watch_occupancy();
+      join_none
+    end
     atomic_done = 1'b0;
     fork
       begin
@@ -517,6 +632,15 @@ task automatic test_review_trk_held_first_tracker();
     // One of the two is held for B, so H'(1) stays at 4
     admit_expect_trackers($sformatf("review_trk_held_first_tracker, round %0d end", round), NUM_TRK - 6, 0,
                           FIRST_MIN + 2, 0, 0);
+  end
+
+  // Stop watching OCC_TRK1
+  together_stop = 1'b1;
+  wait (!together_watching);
+  $display("INFO review_trk_held_first_tracker: %0d OCC_TRK1 reads after H'(1) reached 4, lowest %0d", together_reads,
+           together_lowest);
+  if (together_reads < TOGETHER_MIN_READS) begin
+    test_error($sformatf("stimulus: only %0d OCC_TRK1 reads, expected %0d or more", together_reads, TOGETHER_MIN_READS));
   end
 
   // Fail a run that never brought the two ends into one cycle
