@@ -264,8 +264,8 @@ cycles after a change of ``TRK_MIN`` or ``PART_MAP``.
        The admission flags count the held trackers as unused and each
        shortfall without them, which gives F less what is owed with no new
        sum.
-     - review_trk_held_min_lowered, tracker unit test (a lowered minimum
-       and the flags of the trackers held for a partition)
+     - review_trk_held_min_lowered (passes), tracker unit test (a lowered
+       minimum and the flags of the trackers held for a partition)
    * - 20
      - ``TRK_MIN0`` is 4. Agent 0 of partition 0 holds five trackers, so
        H'(0) is 4, and agent 1 holds none. One of agent 0's trackers ends and
@@ -285,8 +285,9 @@ cycles after a change of ``TRK_MIN`` or ``PART_MAP``.
        0. That case is the one exception to the kept minimum. The home ends
        at most one tracker per cycle, and an ended tracker is freed or held
        in the next cycle, so no two are judged in one cycle.
-     - review_trk_held_first_tracker (known issue, its first case passes and
-       its second waits for two ends in one cycle), tracker unit test
+     - review_trk_held_first_tracker (passes, its second case with an
+       acknowledgment and a write response that reach the home in one
+       cycle), tracker unit test
    * - 21
      - Agent 3 sends request A of class 0, which is retried. It then sends
        request B of class 0, which the admission rule takes because an
@@ -306,8 +307,8 @@ cycles after a change of ``TRK_MIN`` or ``PART_MAP``.
        saturation more requests then go through grants, and
        ``perf_stream_share`` (``make test``) accepted 0.318 requests per
        cycle, with its share deviation within the target.
-     - review_order_after_retry, tracker unit test (an agent alone in its
-       partition)
+     - review_order_after_retry (passes), tracker unit test (an agent alone
+       in its partition)
    * - 22
      - ``TRK_MIN0`` is 3. Agent 4 of partition 0 holds three trackers and
        agent 5 holds one. Agent 5 is moved to partition 1, whose minimum is
@@ -326,5 +327,5 @@ cycles after a change of ``TRK_MIN`` or ``PART_MAP``.
        owed beyond what is free, which the rule already allows. Trackers
        count under their recorded partition, reservations under the agent's
        current one, and an ended tracker is held for its recorded partition.
-     - review_trk_moved_agent_first, tracker unit test (agents moved while
-       they hold trackers)
+     - review_trk_moved_agent_first (passes), tracker unit test (agents
+       moved while they hold trackers)

@@ -304,13 +304,99 @@ Top-level tests
 ``make scale`` runs ``rand_sharing`` at 200,000 transactions and
 ``perf_stream_share`` over 100,000 cycles, outside CI.
 
-The four ``review_`` tests check the fixes of design review rows 19 to 22 as
-decided. Each failed on the design without the fix. On a build with the
-fixes, three passed, and ``review_trk_held_first_tracker`` passed its first
-case but not its second, which does not yet bring two tracker ends into one
-cycle. The fixes were then taken out of the RTL because they missed the clock
-(``doc/design_review.rst``), so all four are listed in
-``dv/known_issues.txt``.
+Admission review tests
+~~~~~~~~~~~~~~~~~~~~~~
+
+The four ``review_`` tests check the rules of design review rows 19 to 22 as
+the specification states them (Admission rule and Trackers held for a
+partition in the specification). They reach the home only through its ports
+and registers. Each test works out from the rule which requests must be
+admitted or retried and what ``STATUS.TRK_FREE`` and the four ``OCC_TRK``
+counts must read at rest, and the reference model checks every
+transaction's messages and its end.
+
+``review_trk_held_min_lowered`` holds 56 trackers for partition 0 at its
+minimum of 56, then lowers that minimum to 0 and raises partition 1's to 108.
+The held trackers then count as free, so 64 trackers are free and 64 are
+owed, and every request of partition 0 beyond its agents' first must be
+retried. While those requests arrive, the test reads ``TRK_FREE`` about every
+four cycles. The count must never rise by more than two a cycle, and it must
+read 64 from the count of cycle T + 33 on, where T is the completing cycle of
+the ``TRK_MIN1`` write (a pause of four cycles, then 28 cycles of two
+returns). Partition 1 and its idle CA then ask for what they are owed, and
+none of their 57 requests may be retried.
+
+``review_trk_held_first_tracker`` has two cases. In the first, CA 1 takes its
+first tracker while a tracker is held for its partition at its minimum, and
+it must take a free one, so ``TRK_FREE`` falls by one and the held tracker
+stays held. The second case concerns two transactions of one partition that
+complete together. The specification lets the home end at most one tracker
+per cycle, so no test can bring two ends into one cycle. Instead, the
+acknowledgment of a CA's read and the AXI write response of an IO agent's
+atomic, both of partition 1, reach the home in one cycle, and the test
+checks at the ports that this happened in three rounds. Before they arrive
+H'(1) is 5 at a minimum of 4, so one of the two trackers must be freed and
+the other held.
+
+The second case can observe the counts at rest before and after each round
+(``OCC_TRK1`` 7 and ``TRK_FREE`` 121, then 6 and 122), and ``OCC_TRK1`` read
+about every four cycles from the cycle in which H'(1) first reaches 4 to the
+end of the last round. That count must never read below 6, which is H'(1) of
+4 plus the first trackers of the two agents. The case cannot observe in which
+cycle each tracker ended, which of the two was held, or whether the home
+judged both in one cycle, and it misses a drop shorter than the gap between
+two reads. No admission can tell either, because a tracker held at H'(1) =
+min(1) and a freed one with partition 1 owed one leave every other partition
+the same F less what is owed. A credit grant that would be an agent's first
+tracker is not run at the top level. The tracker unit test covers it.
+
+``review_order_after_retry`` has CA 3, alone in partition 1, send a fresh
+read of class 0 just after the grant that answers the first of its two
+retried reads. The fresh read must be retried and admitted after the older
+retried read is resent, and a read sent once both are resent must be
+admitted. ``review_trk_moved_agent_first`` moves CA 5 from partition 0 to
+partition 1 while it holds a tracker in partition 0. With 122 trackers free
+and 122 owed, a request of partition 2 beyond its agent's first must be
+retried. After partition 1's minimum is raised to 1, CA 5's next request
+there lowers what is owed and must be admitted, and when CA 5's tracker in
+partition 0 ends, it must be held for partition 0.
+
+Each test ran on a build of this tree and on a build of a copy of it whose
+``rtl/trk`` directory is that of commit 80eb531, from before rows 19 to 22
+were built, on the seeds of ``dv/run_tests.sh``. The runs gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Test
+     - This tree
+     - Copy without the fixes
+   * - ``review_trk_held_min_lowered``
+     - passed. Partition 0's 64 requests were all retried, ``TRK_FREE``
+       read 64 from the count of cycle T + 28 on in 13 reads, and none of
+       partition 1's 57 requests was retried
+     - failed. Partition 0 was admitted 43 requests beyond its agents'
+       first, ``TRK_FREE`` read 21 with ``OCC_TRK0`` at 51 instead of 64
+       and 8, and 36 of partition 1's 57 requests were retried
+   * - ``review_trk_held_first_tracker``
+     - passed. CA 1 took a free tracker, three rounds had both messages at
+       the port in one cycle, and ``OCC_TRK1`` never read below 6 in 361
+       reads
+     - failed in the first case, because CA 1 took the held tracker
+       (``TRK_FREE`` 123 and ``OCC_TRK0`` 5, expected 122 and 6). The second
+       case passed there as on this tree
+   * - ``review_order_after_retry``
+     - passed. The fresh read arrived 7 cycles after CA 3's first grant, was
+       retried, and was admitted 13 cycles after the older read's resend
+     - failed, because the fresh read was admitted on arrival, 16 cycles
+       before the older read's resend
+   * - ``review_trk_moved_agent_first``
+     - passed
+     - failed, because CA 5's request in partition 1 was retried and its
+       tracker in partition 0 was not held for partition 0 when it ended
+       (``OCC_TRK0`` 3, expected 4). The request of partition 2 was retried
+       there as on this tree
 
 Pool, class weight, retry count and maintenance tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
