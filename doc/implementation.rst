@@ -579,7 +579,6 @@ from another unit's register does not use at the top level.
 The new port path runs from the configuration through the check for a
 changed minimum or partition map into the request ready. At the top level the
 configuration comes from the register unit's flops, without the input budget.
-The full-size ``make synth`` has not been run on this logic.
 
 Run time
 --------

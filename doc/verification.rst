@@ -305,12 +305,11 @@ Top-level tests
 ``perf_stream_share`` over 100,000 cycles, outside CI.
 
 The four ``review_`` tests check the fixes of design review rows 19 to 22 as
-decided. Each failed on the design without the fix. On a build with the
-fixes, three passed, and ``review_trk_held_first_tracker`` passed its first
-case but not its second, which does not yet bring two tracker ends into one
-cycle. The fixes were then taken out of the RTL because they missed the clock
-(``doc/design_review.rst``), so all four are listed in
-``dv/known_issues.txt``.
+decided. Each failed on the design without the fix. With the fixes built in
+their pipelined form, three pass, and ``review_trk_held_first_tracker``
+passes its first case but not its second. That case tries to bring two
+tracker ends into one cycle, which the home never does, because it ends at
+most one tracker per cycle. The test is listed in ``dv/known_issues.txt``.
 
 Pool, class weight, retry count and maintenance tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
