@@ -3,7 +3,8 @@
 module shn_io_agent
   import shn_pkg::*;
 #(
-    parameter int unsigned SLOTS = 8
+    parameter int unsigned SLOTS = 8,
+    parameter int unsigned PLACE_LIMIT = 2000
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -384,38 +385,41 @@ module shn_io_agent
     return flit;
   endfunction
 
-  // Check an atomic's old value and record its new one
-  function automatic void apply_atomic(input req_flit_t flit, input logic [LINE_BITS-1:0] data);
+  // Hand an atomic's old value to the scoreboard, which places it in the line's write order where that value is
+  // current. The answers of two atomics of one line can reach their agents in either order, so an atomic answered
+  // first may wait there for the one before it, whose answer must come within the 2,000-cycle bound on a request.
+  task automatic place_atomic(input req_flit_t flit, input logic [LINE_BITS-1:0] data,
+                              input logic [LINE_BITS-1:0] operands);
     logic [LINE_W-1:0] line;
     logic [LINE_BITS-1:0] current;
-    logic [63:0] old_value;
-    logic [63:0] expected;
-    logic [63:0] operand;
-    logic [63:0] result;
-    int offset;
+    logic [63:0] swap;
+    int unsigned offset;
+    int unsigned id;
     line = flit.addr[PA_W-1:LINE_OFFSET_W];
     offset = int'(flit.addr[5:0]);
-    current = shn_sb_pkg::sb_expected(line);
-    old_value = data[offset*8+:64];
-    expected = current[offset*8+:64];
-    operand = slot_write_data[flit.txn][offset*8+:64];
-    if (old_value != expected) begin
-      fail($sformatf("atomic on line %h returned %h, expected %h", line, old_value, expected));
-    end
-    case (flit.amo)
-      AMO_ADD:  result = expected + operand;
-      AMO_SMIN: result = $signed(expected) < $signed(operand) ? expected : operand;
-      AMO_SMAX: result = $signed(expected) > $signed(operand) ? expected : operand;
-      AMO_UMIN: result = expected < operand ? expected : operand;
-      AMO_UMAX: result = expected > operand ? expected : operand;
-      AMO_SWAP: result = operand;
-      default: begin
-        result = expected == operand ? slot_write_data[flit.txn][(offset+8)*8+:64] : expected;
+    swap = flit.amo == AMO_CAS ? operands[(offset+8)*8+:64] : '0;
+    id = shn_sb_pkg::sb_atomic_result(line, offset, flit.amo, operands[offset*8+:64], swap, data[offset*8+:64],
+                                      int'(ID));
+    for (int unsigned waited = 0; shn_sb_pkg::sb_atomic_waiting(line, id); waited++) begin
+      if (!rst_n) begin
+        shn_sb_pkg::sb_atomic_drop(line, id);
+        return;
       end
-    endcase
-    current[offset*8+:64] = result;
-    shn_sb_pkg::sb_write(line, 64'hff << offset, current, int'(ID));
-  endfunction
+      if (waited >= PLACE_LIMIT) begin
+        current = shn_sb_pkg::sb_expected(line);
+        fail($sformatf(
+             "atomic on line %h returned %h, held by no point of the line's order for %0d cycles (now %h)",
+             line,
+             data[offset*8+:64],
+             PLACE_LIMIT,
+             current[offset*8+:64]
+             ));
+        shn_sb_pkg::sb_atomic_drop(line, id);
+        return;
+      end
+      @(posedge clk);
+    end
+  endtask
 
   // Run one command to its end
   task automatic run_command(input command_t command);
@@ -424,6 +428,7 @@ module shn_io_agent
     logic ok;
     logic [LINE_BITS-1:0] data;
     int offset;
+    logic [LINE_BITS-1:0] operands;
     flit = build_request(command);
     ok   = 1'b0;
     data = '0;
@@ -472,13 +477,21 @@ module shn_io_agent
         break;
       end
       if (slot_done[slot]) begin
-        ok   = !slot_error[slot];
+        ok = !slot_error[slot];
         data = slot_data[slot];
-        if (ok && flit.opcode == REQ_ATOMIC) apply_atomic(flit, data);
+        operands = slot_write_data[slot];
         slot_valid[slot] = 1'b0;
-        slot_done[slot]  = 1'b0;
+        slot_done[slot] = 1'b0;
         break;
       end
+    end
+    if (ok && flit.opcode == REQ_ATOMIC) begin
+      fork
+        automatic req_flit_t placed_flit = flit;
+        automatic logic [LINE_BITS-1:0] placed_data = data;
+        automatic logic [LINE_BITS-1:0] placed_operands = operands;
+        place_atomic(placed_flit, placed_data, placed_operands);
+      join_none
     end
     result_queue.push_back('{tag: command.tag, ok: ok, data: data});
   endtask

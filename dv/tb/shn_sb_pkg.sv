@@ -241,6 +241,108 @@ package shn_sb_pkg;
     return mismatches + filter_errors;
   endfunction
 
+  // Atomic results waiting for their place in a line's order
+  typedef struct packed {
+    logic [31:0]        id;
+    logic [AGENT_W-1:0] agent;
+    logic [5:0]         offset;
+    amo_op_e            op;
+    logic [63:0]        operand;
+    logic [63:0]        swap;
+    logic [63:0]        old_value;
+  } atomic_result_t;
+
+  atomic_result_t atomic_waiting[line_t][$];
+  int unsigned atomic_next_id;
+  int unsigned atomics_placed;
+  int unsigned atomics_waited;
+
+  // Return an atomic's new doubleword
+  function automatic logic [63:0] atomic_new_value(atomic_result_t entry);
+    case (entry.op)
+      AMO_ADD:  return entry.old_value + entry.operand;
+      AMO_SMIN: return $signed(entry.old_value) < $signed(entry.operand) ? entry.old_value : entry.operand;
+      AMO_SMAX: return $signed(entry.old_value) > $signed(entry.operand) ? entry.old_value : entry.operand;
+      AMO_UMIN: return entry.old_value < entry.operand ? entry.old_value : entry.operand;
+      AMO_UMAX: return entry.old_value > entry.operand ? entry.old_value : entry.operand;
+      AMO_SWAP: return entry.operand;
+      default:  return entry.old_value == entry.operand ? entry.swap : entry.old_value;
+    endcase
+  endfunction
+
+  // Place waiting atomics of a line, each at the point whose value it returned
+  function automatic void sb_atomic_place(line_t line);
+    bit placed;
+    placed = 1'b1;
+    while (placed) begin
+      line_data_t current;
+      atomic_result_t entry;
+      int pick;
+      if (!atomic_waiting.exists(line)) return;
+      current = sb_expected(line);
+      pick = -1;
+
+      // Take one that leaves the value unchanged first, because it can never take another one's place
+      for (int index = 0; index < atomic_waiting[line].size(); index++) begin
+        entry = atomic_waiting[line][index];
+        if (entry.old_value == current[entry.offset*8+:64]) begin
+          if (pick < 0) pick = index;
+          if (atomic_new_value(entry) == entry.old_value) begin
+            pick = index;
+            break;
+          end
+        end
+      end
+      placed = pick >= 0;
+      if (placed) begin
+        entry = atomic_waiting[line][pick];
+        current[entry.offset*8+:64] = atomic_new_value(entry);
+        sb_write(line, 64'hff << entry.offset, current, int'(entry.agent));
+        atomics_placed++;
+        atomic_waiting[line].delete(pick);
+        if (atomic_waiting[line].size() == 0) atomic_waiting.delete(line);
+      end
+    end
+  endfunction
+
+  // Return whether an atomic still waits for its place, after placing what can be placed
+  function automatic bit sb_atomic_waiting(line_t line, int unsigned id);
+    sb_atomic_place(line);
+    if (!atomic_waiting.exists(line)) return 1'b0;
+    foreach (atomic_waiting[line][index]) begin
+      if (atomic_waiting[line][index].id == id) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Record an atomic's old value and return its id
+  function automatic int unsigned sb_atomic_result(line_t line, int unsigned offset, amo_op_e op, logic [63:0] operand,
+                                                   logic [63:0] swap, logic [63:0] old_value, int agent);
+    atomic_result_t entry;
+    entry.id = atomic_next_id++;
+    entry.agent = AGENT_W'(agent);
+    entry.offset = 6'(offset);
+    entry.op = op;
+    entry.operand = operand;
+    entry.swap = swap;
+    entry.old_value = old_value;
+    atomic_waiting[line].push_back(entry);
+    if (sb_atomic_waiting(line, entry.id)) atomics_waited++;
+    return entry.id;
+  endfunction
+
+  // Forget a waiting atomic
+  function automatic void sb_atomic_drop(line_t line, int unsigned id);
+    if (!atomic_waiting.exists(line)) return;
+    for (int index = 0; index < atomic_waiting[line].size(); index++) begin
+      if (atomic_waiting[line][index].id == id) begin
+        atomic_waiting[line].delete(index);
+        break;
+      end
+    end
+    if (atomic_waiting[line].size() == 0) atomic_waiting.delete(line);
+  endfunction
+
   // Forget all state
   function automatic void sb_clear();
     latest.delete();
@@ -252,6 +354,9 @@ package shn_sb_pkg;
     ca_owns.delete();
     dir_may_own.delete();
     changed.delete();
+    atomic_waiting.delete();
+    atomics_placed = 0;
+    atomics_waited = 0;
     writes_seen = 0;
     reads_checked = 0;
     mismatches = 0;
@@ -264,6 +369,18 @@ package shn_sb_pkg;
   function automatic void sb_report();
     $display("SB writes %0d reads checked %0d mismatches %0d (stale %0d) filter checks %0d filter errors %0d",
              writes_seen, reads_checked, mismatches, stale_reads, filter_checks, filter_errors);
+    if (atomics_placed != 0)
+      $display("SB atomics placed %0d, %0d of them after waiting", atomics_placed, atomics_waited);
+
+    // An atomic still waiting at the end returned a value that no point of its line's order holds
+    foreach (atomic_waiting[line]) begin
+      foreach (atomic_waiting[line][index]) begin
+        mismatches++;
+        $display("SB ATOMIC agent %0d line 0x%0h offset %0d returned 0x%016h, which no point of the line's order holds",
+                 atomic_waiting[line][index].agent, line, atomic_waiting[line][index].offset,
+                 atomic_waiting[line][index].old_value);
+      end
+    end
   endfunction
 
 endpackage
