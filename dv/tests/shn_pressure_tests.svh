@@ -21,7 +21,7 @@ localparam int unsigned GRANT_AGING_LIMIT = 4;
 localparam int unsigned GRANT_MIN_EVENTS = 400;
 localparam int unsigned GRANT_TRIGGER_RESERVE = 108;
 localparam int unsigned GRANT_TRIGGER_CYCLES = 5000;
-localparam int unsigned GRANT_BURST_PENDING = 24;
+localparam int unsigned GRANT_BURST_PENDING = 32;
 localparam int unsigned GRANT_BURST_CYCLES = 2000;
 localparam int unsigned GRANT_BURSTS_MAX = 24;
 localparam int unsigned GRANT_SETTLE_CYCLES = 300;
@@ -409,10 +409,14 @@ endtask
 // Saturating traffic of short transactions: forwarded shared reads and evicts
 
 logic slot_stop;
+logic slot_hold_reads;
+logic slot_hold_evicts;
 int unsigned slot_done;
 
 initial begin
   slot_stop = 1'b0;
+  slot_hold_reads = 1'b0;
+  slot_hold_evicts = 1'b0;
   slot_done = 0;
 end
 
@@ -427,7 +431,9 @@ task automatic slot_worker(input int agent);
     int owner;
     owner = (agent + 1 + $urandom_range(NUM_CA - 2, 0)) % NUM_CA;
     line  = slot_line(owner, $urandom_range(SLOT_OWNED_LINES - 1, 0));
+    while (slot_hold_reads) @(posedge clk);
     ca_read(agent, addr_of(line, 0), data);
+    while (slot_hold_evicts) @(posedge clk);
     ca_evict(agent, addr_of(line, 0));
     slot_done++;
   end
@@ -502,9 +508,10 @@ function automatic logic grant_both_pending(input int unsigned least);
   return press_retries[0] - press_grants[0] >= least && press_retries[1] - press_grants[1] >= least;
 endfunction
 
-// Gather retries of both classes while partition 3, which has no agents, is owed every tracker beyond the
-// agents' first, then release those trackers. The grants of the backlog then come one a cycle while both
-// classes wait, and no head fails its reservation, so only the weights decide the class of each grant.
+// Gather retried reads of both classes while partition 3, which has no agents, is owed every tracker beyond
+// the agents' first, then release those trackers. The threads send their reads together and hold their evicts
+// until the burst is over, so RSP_OUT carries only the grants, which then come one a cycle while both classes
+// wait. No head fails its reservation, and only the weights decide the class of each grant.
 task automatic grant_bursts(input int unsigned weight0, input int unsigned weight1, input int unsigned limit);
   int unsigned bursts;
   int unsigned waited;
@@ -512,13 +519,19 @@ task automatic grant_bursts(input int unsigned weight0, input int unsigned weigh
   grant_clear();
   bursts = 0;
   while (grant_both_events < GRANT_MIN_EVENTS && bursts < GRANT_BURSTS_MAX) begin
+    // Let every thread finish its pair, then send all reads at once against the minimum
+    slot_hold_reads = 1'b1;
+    repeat (GRANT_SETTLE_CYCLES) @(posedge clk);
     reg_write(REG_TRK_MIN0 + 12'hC, GRANT_TRIGGER_RESERVE);
+    slot_hold_evicts = 1'b1;
+    slot_hold_reads  = 1'b0;
     for (waited = 0; waited < GRANT_TRIGGER_CYCLES; waited++) begin
       if (grant_both_pending(GRANT_BURST_PENDING)) break;
       @(posedge clk);
     end
     if (!grant_both_pending(GRANT_BURST_PENDING)) begin
       reg_write(REG_TRK_MIN0 + 12'hC, 0);
+      slot_hold_evicts = 1'b0;
       test_error($sformatf(
                  "%0d and %0d retries pending while partition 3 was owed %0d trackers",
                  press_retries[0] - press_grants[0],
@@ -537,8 +550,8 @@ task automatic grant_bursts(input int unsigned weight0, input int unsigned weigh
       @(posedge clk);
     end
     grant_on = 1'b0;
+    slot_hold_evicts = 1'b0;
     bursts++;
-    repeat (GRANT_SETTLE_CYCLES) @(posedge clk);
   end
   $display("INFO qos_weights: %0d grant bursts with weights %0d and %0d and aging limit %0d", bursts, weight0, weight1,
            limit);
