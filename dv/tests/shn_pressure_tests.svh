@@ -21,9 +21,9 @@ localparam int unsigned GRANT_AGING_LIMIT = 4;
 localparam int unsigned GRANT_MIN_EVENTS = 400;
 localparam int unsigned GRANT_TRIGGER_RESERVE = 108;
 localparam int unsigned GRANT_TRIGGER_CYCLES = 5000;
-localparam int unsigned GRANT_BURST_PENDING = 32;
+localparam int unsigned GRANT_BURST_PENDING = 16;
 localparam int unsigned GRANT_BURST_CYCLES = 2000;
-localparam int unsigned GRANT_BURSTS_MAX = 24;
+localparam int unsigned GRANT_BURSTS_MAX = 40;
 localparam int unsigned GRANT_SETTLE_CYCLES = 300;
 
 localparam int unsigned COUNT_RAW_AGENT = 15;
@@ -515,9 +515,11 @@ endfunction
 task automatic grant_bursts(input int unsigned weight0, input int unsigned weight1, input int unsigned limit);
   int unsigned bursts;
   int unsigned waited;
+  int unsigned released[NUM_QOS];
   set_qos(weight0, weight1, limit);
   grant_clear();
   bursts = 0;
+  foreach (released[qos]) released[qos] = 0;
   while (grant_both_events < GRANT_MIN_EVENTS && bursts < GRANT_BURSTS_MAX) begin
     // Let every thread finish its pair, then send all reads at once against the minimum
     slot_hold_reads = 1'b1;
@@ -542,6 +544,7 @@ task automatic grant_bursts(input int unsigned weight0, input int unsigned weigh
     end
 
     // Count the grants from the release until one class has none pending
+    foreach (released[qos]) released[qos] += press_retries[qos] - press_grants[qos];
     reg_write(REG_TRK_MIN0 + 12'hC, 0);
     grant_window_start = cycle;
     grant_on = 1'b1;
@@ -553,8 +556,9 @@ task automatic grant_bursts(input int unsigned weight0, input int unsigned weigh
     slot_hold_evicts = 1'b0;
     bursts++;
   end
-  $display("INFO qos_weights: %0d grant bursts with weights %0d and %0d and aging limit %0d", bursts, weight0, weight1,
-           limit);
+  $display(
+      "INFO qos_weights: %0d grant bursts with weights %0d and %0d and aging limit %0d, %0d and %0d retries pending at the releases",
+      bursts, weight0, weight1, limit, released[0], released[1]);
 endtask
 
 task automatic test_qos_weights();
