@@ -248,8 +248,8 @@ Top-level tests
        CAs of 320 lines
    * - ``qos_weights``
      - 130
-     - class weights above one and the aging limit, in the ingress
-       arbitration and in the credit grants
+     - class weights above one in the ingress arbitration and in the
+       credit grants, and the waits under a short aging limit
    * - ``err_retry_count_full``
      - 131
      - a fresh request meets its agent's full pending retry count
@@ -307,6 +307,23 @@ cycle. The fixes were then taken out of the RTL because they missed the clock
 (``doc/design_review.rst``), so all four are listed in
 ``dv/known_issues.txt``.
 
+Atomic old values
+~~~~~~~~~~~~~~~~~
+
+The IO model hands the old value of every atomic to the scoreboard, which
+places the atomic in its line's write order at the point where the
+doubleword holds that value and records the new value there. The line's
+serial order is the admission order, which is not visible at the port, and
+DAT_OUT answers of different transactions may reach their agents in either
+order. An atomic answered ahead of the one before it on the line therefore
+waits until that one has been placed. It must be placed within 2,000 cycles,
+the bound on every request, and an atomic still waiting when a test ends is
+reported by the scoreboard. Among waiting atomics that returned the same
+value, one that leaves the value unchanged (a failed compare-and-swap, for
+example) is placed first, because it cannot take the place of another. The
+placed atomics of a line thus always form one serial order, and an old value
+that no point of that order holds fails the test.
+
 Pool, class weight, retry count and maintenance tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -332,17 +349,27 @@ request is retried and both classes wait (even CAs are class 0, odd CAs
 class 1). A request leaves the request buffer when its CRD pulse is sent, so
 the test counts the CRD pulses of each class while both classes have requests
 in the buffers. With weights of 3 and 1, and of 1 and 4, class 0 must take
-75% and 20% of those picks, within 5 points. With weights of 15 and 1 and an
-aging limit of 64 cycles, the oldest request of an agent must leave within
-24 picks once it is past the limit (one pick for each agent and a margin).
-The test then sets a minimum of 108 for partition 3, which has no agents,
-until both classes are retried, and returns it to zero, after which fresh
-requests stay retried while other agents wait for grants. It counts the
-``RSPO_CREDIT_GRANT`` flits of each class while both classes have retries
-pending, which must follow the same two weight settings, and with weights of
-15 and 1 and an aging limit of 4 cycles no more than 12 class 0 grants may
-follow each other while class 1 has a retry pending (the limit, the other
-three FIFO heads and a margin).
+75% and 20% of those picks, within 5 points.
+
+For the credit grants the test works in bursts. It lets every CA thread
+finish its read and evict, sets a minimum of 108 for partition 3, which has
+no agents, and then has all threads send their reads at once while their
+evicts are held back. Each CA keeps only its first tracker, and the other
+reads are retried. Once each class has 32 retries pending, the minimum
+returns to zero. The trackers are then free, so no head fails its
+reservation, and RSP_OUT carries nothing but the grants, so the backlog is
+granted at up to one grant a cycle while both classes wait and the weights
+alone decide each grant's class. The test counts the ``RSPO_CREDIT_GRANT``
+flits of each class while both classes have retries pending, burst after
+burst until there are 400, and their shares must follow the same two weight
+settings within 5 points.
+
+With weights of 15 and 1 and an aging limit of 64 cycles in the request
+buffers, the test measures how many picks the oldest request of an agent
+waits once it is past the limit. In grant bursts with the same weights and a
+limit of 4 cycles, it measures the longest run of class 0 grants while class
+1 waits and each class's longest wait for a grant. The specification states
+no bound for either, so these figures are printed and not checked.
 
 ``err_retry_count_full`` keeps the trackers full with reads whose
 acknowledgments the fabric holds back, while CA 15, driven flit by flit by the
