@@ -26,6 +26,12 @@ localparam int unsigned GRANT_BURST_PENDING = 16;
 localparam int unsigned GRANT_BURST_CYCLES = 2000;
 localparam int unsigned GRANT_BURSTS_MAX = 40;
 localparam int unsigned GRANT_SETTLE_CYCLES = 300;
+localparam int unsigned GRANT_QUIET_CYCLES = 32;
+localparam int unsigned GRANT_PAUSE_CYCLES = 4;
+
+// Most picks of other agents while a request is its agent's head, AGING_LIMIT + 19 and 1,042 in any case
+localparam int unsigned INGRESS_AGED_OTHERS = 19;
+localparam int unsigned INGRESS_PICKS_MAX = 1042;
 
 localparam int unsigned COUNT_RAW_AGENT = 15;
 localparam int unsigned COUNT_HOLDERS = 14;
@@ -43,6 +49,10 @@ localparam int unsigned ZERO_REFUSED_CYCLES = 500;
 localparam int unsigned ZERO_LIMIT = 0;
 
 // Longest wait for a grant once a tracker can be reserved for the agent, 20 x (AGING_LIMIT + 4) + 32 cycles
+function automatic int unsigned grant_wait_bound(input int unsigned limit);
+  return NUM_AGENTS * (limit + 4) + 32;
+endfunction
+
 localparam int unsigned ZERO_GRANT_BOUND = NUM_AGENTS * (ZERO_LIMIT + 4) + 32;
 
 localparam int unsigned SCRUB_SETS = 48;
@@ -76,11 +86,19 @@ end
 logic ingress_on;
 int unsigned ingress_class_picks[NUM_QOS];
 int unsigned ingress_both_picks;
-int unsigned ingress_aged_requests;
-int unsigned ingress_worst_aged_picks;
 int unsigned ingress_worst_wait[NUM_QOS];
-int unsigned ingress_limit;
-longint unsigned ingress_aged_pick[NUM_AGENTS][$];
+
+// Picks of other agents while a request is its agent's head. The head starts in the cycle of its agent's
+// previous CRD pulse, or in the cycle after its arrival if its agent had no request waiting, and its picks are
+// the CRD pulses after that cycle and before its own.
+logic aging_on;
+logic aging_limit_valid;
+int unsigned aging_limit;
+longint unsigned aging_from;
+int unsigned aging_checked;
+int unsigned aging_worst_others;
+longint unsigned press_head_cycle[NUM_AGENTS][$];
+int unsigned press_head_mark[NUM_AGENTS][$];
 
 // Grant records while both classes have retries pending
 logic grant_on;
@@ -90,25 +108,45 @@ int unsigned grant_run_other;
 int unsigned grant_worst_run;
 logic grant_run_valid;
 
-// Wait of an agent with retries pending in a class, from its first retry or last grant to its next grant
+// Wait of an agent with retries pending in a class, from the cycle after its retry or its last grant, or
+// from the first cycle in which every agent can be reserved a tracker, to its next grant
 int unsigned grant_agent_pending[NUM_AGENTS][NUM_QOS];
 longint unsigned grant_wait_from[NUM_AGENTS][NUM_QOS];
-longint unsigned grant_window_start;
+logic grant_bound_on;
+longint unsigned grant_bound_from;
+int unsigned grant_bound;
+int unsigned grant_bound_checked;
 int unsigned grant_worst_wait[NUM_QOS];
+int unsigned grant_other_flits;
+int unsigned grant_fresh_requests;
+longint unsigned grant_last_retry;
+longint unsigned press_last_fresh;
+longint unsigned trk_min3_written;
 
 initial begin
   ingress_on = 1'b0;
+  aging_on = 1'b0;
+  aging_limit_valid = 1'b0;
+  aging_limit = 0;
+  aging_from = 0;
+  aging_checked = 0;
+  aging_worst_others = 0;
   grant_on = 1'b0;
-  ingress_limit = 0;
-  grant_window_start = 0;
+  grant_bound_on = 1'b0;
+  grant_bound_from = 0;
+  grant_bound = 0;
+  grant_bound_checked = 0;
+  grant_other_flits = 0;
+  grant_fresh_requests = 0;
+  grant_last_retry = 0;
+  press_last_fresh = 0;
+  trk_min3_written = 0;
 end
 
 function automatic void ingress_clear();
   foreach (ingress_class_picks[qos]) ingress_class_picks[qos] = 0;
   foreach (ingress_worst_wait[qos]) ingress_worst_wait[qos] = 0;
   ingress_both_picks = 0;
-  ingress_aged_requests = 0;
-  ingress_worst_aged_picks = 0;
 endfunction
 
 function automatic void grant_clear();
@@ -117,6 +155,7 @@ function automatic void grant_clear();
   grant_run_other   = 0;
   grant_worst_run   = 0;
   grant_run_valid   = 1'b0;
+  grant_bound_checked = 0;
   foreach (grant_worst_wait[qos]) grant_worst_wait[qos] = 0;
 endfunction
 
@@ -125,13 +164,34 @@ function automatic int class_of(input int agent);
   return agent % 2;
 endfunction
 
+// Check a grant wait against the bound of the specification's Grant wait section
+function automatic void grant_wait_check(input int agent, input int qos, input longint unsigned granted);
+  longint unsigned started;
+  started = grant_wait_from[agent][qos];
+  if (started < grant_bound_from) started = grant_bound_from;
+  if (granted < started) return;
+  grant_bound_checked++;
+  if (int'(granted - started) > int'(grant_worst_wait[qos])) grant_worst_wait[qos] = int'(granted - started);
+  if (granted - started > longint'(grant_bound))
+    test_error($sformatf(
+               "agent %0d class %0d: grant in cycle %0d, %0d cycles after cycle %0d, bound %0d",
+               agent,
+               qos,
+               granted,
+               granted - started,
+               started,
+               grant_bound
+               ));
+endfunction
+
 always @(posedge clk) begin
   if (!rst_n) begin
     for (int agent = 0; agent < NUM_AGENTS; agent++) begin
       press_req_of[agent] = 0;
       press_crd_of[agent] = 0;
       press_arrivals[agent].delete();
-      ingress_aged_pick[agent].delete();
+      press_head_cycle[agent].delete();
+      press_head_mark[agent].delete();
       foreach (grant_agent_pending[agent][qos]) grant_agent_pending[agent][qos] = 0;
     end
   end else begin
@@ -145,13 +205,19 @@ always @(posedge clk) begin
     end
     foreach (pending[qos]) pending[qos] = int'(press_retries[qos]) - int'(press_grants[qos]);
 
+    // Note the completing cycle of a TRK_MIN3 write
+    if (apb_psel && apb_penable && apb_pwrite && apb_pready && apb_paddr == REG_TRK_MIN0 + 12'hC)
+      trk_min3_written = cycle;
+
     // A request leaves its buffer with its credit, in arrival order within the agent
     if (crd_valid && crd_agent < NUM_AGENTS) begin
-      press_picks++;
-      press_crd_of[crd_agent]++;
       if (press_arrivals[crd_agent].size() != 0) begin
         longint unsigned arrival;
+        longint unsigned head_cycle;
+        int unsigned others;
         arrival = press_arrivals[crd_agent].pop_front();
+        head_cycle = press_head_cycle[crd_agent].pop_front();
+        others = press_picks - press_head_mark[crd_agent].pop_front();
         if (ingress_on && crd_agent < NUM_CA) begin
           int qos;
           qos = class_of(int'(crd_agent));
@@ -161,53 +227,70 @@ always @(posedge clk) begin
           end
           if (int'(cycle - arrival) > int'(ingress_worst_wait[qos])) ingress_worst_wait[qos] = int'(cycle - arrival);
         end
-      end
-      if (ingress_aged_pick[crd_agent].size() != 0) begin
-        longint unsigned aged_at;
-        aged_at = ingress_aged_pick[crd_agent].pop_front();
-        if (ingress_on && aged_at != 0) begin
-          ingress_aged_requests++;
-          if (int'(press_picks - aged_at) > int'(ingress_worst_aged_picks))
-            ingress_worst_aged_picks = int'(press_picks - aged_at);
+
+        // Aging bound, under an unchanged limit and in any case
+        if (aging_on) begin
+          if (others > INGRESS_PICKS_MAX)
+            test_error($sformatf(
+                       "agent %0d: %0d other requests picked while its request was the head from cycle %0d, at most %0d in any case",
+                       crd_agent, others, head_cycle, INGRESS_PICKS_MAX));
+          if (aging_limit_valid && head_cycle >= aging_from) begin
+            aging_checked++;
+            if (others > aging_worst_others) aging_worst_others = others;
+            if (others > aging_limit + INGRESS_AGED_OTHERS)
+              test_error($sformatf(
+                         "agent %0d: %0d other requests picked while its request was the head from cycle %0d, aging limit %0d, bound %0d",
+                         crd_agent, others, head_cycle, aging_limit, aging_limit + INGRESS_AGED_OTHERS));
+          end
         end
       end
+      press_picks++;
+      press_crd_of[crd_agent]++;
+
+      // The next request of the agent, if already here, is the head from this cycle
+      if (press_arrivals[crd_agent].size() != 0) press_head_cycle[crd_agent][0] = cycle;
     end
 
-    // Note the pick count at which the oldest request of each agent is past the aging limit; a younger one
-    // cannot leave before it
+    // Count picks from the end of the head's first cycle
     for (int agent = 0; agent < NUM_AGENTS; agent++) begin
-      if (press_arrivals[agent].size() != 0 && ingress_aged_pick[agent][0] == 0 && ingress_limit != 0 &&
-          cycle - press_arrivals[agent][0] > longint'(ingress_limit)) begin
-        ingress_aged_pick[agent][0] = press_picks;
-      end
+      if (press_arrivals[agent].size() != 0 && press_head_cycle[agent][0] == cycle)
+        press_head_mark[agent][0] = press_picks;
     end
     if (req_valid && req_flit.src < NUM_AGENTS) begin
+      if (press_arrivals[req_flit.src].size() == 0) begin
+        press_head_cycle[req_flit.src].push_back(cycle + 1);
+        press_head_mark[req_flit.src].push_back(press_picks);
+      end else begin
+        press_head_cycle[req_flit.src].push_back(0);
+        press_head_mark[req_flit.src].push_back(0);
+      end
       press_req_of[req_flit.src]++;
       press_arrivals[req_flit.src].push_back(cycle);
-      ingress_aged_pick[req_flit.src].push_back(0);
+      if (req_flit.allow_retry) press_last_fresh = cycle;
+      if (grant_bound_on && req_flit.allow_retry) grant_fresh_requests++;
     end
+
+    // Only grants may use RSP_OUT while the grant bound is checked
+    if (rsp_out_valid && rsp_out_flit.opcode != RSPO_CREDIT_GRANT && grant_bound_on) grant_other_flits++;
 
     // Retries and grants per class; a grant is judged by what was pending before it
     if (rsp_out_valid && rsp_out_flit.opcode == RSPO_RETRY) begin
       press_retries[rsp_out_flit.qos]++;
+      grant_last_retry = cycle;
       if (rsp_out_flit.dst < NUM_AGENTS) begin
         if (grant_agent_pending[rsp_out_flit.dst][rsp_out_flit.qos] == 0)
-          grant_wait_from[rsp_out_flit.dst][rsp_out_flit.qos] = cycle;
+          grant_wait_from[rsp_out_flit.dst][rsp_out_flit.qos] = cycle + 1;
         grant_agent_pending[rsp_out_flit.dst][rsp_out_flit.qos]++;
       end
     end
     if (rsp_out_valid && rsp_out_flit.opcode == RSPO_CREDIT_GRANT) begin
       press_grants[rsp_out_flit.qos]++;
 
-      // Wait counted from the later of the agent's first retry or last grant and the window's start
+      // Wait counted from the cycle after the agent's first retry or last grant, or from the bound's start
       if (rsp_out_flit.dst < NUM_AGENTS && grant_agent_pending[rsp_out_flit.dst][rsp_out_flit.qos] != 0) begin
-        longint unsigned started;
-        started = grant_wait_from[rsp_out_flit.dst][rsp_out_flit.qos];
-        if (started < grant_window_start) started = grant_window_start;
-        if (grant_on && int'(cycle - started) > int'(grant_worst_wait[rsp_out_flit.qos]))
-          grant_worst_wait[rsp_out_flit.qos] = int'(cycle - started);
+        if (grant_bound_on) grant_wait_check(int'(rsp_out_flit.dst), int'(rsp_out_flit.qos), cycle);
         grant_agent_pending[rsp_out_flit.dst][rsp_out_flit.qos]--;
-        grant_wait_from[rsp_out_flit.dst][rsp_out_flit.qos] = cycle;
+        grant_wait_from[rsp_out_flit.dst][rsp_out_flit.qos] = cycle + 1;
       end
       if (grant_on && pending[0] > 0 && pending[1] > 0) begin
         grant_both_events++;
@@ -528,9 +611,15 @@ task automatic set_qos(input int unsigned weight0, input int unsigned weight1, i
   logic [APB_DATA_W-1:0] setting;
   logic [APB_DATA_W-1:0] value;
   setting = {6'd0, 10'(limit), 8'd0, 4'(weight1), 4'(weight0)};
+  aging_limit_valid = 1'b0;
   reg_write(REG_QOS_CTRL, setting);
   reg_read(REG_QOS_CTRL, value);
   if (value != setting) test_error($sformatf("QOS_CTRL reads %h after a write of %h", value, setting));
+
+  // Heads from here on wait under the new limit
+  aging_limit = limit;
+  aging_from = cycle;
+  aging_limit_valid = 1'b1;
 endtask
 
 // Check one class's share of the events taken while both classes waited
@@ -554,12 +643,10 @@ endtask
 task automatic ingress_window(input int unsigned weight0, input int unsigned weight1, input int unsigned limit);
   set_qos(weight0, weight1, limit);
   repeat (200) @(posedge clk);
-  ingress_limit = limit;
   ingress_clear();
   ingress_on = 1'b1;
   repeat (WEIGHT_WINDOW_CYCLES) @(posedge clk);
   ingress_on = 1'b0;
-  ingress_limit = 0;
 endtask
 
 // Whether each class has at least a number of retries pending at the port
@@ -577,6 +664,7 @@ task automatic grant_bursts(input int unsigned weight0, input int unsigned weigh
   int unsigned released[NUM_QOS];
   set_qos(weight0, weight1, limit);
   grant_clear();
+  grant_bound = grant_wait_bound(limit);
   bursts = 0;
   foreach (released[qos]) released[qos] = 0;
   while (grant_both_events < GRANT_MIN_EVENTS && bursts < GRANT_BURSTS_MAX) begin
@@ -586,11 +674,18 @@ task automatic grant_bursts(input int unsigned weight0, input int unsigned weigh
     reg_write(REG_TRK_MIN0 + 12'hC, GRANT_TRIGGER_RESERVE);
     slot_hold_evicts = 1'b1;
     slot_hold_reads  = 1'b0;
+
+    // Wait until the buffers are empty and no fresh read or retry has come for a while
     for (waited = 0; waited < GRANT_TRIGGER_CYCLES; waited++) begin
-      if (grant_both_pending(GRANT_BURST_PENDING)) break;
+      int unsigned buffered;
+      buffered = 0;
+      for (int agent = 0; agent < NUM_CA; agent++) buffered += press_req_of[agent] - press_crd_of[agent];
+      if (buffered == 0 && cycle - press_last_fresh > GRANT_QUIET_CYCLES &&
+          cycle - grant_last_retry > GRANT_QUIET_CYCLES && grant_both_pending(GRANT_BURST_PENDING))
+        break;
       @(posedge clk);
     end
-    if (!grant_both_pending(GRANT_BURST_PENDING)) begin
+    if (waited == GRANT_TRIGGER_CYCLES) begin
       reg_write(REG_TRK_MIN0 + 12'hC, 0);
       slot_hold_evicts = 1'b0;
       test_error($sformatf(
@@ -602,64 +697,112 @@ task automatic grant_bursts(input int unsigned weight0, input int unsigned weigh
       return;
     end
 
-    // Count the grants from the release until one class has none pending
+    // Release the trackers. After the pause of four cycles every agent can be reserved one, because at most
+    // one read per thread is live or reserved. The grant bound holds from then until every retry is granted.
     foreach (released[qos]) released[qos] += press_retries[qos] - press_grants[qos];
+    grant_other_flits = 0;
+    grant_fresh_requests = 0;
     reg_write(REG_TRK_MIN0 + 12'hC, 0);
-    grant_window_start = cycle;
+    grant_bound_from = trk_min3_written + GRANT_PAUSE_CYCLES + 1;
+    grant_bound_on = 1'b1;
     grant_on = 1'b1;
     for (waited = 0; waited < GRANT_BURST_CYCLES; waited++) begin
-      if (!grant_both_pending(1)) break;
+      if (press_retries[0] == press_grants[0] && press_retries[1] == press_grants[1]) break;
       @(posedge clk);
     end
     grant_on = 1'b0;
+    grant_bound_on = 1'b0;
+
+    // A retry still pending must not be overdue, and nothing may have broken the bound's conditions
+    for (int agent = 0; agent < NUM_AGENTS; agent++) begin
+      for (int qos = 0; qos < NUM_QOS; qos++) begin
+        longint unsigned started;
+        started = grant_wait_from[agent][qos] < grant_bound_from ? grant_bound_from : grant_wait_from[agent][qos];
+        if (grant_agent_pending[agent][qos] != 0 && cycle > started + longint'(grant_bound))
+          test_error($sformatf(
+                     "agent %0d class %0d: no grant from cycle %0d to %0d, bound %0d",
+                     agent,
+                     qos,
+                     started,
+                     cycle,
+                     grant_bound
+                     ));
+      end
+    end
+    if (grant_other_flits != 0 || grant_fresh_requests != 0)
+      test_error($sformatf(
+                 "%0d RSP_OUT flits other than grants and %0d fresh requests while the grant bound was checked",
+                 grant_other_flits,
+                 grant_fresh_requests
+                 ));
     slot_hold_evicts = 1'b0;
     bursts++;
   end
   $display(
       "INFO qos_weights: %0d grant bursts with weights %0d and %0d and aging limit %0d, %0d and %0d retries pending at the releases",
       bursts, weight0, weight1, limit, released[0], released[1]);
+  $display(
+      "INFO qos_weights: %0d grants checked against the wait bound of %0d cycles, longest waits %0d and %0d cycles, at most %0d class 0 grants in a row",
+      grant_bound_checked, grant_bound, grant_worst_wait[0], grant_worst_wait[1], grant_worst_run);
+  if (grant_bound_checked == 0) test_error("no grant was checked against the wait bound");
+endtask
+
+// Check the ingress aging bound over the checks since the last call
+task automatic aging_report(input string what);
+  $display(
+      "INFO qos_weights: %s, aging limit %0d, %0d requests checked, at most %0d other picks while at the head, bound %0d",
+      what, aging_limit, aging_checked, aging_worst_others, aging_limit + INGRESS_AGED_OTHERS);
+  if (aging_checked == 0) test_error($sformatf("%s: no request was checked against the aging bound", what));
+  aging_checked = 0;
+  aging_worst_others = 0;
 endtask
 
 task automatic test_qos_weights();
   int unsigned retries_before;
   review_settle();
+
+  // The bound on grant waits assumes RSP_OUT credits returned at once
+  u_fabric.credit_delay_max = 0;
   slot_start();
   repeat (SLOT_WARMUP_CYCLES) @(posedge clk);
+  aging_on = 1'b1;
 
   // Ingress: both classes wait in the request buffers, no request is retried
   retries_before = press_retries[0] + press_retries[1];
   ingress_window(3, 1, 1023);
   expect_share("ingress picks", ingress_class_picks, ingress_both_picks, 3, 1, 1000);
+  aging_report("ingress weights 3 and 1");
   ingress_window(1, 4, 1023);
   expect_share("ingress picks", ingress_class_picks, ingress_both_picks, 1, 4, 1000);
+  aging_report("ingress weights 1 and 4");
   if (press_retries[0] + press_retries[1] != retries_before)
     test_error($sformatf(
                "%0d requests retried during the ingress windows", press_retries[0] + press_retries[1] - retries_before
                ));
 
-  // Ingress aging, measured only: the specification states no bound for an aged request
+  // Ingress aging under heavy weights
   ingress_window(15, 1, INGRESS_AGING_LIMIT);
-  $display(
-      "INFO qos_weights: ingress aging limit %0d, %0d requests aged, at most %0d picks after aging, worst waits %0d and %0d cycles (no bound specified)",
-      INGRESS_AGING_LIMIT, ingress_aged_requests, ingress_worst_aged_picks, ingress_worst_wait[0],
-      ingress_worst_wait[1]);
+  aging_report("ingress weights 15 and 1");
+  $display("INFO qos_weights: worst waits in the request buffers %0d and %0d cycles", ingress_worst_wait[0],
+           ingress_worst_wait[1]);
 
   // Grants while both classes have retries pending
   grant_bursts(3, 1, 1023);
   expect_share("grants", grant_class_events, grant_both_events, 3, 1, GRANT_MIN_EVENTS);
+  aging_report("grant bursts, weights 3 and 1");
   grant_bursts(1, 4, 1023);
   expect_share("grants", grant_class_events, grant_both_events, 1, 4, GRANT_MIN_EVENTS);
+  aging_report("grant bursts, weights 1 and 4");
 
-  // Grant aging, measured only: the specification states no bound for an aged FIFO head
+  // Grant aging under heavy weights
   grant_bursts(15, 1, GRANT_AGING_LIMIT);
-  $display(
-      "INFO qos_weights: grant aging limit %0d, %0d grants with both classes pending, at most %0d class 0 grants in a row, waits for a grant up to %0d and %0d cycles (no bound specified)",
-      GRANT_AGING_LIMIT, grant_both_events, grant_worst_run, grant_worst_wait[0], grant_worst_wait[1]);
+  aging_report("grant bursts, weights 15 and 1");
 
   // Drain
   set_qos(1, 1, 128);
   slot_stop = 1'b1;
   wait fork;
+  aging_on = 1'b0;
   $display("INFO qos_weights: %0d read and evict pairs, %0d retries, %0d grants", slot_done,
            press_retries[0] + press_retries[1], press_grants[0] + press_grants[1]);
   review_finish(20000);
