@@ -249,7 +249,7 @@ Top-level tests
    * - ``qos_weights``
      - 130
      - class weights above one in the ingress arbitration and in the
-       credit grants, and the waits under a short aging limit
+       credit grants, the ingress aging bound and the grant wait bound
    * - ``err_retry_count_full``
      - 131
      - a fresh request meets its agent's full pending retry count
@@ -316,8 +316,8 @@ Atomic old values
 ~~~~~~~~~~~~~~~~~
 
 The IO model hands the old value of every atomic to the scoreboard, which
-places the atomic in its line's write order at the point where the
-doubleword holds that value and records the new value there. The line's
+places the atomic at the end of its line's write order once the line's
+latest value holds that doubleword, and records the new value there. The line's
 serial order is the admission order, which is not visible at the port, and
 DAT_OUT answers of different transactions may reach their agents in either
 order. An atomic answered ahead of the one before it on the line therefore
@@ -370,8 +370,9 @@ For the credit grants the test works in bursts. It lets every CA thread
 finish its read and evict, sets a minimum of 108 for partition 3, which has
 no agents, and then has all threads send their reads at once while their
 evicts are held back. Each CA keeps only its first tracker, and the other
-reads are retried. Once each class has 32 retries pending, the minimum
-returns to zero. The trackers are then free, so no head fails its
+reads are retried. Once the request buffers are empty, no fresh read or
+retry has come for 32 cycles and each class has at least 16 retries pending,
+the minimum returns to zero. The trackers are then free, so no head fails its
 reservation, and RSP_OUT carries nothing but the grants, so the backlog is
 granted at up to one grant a cycle while both classes wait and the weights
 alone decide each grant's class. The test counts the ``RSPO_CREDIT_GRANT``
@@ -379,12 +380,34 @@ flits of each class while both classes have retries pending, burst after
 burst until there are 400, and their shares must follow the same two weight
 settings within 5 points.
 
-With weights of 15 and 1 and an aging limit of 64 cycles in the request
-buffers, the test measures how many picks the oldest request of an agent
-waits once it is past the limit. In grant bursts with the same weights and a
-limit of 4 cycles, it measures the longest run of class 0 grants while class
-1 waits and each class's longest wait for a grant. The specification states
-no bound for either, so these figures are printed and not checked.
+The test also checks the two bounds of the specification exactly as they are
+stated, with no margin. In the request buffers (Channels and credits), at most
+``AGING_LIMIT`` + 19 requests of other agents may be picked while a request is
+its agent's head, and at most 1,042 in any case. A pick is seen as its CRD
+pulse one cycle later. A request becomes the head in the cycle of its agent's
+previous CRD pulse, and a request that finds no other request of its agent
+waiting becomes the head in the cycle after it arrives, which the
+specification does not state. The bound under the limit is checked for every
+request that becomes the head after the last ``QOS_CTRL`` write, in the
+three ingress windows and in the grant bursts, with limits of 1,023, 64 (and
+weights of 15 and 1) and 4 cycles, and the bound of 1,042 for every request
+of the test.
+
+The grant wait (Grant wait) is checked in every burst. The fabric model
+returns RSP_OUT credits in the next cycle for the whole test. The bound's
+start T is the fifth cycle after the completing cycle of the write that
+returns the minimum to zero, after the four cycles of paused admission. From
+then on, at most one read per CA thread is live or reserved (96 of 128
+trackers), so a tracker can be reserved for every agent under the admission
+rule, and no offer is refused for RSP_OUT, because nothing but the grants
+uses it. An agent with a class c retry pending must then see its next grant
+of class c by cycle T + 20 × (``AGING_LIMIT`` + 4) + 32, where T is the
+latest of the bound's start, the cycle after its first retry and the cycle
+after its previous grant. The test fails if an RSP_OUT flit other than a
+grant or a fresh request appears while the bound is checked, because the
+bound's conditions would then not be known to hold. The bursts with weights
+of 15 and 1 and a limit of 4 cycles give the bound of 192 cycles, and the
+others 20,572 cycles.
 
 ``err_retry_count_full`` keeps the trackers full with reads whose
 acknowledgments the fabric holds back, while CA 15, driven flit by flit by the
@@ -423,14 +446,17 @@ waiting. On a copy of the tree whose retry engine picks aged heads in the
 fixed order of its FIFOs, the test failed, because no grant came within 1,111
 cycles of the acknowledgment.
 
-``qos_weights`` and ``maint_wait_full`` are listed in
-``dv/known_issues.txt``. ``err_retry_count_full`` passes since the home drops
-such a request without an answer and logs its line. The four tests ran once on a
-build of a copy of the tree that adds, in the RTL of the copy only, one
-fault for each test, selected by a plusarg. Without a plusarg that build is
-the design of this tree. ``qos_weights`` ran again on a build of this tree
-after the last test and reference model changes, and ``cc_pool_empty`` on
-such a build of a copy with a pool leak as its fault. The runs gave:
+``maint_wait_full`` is listed in ``dv/known_issues.txt``.
+``err_retry_count_full`` passes since the home drops such a request without
+an answer and logs its line. The four tests ran once on a build of a copy of
+the tree that adds, in the RTL of the copy only, one fault for each test,
+selected by a plusarg. Without a plusarg that build is the design of this
+tree. ``cc_pool_empty`` ran again on such a build of a copy with a pool leak
+as its fault. ``qos_weights`` with its bound checks and
+``err_retry_count_full`` ran again on a build of this tree, and
+``qos_weights`` on a build of a copy of this tree whose ingress arbiter and
+retry engine take both class weights as one when a plusarg is given. The runs
+gave:
 
 .. list-table::
    :header-rows: 1
@@ -462,18 +488,20 @@ such a build of a copy with a pool leak as its fault. The runs gave:
        was stopped by the bound free-list checker before the test's own
        checks.
    * - ``qos_weights``
-     - class 0 took 0.750 and 0.200 of the ingress picks. With the aging
-       limit of 64 the oldest request of an agent left up to 54 picks after
-       passing it, against the bound of 24, which assumes that aged requests
-       are served one agent a pick. The specification states no order among
-       aged requests, so the bound is the test's. The minimum of 108 for
-       partition 3 started 127 retries, which were all granted at once, so
-       no grant window had both classes pending and the grant checks failed
-       for want of events.
-     - both class weights forced to one in the ingress arbiter and the grant
-       engine. Class 0 took 0.500 of the picks in both windows, and the
-       test failed on both shares (run of the earlier test version, whose
-       ingress windows are unchanged).
+     - passed. Class 0 took 0.750 and 0.200 of the ingress picks (4,219 and
+       4,224 picks with both classes waiting) and 0.773 and 0.197 of the
+       grants (418 and 416 grants with both classes pending, in 14 bursts
+       each). In the request buffers at most 31, 39 and 55 other requests
+       were picked while a request was the head, under limits of 1,023,
+       1,023 and 64 (bounds 1,042, 1,042 and 83), and at most 18 in the
+       bursts under a limit of 4 (bound 23). The longest grant wait was 159
+       cycles against the bound of 192 under a limit of 4, and 165 cycles
+       under a limit of 1,023.
+     - both class weights taken as one in the ingress arbiter and the retry
+       engine. Class 0 took 0.500 of the ingress picks and 0.499 and 0.501
+       of the grants, and the test failed on all four shares. The aging and
+       grant wait bounds held (at most 17 other picks against 23, waits up
+       to 144 cycles against 192).
    * - ``err_retry_count_full``
      - 255 retries and no grant while the trackers were full, then code 11
        from source 2 for agent 15 with ``ERR_COUNT6`` and ``PROTOCOL`` as
