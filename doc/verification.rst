@@ -329,6 +329,26 @@ example) is placed first, because it cannot take the place of another. The
 placed atomics of a line thus always form one serial order, and an old value
 that no point of that order holds fails the test.
 
+On a build of this tree, ``io_atomic_cas``, ``uc_cas_counter``,
+``dir_amo_chain_latency``, ``early_wake_copy_port``,
+``dbuf_read_behind_merge``, ``err_log_protocol`` and the IO tests
+(``io_read_write``, ``cc_partial_dirty``, ``dir_stream_slow_snoop``,
+``dir_stream_cross_slice``, ``dir_write_beat_stall``, ``dir_dat_in_stall``,
+``park_release_invalid``, ``dir_sf_dbe_state``, ``err_owner_ack`` and
+``cc_pool_empty``) passed. All 730 atomics of the first five were placed on
+arrival, none after a wait, so no answer in these runs reached its agent
+ahead of the one before it on its line. A run of ``early_wake_copy_port``
+with each line's four atomics sent from the four IO agents, on a copy of
+this tree, also placed all 240 on arrival. That variant passed with the
+earlier model as well, so it was not added.
+
+A copy of this tree whose atomic unit, under a plusarg, answers each atomic
+with the old value of the atomic before it (a stale old value) failed
+``io_atomic_cas`` and ``uc_cas_counter``. The IO model reported an atomic
+whose old value no point of its line's order held for 2,000 cycles, and at
+the end the scoreboard reported 10 and 9 such atomics, besides the tests'
+own counter checks.
+
 Pool, class weight, retry count and maintenance tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -381,25 +401,27 @@ burst until there are 400, and their shares must follow the same two weight
 settings within 5 points.
 
 The test also checks the two bounds of the specification exactly as they are
-stated, with no margin. In the request buffers (Channels and credits), at most
+stated, with no margin. In the request buffers (Channels and credits in the
+specification), at most
 ``AGING_LIMIT`` + 19 requests of other agents may be picked while a request is
 its agent's head, and at most 1,042 in any case. A pick is seen as its CRD
 pulse one cycle later. A request becomes the head in the cycle of its agent's
 previous CRD pulse, and a request that finds no other request of its agent
 waiting becomes the head in the cycle after it arrives, which the
-specification does not state. The bound under the limit is checked for every
-request that becomes the head after the last ``QOS_CTRL`` write, in the
-three ingress windows and in the grant bursts, with limits of 1,023, 64 (and
-weights of 15 and 1) and 4 cycles, and the bound of 1,042 for every request
-of the test.
+specification does not state. The bound under the limit is checked for
+every request that becomes the head after the last ``QOS_CTRL`` write, in the
+ingress windows (limits of 1,023, and of 64 with weights of 15 and 1) and in
+the grant bursts (limits of 1,023, and of 4 with weights of 15 and 1). The
+bound of 1,042 is checked for every request after the warm-up.
 
-The grant wait (Grant wait) is checked in every burst. The fabric model
+The grant wait bound (Grant wait in the specification) is checked in every
+burst. The fabric model
 returns RSP_OUT credits in the next cycle for the whole test. The bound's
 start T is the fifth cycle after the completing cycle of the write that
 returns the minimum to zero, after the four cycles of paused admission. From
 then on, at most one read per CA thread is live or reserved (96 of 128
-trackers), so a tracker can be reserved for every agent under the admission
-rule, and no offer is refused for RSP_OUT, because nothing but the grants
+trackers) and at most 20 trackers are owed to agents, so a tracker can be
+reserved for every agent under the admission rule, and no offer is refused for RSP_OUT, because nothing but the grants
 uses it. An agent with a class c retry pending must then see its next grant
 of class c by cycle T + 20 × (``AGING_LIMIT`` + 4) + 32, where T is the
 latest of the bound's start, the cycle after its first retry and the cycle
@@ -455,8 +477,8 @@ tree. ``cc_pool_empty`` ran again on such a build of a copy with a pool leak
 as its fault. ``qos_weights`` with its bound checks and
 ``err_retry_count_full`` ran again on a build of this tree, and
 ``qos_weights`` on a build of a copy of this tree whose ingress arbiter and
-retry engine take both class weights as one when a plusarg is given. The runs
-gave:
+retry engine take both class weights as one under one plusarg, and whose
+ingress arbiter takes the aging limit as 1,023 under another. The runs gave:
 
 .. list-table::
    :header-rows: 1
@@ -501,14 +523,21 @@ gave:
        engine. Class 0 took 0.500 of the ingress picks and 0.499 and 0.501
        of the grants, and the test failed on all four shares. The aging and
        grant wait bounds held (at most 17 other picks against 23, waits up
-       to 144 cycles against 192).
+       to 144 cycles against 192). With the ingress aging limit taken as
+       1,023 instead, the shares held and the aging bound failed: up to 127
+       other picks against the bound of 83 under a limit of 64, and up to
+       86 against 23 under a limit of 4. No copy with a fault in the grant
+       wait has been run, so the grant wait check has not been shown to
+       fail.
    * - ``err_retry_count_full``
-     - 255 retries and no grant while the trackers were full, then code 11
+     - passed on a build of this tree. CA 15 had 255 retries by cycle 2,014
+       and no grant while the trackers were full, the next fresh request
+       was dropped and logged with its line, and 255 grants reached CA 15
+       after the release. The first run, on an earlier design, found code 11
        from source 2 for agent 15 with ``ERR_COUNT6`` and ``PROTOCOL`` as
-       specified. The dropped request was also answered ``RSPO_RETRY``
+       specified, but the dropped request was also answered ``RSPO_RETRY``
        (256 retries against 255 grants at the end), and ``ERR_LOG_LINE``
-       read zero. These two are the design's faults against Errors and
-       Registers.
+       read zero, both against Errors and Registers.
      - no error reported at a full count. The test failed on the count, the
        log, the source and the interrupt.
    * - ``maint_wait_full``
