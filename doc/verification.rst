@@ -415,25 +415,28 @@ example) is placed first, because it cannot take the place of another. The
 placed atomics of a line thus always form one serial order, and an old value
 that no point of that order holds fails the test.
 
-On a build of this tree, ``io_atomic_cas``, ``uc_cas_counter``,
+On a build of the tree before the testbench's last change to the order of
+resent requests, ``io_atomic_cas``, ``uc_cas_counter``,
 ``dir_amo_chain_latency``, ``early_wake_copy_port``,
 ``dbuf_read_behind_merge``, ``err_log_protocol`` and the IO tests
 (``io_read_write``, ``cc_partial_dirty``, ``dir_stream_slow_snoop``,
 ``dir_stream_cross_slice``, ``dir_write_beat_stall``, ``dir_dat_in_stall``,
 ``park_release_invalid``, ``dir_sf_dbe_state``, ``err_owner_ack`` and
-``cc_pool_empty``) passed. All 730 atomics of the first five were placed on
-arrival, none after a wait, so no answer in these runs reached its agent
+``cc_pool_empty``) passed. On a build of this tree, ``io_atomic_cas``,
+``uc_cas_counter``, ``early_wake_copy_port`` and ``dbuf_read_behind_merge``
+passed again. In every run all atomics of the first five tests (730) were
+placed on arrival and none after a wait, so no answer reached its agent
 ahead of the one before it on its line. A run of ``early_wake_copy_port``
-with each line's four atomics sent from the four IO agents, on a copy of
-this tree, also placed all 240 on arrival. That variant passed with the
-earlier model as well, so it was not added.
+with each line's four atomics sent from the four IO agents, on a copy of the
+tree, also placed all 240 on arrival. That variant passed with the earlier
+model as well, so it was not added.
 
-A copy of this tree whose atomic unit, under a plusarg, answers each atomic
-with the old value of the atomic before it (a stale old value) failed
-``io_atomic_cas`` and ``uc_cas_counter``. The IO model reported an atomic
-whose old value no point of its line's order held for 2,000 cycles, and at
-the end the scoreboard reported 10 and 9 such atomics, besides the tests'
-own counter checks.
+A copy of the tree with this RTL, taken before that testbench change, whose
+atomic unit answers each atomic with the old value of the atomic before it
+(a stale old value) under a plusarg, failed ``io_atomic_cas`` and
+``uc_cas_counter``. The IO model reported an atomic whose old value no point
+of its line's order held for 2,000 cycles, and at the end the scoreboard
+reported 10 and 9 such atomics, besides the tests' own counter checks.
 
 Pool, class weight, retry count and maintenance tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -562,9 +565,11 @@ selected by a plusarg. Without a plusarg that build is the design of this
 tree. ``cc_pool_empty`` ran again on such a build of a copy with a pool leak
 as its fault. ``qos_weights`` with its bound checks and
 ``err_retry_count_full`` ran again on a build of this tree, and
-``qos_weights`` on a build of a copy of this tree whose ingress arbiter and
-retry engine take both class weights as one under one plusarg, and whose
-ingress arbiter takes the aging limit as 1,023 under another. The runs gave:
+``qos_weights`` on a build of a copy of the tree with this RTL, taken before
+the testbench's last change to the order of resent requests, whose ingress
+arbiter and retry engine take both class weights as one under one plusarg,
+and whose ingress arbiter takes the aging limit as 1,023 under another. The
+runs gave:
 
 .. list-table::
    :header-rows: 1
