@@ -619,7 +619,8 @@ runs gave:
        other picks against the bound of 83 under a limit of 64, and up to
        86 against 23 under a limit of 4. No copy with a fault in the grant
        wait has been run, so the grant wait check has not been shown to
-       fail.
+       fail, and the bursts may be too short for it to catch one (listed
+       in ``dv/known_issues.txt``).
    * - ``err_retry_count_full``
      - passed on a build of this tree. CA 15 had 255 retries by cycle 2,014
        and no grant while the trackers were full, the next fresh request
