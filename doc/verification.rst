@@ -568,8 +568,8 @@ as its fault. ``qos_weights`` with its bound checks and
 ``qos_weights`` on a build of a copy of the tree with this RTL, taken before
 the testbench's last change to the order of resent requests, whose ingress
 arbiter and retry engine take both class weights as one under one plusarg,
-and whose ingress arbiter takes the aging limit as 1,023 under another. The
-runs gave:
+whose ingress arbiter takes the aging limit as 1,023 under another, and
+whose retry engine never ages a head under a third. The runs gave:
 
 .. list-table::
    :header-rows: 1
@@ -617,10 +617,11 @@ runs gave:
        to 144 cycles against 192). With the ingress aging limit taken as
        1,023 instead, the shares held and the aging bound failed: up to 127
        other picks against the bound of 83 under a limit of 64, and up to
-       86 against 23 under a limit of 4. No copy with a fault in the grant
-       wait has been run, so the grant wait check has not been shown to
-       fail, and the bursts may be too short for it to catch one (listed
-       in ``dv/known_issues.txt``).
+       86 against 23 under a limit of 4. With the retry engine
+       never ageing a FIFO head, the test passed. Its worst grant wait was
+       158 cycles against 192, with up to 18 class 0 grants in a row
+       against 5 on the design, so the bursts are too short for the grant
+       wait check to catch that fault (listed in ``dv/known_issues.txt``).
    * - ``err_retry_count_full``
      - passed on a build of this tree. CA 15 had 255 retries by cycle 2,014
        and no grant while the trackers were full, the next fresh request
