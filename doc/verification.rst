@@ -248,8 +248,8 @@ Top-level tests
        CAs of 320 lines
    * - ``qos_weights``
      - 130
-     - class weights above one and the aging limit, in the ingress
-       arbitration and in the credit grants
+     - class weights above one in the ingress arbitration and in the
+       credit grants, the ingress aging bound and the grant wait bound
    * - ``err_retry_count_full``
      - 131
      - a fresh request meets its agent's full pending retry count
@@ -398,6 +398,46 @@ were built, on the seeds of ``dv/run_tests.sh``. The runs gave:
        (``OCC_TRK0`` 3, expected 4). The request of partition 2 was retried
        there as on this tree
 
+Atomic old values
+~~~~~~~~~~~~~~~~~
+
+The IO model hands the old value of every atomic to the scoreboard, which
+places the atomic at the end of its line's write order once the line's
+latest value holds that doubleword, and records the new value there. The line's
+serial order is the admission order, which is not visible at the port, and
+DAT_OUT answers of different transactions may reach their agents in either
+order. An atomic answered ahead of the one before it on the line therefore
+waits until that one has been placed. It must be placed within 2,000 cycles,
+the bound on every request, and an atomic still waiting when a test ends is
+reported by the scoreboard. Among waiting atomics that returned the same
+value, one that leaves the value unchanged (a failed compare-and-swap, for
+example) is placed first, because it cannot take the place of another. The
+placed atomics of a line thus always form one serial order, and an old value
+that no point of that order holds fails the test.
+
+On a build of the tree before the testbench's last change to the order of
+resent requests, ``io_atomic_cas``, ``uc_cas_counter``,
+``dir_amo_chain_latency``, ``early_wake_copy_port``,
+``dbuf_read_behind_merge``, ``err_log_protocol`` and the IO tests
+(``io_read_write``, ``cc_partial_dirty``, ``dir_stream_slow_snoop``,
+``dir_stream_cross_slice``, ``dir_write_beat_stall``, ``dir_dat_in_stall``,
+``park_release_invalid``, ``dir_sf_dbe_state``, ``err_owner_ack`` and
+``cc_pool_empty``) passed. On a build of this tree, ``io_atomic_cas``,
+``uc_cas_counter``, ``early_wake_copy_port`` and ``dbuf_read_behind_merge``
+passed again. In every run all atomics of the first five tests (730) were
+placed on arrival and none after a wait, so no answer reached its agent
+ahead of the one before it on its line. A run of ``early_wake_copy_port``
+with each line's four atomics sent from the four IO agents, on a copy of the
+tree, also placed all 240 on arrival. That variant passed with the earlier
+model as well, so it was not added.
+
+A copy of the tree with this RTL, taken before that testbench change, whose
+atomic unit answers each atomic with the old value of the atomic before it
+(a stale old value) under a plusarg, failed ``io_atomic_cas`` and
+``uc_cas_counter``. The IO model reported an atomic whose old value no point
+of its line's order held for 2,000 cycles, and at the end the scoreboard
+reported 10 and 9 such atomics, besides the tests' own counter checks.
+
 Pool, class weight, retry count and maintenance tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -433,17 +473,52 @@ request is retried and both classes wait (even CAs are class 0, odd CAs
 class 1). A request leaves the request buffer when its CRD pulse is sent, so
 the test counts the CRD pulses of each class while both classes have requests
 in the buffers. With weights of 3 and 1, and of 1 and 4, class 0 must take
-75% and 20% of those picks, within 5 points. With weights of 15 and 1 and an
-aging limit of 64 cycles, the oldest request of an agent must leave within
-24 picks once it is past the limit (one pick for each agent and a margin).
-The test then sets a minimum of 108 for partition 3, which has no agents,
-until both classes are retried, and returns it to zero, after which fresh
-requests stay retried while other agents wait for grants. It counts the
-``RSPO_CREDIT_GRANT`` flits of each class while both classes have retries
-pending, which must follow the same two weight settings, and with weights of
-15 and 1 and an aging limit of 4 cycles no more than 12 class 0 grants may
-follow each other while class 1 has a retry pending (the limit, the other
-three FIFO heads and a margin).
+75% and 20% of those picks, within 5 points.
+
+For the credit grants the test works in bursts. It lets every CA thread
+finish its read and evict, sets a minimum of 108 for partition 3, which has
+no agents, and then has all threads send their reads at once while their
+evicts are held back. Each CA keeps only its first tracker, and the other
+reads are retried. Once the request buffers are empty, no fresh read or
+retry has come for 32 cycles and each class has at least 16 retries pending,
+the minimum returns to zero. The trackers are then free, so no head fails its
+reservation, and RSP_OUT carries nothing but the grants, so the backlog is
+granted at up to one grant a cycle while both classes wait and the weights
+alone decide each grant's class. The test counts the ``RSPO_CREDIT_GRANT``
+flits of each class while both classes have retries pending, burst after
+burst until there are 400, and their shares must follow the same two weight
+settings within 5 points.
+
+The test also checks the two bounds of the specification exactly as they are
+stated, with no margin. In the request buffers (Channels and credits in the
+specification), at most
+``AGING_LIMIT`` + 19 requests of other agents may be picked while a request is
+its agent's head, and at most 1,042 in any case. A pick is seen as its CRD
+pulse one cycle later. A request becomes the head in the cycle of its agent's
+previous CRD pulse, and a request that finds no other request of its agent
+waiting becomes the head in the cycle after it arrives, which the
+specification does not state. The bound under the limit is checked for
+every request that becomes the head after the last ``QOS_CTRL`` write, in the
+ingress windows (limits of 1,023, and of 64 with weights of 15 and 1) and in
+the grant bursts (limits of 1,023, and of 4 with weights of 15 and 1). The
+bound of 1,042 is checked for every request after the warm-up.
+
+The grant wait bound (Grant wait in the specification) is checked in every
+burst. The fabric model
+returns RSP_OUT credits in the next cycle for the whole test. The bound's
+start T is the fifth cycle after the completing cycle of the write that
+returns the minimum to zero, after the four cycles of paused admission. From
+then on, at most one read per CA thread is live or reserved (96 of 128
+trackers) and at most 20 trackers are owed to agents, so a tracker can be
+reserved for every agent under the admission rule, and no offer is refused for RSP_OUT, because nothing but the grants
+uses it. An agent with a class c retry pending must then see its next grant
+of class c by cycle T + 20 × (``AGING_LIMIT`` + 4) + 32, where T is the
+latest of the bound's start, the cycle after its first retry and the cycle
+after its previous grant. The test fails if an RSP_OUT flit other than a
+grant or a fresh request appears while the bound is checked, because the
+bound's conditions would then not be known to hold. The bursts with weights
+of 15 and 1 and a limit of 4 cycles give the bound of 192 cycles, and the
+others 20,572 cycles.
 
 ``err_retry_count_full`` keeps the trackers full with reads whose
 acknowledgments the fabric holds back, while CA 15, driven flit by flit by the
@@ -482,14 +557,19 @@ waiting. On a copy of the tree whose retry engine picks aged heads in the
 fixed order of its FIFOs, the test failed, because no grant came within 1,111
 cycles of the acknowledgment.
 
-``qos_weights`` and ``maint_wait_full`` are listed in
-``dv/known_issues.txt``. ``err_retry_count_full`` passes since the home drops
-such a request without an answer and logs its line. The four tests ran once on a
-build of a copy of the tree that adds, in the RTL of the copy only, one
-fault for each test, selected by a plusarg. Without a plusarg that build is
-the design of this tree. ``qos_weights`` ran again on a build of this tree
-after the last test and reference model changes, and ``cc_pool_empty`` on
-such a build of a copy with a pool leak as its fault. The runs gave:
+``maint_wait_full`` is listed in ``dv/known_issues.txt``.
+``err_retry_count_full`` passes since the home drops such a request without
+an answer and logs its line. The four tests ran once on a build of a copy of
+the tree that adds, in the RTL of the copy only, one fault for each test,
+selected by a plusarg. Without a plusarg that build is the design of this
+tree. ``cc_pool_empty`` ran again on such a build of a copy with a pool leak
+as its fault. ``qos_weights`` with its bound checks and
+``err_retry_count_full`` ran again on a build of this tree, and
+``qos_weights`` on a build of a copy of the tree with this RTL, taken before
+the testbench's last change to the order of resent requests, whose ingress
+arbiter and retry engine take both class weights as one under one plusarg,
+whose ingress arbiter takes the aging limit as 1,023 under another, and
+whose retry engine never ages a head under a third. The runs gave:
 
 .. list-table::
    :header-rows: 1
@@ -521,25 +601,36 @@ such a build of a copy with a pool leak as its fault. The runs gave:
        was stopped by the bound free-list checker before the test's own
        checks.
    * - ``qos_weights``
-     - class 0 took 0.750 and 0.200 of the ingress picks. With the aging
-       limit of 64 the oldest request of an agent left up to 54 picks after
-       passing it, against the bound of 24, which assumes that aged requests
-       are served one agent a pick. The specification states no order among
-       aged requests, so the bound is the test's. The minimum of 108 for
-       partition 3 started 127 retries, which were all granted at once, so
-       no grant window had both classes pending and the grant checks failed
-       for want of events.
-     - both class weights forced to one in the ingress arbiter and the grant
-       engine. Class 0 took 0.500 of the picks in both windows, and the
-       test failed on both shares (run of the earlier test version, whose
-       ingress windows are unchanged).
+     - passed. Class 0 took 0.750 and 0.200 of the ingress picks (4,219 and
+       4,224 picks with both classes waiting) and 0.773 and 0.197 of the
+       grants (418 and 416 grants with both classes pending, in 14 bursts
+       each). In the request buffers at most 31, 39 and 55 other requests
+       were picked while a request was the head, under limits of 1,023,
+       1,023 and 64 (bounds 1,042, 1,042 and 83), and at most 18 in the
+       bursts under a limit of 4 (bound 23). The longest grant wait was 159
+       cycles against the bound of 192 under a limit of 4, and 165 cycles
+       under a limit of 1,023.
+     - both class weights taken as one in the ingress arbiter and the retry
+       engine. Class 0 took 0.500 of the ingress picks and 0.499 and 0.501
+       of the grants, and the test failed on all four shares. The aging and
+       grant wait bounds held (at most 17 other picks against 23, waits up
+       to 144 cycles against 192). With the ingress aging limit taken as
+       1,023 instead, the shares held and the aging bound failed: up to 127
+       other picks against the bound of 83 under a limit of 64, and up to
+       86 against 23 under a limit of 4. With the retry engine
+       never ageing a FIFO head, the test passed. Its worst grant wait was
+       158 cycles against 192, with up to 18 class 0 grants in a row
+       against 5 on the design, so the bursts are too short for the grant
+       wait check to catch that fault (listed in ``dv/known_issues.txt``).
    * - ``err_retry_count_full``
-     - 255 retries and no grant while the trackers were full, then code 11
+     - passed on a build of this tree. CA 15 had 255 retries by cycle 2,014
+       and no grant while the trackers were full, the next fresh request
+       was dropped and logged with its line, and 255 grants reached CA 15
+       after the release. The first run, on an earlier design, found code 11
        from source 2 for agent 15 with ``ERR_COUNT6`` and ``PROTOCOL`` as
-       specified. The dropped request was also answered ``RSPO_RETRY``
+       specified, but the dropped request was also answered ``RSPO_RETRY``
        (256 retries against 255 grants at the end), and ``ERR_LOG_LINE``
-       read zero. These two are the design's faults against Errors and
-       Registers.
+       read zero, both against Errors and Registers.
      - no error reported at a full count. The test failed on the count, the
        log, the source and the interrupt.
    * - ``maint_wait_full``
