@@ -658,7 +658,9 @@ cycle in which the operation takes its slot, as the RTL did before this
 release, so requests are refused in two cycles for each operation. The
 second copy never takes a slot ahead of requests. Every run used seed 132,
 and each one's traffic left the request buffers at 0.911 requests a cycle
-before the scrub, with no request chained or retried.
+before the scrub, with no request chained or retried. The two copies were
+taken before the latest change to the IO agent model, and this tree gave the
+same counts before and after that change.
 
 .. list-table::
    :header-rows: 1
@@ -953,9 +955,10 @@ three after a snoop beat. It then passes the tracker's write register and the
 memory master's write queue, a cycle each, so the first memory read comes at
 least two cycles after the write cycle of the last merge into its line.
 
-A probe bound into the data buffer of a copy of this tree recorded, for
-every line and beat, the cycle of its last merge write, and for every cycle
-of a read request the cycles since then. It ran on ``dbuf_read_behind_merge``,
+A probe bound into the data buffer of a copy of this tree, taken before the
+latest change to the IO agent model, recorded for every line and beat the
+cycle of its last merge write, and for every cycle of a read request the
+cycles since then. It ran on ``dbuf_read_behind_merge``,
 ``dir_dat_in_stall``, ``cc_partial_dirty``, ``io_read_write``,
 ``err_owner_ack_slot``, ``rand_sharing`` (seeds 11 and 12 at 30,000
 transactions), ``early_wake_copy_port``, ``io_atomic_cas``,
