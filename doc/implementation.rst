@@ -33,9 +33,11 @@ both corners and prints four result lines:
 ``make pnr`` lays out the design unit by unit at reduced sizes. Each unit
 runs the flow to the final, routed design, and its routed result is checked
 from the flow's reports. The target then synthesizes the whole block at the
-same sizes and runs two gate-level tests on that netlist. Each unit prints
-seven ``pnr result`` lines and one ``pnr figures`` line, and each gate-level
-test ends with a ``PASS`` line. It is not part of CI.
+smallest sizes that elaborate (the gate-test sizes) and runs two gate-level
+tests on that netlist. Each unit prints seven ``pnr result`` lines and one
+``pnr figures`` line. Each gate-level test prints its compile and run time
+and peak memory as ``gate figures`` lines, and ends with a ``PASS`` line. It
+is not part of CI.
 
 .. code-block:: text
 
@@ -51,11 +53,17 @@ test ends with a ``PASS`` line. It is not part of CI.
 Each target fails when the flow fails, when a report line it reads is missing,
 when a slack cannot be parsed, or when a routed check is not met. ``make pnr``
 runs every unit even after one of them fails, and fails at the end. The flow
-variant folder is ``full`` for ``make synth``, ``reduced`` for the whole block
+variant folder is ``full`` for ``make synth``, ``gate`` for the whole block
 in ``make pnr`` and the unit name for each unit, so no two runs share a
-netlist. You can lay out one unit alone, for example::
+netlist. A gate-level test also fails when its simulator fails or runs out of
+its memory limit. You can lay out one unit alone, or run the gate-level tests
+alone, for example::
 
    make pnr PNR_UNIT=shn_sf BUILD=/tmp/shn
+   make pnr_netlist BUILD=/tmp/shn
+
+The flow keeps a unit's netlist in its variant folder and does not see a
+change of sizes, so give a unit a new ``BUILD`` when you change its sizes.
 
 .. list-table:: Make variables
    :header-rows: 1
@@ -65,7 +73,16 @@ netlist. You can lay out one unit alone, for example::
      - Meaning
    * - ``PNR_PARAMS``
      - see the sizes table
-     - top-level parameters for ``make pnr``
+     - top-level parameters of the unit layouts
+   * - ``PNR_PARAMS_``\ *unit*
+     - set for ``shn_amo`` and ``shn_snp``
+     - parameters of one unit's layout, in place of ``PNR_PARAMS``
+   * - ``GATE_PARAMS``
+     - see the sizes table
+     - top-level parameters of the gate-level tests' netlist
+   * - ``GATE_MEMORY_KB``
+     - 7,000,000
+     - virtual memory limit of each Icarus compile and run, in kB
    * - ``PNR_UNITS``
      - every unit, smallest first
      - units that ``make pnr`` lays out
@@ -142,8 +159,8 @@ out through a flat-port wrapper in ``syn/`` (``shn_sf_flat`` for
 each modport signal to a port of its own. ``shn_csr`` has flat ports and is
 laid out as it is. The wrappers take the top-level parameter names, so
 ``PNR_PARAMS`` sets every unit, and a unit ignores the names it does not
-have. The data buffer has one line per tracker, in the wrapper and in the
-block.
+have. ``PNR_PARAMS_``\ *unit* gives one unit other sizes (see Sizes). The
+data buffer has one line per tracker, in the wrapper and in the block.
 
 The constraint file gives a unit's ports the same budgets as the block's
 ports, 30% of the period outside the unit on each side. Paths inside a unit
@@ -161,28 +178,50 @@ Sizes
 
    * - Parameter
      - ``make synth``
-     - ``make pnr``
+     - ``make pnr``, layouts
+     - ``make pnr``, gate-level tests
    * - ``SETS``
      - 2,048
      - 64
+     - 16
    * - ``POOL_VECTORS``
      - 1,024
      - 64
+     - 4
    * - ``TRACKERS``
      - 128
+     - 32
      - 32
    * - ``VICTIMS``
      - 16
      - 16
+     - 2
    * - ``READ_IDS``
      - 64
      - 16
+     - 2
    * - ``WRITE_IDS``
      - 64
      - 16
+     - 2
    * - ``STREAMS``
      - 32
      - 32
+     - 2
+
+``shn_amo`` is laid out at 128 trackers (``PNR_PARAMS_shn_amo``), because
+its two RAMs are mapped to flops at 32 trackers and to macros at 128, where
+the unit has 60% fewer cells. ``shn_snp`` is set to the gate-test sizes
+(``PNR_PARAMS_shn_snp``), its smallest.
+
+The gate-test sizes are the smallest at which slang elaborates the block
+without an error or a warning. The filter's tag width assumes at least 16
+sets, the admission counts need at least 32 trackers, and the I/O unit's
+stream index needs at least 2 streams. With one victim entry the victim
+buffer's arbiter has a single requester, which slang warns about. The pool
+is at the size of its proof (``doc/formal.rst``). One read ID and one write
+ID also elaborate, but were not tried at the gate level. The specification
+gives the package sizes only, so none of these limits is its own.
 
 Cells by unit
 =============
@@ -266,79 +305,80 @@ at the package sizes.
 The area in this table sums the Liberty areas of the cells. The result line of
 ``make synth`` (216,815 um2) takes each instance's placement footprint, so
 the two differ slightly. The second table was printed by ``make pnr``
-(``pnr_netlist``) on the RTL of commit 6342ec6, an earlier design, at the
-layout sizes. There the data buffer still had 128 lines, and it has not been
-printed again since the buffer follows ``TRACKERS``.
+(``pnr_netlist``) at the gate-test sizes, on commit d14409d, whose RTL is
+that of this release.
 
-.. list-table:: Cells by unit at the layout sizes (``make pnr``)
+.. list-table:: Cells by unit at the gate-test sizes (``make pnr``)
    :header-rows: 1
 
    * - Unit
      - Cells
      - Macros
      - Area (um2)
-   * - ``shn_dbuf``
-     - 237,573
-     - 10
-     - 28,665
    * - ``shn_sf``
-     - 218,408
-     - 176
-     - 40,196
+     - 219,875
+     - 180
+     - 39,884
    * - ``shn_trk``
-     - 93,865
+     - 93,754
      - 0
-     - 10,875
+     - 11,195
    * - ``shn_snp``
-     - 74,404
+     - 51,056
      - 0
-     - 9,257
+     - 6,455
    * - ``shn_amo``
-     - 50,915
+     - 50,931
      - 0
-     - 6,597
+     - 6,601
    * - ``shn_rx``
-     - 46,534
+     - 44,242
      - 7
-     - 6,824
+     - 6,505
+   * - ``shn_dbuf``
+     - 36,067
+     - 14
+     - 5,335
    * - ``shn_mem`` (kept modules)
-     - 33,361
-     - 6
-     - 4,943
-   * - ``shn_fmp``
-     - 12,974
+     - 29,761
      - 0
-     - 1,682
+     - 4,012
    * - ``shn_rty``
-     - 10,578
+     - 9,959
      - 0
-     - 1,196
+     - 1,152
    * - ``shn_csr``
-     - 8,866
+     - 9,085
      - 0
-     - 1,051
-   * - ``shn_io``
-     - 6,341
-     - 0
-     - 786
+     - 1,088
    * - ``shn_err_collect``
-     - 4,134
+     - 4,139
      - 0
-     - 418
+     - 414
+   * - ``shn_io``
+     - 2,986
+     - 0
+     - 392
+   * - ``shn_fmp``
+     - 1,339
+     - 0
+     - 175
    * - ``shn_top``, own logic
-     - 79
+     - 78
      - 0
      - 10
    * - Total
-     - 798,032
-     - 199
-     - 112,498
+     - 553,272
+     - 201
+     - 83,219
 
-At the layout sizes that design kept 79% of its full-size cells (1,013,569),
-so most of its logic does not scale with the parameters. Its data buffer
-kept 128 lines. Each filter bank holds 16 rows of about 1,200 bits,
-which is over the 4,096-bit limit, so the RAM wrapper tiles the four banks
-into 176 macros of 64 by 28 bits.
+At the gate-test sizes the block keeps 71% of its full-size cells, so most of
+its logic does not scale with the parameters. The filter's ways, bank write
+queues and SECDED logic are the same at 16 sets as at 2,048. Each filter bank
+holds 4 rows of about 1,200 bits, which is over the 4,096-bit limit, so the
+banks are tiled into macros of 64 rows of which 4 are used. The atomic unit's
+two RAMs are below the limit at 32 trackers and are mapped to flops, which
+gives it more cells than at full size (20,339).
 
 Results
 =======
@@ -541,13 +581,14 @@ Unit layout results
 
 The figures below were printed by ``make pnr PNR_UNIT=...`` with
 ``SYN_CORES=3`` on a shared 8-core machine, one layout at a time, at the
-layout sizes. ``shn_io`` was laid out on the RTL of commit 6342ec6, an
-earlier design whose I/O unit still reset its link fields. ``shn_csr`` and
-``shn_rty`` were laid out on this release's register unit and on the retry
-engine before it gained the drop at a full pending count (one registered flag
-per agent and class, and its output). The cells are the placed instances,
-with buffers, tap cells and fillers. The flow time is the sum of the flow's
-step times.
+layout sizes unless the table says otherwise. ``shn_io`` was laid out on the
+RTL of commit 6342ec6, an earlier design whose I/O unit still reset its link
+fields. ``shn_csr`` and ``shn_rty`` were laid out on this release's register
+unit and on the retry engine before it gained the drop at a full pending
+count (one registered flag per agent and class, and its output). ``shn_fmp``
+was laid out on commit b38b230 of this release. The cells are the placed
+instances, with buffers, tap cells and fillers. The flow time is the sum of
+the flow's step times.
 
 .. list-table:: Unit layouts (``make pnr``)
    :header-rows: 1
@@ -584,24 +625,82 @@ step times.
      - 68.3 / 51.5
      - 53 min
      - 4.0 GB
+   * - ``shn_fmp``
+     - 31,409
+     - 0
+     - 0
+     - 477.4 / 833.0
+     - 21.9 / 49.6
+     - 61 min
+     - 4.3 GB
 
-Each of the three meets every check. A first layout of ``shn_csr``, before
+Each of the four meets every check. A first layout of ``shn_csr``, before
 its read data and error were registered, missed setup at WC by 274.6 ps on
 ``apb_paddr`` through the register decode to ``apb_pslverr`` in one cycle.
 
-The other units have not been laid out. ``shn_fmp`` was started last and had
-not finished. ``shn_mem``, ``shn_rx`` and ``shn_amo`` have 33,000 to 51,000
-cells at the layout sizes, which would take several hours each here.
-``shn_snp``, ``shn_trk``, ``shn_sf`` and ``shn_dbuf`` had 74,000 to 238,000
-cells at the layout sizes of commit 6342ec6, and about 60,000 cells already
-take 18 GB in the router, more than these machines have free.
+The other units have not been laid out. The table below gives the cells of
+each one's synthesized netlist, before placement. The figures at the layout
+sizes come from the flow's synthesis in ``make pnr PNR_UNIT=...`` on commit
+b38b230, and those at the gate-test sizes from the netlist of
+``make pnr`` (``pnr_netlist``) on commit d14409d, whose RTL is that of
+b38b230.
+
+.. list-table:: Synthesized cells of the units not laid out
+   :header-rows: 1
+
+   * - Unit
+     - Sizes
+     - Cells
+   * - ``shn_amo``
+     - layout sizes (32 trackers)
+     - 50,930
+   * - ``shn_amo``
+     - ``PNR_PARAMS_shn_amo`` (128 trackers)
+     - 20,338
+   * - ``shn_rx``
+     - layout sizes
+     - 44,331
+   * - ``shn_mem``
+     - layout sizes
+     - 34,042
+   * - ``shn_dbuf``
+     - gate-test sizes (32 trackers, the same lines as at the layout sizes)
+     - 36,067
+   * - ``shn_snp``
+     - gate-test sizes
+     - 51,056
+   * - ``shn_trk``
+     - gate-test sizes
+     - 93,754
+   * - ``shn_sf``
+     - gate-test sizes
+     - 219,875
+
+AMO_STATUS
+
+The four units laid out so far took 3.5 GB to 4.3 GB at 6,000 to 13,000
+synthesized cells, about 3 GB plus 0.1 GB per 1,000 cells, and an earlier
+layout took 18 GB in the router at about 60,000 cells. On that evidence
+``shn_dbuf`` (36,067 cells) and ``shn_mem`` would fit in the 8 GB that a
+layout may take here, at several hours each, and ``shn_rx`` and ``shn_snp``
+would reach or pass it. ``shn_trk`` and ``shn_sf`` do not fit at any size
+that elaborates, because most of their logic does not scale with the
+parameters (the filter's ways and bank queues, the tracker's per-entry logic
+at the 32-tracker minimum). By the same estimate they would need 12 GB and
+25 GB or more, which these machines do not have free.
 
 Gate-level tests
 ================
 
-``make pnr`` synthesizes the whole block at the layout sizes and simulates
-that netlist in Icarus Verilog with the platform's ``verilog/stdcell`` RVT
-models and ``empty.v``. The RAM macros are simulated with the models in
+``make pnr`` synthesizes the whole block at the gate-test sizes (see Sizes)
+and simulates that netlist in Icarus Verilog with the platform's
+``verilog/stdcell`` RVT models and ``empty.v``. Icarus needs about 10 kB per
+cell to compile a netlist, so the netlist at the layout sizes (798,032 cells
+in an earlier design) did not compile within 8 GB. The gate-test sizes keep
+every unit in the netlist, with fewer entries. The filter banks, the data
+buffer and the ingress beat RAM stay in macros, and the smaller RAMs are
+flops. Each compile and each run is limited to ``GATE_MEMORY_KB`` of
+virtual memory. The RAM macros are simulated with the models in
 ``syn/shn_gate_rams.sv``, because the platform's own models merge a write
 with the old contents. In these models every word starts unknown, a read
 returns the word as it was before a write in the same cycle, and an output
@@ -630,12 +729,13 @@ request buffers while the home initializes.
 The test also checks the AXI4 burst fields, that exactly two reads and one
 write reached memory, that no snoop was sent, that every request, RSP_IN and
 DAT_IN credit was returned, and that no control output was unknown after
-reset. It passes on the RTL in Verilator at the package sizes, and it fails
-there when the memory write side flips one data bit.
+reset. It passes on the RTL in Verilator at the package sizes and at the
+gate-test sizes, and it fails there when the memory write side flips one
+data bit.
 
-Neither test has been run on the netlist yet. At the layout sizes the
-netlist of commit 6342ec6 had 798,032 cells, and Icarus had taken 8 GB while still elaborating
-it after eight minutes, on a machine shared with other builds, so the run
-was stopped. Both benches compile in Icarus, and the line test fails there
-against a netlist without logic. The tests need a machine with more free
-memory, or a block that shrinks further at the layout sizes.
+Icarus returns true from ``$isunknown`` of a concatenation even when every
+bit is known, so both tests gather the control outputs into a vector first.
+Before the line test did so, it reported unknown control outputs in every
+cycle on the netlist, where the reset check, reading a vector, found none.
+
+GATE_RESULTS
