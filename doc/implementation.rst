@@ -307,7 +307,7 @@ change to ``shn_rty`` has not been synthesized.
 The area in this table sums the Liberty areas of the cells. The result line of
 ``make synth`` (216,815 um2) takes each instance's placement footprint, so
 the two differ slightly. The second table was printed by ``make pnr``
-(``pnr_netlist``) at the gate-test sizes, on commit d14409d, whose RTL is
+(``pnr_netlist``) at the gate-test sizes, on commit 518d6e4, whose RTL is
 that of this release.
 
 .. list-table:: Cells by unit at the gate-test sizes (``make pnr``)
@@ -318,15 +318,15 @@ that of this release.
      - Macros
      - Area (um2)
    * - ``shn_sf``
-     - 219,875
+     - 219,878
      - 180
      - 39,884
    * - ``shn_trk``
-     - 93,754
+     - 108,906
      - 0
-     - 11,195
+     - 13,077
    * - ``shn_snp``
-     - 51,056
+     - 51,045
      - 0
      - 6,455
    * - ``shn_amo``
@@ -334,9 +334,9 @@ that of this release.
      - 0
      - 6,601
    * - ``shn_rx``
-     - 44,242
+     - 44,179
      - 7
-     - 6,505
+     - 6,502
    * - ``shn_dbuf``
      - 36,067
      - 14
@@ -346,9 +346,9 @@ that of this release.
      - 0
      - 4,012
    * - ``shn_rty``
-     - 9,959
+     - 9,717
      - 0
-     - 1,152
+     - 1,108
    * - ``shn_csr``
      - 9,085
      - 0
@@ -370,12 +370,13 @@ that of this release.
      - 0
      - 10
    * - Total
-     - 553,272
+     - 568,111
      - 201
-     - 83,219
+     - 85,054
 
-At the gate-test sizes the block keeps 71% of its full-size cells, so most of
-its logic does not scale with the parameters. The filter's ways, bank write
+At the gate-test sizes the block keeps 71% of the cells that the same RTL has
+at full size (797,519 in ``make synth`` on commit 351ba9c), so most of its
+logic does not scale with the parameters. The filter's ways, bank write
 queues and SECDED logic are the same at 16 sets as at 2,048. Each filter bank
 holds 4 rows of about 1,200 bits, which is over the 4,096-bit limit, so the
 banks are tiled into macros of 64 rows of which 4 are used. The atomic unit's
@@ -631,22 +632,22 @@ a layout. Timing the netlist took about 3 minutes more.
 Unit layout results
 ===================
 
-The figures below were printed by ``make pnr PNR_UNIT=...`` with
-``SYN_CORES=3`` on a shared 8-core machine, one layout at a time, at the
-layout sizes unless the table says otherwise. ``shn_io`` was laid out on the
-RTL of commit 6342ec6, an earlier design whose I/O unit still reset its link
-fields. ``shn_csr`` and ``shn_rty`` were laid out on this release's register
-unit and on the retry engine before it gained the drop at a full pending
-count (a comparison of each count with 255, and its output) and the rotation
-among aged FIFO heads (a four-input round-robin arbiter). ``shn_fmp`` was
-laid out on commit b38b230 of this release. The cells are the placed
-instances, with buffers, tap cells and fillers. The flow time is the sum of
-the flow's step times.
+The figures below were printed by ``make pnr PNR_UNIT=...`` on a shared
+8-core machine at the layout sizes, unless the table says otherwise.
+``shn_csr``, ``shn_io`` and ``shn_fmp`` ran with ``SYN_CORES=3``, one layout
+at a time, and ``shn_rty`` with ``SYN_CORES=2`` beside another layout. The
+RTL column gives the commit that each layout ran on. ``shn_csr`` was laid
+out on this release's register unit, before its commit was recorded.
+``shn_io`` ran on an earlier design whose I/O unit still reset its link
+fields. The ``shn_fmp`` and ``shn_rty`` RTL of those commits is that of this
+release. The cells are the placed instances, with buffers, tap cells and
+fillers. The flow time is the sum of the flow's step times.
 
 .. list-table:: Unit layouts (``make pnr``)
    :header-rows: 1
 
    * - Unit
+     - RTL
      - Cells
      - Unrouted nets
      - Router violations
@@ -655,6 +656,7 @@ the flow's step times.
      - Flow time
      - Peak memory
    * - ``shn_csr``
+     - this release
      - 23,900
      - 0
      - 0
@@ -663,6 +665,7 @@ the flow's step times.
      - 38 min
      - 3.6 GB
    * - ``shn_io``
+     - 6342ec6
      - 15,767
      - 0
      - 0
@@ -671,14 +674,16 @@ the flow's step times.
      - 32 min
      - 3.5 GB
    * - ``shn_rty``
-     - 24,596
+     - 19e7fe4
+     - 22,796
      - 0
      - 0
-     - 558.0 / 1,340.4
-     - 68.3 / 51.5
-     - 53 min
-     - 4.0 GB
+     - 687.9 / 1,310.9
+     - 86.3 / 51.5
+     - 36 min
+     - 3.2 GB
    * - ``shn_fmp``
+     - b38b230
      - 31,409
      - 0
      - 0
@@ -687,60 +692,39 @@ the flow's step times.
      - 61 min
      - 4.3 GB
 
-Each of the four meets every check. A first layout of ``shn_csr``, before
+Each of these meets every check. A first layout of ``shn_csr``, before
 its read data and error were registered, missed setup at WC by 274.6 ps on
 ``apb_paddr`` through the register decode to ``apb_pslverr`` in one cycle.
 
-The other units have not been laid out. The table below gives the cells of
-each one's synthesized netlist, before placement. The figures at the layout
-sizes come from the flow's synthesis in ``make pnr PNR_UNIT=...`` on commit
-b38b230, and those at the gate-test sizes from the netlist of
-``make pnr`` (``pnr_netlist``) on commit d14409d, whose RTL is that of
-b38b230.
+``shn_mem`` failed in clock tree synthesis on commit 19e7fe4 and printed no
+result line. After the clock tree was built, 3,926 endpoints missed hold,
+by 214.2 ps at worst. They are the write-back buffer's macro pins
+(``wdata_in`` of its six ``fakeregfile_32x46`` tiles) and flops, fed from
+input ports with little logic between. The hold repair inserted 7,227
+buffers, reached the flow's buffer limit with 30.7 ps still missing, and
+stopped the flow with ``RSZ-0060``. The clock reaches the flops through four
+or five buffer levels, while an input port's minimum delay of 139 ps counts
+from the edge at the clock port, so a port's data arrives ahead of the clock
+at the register it feeds. Inside the block, such a port is driven by a flop of
+another unit on the same clock tree, so the failure shows the unit budget of
+the constraint file more than the unit. The top-level ports have the same
+budget, and ``dat_in_flit`` feeds the ingress beat RAM directly.
 
-.. list-table:: Synthesized cells of the units not laid out
-   :header-rows: 1
+``shn_amo`` (at ``PNR_PARAMS_shn_amo``) and ``shn_rx`` were being laid out
+on commit 19e7fe4 when this was written, and ``shn_snp`` was queued behind
+``shn_amo``. ``shn_rx`` met hold after its clock tree with 4,664 hold
+buffers.
 
-   * - Unit
-     - Sizes
-     - Cells
-   * - ``shn_amo``
-     - layout sizes (32 trackers)
-     - 50,930
-   * - ``shn_amo``
-     - ``PNR_PARAMS_shn_amo`` (128 trackers)
-     - 20,338
-   * - ``shn_rx``
-     - layout sizes
-     - 44,331
-   * - ``shn_mem``
-     - layout sizes
-     - 34,042
-   * - ``shn_dbuf``
-     - gate-test sizes (32 trackers, the same lines as at the layout sizes)
-     - 36,067
-   * - ``shn_snp``
-     - gate-test sizes
-     - 51,056
-   * - ``shn_trk``
-     - gate-test sizes
-     - 93,754
-   * - ``shn_sf``
-     - gate-test sizes
-     - 219,875
-
-AMO_STATUS
-
-The four units laid out so far took 3.5 GB to 4.3 GB at 6,000 to 13,000
-synthesized cells, about 3 GB plus 0.1 GB per 1,000 cells, and an earlier
-layout took 18 GB in the router at about 60,000 cells. On that evidence
-``shn_dbuf`` (36,067 cells) and ``shn_mem`` would fit in the 8 GB that a
-layout may take here, at several hours each, and ``shn_rx`` and ``shn_snp``
-would reach or pass it. ``shn_trk`` and ``shn_sf`` do not fit at any size
-that elaborates, because most of their logic does not scale with the
-parameters (the filter's ways and bank queues, the tracker's per-entry logic
-at the 32-tracker minimum). By the same estimate they would need 12 GB and
-25 GB or more, which these machines do not have free.
+``shn_trk``, ``shn_sf`` and ``shn_dbuf`` have not been laid out. At the
+gate-test sizes their synthesized netlists have 108,906, 219,878 and 36,067
+cells (``make pnr``, ``pnr_netlist``, on commit 518d6e4). An earlier layout
+of about 60,000 cells took 18 GB in the router, and these machines have about
+20 GB for two layouts and every other job, so ``shn_trk`` and ``shn_sf`` do
+not fit at any size that elaborates. Most of their logic does not scale with
+the parameters (the filter's ways and bank write queues, the tracker's
+per-entry logic at the 32-tracker minimum). ``shn_dbuf`` would fit in
+memory, but it is the last unit of the queue and was not reached in the time
+available.
 
 Gate-level tests
 ================
@@ -791,4 +775,48 @@ bit is known, so both tests gather the control outputs into a vector first.
 Before the line test did so, it reported unknown control outputs in every
 cycle on the netlist, where the reset check, reading a vector, found none.
 
-GATE_RESULTS
+Both tests pass on the netlist. The run below was printed by
+``make pnr_netlist`` with ``SYN_CORES=2`` on commit 518d6e4, whose RTL is
+that of this release, on the shared 8-core machine while a full-size
+synthesis, a layout and other builds ran. The whole target took 13.5
+minutes.
+
+.. list-table:: Gate-level tests (``make pnr_netlist``)
+   :header-rows: 1
+
+   * - Step
+     - Time
+     - Peak memory
+     - Result
+   * - Flow synthesis at the gate-test sizes
+     - 8 min
+     - 1.7 GB
+     - 568,111 cells, 201 of them macros
+   * - Reset check, Icarus compile
+     - 78 s
+     - 5.8 GB
+     -
+   * - Reset check, run
+     - 64 s
+     - 2.1 GB
+     - ``PASS``, every control output known in the 64 cycles
+   * - Line test, Icarus compile
+     - 76 s
+     - 5.8 GB
+     -
+   * - Line test, run
+     - 100 s
+     - 2.1 GB
+     - ``PASS``, the line read, written back and read again in 289 cycles
+
+Icarus prints three ``sorry`` lines for the ``ifnone`` paths in the
+specify blocks of the platform's flop models. Icarus does not apply specify
+delays unless you ask it to (``-gspecify``), so the tests run without delays
+and the message has no effect on them.
+
+The line test was also run once on a copy of that netlist in which
+``shn_top`` drives ``axi_wdata[0]`` at 1 and leaves the memory unit's bit
+open, with the benches and the RAM models unchanged. It failed with four
+errors. The AXI4 write differed from the written-back line, and both
+DAT_OUT beats of the second read carried bit 0 set, where the line has it
+clear.

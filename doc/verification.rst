@@ -493,6 +493,16 @@ Unit tests
      - the tracker with the I/O stream unit, the atomic unit and the data
        buffer (stream order, atomics, byte-enable merge)
 
+Gate-level tests
+----------------
+
+``make pnr`` runs two tests on the synthesized netlist in Icarus Verilog, a
+reset check and a line test, which the Implementation document describes
+under Gate-level tests. Both pass on the netlist at the gate-test sizes.
+On a copy of that netlist in which ``shn_top`` drives ``axi_wdata[0]`` at 1,
+the line test failed, because the AXI4 write and the second read's data
+differed from the written-back line.
+
 Coverage
 --------
 
