@@ -635,12 +635,14 @@ Unit layout results
 The figures below were printed by ``make pnr PNR_UNIT=...`` on a shared
 8-core machine at the layout sizes, unless the table says otherwise.
 ``shn_csr``, ``shn_io`` and ``shn_fmp`` ran with ``SYN_CORES=3``, one layout
-at a time, and ``shn_rty`` with ``SYN_CORES=2`` beside another layout. The
+at a time, and ``shn_rty`` and ``shn_amo`` with ``SYN_CORES=2``, each beside
+another layout. The
 RTL column gives the commit that each layout ran on. ``shn_csr`` was laid
 out on this release's register unit, before its commit was recorded.
 ``shn_io`` ran on an earlier design whose I/O unit still reset its link
-fields. The ``shn_fmp`` and ``shn_rty`` RTL of those commits is that of this
-release. The cells are the placed instances, with buffers, tap cells and
+fields. The ``shn_fmp``, ``shn_rty`` and ``shn_amo`` RTL of those commits is
+that of this release. ``shn_amo`` ran at ``PNR_PARAMS_shn_amo`` (see Sizes),
+and its netlist had 20,338 cells before placement. The cells are the placed instances, with buffers, tap cells and
 fillers. The flow time is the sum of the flow's step times.
 
 .. list-table:: Unit layouts (``make pnr``)
@@ -691,6 +693,15 @@ fillers. The flow time is the sum of the flow's step times.
      - 21.9 / 49.6
      - 61 min
      - 4.3 GB
+   * - ``shn_amo``, 128 trackers
+     - 19e7fe4
+     - 54,837
+     - 0
+     - 0
+     - 242.3 / 655.5
+     - 46.9 / 9.6
+     - 70 min
+     - 6.7 GB
 
 Each of these meets every check. A first layout of ``shn_csr``, before
 its read data and error were registered, missed setup at WC by 274.6 ps on
@@ -710,10 +721,9 @@ another unit on the same clock tree, so the failure shows the unit budget of
 the constraint file more than the unit. The top-level ports have the same
 budget, and ``dat_in_flit`` feeds the ingress beat RAM directly.
 
-``shn_amo`` (at ``PNR_PARAMS_shn_amo``) and ``shn_rx`` were being laid out
-on commit 19e7fe4 when this was written, and ``shn_snp`` was queued behind
-``shn_amo``. ``shn_rx`` met hold after its clock tree with 4,664 hold
-buffers.
+``shn_rx`` and ``shn_snp`` (at ``PNR_PARAMS_shn_snp``) were being laid out
+on commit 19e7fe4 when this was written. ``shn_rx`` met hold after its clock
+tree with 4,664 hold buffers.
 
 ``shn_trk``, ``shn_sf`` and ``shn_dbuf`` have not been laid out. At the
 gate-test sizes their synthesized netlists have 108,906, 219,878 and 36,067
