@@ -716,7 +716,9 @@ buffers, reached the flow's buffer limit with 30.7 ps still missing, and
 stopped the flow with ``RSZ-0060``. The clock reaches the flops through four
 or five buffer levels, while an input port's minimum delay of 139 ps counts
 from the edge at the clock port, so a port's data arrives ahead of the clock
-at the register it feeds. Inside the block, such a port is driven by a flop of
+at the register it feeds. In the clock tree of ``shn_amo``, for example, the
+clock reaches a flop through five buffers 169.8 ps after the clock port at
+WC, and the timer starts an input's data at 138.9 ps with no clock delay. Inside the block, such a port is driven by a flop of
 another unit on the same clock tree, so the failure shows the unit budget of
 the constraint file more than the unit. The top-level ports have the same
 budget, and ``dat_in_flit`` feeds the ingress beat RAM directly.
