@@ -412,18 +412,18 @@ this release. The layout figures are in Unit layout results.
      - ``make synth``
      - 0 ps or more
      - -2.0 ps (missed)
-   * - Cells at the layout sizes, macros included (commit 6342ec6)
-     - ``make pnr``
+   * - Cells at the gate-test sizes, macros included (commit 518d6e4)
+     - ``make pnr`` (``pnr_netlist``)
      - none
-     - 798,032
-   * - Control outputs known after reset, netlist at the layout sizes
-     - ``make pnr``
+     - 568,111
+   * - Control outputs known after reset, netlist at the gate-test sizes
+     - ``make pnr`` (``pnr_netlist``)
      - all
-     - not run
-   * - Line test on the netlist at the layout sizes
-     - ``make pnr``
+     - all, in each of 64 cycles
+   * - Line test on the netlist at the gate-test sizes
+     - ``make pnr`` (``pnr_netlist``)
      - pass
-     - not run
+     - pass
 
 The netlist is timed before placement, so no net between modules or into a
 macro is buffered. The RAMs take 88 macros. The worst setup endpoint is the
