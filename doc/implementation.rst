@@ -387,7 +387,8 @@ Results
 =======
 
 The full-size figures below were printed by ``make synth`` on the RTL of
-this release. The layout figures are in Unit layout results.
+this release, and the gate-test figures by ``make pnr_netlist`` (see
+Gate-level tests). The layout figures are in Unit layout results.
 
 .. list-table:: Results
    :header-rows: 1
