@@ -724,9 +724,14 @@ another unit on the same clock tree, so the failure shows the unit budget of
 the constraint file more than the unit. The top-level ports have the same
 budget, and ``dat_in_flit`` feeds the ingress beat RAM directly.
 
-``shn_rx`` and ``shn_snp`` (at ``PNR_PARAMS_shn_snp``) were being laid out
-on commit 19e7fe4 when this was written. ``shn_rx`` met hold after its clock
-tree with 4,664 hold buffers.
+``shn_rx`` was being laid out on commit 19e7fe4 when this was written. It
+met hold after its clock tree with 4,664 hold buffers, and its router had
+reached 10.5 GB. ``shn_snp`` (at ``PNR_PARAMS_shn_snp``) was started beside
+it on the same commit and was stopped after 14 minutes, in clock tree
+synthesis, because the machine had less than 2 GB of memory left and the
+two routers would not have fitted together. Its clock tree had left 2,563
+endpoints short of hold, by 167.2 ps at worst, and the hold repair had
+brought that to 78.5 ps with 1,073 buffers when it was stopped.
 
 ``shn_trk``, ``shn_sf`` and ``shn_dbuf`` have not been laid out. At the
 gate-test sizes their synthesized netlists have 108,906, 219,878 and 36,067
