@@ -637,14 +637,14 @@ The figures below were printed by ``make pnr PNR_UNIT=...`` on a shared
 8-core machine at the layout sizes, unless the table says otherwise.
 ``shn_csr``, ``shn_io`` and ``shn_fmp`` ran with ``SYN_CORES=3``, one layout
 at a time, and ``shn_rty`` and ``shn_amo`` with ``SYN_CORES=2``, each beside
-another layout. The
-RTL column gives the commit that each layout ran on. ``shn_csr`` was laid
-out on this release's register unit, before its commit was recorded.
-``shn_io`` ran on an earlier design whose I/O unit still reset its link
-fields. The ``shn_fmp``, ``shn_rty`` and ``shn_amo`` RTL of those commits is
-that of this release. ``shn_amo`` ran at ``PNR_PARAMS_shn_amo`` (see Sizes),
-and its netlist had 20,338 cells before placement. The cells are the placed instances, with buffers, tap cells and
-fillers. The flow time is the sum of the flow's step times.
+another layout. The RTL column gives the commit that each layout ran on.
+``shn_csr`` was laid out on this release's register unit, before its commit
+was recorded. ``shn_io`` ran on an earlier design whose I/O unit still reset
+its link fields. The ``shn_fmp``, ``shn_rty`` and ``shn_amo`` RTL of those
+commits is that of this release. ``shn_amo`` ran at ``PNR_PARAMS_shn_amo``
+(see Sizes), and its netlist had 20,338 cells before placement. The cells
+are the placed instances, with buffers, tap cells and fillers. The flow time
+is the sum of the flow's step times.
 
 .. list-table:: Unit layouts (``make pnr``)
    :header-rows: 1
@@ -750,8 +750,9 @@ Gate-level tests
 ``make pnr`` synthesizes the whole block at the gate-test sizes (see Sizes)
 and simulates that netlist in Icarus Verilog with the platform's
 ``verilog/stdcell`` RVT models and ``empty.v``. Icarus needs about 10 kB per
-cell to compile a netlist, so the netlist at the layout sizes (798,032 cells
-in an earlier design) did not compile within 8 GB. The gate-test sizes keep
+cell to compile a netlist. A run on the netlist at the layout sizes (798,032
+cells in an earlier design) was stopped with Icarus still elaborating at
+8 GB. The gate-test sizes keep
 every unit in the netlist, with fewer entries. The filter banks, the data
 buffer and the ingress beat RAM stay in macros, and the smaller RAMs are
 flops. Each compile and each run is limited to ``GATE_MEMORY_KB`` of
