@@ -723,12 +723,14 @@ another unit on the same clock tree, so the failure shows the unit budget of
 the constraint file more than the unit. The top-level ports have the same
 budget, and ``dat_in_flit`` feeds the ingress beat RAM directly.
 
-``shn_rx`` was being laid out on commit 19e7fe4 when this was written. It
-met hold after its clock tree with 4,664 hold buffers, and its router had
-reached 10.5 GB. ``shn_snp`` (at ``PNR_PARAMS_shn_snp``) was started beside
-it on the same commit and was stopped after 14 minutes, in clock tree
-synthesis, because the machine had less than 2 GB of memory left and the
-two routers would not have fitted together. Its clock tree had left 2,563
+``shn_rx`` was still being laid out on commit 19e7fe4 when this was
+written, 95 minutes after it started. It met hold after its clock tree with
+4,664 hold buffers. The detailed router's first pass left 8,718 violations
+for the later passes, and the router had taken 13.5 GB at most.
+``shn_snp`` (at ``PNR_PARAMS_shn_snp``) was started beside it on the same
+commit and was stopped after 14 minutes, in clock tree synthesis. At that
+time the ``shn_rx`` router held 10.5 GB, the machine had less than 2 GB
+left, and the two routers would not have fitted together. Its clock tree had left 2,563
 endpoints short of hold, by 167.2 ps at worst, and the hold repair had
 brought that to 78.5 ps with 1,073 buffers when it was stopped.
 
