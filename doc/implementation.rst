@@ -724,9 +724,10 @@ the constraint file more than the unit. The top-level ports have the same
 budget, and ``dat_in_flit`` feeds the ingress beat RAM directly.
 
 ``shn_rx`` was still being laid out on commit 19e7fe4 when this was
-written, 95 minutes after it started. It met hold after its clock tree with
-4,664 hold buffers. The detailed router's first pass left 8,718 violations
-for the later passes, and the router had taken 13.5 GB at most.
+written, 115 minutes after it started. It met hold after its clock tree with
+4,664 hold buffers. The detailed router's first pass left 8,718 violations,
+its second pass was down to 4,284 at 60%, and the router had taken 13.5 GB
+at most.
 ``shn_snp`` (at ``PNR_PARAMS_shn_snp``) was started beside it on the same
 commit and was stopped after 14 minutes, in clock tree synthesis. At that
 time the ``shn_rx`` router held 10.5 GB, the machine had less than 2 GB
