@@ -747,6 +747,16 @@ fails this check, so every register mutant would count as killed. Run in a
 copy of ``rtl/`` and ``dv/`` alone, the equivalent mutant m18 was reported as
 killed by ``unit:csr``, and in the full copy it survives as it should.
 
+Gate-level tests
+----------------
+
+``make pnr`` runs two tests on the synthesized netlist in Icarus Verilog, a
+reset check and a line test, which the Implementation document describes
+under Gate-level tests. Both pass on the netlist at the gate-test sizes.
+On a copy of that netlist in which ``shn_top`` drives ``axi_wdata[0]`` at 1,
+the line test failed, because the AXI4 write and the second read's data
+differed from the written-back line.
+
 Coverage
 --------
 
