@@ -236,9 +236,7 @@ own logic is counted with the top level and its kept modules under
 ``shn_top.u_mem``.
 
 The first table was printed by ``make synth`` on the RTL of this release,
-at the package sizes, before the retry engine's aged FIFO heads were served
-in rotation and its full flags were formed from the pending counts. That
-change to ``shn_rty`` has not been synthesized.
+at the package sizes.
 
 .. list-table:: Cells by unit at full size (``make synth``)
    :header-rows: 1
@@ -248,29 +246,29 @@ change to ``shn_rty`` has not been synthesized.
      - Macros
      - Area (um2)
    * - ``shn_trk``
-     - 256,083
+     - 274,517
      - 1
-     - 30,376
+     - 32,635
    * - ``shn_sf``
-     - 206,102
+     - 206,090
      - 40
      - 134,458
    * - ``shn_snp``
-     - 85,007
+     - 85,006
      - 4
-     - 11,349
+     - 11,357
    * - ``shn_mem`` (kept modules)
      - 75,078
      - 7
-     - 10,732
+     - 10,733
    * - ``shn_dbuf``
      - 48,125
      - 10
      - 8,249
    * - ``shn_rx``
-     - 44,230
+     - 44,167
      - 7
-     - 6,504
+     - 6,502
    * - ``shn_amo``
      - 20,339
      - 3
@@ -280,9 +278,9 @@ change to ``shn_rty`` has not been synthesized.
      - 0
      - 2,473
    * - ``shn_rty``
-     - 9,959
+     - 9,717
      - 0
-     - 1,152
+     - 1,108
    * - ``shn_csr``
      - 9,085
      - 0
@@ -300,12 +298,12 @@ change to ``shn_rty`` has not been synthesized.
      - 0
      - 10
    * - Total
-     - 779,403
+     - 797,519
      - 88
-     - 214,714
+     - 216,934
 
 The area in this table sums the Liberty areas of the cells. The result line of
-``make synth`` (216,815 um2) takes each instance's placement footprint, so
+``make synth`` (219,035 um2) takes each instance's placement footprint, so
 the two differ slightly. The second table was printed by ``make pnr``
 (``pnr_netlist``) at the gate-test sizes, on commit 518d6e4, whose RTL is
 that of this release.
@@ -400,15 +398,15 @@ Gate-level tests). The layout figures are in Unit layout results.
    * - Cells, full size, macros included
      - ``make synth``
      - none
-     - 779,403
+     - 797,519
    * - Area, full size, macros included
      - ``make synth``
      - none
-     - 216,815 um2
+     - 219,035 um2
    * - Worst setup slack at WC, full size
      - ``make synth``
      - 0 ps or more
-     - 87.0 ps
+     - 74.0 ps
    * - Worst hold slack at BC, full size
      - ``make synth``
      - 0 ps or more
@@ -427,8 +425,10 @@ Gate-level tests). The layout figures are in Unit layout results.
      - pass
 
 The netlist is timed before placement, so no net between modules or into a
-macro is buffered. The RAMs take 88 macros. The worst setup endpoint is the
-pool's registered read index (87.0 ps). The hold miss is the snoop queue's
+macro is buffered. The RAMs take 88 macros. The worst setup endpoints are the
+trackers' data-done flags (74.0 ps), on a path from the ingress unit through
+the snoop collection, the data buffer's ready and the tracker's output
+scheduler. The hold miss is the snoop queue's
 target RAM, whose write data comes straight from a flop, which the layout
 flow's hold repair pads. Before the wrappers counted the placement halo, the
 filter banks were tiled into 1,312 macros of ``fakeram7_64x28``, one address
@@ -512,7 +512,7 @@ the filter pipeline's cycle behaviour.
 
 The table gives the worst slack of each family, at WC before placement, in
 the first netlist and in the netlist of this release. In the latter every
-endpoint meets, with 87.0 ps at the worst, so every family is marked met.
+endpoint meets, with 74.0 ps at the worst, so every family is marked met.
 
 .. list-table:: Setup slack by path family (``make synth``, WC)
    :header-rows: 1
@@ -633,17 +633,15 @@ Unit layout results
 ===================
 
 The figures below were printed by ``make pnr PNR_UNIT=...`` on a shared
-8-core machine at the layout sizes, unless the table says otherwise.
-``shn_csr``, ``shn_io`` and ``shn_fmp`` ran with ``SYN_CORES=3``, one layout
-at a time, and ``shn_rty`` and ``shn_amo`` with ``SYN_CORES=2``, each beside
-another layout. The RTL column gives the commit that each layout ran on.
-``shn_csr`` was laid out on this release's register unit, before its commit
-was recorded. ``shn_io`` ran on an earlier design whose I/O unit still reset
-its link fields. The ``shn_fmp``, ``shn_rty`` and ``shn_amo`` RTL of those
-commits is that of this release. ``shn_amo`` ran at ``PNR_PARAMS_shn_amo``
-(see Sizes), and its netlist had 20,338 cells before placement. The cells
-are the placed instances, with buffers, tap cells and fillers. The flow time
-is the sum of the flow's step times.
+8-core machine at the layout sizes, unless the table says otherwise, each
+with ``SYN_CORES=2`` beside another layout, except ``shn_fmp``, which ran
+alone with ``SYN_CORES=3``. The RTL column gives the commit that each layout
+ran on. ``shn_csr`` and ``shn_io`` ran on 280e395, whose RTL is that of this
+release, and the ``shn_fmp``, ``shn_rty`` and ``shn_amo`` RTL of the other
+two commits is also that of this release. ``shn_amo`` ran at
+``PNR_PARAMS_shn_amo`` (see Sizes), and its netlist had 20,338 cells before
+placement. The cells are the placed instances, with buffers, tap cells and
+fillers. The flow time is the sum of the flow's step times.
 
 .. list-table:: Unit layouts (``make pnr``)
    :header-rows: 1
@@ -658,23 +656,23 @@ is the sum of the flow's step times.
      - Flow time
      - Peak memory
    * - ``shn_csr``
-     - this release
+     - 280e395
      - 23,900
      - 0
      - 0
      - 318.2 / 995.5
      - 49.2 / 46.2
-     - 38 min
-     - 3.6 GB
+     - 29 min
+     - 3.4 GB
    * - ``shn_io``
-     - 6342ec6
-     - 15,767
+     - 280e395
+     - 14,340
      - 0
      - 0
-     - 510.4 / 1,257.9
-     - 40.0 / 61.0
-     - 32 min
-     - 3.5 GB
+     - 623.7 / 1,333.7
+     - 34.4 / 51.6
+     - 23 min
+     - 5.9 GB
    * - ``shn_rty``
      - 19e7fe4
      - 22,796
@@ -723,11 +721,12 @@ another unit on the same clock tree, so the failure shows the unit budget of
 the constraint file more than the unit. The top-level ports have the same
 budget, and ``dat_in_flit`` feeds the ingress beat RAM directly.
 
-``shn_rx`` was still being laid out on commit 19e7fe4 when this was
-written, 115 minutes after it started. It met hold after its clock tree with
-4,664 hold buffers. The detailed router's first pass left 8,718 violations,
-its second pass was down to 4,284 at 60%, and the router had taken 13.5 GB
-at most.
+``shn_rx`` (44,331 cells before placement) was laid out on commit 19e7fe4
+and stopped in detailed routing after 110 minutes, to free memory for a run
+of the test suite. It had met hold after its clock tree with 4,664 hold
+buffers. The detailed router's first pass left 8,718 violations, its second
+pass was down to 4,284 at 60% when it was stopped, and the router held
+13.6 GB. It printed no result line.
 ``shn_snp`` (at ``PNR_PARAMS_shn_snp``) was started beside it on the same
 commit and was stopped after 14 minutes, in clock tree synthesis. At that
 time the ``shn_rx`` router held 10.5 GB, the machine had less than 2 GB

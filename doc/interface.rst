@@ -2331,5 +2331,8 @@ such array.
 Current release
 ===============
 
-Every feature specified here is built in the current release. Its known issues
-are listed in the README.
+This is release 1.0. Every feature specified here is built in it, and its
+known issues are listed in the README. The release does not have cache
+stashing of I/O writes into a named agent's L2, a second-socket port,
+broadcast TLB-maintenance messages, a home-side victim data array or a
+persistent-memory flush, and this specification does not define them.

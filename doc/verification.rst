@@ -302,7 +302,12 @@ Top-level tests
        once
 
 ``make scale`` runs ``rand_sharing`` at 200,000 transactions and
-``perf_stream_share`` over 100,000 cycles, outside CI.
+``perf_stream_share`` over 100,000 cycles, outside CI. For this release it
+ran on the RTL of the release, with the testbench of commit c96cfa0. Both
+``rand_sharing`` seeds (101 and 102) passed with no mismatch in 320,748
+checked loads, no superset error and a worst request latency of 1,255
+cycles, and ``perf_stream_share`` passed with a largest share deviation of
+0.7% and a worst request latency of 1,719 cycles.
 
 Admission review tests
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1080,10 +1085,10 @@ before its data has arrived.
 Results
 -------
 
-The figures below were printed by ``make coverage`` in the last CI
-rehearsal of ``.ci/run`` on this release, on a clean clone with an empty
-HOME, on an 8-core machine that was also running a synthesis and a layout.
-All 88 top-level tests left their data.
+The figures below were printed by ``make coverage`` in a rehearsal of
+``.ci/run`` on this release, on a clean clone with an empty HOME, on an
+8-core machine that was also running two unit layouts. All 89 top-level tests
+left their data, and ``make test`` ended with 94 passed and 0 failed.
 
 .. list-table::
    :header-rows: 1
@@ -1095,18 +1100,19 @@ All 88 top-level tests left their data.
      - Make target
    * - RTL line points covered
      - 90%
-     - 95.6% (874 of 914)
+     - 95.6% (885 of 926)
      - ``make coverage``
    * - RTL branch points covered
      - 90%
-     - 95.9% (1,126 of 1,174)
+     - 96.0% (1,131 of 1,178)
      - ``make coverage``
    * - Cover points reached
      - all 53
-     - 50 of 53
+     - 51 of 53
      - ``make coverage``
 
-The cover points that no test reaches are listed in ``dv/known_issues.txt``.
+The two cover points that no test reaches cannot be reached by a legal
+stimulus (see Cover points), and are listed in ``dv/known_issues.txt``.
 
 Least covered files
 ~~~~~~~~~~~~~~~~~~~
@@ -1115,10 +1121,11 @@ The table gives the files with the lowest share of covered points, as
 ``make coverage`` listed them in an earlier run, what their missed points
 are, and the kind of test that would reach them. In this release's run the
 least covered files were the two SECDED files, ``shn_fifo.sv``,
-``shn_sf_decide.sv`` (91.3% of lines), ``shn_wrr_arb.sv`` (92.9% of
-branches, with ``qos_weights`` now running weights above one),
-``shn_snp_victim.sv``, ``shn_fmp.sv``, ``shn_sf_walk.sv``,
-``shn_trk_admit.sv`` and ``shn_mem_wr.sv``, each above 90% of its branches.
+``shn_trk_admit.sv`` (95.5% of lines, 92.9% of branches), ``shn_wrr_arb.sv``
+(92.9% of branches, with ``qos_weights`` running weights above one),
+``shn_snp_victim.sv``, ``shn_fmp.sv``, ``shn_sf_decide.sv`` (91.3% of
+lines), ``shn_mem_wr.sv`` and ``shn_trk_entry.sv``, each above 90% of its
+branches.
 
 .. list-table::
    :header-rows: 1

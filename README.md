@@ -7,6 +7,15 @@ cache-to-cache transfer, far atomics, ordered I/O writes and per-partition
 sharing of trackers, snoop bandwidth and filter ways. It is written in
 SystemVerilog for one 360 MHz clock on ASAP7.
 
+This is release 1.0. Every feature of the specification is built and tested
+at the top level. The full-size netlist meets 360 MHz before placement, and
+five of the eleven units have been laid out and meet every routed check. The
+other units are not laid out, which Measured results and Known issues below
+explain. Not in this release, and not specified: cache stashing of I/O
+writes into a named agent's L2, a second-socket port, broadcast
+TLB-maintenance messages, a home-side victim data array, and a
+persistent-memory flush.
+
 ```
             REQ  RSP in  DAT in                        APB
              |     |       |                            |
@@ -36,7 +45,7 @@ SystemVerilog for one 360 MHz clock on ASAP7.
 
 The specification is `doc/interface.rst`. It defines the fabric port, every
 transaction, ordering, errors, reset, the AXI4 and APB4 use and the register
-map, and says which parts are not built in this release. The C register header
+map, and says what this release leaves out. The C register header
 is `include/shn_regs.h`.
 
 ## Features
@@ -105,18 +114,15 @@ that takes many minutes to compile.
 
 ## Measured results
 
-The figures below were printed in the last CI rehearsal of `.ci/run` on the
-current design, by `make test` (fixed seeds) and `make coverage` (see
-`doc/verification.rst`, Results), except the rows marked `make scale`,
-`make synth` and `make pnr`. The `make scale` rows ran on earlier designs
-(before the registers, maintenance, early wake and set reservation, and the
-share row before the last admission and grant changes) and have not been
-run again. The `make synth` rows come from the full-size design of this
-release, timed before placement (`doc/implementation.rst`). At the layout
-sizes the block keeps most of its cells, far more than routes on these
-machines, so `make pnr` lays it out unit by unit from one configuration and
-one constraint file. Three units have been laid out (the `make pnr` rows),
-each on the RTL named in `doc/implementation.rst`, Unit layout results.
+The figures below come from runs on the RTL of this release. The rows
+without a make target were printed by `make test` (fixed seeds) and
+`make coverage` in a rehearsal of `.ci/run` on a clean clone, and the rows
+marked `make scale`, `make synth` and `make pnr` by those targets
+(`doc/verification.rst`, Results, and `doc/implementation.rst`). At the
+layout sizes the block keeps most of its cells, far more than routes on
+these machines, so `make pnr` lays it out unit by unit from one
+configuration and one constraint file. Each unit's layout ran on the commit
+named in `doc/implementation.rst`, Unit layout results.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -128,33 +134,37 @@ each on the RTL named in `doc/implementation.rst`, Unit layout results.
 | Random memory reads returned per cycle | at least 0.45 lines | 0.458 lines | perf_mem_rate |
 | Worst same-line atomic chain latency | at most 2,000 cycles | 405 cycles | dir_amo_chain_latency |
 | Worst miss in a set whose four masked ways are held by hot lines | at most 2,000 cycles | 294 cycles | dir_busy_way_starve |
-| Data mismatches in random sharing, seeds 11 and 12 of 30,000 transactions each | 0 over 200,000 transactions | 0 in 48,159 checked loads | rand_sharing |
+| Data mismatches in random sharing, seeds 11 and 12 of 30,000 transactions each | 0 over 200,000 transactions | 0 in 48,211 checked loads | rand_sharing |
 | Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,275 cycles | rand_sharing |
-| Data mismatches in random sharing, seeds 101 and 102 of 200,000 transactions each | 0 over 200,000 transactions | 0 in 320,846 checked loads | rand_sharing (`make scale`) |
-| Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,268 cycles | rand_sharing (`make scale`) |
+| Data mismatches in random sharing, seeds 101 and 102 of 200,000 transactions each | 0 over 200,000 transactions | 0 in 320,748 checked loads | rand_sharing (`make scale`) |
+| Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,255 cycles | rand_sharing (`make scale`) |
 | Data mismatches with the 1,024 pool vectors running empty three times, all 20 agents | 0 | 0 | cc_pool_empty |
-| Victim p99 wait from retry to grant, 15 agents saturating one class | at most 256 cycles | 17 cycles | perf_retry_fairness |
-| Largest deviation of a streaming agent's share from one sixteenth, 100,000 cycles | at most 10% | 0.8% | perf_stream_share (`make scale`) |
-| Largest deviation of a streaming agent's share from one sixteenth, 40,000 cycles | at most 10% | 1.3% | perf_stream_share |
+| Victim p99 wait from retry to grant, 15 agents saturating one class | at most 256 cycles | 11 cycles | perf_retry_fairness |
+| Largest deviation of a streaming agent's share from one sixteenth, 100,000 cycles | at most 10% | 0.7% | perf_stream_share (`make scale`) |
+| Largest deviation of a streaming agent's share from one sixteenth, 40,000 cycles | at most 10% | 1.1% | perf_stream_share |
+| Class 0 share of ingress picks, weights 3 to 1 and 1 to 4 | 75% and 20%, within 5 points | 75.0% and 20.0% | qos_weights |
+| Class 0 share of credit grants, weights 3 to 1 and 1 to 4 | 75% and 20%, within 5 points | 77.3% and 19.7% | qos_weights |
+| Other picks while a request heads its agent's buffer, aging limit 64 | at most 83 | 55 | qos_weights |
 | Back-invalidations of partition A's lines while B streams four times its ways | 0 | 0 | uc_isolation |
-| Partition A's fewest trackers (held, reserved or held for A) while A waits | at least its minimum (48) | 55 | uc_isolation |
+| Partition A's fewest trackers (held, reserved or held for A) while A waits | at least its minimum (48) | 56 | uc_isolation |
 | RTL line points covered by the top-level tests | at least 90% | 95.6% | `make coverage` |
-| RTL branch points covered by the top-level tests | at least 90% | 95.9% | `make coverage` |
-| Cover points of the test plan reached | all 53 | 50 | `make coverage` |
-| Cells at full size, macros included | none | 779,403 | `make synth` |
-| Area at full size, macros included | none | 216,815 um2 | `make synth` |
-| Worst setup slack at WC, 360 MHz, before placement | 0 ps or more | 87.0 ps | `make synth` |
+| RTL branch points covered by the top-level tests | at least 90% | 96.0% | `make coverage` |
+| Cover points of the test plan reached | all 53 | 51 (two unreachable, see below) | `make coverage` |
+| Cells at full size, macros included | none | 797,519 | `make synth` |
+| Area at full size, macros included | none | 219,035 um2 | `make synth` |
+| Worst setup slack at WC, 360 MHz, before placement | 0 ps or more | 74.0 ps | `make synth` |
 | Worst hold slack at BC, before placement | 0 ps or more | -2.0 ps (missed) | `make synth` |
-| Units laid out with every net routed and no router violation | every unit | `shn_csr`, `shn_io`, `shn_rty` (3 of 12) | `make pnr` |
-| Worst setup slack at WC and BC of the laid-out units | 0 ps or more | 318.2 / 995.5 ps (`shn_csr`), 510.4 / 1,257.9 ps (`shn_io`), 558.0 / 1,340.4 ps (`shn_rty`) | `make pnr` |
-| Worst hold slack at WC and BC of the laid-out units | 0 ps or more | 49.2 / 46.2 ps (`shn_csr`), 40.0 / 61.0 ps (`shn_io`), 68.3 / 51.5 ps (`shn_rty`) | `make pnr` |
-| Control outputs known after reset, and the line test, on the netlist | all, pass | not run | `make pnr` |
+| Units laid out with every net routed and no router violation | every unit | `shn_csr`, `shn_io`, `shn_rty`, `shn_fmp`, `shn_amo` (5 of 11) | `make pnr` |
+| Worst setup slack at WC and BC of the laid-out units | 0 ps or more | 318.2 / 995.5 ps (`shn_csr`), 623.7 / 1,333.7 ps (`shn_io`), 687.9 / 1,310.9 ps (`shn_rty`), 477.4 / 833.0 ps (`shn_fmp`), 242.3 / 655.5 ps (`shn_amo`) | `make pnr` |
+| Worst hold slack at WC and BC of the laid-out units | 0 ps or more | 49.2 / 46.2 ps (`shn_csr`), 34.4 / 51.6 ps (`shn_io`), 86.3 / 51.5 ps (`shn_rty`), 21.9 / 49.6 ps (`shn_fmp`), 46.9 / 9.6 ps (`shn_amo`) | `make pnr` |
+| Control outputs known after reset, netlist at the gate-test sizes (568,111 cells) | all | all, in each of 64 cycles | `make pnr` (`pnr_netlist`) |
+| Line test on the netlist at the gate-test sizes | pass | pass | `make pnr` (`pnr_netlist`) |
 
 The fairness figures are measured at the reset configuration. Each
 saturating CA writes and reads 16 hot lines from 20 threads, so that requests
 wait in same-line chains on their trackers. In the victim run of the
-30,000-cycle window the victim was retried and granted 217 times and the
-streaming CAs were retried 3,391 times.
+30,000-cycle window the victim was retried and granted 632 times and the
+streaming CAs were retried 8,934 times.
 
 Streams of misses to memory do not fill the trackers at the reset
 configuration. With eight miss threads and four hot-line writers per CA on 12
@@ -173,52 +183,56 @@ model's default of withholding R on 20% of cycles an earlier design measured
 The random sharing runs pass with no data mismatch, no single-writer
 violation, no filter-superset violation and no reference-model report. They
 make no back-invalidation, because the random pool fits the filter. All five
-unit tests pass. In the last rehearsal `make test` ended with 86 passed, 0
-failed, and 7 listed known issues failed as listed.
+unit tests pass. In the rehearsal `make test` ended with 94 passed and 0
+failed, of which 89 are top-level tests, and no listed known issue failed.
 
-`make model` was run on this release's specification, and its fifteen runs
-gave their expected verdicts, each within five minutes. `msg_retry` had to be
-run again alone, because under a load average near 30 it did not finish
-within its limit (`doc/models.rst`).
+`make model` was run once on this release's specification with rumur
+v2025.02.02, and all fifteen runs gave their expected verdicts, each within
+five minutes (the longest, `msg_races`, took 127 s, `doc/models.rst`).
 
 ## Known issues
 
 Tests listed in `dv/known_issues.txt` run in every `make test` and do not
 fail CI, and each line there gives the reason. Cover points listed there are
-counted by `make coverage` and likewise do not fail it. The release has these
-open points:
+counted by `make coverage` and likewise do not fail it. No data corruption,
+hang or deadlock is known. The release has these open points:
 
-- The fixes of design review rows 19 to 22 (admission with trackers held
-  beyond a lowered minimum, first trackers beside held ones, the order of an
-  agent's fresh request behind its own retried one, and a moved agent's first
-  tracker) were decided and built, and three of the four row tests passed.
-  The admission logic they added made the full-size netlist miss the clock
-  by 2,738 ps (`make synth`), so they were taken out again. The specification
-  and the RTL keep the earlier rule, the decided fixes are described in
-  `doc/design_review.rst`, and the four `review_` tests fail and are listed.
-  The admission flags need another pipelined form before the fixes return.
-- `qos_weights` finds the ingress shares at 0.750 and 0.200 for weights of 3
-  to 1 and 1 to 4, as specified, but its own aging bound (24 picks, which
-  the specification does not state) is exceeded (56 picks), and its grant
-  windows never have both classes pending. `maint_wait_full` does not load
-  the pipeline enough to make the scrub wait out its count. Both need test
-  work, not RTL.
-- With `QOS_CTRL.AGING_LIMIT` at zero the retry engine serves aged FIFO heads
-  in a fixed order, so the class 1 round-robin FIFO can wait without bound
-  under a class 0 retry storm. This was found by reasoning and has no test.
-  Under a retry storm the aging limit bounds little in any case: a refused
-  head moves to the tail, and in `retry_aged_head` (aging limit 8 cycles) an
-  earlier design's worst wait from retry to grant was 1,201 cycles.
+- Layout. `make pnr` lays out the block unit by unit at reduced sizes, from
+  one configuration and one constraint file, because the reduced top has far
+  more cells than routes on these machines. Five of the eleven units
+  (`shn_csr`, `shn_io`, `shn_rty`, `shn_fmp` and `shn_amo`) have been laid
+  out, and each meets every routed check at WC and BC. `make pnr` has not
+  run on one commit. `shn_mem` fails in clock tree synthesis: 3,926
+  endpoints fed almost directly from input ports miss hold by up to 214 ps,
+  because an input's minimum delay counts from the clock port while the
+  unit's clock tree delays the clock by about 170 ps, and the hold repair
+  stops at the flow's buffer limit. `shn_snp` showed the same hold shortfall
+  before it was stopped to save memory. `shn_rx` was stopped in detailed
+  routing after 110 minutes with 4,284 violations left in the router's second
+  pass and 13.6 GB in use. `shn_trk` and `shn_sf` do not fit the machines'
+  memory at any size that elaborates, and `shn_dbuf` was not reached. The
+  constraint file's unit budget for minimum input delay is the open
+  question behind the hold failures (`doc/implementation.rst`, Unit layout
+  results).
+- Setup is met at full size before placement with 74.0 ps of slack
+  (`make synth`). Hold misses by 2.0 ps at BC before placement, at the snoop
+  queue's target RAM, whose write data comes straight from a flop. The
+  layout flow's hold repair is left to pad it, which has been seen to work
+  only in the units laid out. The margin for wires has been checked only in
+  those units.
+- The gate-level reset check and line test pass on the netlist at the
+  gate-test sizes (568,111 cells). They have not run on the netlist at the
+  layout or full sizes, because Icarus needs about 10 kB per cell.
 - In `uc_isolation` the admission rule guarantees partition B only its
   agents' first trackers and what A and partition 3 leave, so B's requests
   wait longer than the 2,000-cycle bound that the testbench applies to every
-  other request (worst 2,393 cycles). The specification gives that bound only
-  for coherent sharing. A is admitted mostly through credit grants, and how
-  much that lowers A's throughput has not been measured.
-- Under the fair-sharing saturation the worst request latency was 1,695
-  cycles in `perf_retry_fairness` and 1,853 cycles in `perf_stream_share`,
-  close to the 2,000-cycle bound. The requests wait in same-line chains of up
-  to 16 requests.
+  other request (worst 2,507 cycles). The specification gives that bound
+  only for coherent sharing. A is admitted mostly through credit grants, and
+  how much that lowers A's throughput has not been measured.
+- Under the fair-sharing saturation the worst request latency comes close to
+  the 2,000-cycle bound: 1,651 cycles in `perf_retry_fairness`, and 1,719
+  cycles in `perf_stream_share` in both `make test` and `make scale`. The
+  requests wait in same-line chains of up to 16 requests.
 - Random memory reads return 0.458 lines per cycle, close to the 0.45
   target, and the forwarding snoop leaves 8 cycles after acceptance under
   load, at the bound. The worst loaded case is a read that arrives as the
@@ -238,57 +252,57 @@ open points:
   Near a partition's limit it has not been run against a planted fault.
 - The reference model cannot tell which atomic of a chain wrote memory, so an
   extra memory write to a line with an open atomic chain is not reported. The
-  IO agent model checks atomics' old values in the order they reach the
-  agents, so two atomics of one line answered to different IO agents a few
-  cycles apart can be flagged in the wrong order (tests keep each line's
-  chain on one IO agent). The scoreboard orders an I/O write when
+  IO agent model places each atomic's old value in its line's write order,
+  but no run has yet answered two atomics of one line out of order, so that
+  placement is unexercised (`io_atomic_wait_not_run`). A planted stale old
+  value is caught. The scoreboard orders an I/O write when
   `RSPO_ORDER_ACK` reaches its agent, so two IO agents' partial writes to one
   line at about the same time can be recorded in the wrong order
   (`dir_dat_in_stall` gives each IO agent lines of its own).
+- `qos_weights` checks the class shares of the ingress arbiter and of the
+  credit grants against the weights, and the ingress aging bound and the
+  grant wait bound of the specification, and passes. A copy with the weights
+  ignored and a copy whose ingress arbiter does not age both fail it, but a
+  copy whose retry engine never ages a head passes, because its grant bursts
+  are too short to exceed the bound (`qos_grant_wait_weak`). The
+  specification does not say when a request that finds its agent's buffer
+  empty becomes the head (`qos_aging_head_start`).
 - Only one set reservation is held in the home at a time, and a lookup already
   in HP3 when it is taken can still take the reserved way. With two lost
   state words in one row, a full-map entry's pool vector stays allocated
-  until reset. Under saturated traffic a flush takes one pipeline slot in 64,
-  and a set with a busy in-range way holds the walker until that way is idle.
-- Two cover points are unreached. `cov_dbuf_read_behind_merge` has a
-  directed test that passes its own checks but does not reach it.
-  `cov_fmp_read_bypass` cannot be reached from the pipeline, because the
-  lookups in HP3 and HP4 never share a full-map entry, and the pool's
-  same-index bypass is checked only by the `sf` unit test
-  (`doc/verification.rst`, Cover points).
-- Setup is met at full size before placement with 87.0 ps of slack
-  (`make synth`), and hold misses by 2.0 ps at the snoop queue's target RAM
-  write data, which the layout flow's hold repair pads. The margin for wires
-  is small and has been checked only unit by unit. `make pnr` has laid out
-  `shn_csr`, `shn_io` and `shn_rty`, each meeting every check. The other
-  units were not laid out: `shn_fmp` was started last, `shn_mem`, `shn_rx`
-  and `shn_amo` would take several hours each here, and `shn_snp`, `shn_trk`,
-  `shn_sf` and `shn_dbuf` exceed the memory these machines have free. The
-  gate-level reset check and line test have not run on the netlist, because
-  Icarus took more than 8 GB while elaborating the block at the layout sizes.
+  until reset. Under saturated traffic each maintenance operation waits its
+  full 63 cycles, takes one slot, and refuses requests for one cycle
+  (`maint_wait_full`), and a set with a busy in-range way holds the walker
+  until that way is idle.
+- Two cover points cannot be reached. `cov_fmp_read_bypass` needs the
+  lookups in HP3 and HP4 to share a full-map entry, which they never do, so
+  the pool's same-index bypass is checked only by the `sf` unit test.
+  `cov_dbuf_read_behind_merge` needs a read of a line while a byte-enable
+  merge into it is in flight, but DAT_OUT reads only lines into which nothing
+  is merged, and memory reads a write's line at least two cycles after its
+  last merge (`doc/verification.rst`, Cover points).
 - `make formal` proves the FIFO, the round-robin arbiter, the weighted
-  arbiter's bound in grants, the retry engine's queues with 3 agents, the
-  pool free list, the hazard CAM's line chains at reduced sizes, and the
-  filter's transition table. The retry engine's wait has no proved bound, and
+  arbiter's bound in grants, the retry engine's queues and its FIFO stay
+  bound with 3 agents and aging limits up to 31, the pool free list, the
+  hazard CAM's line chains at reduced sizes, and the filter's transition
+  table. The retry engine's wait from retry to grant has no proved bound, and
   the CAM proof runs with the set reservation off and assumes the tracker's
   rules for entering and ending entries (`doc/formal.rst`).
 - The message model leaves out some combinations (retry with victims or
-  errors, races between requests with pool exhaustion), and checks no
-  liveness.
-- CI has not been timed on two cores here. The last rehearsal of `.ci/run`
-  on a clean clone of this release with an empty HOME passed in 2,004 s on
-  an 8-core machine, over the half-hour aim. The rehearsal before it, on a
-  machine also running a synthesis and a layout, took 2,613 s and failed
-  only in `make formal`, because the weighted arbiter's proof did not list
-  the lowest-set-bit module that the arbiter had come to use. The top-level
-  testbench build needs about 1,300 CPU-seconds, so on two cores it would
-  take more than ten minutes.
+  errors, races between requests with pool exhaustion), checks no liveness,
+  and does not hold the admission rules of design review rows 19 to 22.
+- CI has not been timed on two cores here. The rehearsal of `.ci/run` on a
+  clean clone of this release with an empty HOME passed in 1,510 s on an
+  8-core machine that was also running two unit layouts, within the
+  half-hour aim for the six targets. The top-level testbench build needs
+  about 1,300 CPU-seconds, so on two cores it would take more than ten
+  minutes.
 - Mutants: 30 rows in `dv/mutants/mutants.tsv`, the rows of every unit run
   in CI, and the table's header names the rows that left it and why (m8 and
-  m31 do not build, the lines of m13, m25, m29 and m30 are gone). m35 and
-  m36 were drawn for the data buffer in place of m29 and m30, and
-  `cc_partial_dirty` kills both. One tracker survivor (m11) is waived as a
+  m31 do not build, the lines of m9, m13, m25, m29 and m30 are gone). m35 and
+  m36 were drawn for the data buffer in place of m29 and m30, and m37 for the
+  tracker in place of m9. One tracker survivor (m11) is waived as a
   reset-value fault that cannot be observed, and one register survivor (m18)
-  is proved equivalent by eqy. For m23, m24 and m28 a bound assertion stops
-  the simulation before the test's own checks are reached. In a one-off
-  build without the bound checkers the three tests still failed.
+  is proved equivalent by eqy. For m23, m24, m28 and m37 a bound assertion
+  stops the simulation before the test's own checks are reached. In one-off
+  builds without the bound checkers those tests still failed.
