@@ -50,7 +50,7 @@ credit, accepts no flit and sends no flit.
      - Credit return
    * - REQ
      - agent to home
-     - ``req_valid``, ``req_flit[74:0]``
+     - ``req_valid``, ``req_flit[80:0]``
      - each agent (one counter per agent)
      - 4 per agent
      - CRD channel
@@ -62,7 +62,7 @@ credit, accepts no flit and sends no flit.
      - none
    * - RSP_IN
      - agent to home
-     - ``rsp_in_valid``, ``rsp_in_flit[16:0]``
+     - ``rsp_in_valid``, ``rsp_in_flit[24:0]``
      - fabric (one pool)
      - 16
      - ``rsp_in_crd_rtn``
@@ -127,7 +127,7 @@ Every flit is a packed vector. Fields are listed most significant first. A
 field that a message does not use is sent as zero, and the home ignores it on
 inbound flits.
 
-.. list-table:: REQ flit (75 bits)
+.. list-table:: REQ flit (81 bits)
    :header-rows: 1
    :widths: 16 12 8 64
 
@@ -136,38 +136,47 @@ inbound flits.
      - Width
      - Meaning
    * - ``opcode``
-     - [74:71]
+     - [80:77]
      - 4
      - request opcode (``req_op_e``)
    * - ``src``
-     - [70:66]
+     - [76:72]
      - 5
      - requesting agent
    * - ``txn``
-     - [65:58]
+     - [71:64]
      - 8
      - the agent's transaction ID, returned in every answer
    * - ``addr``
-     - [57:10]
+     - [63:16]
      - 48
      - byte address. Bits [5:0] are zero except for atomics. The line
        address is ``addr[47:6]``.
    * - ``qos``
-     - [9]
+     - [15]
      - 1
      - QoS class, 0 or 1
    * - ``allow_retry``
-     - [8]
+     - [14]
      - 1
      - 1 for a fresh request. 0 for a request resent after a credit grant.
    * - ``stream``
-     - [7:3]
+     - [13:9]
      - 5
      - write stream (``REQ_WR_FULL`` and ``REQ_WR_PARTIAL`` only)
    * - ``amo``
-     - [2:0]
+     - [8:6]
      - 3
      - atomic operation (``REQ_ATOMIC`` only, ``amo_op_e``)
+   * - ``stash``
+     - [5]
+     - 1
+     - 1 when the write names a stash target (``REQ_WR_FULL`` and
+       ``REQ_WR_PARTIAL`` only, see Stashing writes)
+   * - ``stash_target``
+     - [4:0]
+     - 5
+     - agent ID of the stash target, which must be a CA
 
 .. list-table:: SNP flit (71 bits)
    :header-rows: 1
@@ -202,7 +211,7 @@ inbound flits.
      - 8
      - requester's ``txn`` (forwarding snoops only)
 
-.. list-table:: RSP_IN flit (17 bits)
+.. list-table:: RSP_IN flit (25 bits)
    :header-rows: 1
    :widths: 16 12 8 64
 
@@ -211,17 +220,22 @@ inbound flits.
      - Width
      - Meaning
    * - ``opcode``
-     - [16:14]
+     - [24:22]
      - 3
      - response opcode (``rsp_in_op_e``)
    * - ``src``
-     - [13:9]
+     - [21:17]
      - 5
      - responding agent
    * - ``htid``
-     - [8:1]
+     - [16:9]
      - 8
      - home transaction ID of the snoop or of the completed transaction
+   * - ``txn``
+     - [8:1]
+     - 8
+     - ``RSPI_STASH_TAKE`` only: the CA's transaction ID for the stash
+       beats
    * - ``dirty``
      - [0]
      - 1
@@ -320,7 +334,8 @@ inbound flits.
    * - ``txn``
      - [275:268]
      - 8
-     - the request's ``txn``
+     - the request's ``txn``, or the target's ``txn`` from its take answer
+       for stash beats
    * - ``htid``
      - [267:260]
      - 8
@@ -457,6 +472,10 @@ Value 7 is reserved.
      - 5
      - end in I. From M, E or O, answer ``RSPI_SNP_DATA`` and send the line
        to the home. From S or I, answer ``RSPI_SNP_ACK``.
+   * - ``SNP_STASH``
+     - 6
+     - answer ``RSPI_STASH_TAKE`` or ``RSPI_STASH_DECLINE`` (see Stashing
+       writes)
 
 .. list-table:: Inbound response opcodes (``rsp_in_op_e``)
    :header-rows: 1
@@ -481,7 +500,13 @@ Value 7 is reserved.
      - 4
      - the requester has received everything owed for its
        ``REQ_RD_SHARED``, ``REQ_RD_UNIQUE``, ``REQ_UPGRADE`` or
-       ``REQ_RD_ONCE``
+       ``REQ_RD_ONCE``, or both stash beats
+   * - ``RSPI_STASH_TAKE``
+     - 5
+     - the CA takes the offered stash. ``txn`` names the stash beats.
+   * - ``RSPI_STASH_DECLINE``
+     - 6
+     - the CA declines the offered stash
 
 .. list-table:: Outbound response opcodes (``rsp_out_op_e``)
    :header-rows: 1
@@ -588,6 +613,8 @@ a checker in the testbench should flag any breach.
    may deliver the two in either order. An agent that receives a grant while
    it holds no retried request of that class keeps the grant and uses it for
    its next retry of that class.
+#. A CA answers ``SNP_STASH`` and receives stash beats as Stashing writes
+   describes.
 
 .. list-table:: Snoop answers of a CA
    :header-rows: 1
@@ -705,6 +732,13 @@ granted state, depend on the filter state found (see Transactions).
        two DAT_IN beats (``DATI_WRITE``). Home to holders ``SNP_INV``, and
        for a partial write ``SNP_INV_HOME`` to the owner. Home to requester
        ``RSPO_ORDER_ACK``, then ``RSPO_WRITE_COMP`` after the memory write.
+   * - ``REQ_WR_FULL``, ``REQ_WR_PARTIAL`` with a stash
+     - as above up to ``RSPO_ORDER_ACK``. Once the line is merged, home to
+       target ``SNP_STASH``. Target to home ``RSPI_STASH_TAKE`` or
+       ``RSPI_STASH_DECLINE``. After a take, home to target two DAT_OUT
+       beats (M, or I after a cancel) and target to home ``RSPI_COMP_ACK``.
+       Home to requester ``RSPO_WRITE_COMP`` at the end (see Stashing
+       writes).
    * - ``REQ_ATOMIC``
      - home to requester ``RSPO_DBUF_GRANT`` at admission. Requester to home
        one DAT_IN beat with the operands. Home to holders ``SNP_INV``, to
@@ -1112,6 +1146,186 @@ response was an error
 or the merged line had an uncorrectable data-buffer error. A full write whose
 byte enables are not all set is a protocol error, and the bytes without an
 enable are then written to memory as zero.
+
+Stashing writes
+---------------
+
+A ``REQ_WR_FULL`` or ``REQ_WR_PARTIAL`` can name a target CA in its
+``stash`` and ``stash_target`` fields. The home then offers the written line
+to the target, and if the target takes it, the line is placed in the
+target's cache in M instead of being written to memory. A consumer of a
+packet or descriptor thus finds the line in its own cache. Stashing is a
+hint. A stash that the home drops or the target declines, and a stash that
+is cancelled, leave the write as described in Writes, and the write's
+``RSPO_ORDER_ACK`` is never later because of its stash.
+
+The write's lookup is the same as for a write without a stash. Every cached
+copy is invalidated, the target's included, and the filter entry is
+invalidated. The home then checks the stash. It goes ahead only if all of
+the following hold, and otherwise it is dropped and counted in
+``STASH_DROPPED``:
+
+* ``STASH_CTRL.ENABLE``, as it stands at the write's lookup, is set for the
+  partition that the write's tracker recorded at admission,
+* the target is in that same partition, by the partition map at the write's
+  lookup,
+* the write's lookup found no uncorrectable error in its filter row and no
+  poisoned way in its set, and the write was not replayed behind an error or
+  sweep victim of its own line,
+* the merged line is not flagged, that is, no memory read error and no owner
+  line lost (code 13).
+
+The last check is made once the line is merged. The others are made at the
+lookup.
+
+.. list-table:: Steps of a stash
+   :header-rows: 1
+   :widths: 14 50 36
+
+   * - Step
+     - Home
+     - Target CA
+   * - offer
+     - once the write has sent ``RSPO_ORDER_ACK`` and its line is final in
+       the data buffer (both agent beats taken, and for a partial write the
+       owner's line or the memory fill merged), ``SNP_STASH`` to the target
+       with the write's ``htid`` and line
+     - answers ``RSPI_STASH_TAKE`` with a ``txn`` of its own, or
+       ``RSPI_STASH_DECLINE``, with the snoop's ``htid``
+   * - decline
+     - the line is written to memory, then ``RSPO_WRITE_COMP`` as for a
+       write without a stash. Counted in ``STASH_DECLINED``.
+     - nothing more, the line stays I
+   * - take
+     - the write re-enters the home pipeline as an install lookup on the
+       target's behalf (see below). On success, two DAT_OUT beats to the
+       target with the ``txn`` of its take answer, the write's ``htid`` and
+       state M. Memory is not written. Counted in ``STASH_TAKEN``.
+     - waits for both beats, takes the line in M, answers
+       ``RSPI_COMP_ACK`` with the ``htid``
+   * - cancel
+     - the install lookup found no way for the line, or a filter error. Two
+       DAT_OUT beats to the target with its ``txn`` and state I, and the
+       line is written to memory. Counted in ``STASH_CANCELLED``.
+     - drops the beats, answers ``RSPI_COMP_ACK``, the line stays I
+   * - end
+     - ``RSPO_WRITE_COMP`` to the IO agent once the memory write has its
+       AXI response (decline, drop, cancel) and the target has answered
+       ``RSPI_COMP_ACK`` (take, cancel), in stream order. The tracker then
+       ends.
+     -
+
+Each stashing write is counted exactly once, in one of the four counts.
+
+The install lookup is a read unique miss of the target in the target's
+partition, with the line already in the data buffer. The write still holds
+its line, so no other transaction has changed the filter entry since the
+write invalidated it, and the install always misses. It allocates a
+pointer-mode entry with the target as sole owner, in the ways of the
+target's partition mask, and it may evict a valid way of that mask that is
+not busy, which becomes a victim as for any miss. It differs from an
+ordinary miss in four ways:
+
+* it never replays on busy ways. When every way of the mask is busy, or
+  reserved by another lookup's set reservation, it is cancelled. A younger
+  write of the same stream can hold those ways while it waits for this one,
+  so waiting could never end.
+* it never takes a set reservation.
+* it is cancelled when its row has an uncorrectable error or its set holds a
+  poisoned way. It makes no sweep victim.
+* it issues no memory read.
+
+An install that needs a victim while no victim entry can be given to the
+partition is replayed when a victim ends, as for any miss. Victims never wait
+for trackers, so it is always released.
+
+A target CA obeys these rules:
+
+#. It answers ``SNP_STASH`` without waiting for any request of its own and
+   without waiting for DAT_IN credits.
+#. It must decline while it has a request for the line outstanding (sent,
+   retried or waiting to be resent) or an eviction of the line outstanding.
+   It may decline at any other time.
+#. A take answer names a ``txn`` that the CA then treats as outstanding
+   until both stash beats have arrived. It must not be the ``txn`` of any
+   other transaction of the CA that is outstanding.
+#. From its take answer until both beats have arrived, the CA holds the line
+   in a transient state. It sends no request for the line then. No snoop of
+   the line can reach it, because the write holds the line.
+#. After both beats it answers ``RSPI_COMP_ACK`` with their ``htid``. After
+   beats with state M it holds the line in M and may write it or evict it
+   like any other line.
+
+A stash field on any other request opcode, or one whose ``stash_target`` is
+not a CA (16 to 31), breaks the port rules. The home logs it as code 11 with
+``ERR_LOG_INFO.STASH`` set and source 1, counts it in ``ERR_COUNT6`` and in
+``STASH_DROPPED``, and then runs the request as if it named no target. This
+happens when the request is admitted, so a request that is retried first is
+logged once, when it is resent. A ``stash_target`` is ignored when ``stash``
+is 0.
+
+If the data buffer finds an uncorrectable error while it reads a stash beat,
+that beat is sent with ``err`` set, the target still takes the line in M,
+and ``RSPO_WRITE_COMP`` has ``err`` set. The target holds the line as after
+any read whose data carries ``err``.
+
+Stashing and ordering
+~~~~~~~~~~~~~~~~~~~~~
+
+The write holds its line from its lookup to its end, so every other request
+for the line waits in the line's chain and finds the stash's outcome. This
+includes the target's own requests and write-backs, which can only follow the
+stash, because the target declines while it has one outstanding.
+
+The early wake of a successor (see Requests on one line) never happens behind
+a stashing partial write until its stash is declined, dropped or cancelled.
+A successor behind a taken stash is woken when the write ends, and then
+finds the target as owner in M.
+
+.. list-table:: A stash and other operations
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Operations
+     - Outcome
+   * - a stashing write and any request for its line
+     - the request waits for the write's end. After a take it finds the
+       target as sole owner in M, after a decline, drop or cancel it finds
+       the line invalid and memory written.
+   * - a stashing write and a request of the target for the same line
+       admitted earlier
+     - the request is served first and the write then invalidates the
+       target's copy. By the offer the request has completed, so the
+       target may take the stash.
+   * - a stashing write and the target's write-back or evict of the line
+     - a write-back admitted before the write is served first. One sent
+       later makes the target decline while it is outstanding.
+   * - an install and a miss of another line in the same set
+     - pipeline order. The install takes a way only when it is not busy,
+       and is cancelled rather than waiting.
+   * - an install and the victim buffer
+     - the install may make a victim of a valid way of the target's
+       partition, which is back-invalidated like any other victim. A stash
+       never makes a victim in another partition's ways.
+   * - two stashing writes of one stream
+     - each is offered and installed on its own. ``RSPO_WRITE_COMP`` follows
+       stream order across stashed and unstashed writes, so a taken stash
+       can wait for an older write of its stream before it completes, with
+       its line installed and busy.
+   * - several stashes to one target
+     - order is free. Each is answered and completed on its own ``txn``.
+   * - a stash offer and the pool or a pool limit
+     - an install never uses a pool vector.
+
+Reset
+~~~~~
+
+A reset in mid-stash drops the stash with everything else in flight. No
+answer, beat or completion is sent for it. ``STASH_CTRL`` takes its reset
+value 0, so stashing is off after reset. A stashing write that arrives in the
+first cycle after reset waits in the request buffer until initialization ends
+(see Reset and initialization), and its stash goes ahead if software has set
+``STASH_CTRL.ENABLE`` for its partition before the write's lookup.
 
 Atomics
 =======
@@ -1621,6 +1835,12 @@ The log keeps the first error after it was last cleared.
      - dropped, the request credit returned on CRD, no answer
      - 11
      - ``PROTOCOL``
+   * - REQ with ``stash`` set on an opcode other than ``REQ_WR_FULL`` and
+       ``REQ_WR_PARTIAL``, or with a ``stash_target`` that is not a CA
+     - the request runs as if it named no target, and ``STASH_DROPPED``
+       counts it. The log entry has ``ERR_LOG_INFO.STASH`` set.
+     - 11
+     - ``PROTOCOL``
    * - fresh REQ refused while its agent's pending retry count of its class
        is 255
      - dropped, the request credit returned on CRD, no answer
@@ -1631,7 +1851,8 @@ The log keeps the first error after it was last cleared.
      - 12
      - ``PROTOCOL``
    * - unexpected RSP_IN (reserved opcode, no snoop or completion waiting
-       for it, ``RSPI_SNP_ACK`` to a forwarding snoop)
+       for it, ``RSPI_SNP_ACK`` to a forwarding snoop, a stash answer for
+       which no stash offer waits)
      - dropped, the credit returned. After an acknowledgment of a forwarding
        snoop the requester's transaction cannot complete.
      - 13
@@ -1830,7 +2051,7 @@ any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
      - RO
      - 0x0000_0000
      - ``CODE`` [3:0], ``AGENT`` [8:4], ``WAY`` [12:9], ``SET`` [23:13],
-       ``SOURCE`` [26:24], ``OVERFLOW`` [30], ``VALID`` [31]
+       ``SOURCE`` [26:24], ``STASH`` [27], ``OVERFLOW`` [30], ``VALID`` [31]
    * - 0x014
      - ``ERR_LOG_LINE_LO``
      - RO
@@ -1923,6 +2144,34 @@ any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
      - WO
      - none
      - ``START`` [0] makes every poisoned way invalid
+   * - 0x0A0
+     - ``STASH_CTRL``
+     - RW
+     - 0x0000_0000
+     - ``ENABLE`` [3:0], bit *p* lets IO agents of partition *p* stash.
+       ``CLEAR_COUNTS`` [31] is write-only, reads 0 and clears the four
+       stash counts when written with 1.
+   * - 0x0A4
+     - ``STASH_TAKEN``
+     - RO
+     - 0x0000_0000
+     - saturating 32-bit count of stashes installed in their target
+   * - 0x0A8
+     - ``STASH_DECLINED``
+     - RO
+     - 0x0000_0000
+     - saturating 32-bit count of stashes declined by their target
+   * - 0x0AC
+     - ``STASH_DROPPED``
+     - RO
+     - 0x0000_0000
+     - saturating 32-bit count of stashes dropped by the home's checks,
+       and of refused stash fields (code 11 with ``STASH``)
+   * - 0x0B0
+     - ``STASH_CANCELLED``
+     - RO
+     - 0x0000_0000
+     - saturating 32-bit count of stashes cancelled at the install lookup
    * - 0x100 + 16 *p*
      - ``OCC_TRK``\ *p*
      - RO
@@ -2066,6 +2315,9 @@ burst for codes 7 and 8 reported by the memory master (``SOURCE`` 7), the line
 of the request for an error caused by a REQ flit (codes 10 to 12), and zero
 for every other code.
 
+``STASH`` is set only for code 11 from a refused stash field (see Errors),
+so code 11 with ``STASH`` clear keeps its meaning of a dropped request.
+
 Codes 13 and 14 therefore name only the agent. An RSP_IN or DAT_IN flit
 carries no address, and when the flit is unexpected, the tracker or victim
 that its ``htid`` names may hold another line or none. The pool (code 5) and
@@ -2074,7 +2326,9 @@ line slot, which they address by number, so these codes log no line, set or
 way.
 
 The counts take every event, so events of one unit in one cycle are each
-counted. The log keeps one of them, the event of the lowest source and, within
+counted. The stash counts in ``STASH_TAKEN`` to ``STASH_CANCELLED`` follow
+each outcome within four cycles, and ``ERR_CTRL.CLEAR_COUNTS`` does not
+clear them. The log keeps one of them, the event of the lowest source and, within
 a source, its lowest event. ``OVERFLOW`` is set when an error arrives that the
 log does not keep, either while the log holds one or together with the error
 that it takes. Clearing the log clears ``OVERFLOW`` too.
@@ -2331,8 +2585,8 @@ such array.
 Current release
 ===============
 
-This is release 1.0. Every feature specified here is built in it, and its
-known issues are listed in the README. The release does not have cache
-stashing of I/O writes into a named agent's L2, a second-socket port,
+This is release 1.0 with cache stashing of I/O writes added (see Stashing
+writes). Its known issues, including what of stashing has been tested, are
+listed in the README. The release does not have a second-socket port,
 broadcast TLB-maintenance messages, a home-side victim data array or a
 persistent-memory flush, and this specification does not define them.

@@ -115,7 +115,8 @@ package shn_pkg;
     SNP_FWD_UNIQUE = 3'd2,
     SNP_FWD_ONCE   = 3'd3,
     SNP_INV        = 3'd4,
-    SNP_INV_HOME   = 3'd5
+    SNP_INV_HOME   = 3'd5,
+    SNP_STASH      = 3'd6
   } snp_op_e;
 
   // Inbound response opcodes
@@ -123,7 +124,9 @@ package shn_pkg;
     RSPI_SNP_ACK  = 3'd1,
     RSPI_SNP_FWD  = 3'd2,
     RSPI_SNP_DATA = 3'd3,
-    RSPI_COMP_ACK = 3'd4
+    RSPI_COMP_ACK = 3'd4,
+    RSPI_STASH_TAKE = 3'd5,
+    RSPI_STASH_DECLINE = 3'd6
   } rsp_in_op_e;
 
   // Outbound response opcodes
@@ -153,6 +156,8 @@ package shn_pkg;
     logic                  allow_retry;
     logic [STREAM_W-1:0]   stream;
     amo_op_e               amo;
+    logic                  stash;
+    logic [AGENT_W-1:0]    stash_target;
   } req_flit_t;
 
   // SNP flit
@@ -170,6 +175,7 @@ package shn_pkg;
     rsp_in_op_e            opcode;
     logic [AGENT_W-1:0]    src;
     logic [HTID_W-1:0]     htid;
+    logic [TXN_W-1:0]      txn;
     logic                  dirty;
   } rsp_in_flit_t;
 
@@ -267,6 +273,9 @@ package shn_pkg;
     logic [PART_W-1:0]  part;
     logic               swept;
     logic               buffered;
+    logic               stash;
+    logic [CA_W-1:0]    stash_target;
+    logic               install;
   } look_t;
 
   // Replay causes
@@ -286,7 +295,9 @@ package shn_pkg;
     ACT_STALE      = 4'd5,
     ACT_EVICT      = 4'd6,
     ACT_WRITE      = 4'd7,
-    ACT_ATOMIC     = 4'd8
+    ACT_ATOMIC     = 4'd8,
+    ACT_INSTALL    = 4'd9,
+    ACT_CANCEL     = 4'd10
   } act_kind_e;
 
   // Action record from HP4 to the tracker
@@ -298,6 +309,7 @@ package shn_pkg;
     grant_e           grant;
     logic             snooped;
     logic             fwd_unique;
+    logic             stash_go;
     logic             record_valid;
     logic [SET_W-1:0] set;
     logic [WAY_W-1:0] way;
@@ -336,6 +348,7 @@ package shn_pkg;
     logic [NUM_PARTS-1:0][TRK_W:0]     trk_min;
     logic [NUM_PARTS-1:0][SF_WAYS-1:0] way_mask;
     logic [NUM_PARTS-1:0][FMP_INDEX_W:0] pool_limit;
+    logic [NUM_PARTS-1:0]              stash_enable;
   } cfg_t;
 
   // Reset configuration: every agent in partition 0 with all ways and pool vectors open
@@ -349,6 +362,7 @@ package shn_pkg;
     cfg.trk_min = '{default: '0};
     cfg.way_mask = '{default: '1};
     cfg.pool_limit = '{default: (FMP_INDEX_W + 1)'(FMP_VECTORS)};
+    cfg.stash_enable = '0;
     return cfg;
   endfunction
 
@@ -356,6 +370,7 @@ package shn_pkg;
   typedef struct packed {
     logic               valid;
     logic [3:0]         code;
+    logic               stash;
     logic [AGENT_W-1:0] agent;
     logic [SET_W-1:0]   set;
     logic [WAY_W-1:0]   way;
@@ -381,6 +396,13 @@ package shn_pkg;
       default: return 6;
     endcase
   endfunction
+
+  // Stash outcome events, one bit each, counted by the register block
+  localparam int unsigned STASH_TAKEN = 0;
+  localparam int unsigned STASH_DECLINED = 1;
+  localparam int unsigned STASH_DROPPED = 2;
+  localparam int unsigned STASH_CANCELLED = 3;
+  localparam int unsigned NUM_STASH_EVENTS = 4;
 
   // Filter status from the home pipeline and its walkers
   typedef struct packed {

@@ -18,6 +18,7 @@ rtl/if/shn_fmp_if.sv
 rtl/if/shn_rty_if.sv
 rtl/if/shn_amo_if.sv
 rtl/if/shn_io_if.sv
+rtl/if/shn_stash_if.sv
 rtl/common/shn_ram_1p.sv
 rtl/common/shn_ram_1r1w.sv
 rtl/common/shn_secded_enc.sv

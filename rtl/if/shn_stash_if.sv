@@ -1,0 +1,14 @@
+// Stash offer from the trackers to the snoop unit
+
+interface shn_stash_if;
+  import shn_pkg::*;
+
+  logic              valid;
+  logic              ready;
+  logic [TRK_W-1:0]  trk;
+  logic [CA_W-1:0]   target;
+  logic [LINE_W-1:0] line;
+
+  modport trk(output valid, output trk, output target, output line, input ready);
+  modport snp(input valid, input trk, input target, input line, output ready);
+endinterface
