@@ -9,6 +9,7 @@ module shn_sf_decide_formal
     input req_op_e                     opcode,
     input logic      [    AGENT_W-1:0] agent,
     input logic      [     PART_W-1:0] part,
+    input logic                        install,
     input logic                        hit,
     input sf_state_t                   state,
     input logic      [     NUM_CA-1:0] vector,
@@ -51,6 +52,7 @@ module shn_sf_decide_formal
   always_comb begin
     if (valid) begin
       assume (u_checker.opcode_legal);
+      assume (u_checker.install_legal);
       assume (!hit || state.mode != MODE_POISON);
     end
   end
@@ -59,6 +61,7 @@ module shn_sf_decide_formal
       .opcode        (opcode),
       .agent         (agent),
       .part          (part),
+      .install       (install),
       .hit           (hit),
       .state         (state),
       .vector        (vector),
@@ -90,11 +93,15 @@ module shn_sf_decide_formal
       .valid       (valid),
       .opcode      (opcode),
       .agent       (agent),
+      .part        (part),
+      .install     (install),
       .hit         (hit),
       .state       (state),
       .vector      (vector),
       .pool_err    (pool_err),
+      .kind        (kind),
       .grant       (grant),
+      .memory_data (memory_data),
       .inv_mask    (inv_mask),
       .home_mask   (home_mask),
       .fwd_valid   (fwd_valid),
@@ -102,6 +109,7 @@ module shn_sf_decide_formal
       .fwd_target  (fwd_target),
       .entry_valid (entry_valid),
       .entry_state (entry_state),
+      .want_alloc  (want_alloc),
       .vector_write(vector_write),
       .vector_data (vector_data)
   );

@@ -8,7 +8,7 @@ module shn_sf
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
-    // Only the way masks are read from the shared configuration record
+    // Only the way masks, the partition map and the stash enables are read from the record
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t                             cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -64,6 +64,8 @@ module shn_sf
   logic                                          hp4_reserve_valid;
   logic                                          hp4_resv_seen;
   logic       [       WAY_W-1:0]                 hp4_reserve_way;
+  logic                                          hp4_row_error;
+  logic                                          hp4_stash_allowed;
 
   // Set reservation
   logic                                          resv_valid;
@@ -170,6 +172,7 @@ module shn_sf
   logic       [ FMP_INDEX_W-1:0]                 match_target_index;
   logic                                          pick_flush_map;
   logic       [ FMP_INDEX_W-1:0]                 pick_flush_index;
+  logic                                          stash_allowed;
 
   // HP4
   sf_state_t                                     hit_state;
@@ -207,6 +210,9 @@ module shn_sf
   replay_e                                       replay_cause;
   logic       [       VIC_W-1:0]                 replay_vic;
   logic                                          proceed;
+  logic                                          install_cancel;
+  logic                                          cancel;
+  logic                                          stash_go;
   logic                                          victim_alloc;
   victim_t                                       victim;
   logic                                          victim_own;
@@ -388,7 +394,7 @@ module shn_sf
 
   // Issue the speculative read unless the line waits in the data buffer
   assign mrd.issue      = hp2_valid && hp2.maint == MAINT_NONE && speculates(hp2.look.opcode)
-                       && !hp2.look.buffered;
+                       && !hp2.look.buffered && !hp2.look.install;
   assign mrd.issue_trk  = hp2.look.trk;
   assign mrd.issue_line = hp2.look.line;
 
@@ -447,7 +453,7 @@ module shn_sf
       .way_mask    (cfg.way_mask[hp3.look.part]),
       .busy_in     (record_busy),
       .reserved_here(resv_valid && resv_set == hp3.set),
-      .reserver    (resv_valid && resv_trk == hp3.look.trk),
+      .reserver    (resv_valid && resv_trk == hp3.look.trk && !hp3.look.install),
       .reserved_way(resv_way),
       .hp1_same_set(look_take && hp1_set == hp3.set),
       .hp1_tag     (hp1_tag),
@@ -512,6 +518,13 @@ module shn_sf
                                  && match_target_map);
   assign fmp.read_index = hp3_maint ? pick_flush_index : match_target_index;
 
+  // Check the stash of a write against the registers
+  // The row and set checks come from the way classes in HP4, which keeps this off the compare.
+  assign stash_allowed = hp3.look.stash && !hp3.look.swept && !hp3.look.install
+                      && (hp3.look.opcode == REQ_WR_FULL || hp3.look.opcode == REQ_WR_PARTIAL)
+                      && cfg.stash_enable[hp3.look.part]
+                      && cfg.agent_part[hp3.look.stash_target] == hp3.look.part;
+
   // Advance HP3 to HP4
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -544,6 +557,8 @@ module shn_sf
     hp4_reserve_valid <= match_reserve_valid;
     hp4_resv_seen    <= resv_valid;
     hp4_reserve_way  <= match_reserve_way;
+    hp4_row_error    <= match_lost != '0;
+    hp4_stash_allowed <= stash_allowed;
     record_prev_set  <= hp4.set;
     record_prev_way  <= hp4_target_way;
     if (!hp3.ahead) begin
@@ -580,6 +595,7 @@ module shn_sf
       .opcode        (hp4.look.opcode),
       .agent         (hp4.look.agent),
       .part          (hp4.look.part),
+      .install       (hp4.look.install),
       .hit           (hp4_hit),
       .state         (hit_state),
       .vector        (fmp.read_vector),
@@ -624,14 +640,21 @@ module shn_sf
     end
   end
 
+  // Cancel an install that finds no way or an error
+  // Younger writes of the same stream can hold every way while they wait for this one, so an
+  // install never waits on busy ways and never takes the set reservation.
+  assign install_cancel = hp4.look.install
+                       && (hp4_hit || hp4_row_error || hp4_any_poison || hp4_no_candidate);
+
   // Resolve the lookup
-  // Order: replay behind a victim, own-line error, poisoned-set sweep, another way's error,
-  // then the normal transition with its replay causes.
+  // Order: replay behind a victim, install cancel, own-line error, poisoned-set sweep, another
+  // way's error, then the normal transition with its replay causes.
   always_comb begin
     replay           = 1'b1;
     replay_cause     = RPL_NO_VICTIM;
     replay_vic       = vic.next_vic;
     proceed          = 1'b0;
+    cancel           = 1'b0;
     victim_alloc     = 1'b0;
     victim_own       = 1'b0;
     error_victim     = 1'b0;
@@ -656,6 +679,10 @@ module shn_sf
     if (hp4.ahead) begin
       replay_cause = RPL_VICTIM_AHEAD;
       replay_vic   = hp4.ahead_vic;
+    end else if (install_cancel) begin
+      replay    = 1'b0;
+      cancel    = 1'b1;
+      write_row = 1'b1;
     end else if (hp4_own_error) begin
       victim.line      = hp4.look.line;
       victim.part      = hit_part;
@@ -799,7 +826,8 @@ module shn_sf
   assign reserve_tag = hp4_row.way[hp4_reserve_way].tag_word.tag;
   assign resv_take = hp4_valid && !resv_valid && replay && replay_cause == RPL_ALL_BUSY
                   && hp4_reserve_valid;
-  assign resv_end = hp4_valid && !hp4_maint && resv_valid && resv_trk == hp4.look.trk && !replay;
+  assign resv_end = hp4_valid && !hp4_maint && resv_valid && resv_trk == hp4.look.trk && !replay
+                 && !hp4.look.install;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -824,20 +852,24 @@ module shn_sf
   assign busy.resv_valid = resv_valid && resv_line_valid;
   assign busy.resv_line  = resv_line;
 
-  assign speculative = speculates(hp4.look.opcode);
+  assign speculative = speculates(hp4.look.opcode) && !hp4.look.install;
   assign record_now  = hp4_valid && proceed && hp4_target_valid && decide_entry_valid;
+
+  // Let a write's stash go ahead on a clean row
+  assign stash_go = hp4_stash_allowed && proceed && !hp4_row_error && !hp4_any_poison;
 
   // Send the action
   always_comb begin
     act.valid            = hp4_valid && !hp4_maint;
     act.act              = '0;
     act.act.trk          = hp4.look.trk;
-    act.act.kind         = replay ? ACT_REPLAY : decide_kind;
+    act.act.kind         = replay ? ACT_REPLAY : cancel ? ACT_CANCEL : decide_kind;
     act.act.replay       = replay_cause;
     act.act.replay_vic   = replay_vic;
-    act.act.grant        = replay ? ST_I : decide_grant;
+    act.act.grant        = (replay || cancel) ? ST_I : decide_grant;
     act.act.snooped      = proceed && decide_snooped;
     act.act.fwd_unique   = proceed && decide_fwd_unique;
+    act.act.stash_go     = stash_go;
     act.act.record_valid = proceed && hp4_target_valid && decide_entry_valid;
     act.act.set          = hp4.set;
     act.act.way          = hp4_target_way;

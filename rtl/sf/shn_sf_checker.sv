@@ -56,6 +56,38 @@ module shn_sf_checker
     input logic [shn_sf_pkg::SF_TAG_MAX_W-1:0] hp3_tag,
     input logic [shn_sf_pkg::SF_TAG_MAX_W-1:0] hp4_tag,
 
+    // Stash checks and install lookups
+    input logic                    hp2_install,
+    input logic                    mrd_issue,
+    input logic                    install,
+    input logic                    hp4_hit,
+    input act_kind_e               act_kind,
+    input replay_e                 act_replay,
+    input grant_e                  act_grant,
+    input logic                    act_record,
+    input logic                    act_stash_go,
+    input req_op_e                 hp4_opcode,
+    input logic    [  AGENT_W-1:0] hp4_agent,
+    input logic    [   PART_W-1:0] hp4_part,
+    input logic                    hp4_stash,
+    input logic                    hp4_swept,
+    input logic                    stash_enabled,
+    input logic                    target_in_part,
+    input logic                    write_row,
+    input logic    [  SF_WAYS-1:0] row_written,
+    input logic    [  SF_WAYS-1:0] row_freed,
+    input logic                    row_touch,
+    input sf_state_t               written_state,
+    input logic    [   PART_W-1:0] written_part,
+    input logic                    snpjob_valid,
+    input logic                    mrd_cancel,
+    input logic                    pool_alloc,
+    input logic                    pool_write,
+    input logic                    pool_release,
+    input logic                    row_error,
+    input logic                    any_poison,
+    input logic                    no_candidate,
+
     // Cover points
     input logic hp2_from_hp4,
     input logic hp2_from_queue,
@@ -72,6 +104,26 @@ module shn_sf_checker
     input logic writeback_stale,
     input logic upgrade_lost
 );
+
+  logic             install_entry;
+  logic [NUM_CA-1:0] install_sharers;
+
+  // List the sharer pointers of the installed entry
+  always_comb begin
+    install_sharers = '0;
+    for (int unsigned pointer = 0; pointer < 2; pointer++) begin
+      if (written_state.payload[pointer*(CA_W+1)+CA_W]) begin
+        install_sharers[written_state.payload[pointer*(CA_W+1)+:CA_W]] = 1'b1;
+      end
+    end
+  end
+
+  // Name the target as sole owner in a pointer entry of a masked way
+  assign install_entry = write_row && row_written == (SF_WAYS'(1) << target_way) && row_freed == '0
+                      && way_mask[target_way] && written_state.mode == MODE_PTR
+                      && written_state.owner.valid && written_state.owner.ca == hp4_agent[CA_W-1:0]
+                      && hp4_agent < AGENT_W'(NUM_CA) && install_sharers == '0
+                      && written_state.part == hp4_part && written_part == hp4_part;
 
   // One action per lookup, four cycles after acceptance
   assert property (@(posedge clk) disable iff (!rst_n) accepted |-> ##4 act_valid);
@@ -125,6 +177,100 @@ module shn_sf_checker
     hp3_valid && hp3_lookup && hp3_hit |-> !update_changed[hp3_hit_way]);
   assert property (@(posedge clk) disable iff (!rst_n)
     hp3_valid && hp3_lookup && update_written != '0 |-> hp3_tag != hp4_tag);
+
+  // Install a taken stash into a line that the write left invalid
+  a_install_misses :
+  assert property (@(posedge clk) disable iff (!rst_n) hp4_valid && install |-> !hp4_hit)
+  else $error("shn_sf found an install's line in the filter");
+
+  a_install_opcode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hp4_valid && install |-> hp4_opcode == REQ_RD_UNIQUE && !hp4_stash)
+  else $error("shn_sf met an install that is not a read unique");
+
+  // Cancel an install rather than wait on busy ways or take the reservation
+  a_install_no_busy_replay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    act_valid && install && act_kind == ACT_REPLAY |-> act_replay != RPL_ALL_BUSY)
+  else $error("shn_sf replayed an install on busy ways");
+
+  a_install_no_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n) resv_take |-> !install)
+  else $error("shn_sf reserved a set for an install");
+
+  a_install_not_reserved_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hp4_valid && install && proceed && resv_seen && hp4_set == resv_set |-> target_way != resv_way)
+  else $error("shn_sf installed into the reserved way");
+
+  // Write the target as sole owner of a pointer entry in its mask
+  a_install_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    act_valid && act_kind == ACT_INSTALL |-> install && act_grant == ST_M && act_record
+        && install_entry && !act_stash_go)
+  else $error("shn_sf wrote a wrong install entry");
+
+  // Send no snoop, memory read or pool request for an install
+  a_install_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hp4_valid && install |-> !snpjob_valid && !mrd_cancel && !pool_alloc && !pool_write)
+  else $error("shn_sf snooped, read or took a vector for an install");
+
+  a_install_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n) hp2_install |-> !mrd_issue)
+  else $error("shn_sf issued a memory read for an install");
+
+  // Change nothing on a cancel
+  a_cancel_only_install :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    act_valid && act_kind == ACT_CANCEL |-> install && (row_error || any_poison || no_candidate)
+        && act_grant == ST_I && !act_record && !act_stash_go)
+  else $error("shn_sf cancelled a lookup without cause");
+
+  a_cancel_unchanged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    act_valid && act_kind == ACT_CANCEL |-> !victim_alloc && row_written == '0 && row_freed == '0
+        && !row_touch && !snpjob_valid && !pool_alloc && !pool_write && !pool_release)
+  else $error("shn_sf changed the filter for a cancelled install");
+
+  // Let a stash go only for an allowed write on a clean row
+  a_stash_go_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    act_valid && act_stash_go |-> hp4_stash && !install && act_kind == ACT_WRITE
+        && (hp4_opcode == REQ_WR_FULL || hp4_opcode == REQ_WR_PARTIAL))
+  else $error("shn_sf let a stash go for a lookup that is not a stashing write");
+
+  a_stash_go_checks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    act_valid && act_stash_go |-> !hp4_swept && !row_error && !any_poison)
+  else $error("shn_sf let a stash go past a filter error");
+
+  // Take the registers as they stood in HP3, one cycle earlier
+  a_stash_go_registers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    act_valid && act_stash_go |-> $past(stash_enabled) && $past(target_in_part))
+  else $error("shn_sf let a stash go that its registers refuse");
+
+  // Install, cancel and check stashes
+  cov_sf_install :
+  cover property (@(posedge clk) disable iff (!rst_n) act_valid && act_kind == ACT_INSTALL);
+  cov_sf_install_victim :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    act_valid && act_kind == ACT_INSTALL && victim_alloc);
+  cov_sf_install_no_victim :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    act_valid && install && act_kind == ACT_REPLAY && act_replay == RPL_NO_VICTIM);
+  cov_sf_cancel_busy :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    act_valid && act_kind == ACT_CANCEL && !row_error && !any_poison);
+  cov_sf_cancel_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    act_valid && act_kind == ACT_CANCEL && (row_error || any_poison));
+  cov_sf_stash_go :
+  cover property (@(posedge clk) disable iff (!rst_n) act_valid && act_stash_go);
+  cov_sf_stash_refused :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    act_valid && act_kind == ACT_WRITE && hp4_stash && !act_stash_go);
 
   // Take the newest row from the same-set bypass
   cov_sf_bypass_hp4 :
@@ -219,6 +365,38 @@ bind shn_sf shn_sf_checker u_checker (
     .update_written(update_written),
     .hp3_tag      (hp3.tag),
     .hp4_tag      (hp4.tag),
+
+    // Stash checks and install lookups
+    .hp2_install   (hp2_valid && hp2.maint == shn_sf_pkg::MAINT_NONE && hp2.look.install),
+    .mrd_issue     (mrd.issue),
+    .install       (hp4_valid && !hp4_maint && hp4.look.install),
+    .hp4_hit       (hp4_hit),
+    .act_kind      (act.act.kind),
+    .act_replay    (act.act.replay),
+    .act_grant     (act.act.grant),
+    .act_record    (act.act.record_valid),
+    .act_stash_go  (act.act.stash_go),
+    .hp4_opcode    (hp4.look.opcode),
+    .hp4_agent     (hp4.look.agent),
+    .hp4_part      (hp4.look.part),
+    .hp4_stash     (hp4.look.stash),
+    .hp4_swept     (hp4.look.swept),
+    .stash_enabled (cfg.stash_enable[hp3.look.part]),
+    .target_in_part(cfg.agent_part[hp3.look.stash_target] == hp3.look.part),
+    .write_row     (write_row),
+    .row_written   (row_written),
+    .row_freed     (row_freed),
+    .row_touch     (row_touch),
+    .written_state (new_row.way[hp4_target_way].state),
+    .written_part  (new_row.way[hp4_target_way].tag_word.part),
+    .snpjob_valid  (snpjob.valid),
+    .mrd_cancel    (mrd.cancel),
+    .pool_alloc    (fmp.alloc),
+    .pool_write    (fmp.write),
+    .pool_release  (fmp.release_valid),
+    .row_error     (hp4_row_error),
+    .any_poison    (hp4_any_poison),
+    .no_candidate  (hp4_no_candidate),
 
     // Cover points
     .hp2_from_hp4(hp2_valid && hp4_valid && write_row && hp4.set == hp2.set),

@@ -7,6 +7,7 @@ module shn_sf_decide
     input req_op_e                 opcode,
     input logic      [AGENT_W-1:0] agent,
     input logic      [ PART_W-1:0] part,
+    input logic                    install,
     input logic                    hit,
     input sf_state_t               state,
 
@@ -285,6 +286,14 @@ module shn_sf_decide
         kind = ACT_STALE;
       end
     endcase
+
+    // Install a taken stash as a read unique miss
+    // The line already waits in the data buffer, so nothing is read from memory.
+    if (install) begin
+      kind        = ACT_INSTALL;
+      grant       = ST_M;
+      memory_data = 1'b0;
+    end
 
     if (!hit) begin
       inv_mask  = '0;

@@ -8,11 +8,15 @@ bind shn_sf shn_sf_decide_checker u_shn_sf_decide_checker (
     .valid       (hp4_valid && proceed),
     .opcode      (hp4.look.opcode),
     .agent       (hp4.look.agent),
+    .part        (hp4.look.part),
+    .install     (hp4.look.install),
     .hit         (hp4_hit),
     .state       (hit_state),
     .vector      (fmp.read_vector),
     .pool_err    (pool_err),
+    .kind        (decide_kind),
     .grant       (decide_grant),
+    .memory_data (decide_memory_data),
     .inv_mask    (decide_inv_mask),
     .home_mask   (decide_home_mask),
     .fwd_valid   (decide_fwd_valid),
@@ -20,6 +24,7 @@ bind shn_sf shn_sf_decide_checker u_shn_sf_decide_checker (
     .fwd_target  (decide_fwd_target),
     .entry_valid (decide_entry_valid),
     .entry_state (decide_entry_state),
+    .want_alloc  (decide_want_alloc),
     .vector_write(decide_vector_write),
     .vector_data (decide_vector_data)
 );

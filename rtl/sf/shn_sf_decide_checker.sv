@@ -8,6 +8,8 @@ module shn_sf_decide_checker
     input logic                    valid,
     input req_op_e                 opcode,
     input logic      [AGENT_W-1:0] agent,
+    input logic      [ PART_W-1:0] part,
+    input logic                    install,
     input logic                    hit,
     // The partition of an entry plays no part in its holders.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -15,7 +17,9 @@ module shn_sf_decide_checker
     /* verilator lint_on UNUSEDSIGNAL */
     input logic      [ NUM_CA-1:0] vector,
     input logic                    pool_err,
+    input act_kind_e               kind,
     input grant_e                  grant,
+    input logic                    memory_data,
     input logic      [ NUM_CA-1:0] inv_mask,
     input logic      [ NUM_CA-1:0] home_mask,
     input logic                    fwd_valid,
@@ -25,6 +29,7 @@ module shn_sf_decide_checker
     /* verilator lint_off UNUSEDSIGNAL */
     input sf_state_t               entry_state,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                    want_alloc,
     input logic                    vector_write,
     input logic      [ NUM_CA-1:0] vector_data
 );
@@ -47,6 +52,8 @@ module shn_sf_decide_checker
   logic              exclusive_alone;
   logic              owner_single;
   logic              map_written;
+  logic              install_legal;
+  logic              install_entry;
 
   // List the holders that the pointers of a state word name
   function automatic logic [NUM_CA-1:0] pointer_set(input logic [2*(CA_W+1)-1:0] payload);
@@ -133,11 +140,28 @@ module shn_sf_decide_checker
     map_written = !entry_valid || entry_state.mode != MODE_MAP || vector_write;
   end
 
+  // Check an install against the entry it writes
+  // An install is a read unique miss of the target, and only an install gives ACT_INSTALL.
+  always_comb begin
+    install_legal = !install || (opcode == REQ_RD_UNIQUE && !hit);
+    install_entry = install == (kind == ACT_INSTALL) && kind != ACT_CANCEL;
+    if (install) begin
+      install_entry = install_entry && grant == ST_M && !memory_data && removed == '0 && !fwd_valid
+                   && entry_valid && entry_state.mode == MODE_PTR && entry_state.owner.valid
+                   && new_owner_bit == requester_bit && pointer_set(entry_state.payload) == '0
+                   && entry_state.part == part && !want_alloc && !vector_write;
+    end
+  end
+
   // Meet only the lookups that the pipeline can send
   // These are the input rules of the proof, asserted here and assumed in its harness.
   a_opcode_legal :
   assert property (@(posedge clk) disable iff (!rst_n) !valid || opcode_legal)
   else $error("shn_sf_decide met an opcode that ingress drops");
+
+  a_install_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) !valid || install_legal)
+  else $error("shn_sf_decide met an install that is not a read unique miss");
 
   a_hit_not_poisoned :
   assert property (@(posedge clk) disable iff (!rst_n) !(valid && hit) || state.mode != MODE_POISON)
@@ -162,6 +186,11 @@ module shn_sf_decide_checker
   a_owner_single :
   assert property (@(posedge clk) disable iff (!rst_n) !valid || owner_single)
   else $error("shn_sf_decide listed the owner among the sharers");
+
+  // Install the target alone in a pointer entry, with no snoop, read or vector
+  a_install_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) !valid || install_entry)
+  else $error("shn_sf_decide wrote a wrong install entry");
 
   // Write the vector of every map entry
   a_map_written :

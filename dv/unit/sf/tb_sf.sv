@@ -186,6 +186,17 @@ module tb_sf;
   int first_measured;
   int last_measured;
 
+  // Stash checks and install outcomes
+  int stash_go_count;
+  int stash_refused[4];
+  int installs;
+  int install_victims;
+  int install_no_victim;
+  int cancel_busy;
+  int cancel_reserved;
+  int cancel_error;
+  int cancel_poison;
+
   // Answer the busy query from the tracker records
   always_comb begin
     busy.busy = '0;
@@ -413,6 +424,7 @@ module tb_sf;
   // Replay bookkeeping
   task automatic take_replay(input int line, input look_t look_value, input int delay,
                              input int wait_vic);
+    if (act.act.stash_go) fail($sformatf("line %0d: stash_go on a replay", line));
     wait_replay[line] = 1'b1;
     replay_at[line] = cycle + delay;
     replay_vic_of[line] = wait_vic;
@@ -425,6 +437,184 @@ module tb_sf;
     return opcode inside {REQ_RD_SHARED, REQ_RD_UNIQUE, REQ_UPGRADE, REQ_RD_ONCE,
                           REQ_WR_PARTIAL, REQ_ATOMIC};
   endfunction
+
+  // Free ways of a mask for a new entry of a line
+  // A reservation binds lookups whose HP3 stage came after it was taken and before it ended.
+  task automatic free_ways(input int set, input logic [SF_WAYS-1:0] mask, input int line,
+                           output logic [SF_WAYS-1:0] invalid_free,
+                           output logic [SF_WAYS-1:0] valid_free);
+    invalid_free = '0;
+    valid_free = '0;
+    for (int way = 0; way < SF_WAYS; way++) begin
+      int other;
+      other = way_line[set][way];
+      if (mask[way] && other == NO_LINE) invalid_free[way] = 1'b1;
+      if (mask[way] && other >= 0 && !line_busy(
+              other, cycle
+          ) && !state_lost[other] && !tag_lost[other]) begin
+        valid_free[way] = 1'b1;
+      end
+    end
+
+    // Keep the reserved way for its reserving lookup
+    for (int index = 0; index < 2; index++) begin
+      logic [SF_WAYS-1:0] reserved;
+      if (resv[index].valid && resv[index].known && resv[index].set == set
+          && cycle >= resv[index].take_at + 2
+          && (resv[index].end_at < 0 || cycle <= resv[index].end_at + 1)) begin
+        reserved = SF_WAYS'(1) << resv[index].way;
+        if (resv[index].trk != line) begin
+          invalid_free &= ~reserved;
+          valid_free &= ~reserved;
+        end else if (way_line[set][resv[index].way] != POISONED) begin
+          invalid_free &= reserved;
+          valid_free &= reserved;
+        end
+      end
+    end
+  endtask
+
+  // Check the way a new entry takes and move its victim out
+  task automatic take_way(input int line, input int set, input look_t lk,
+                          input logic [SF_WAYS-1:0] invalid_free,
+                          input logic [SF_WAYS-1:0] valid_free);
+    if (invalid_free != '0) begin
+      if (!invalid_free[act.act.way]) fail("new entry not in a free invalid way");
+      if (vic.alloc) fail("victim made while an invalid way was free");
+    end else begin
+      int victim_line;
+      victim_line = way_line[set][act.act.way];
+      if (!valid_free[act.act.way]) begin
+        fail($sformatf("victim way %0d busy or outside the mask", act.act.way));
+      end else begin
+        if (int'(act.act.way) != age_victim(set, valid_free)) begin
+          fail($sformatf("victim way %0d, pseudo-LRU order gives way %0d", act.act.way,
+                         age_victim(set, valid_free)));
+        end
+        plru_victims++;
+        check_victim(victim_line, 1'b0, int'(lk.part));
+        if (vcorrupt[victim_line]) begin
+          pool_errors++;
+          ref_release(victim_line, 1'b1);
+        end
+        ref_remove(victim_line, 1'b1);
+      end
+    end
+    way_line[set][act.act.way] = line;
+    way_of[line] = int'(act.act.way);
+    part_of[line] = int'(lk.part);
+    in_f[line] = 1'b1;
+    bcast[line] = 1'b0;
+    mapped[line] = 1'b0;
+  endtask
+
+  // Expected stash check of a write, with the reason for a refusal
+  // The reasons are 0 disabled, 1 target in another partition, 2 row error or poisoned way,
+  // 3 replayed behind a victim of its own line.
+  function automatic bit stash_expected(input look_t lk, input int set, output int reason);
+    reason = -1;
+    if (!lk.stash || lk.install || !(lk.opcode inside {REQ_WR_FULL, REQ_WR_PARTIAL})) return 1'b0;
+    if (!cfg.stash_enable[lk.part]) reason = 0;
+    else if (cfg.agent_part[lk.stash_target] != lk.part) reason = 1;
+    else if (lk.swept) reason = 3;
+    for (int way = 0; way < SF_WAYS && reason < 0; way++) begin
+      int other;
+      other = way_line[set][way];
+      if (other == POISONED || (other >= 0 && (state_lost[other] || tag_lost[other]))) reason = 2;
+    end
+    return reason < 0;
+  endfunction
+
+  // Send the install lookup of a taken stash later
+  task automatic schedule_install(input int line, input look_t write_look);
+    look_t install_look;
+    install_look         = '0;
+    install_look.trk     = write_look.trk;
+    install_look.opcode  = REQ_RD_UNIQUE;
+    install_look.line    = write_look.line;
+    install_look.agent   = AGENT_W'(write_look.stash_target);
+    install_look.txn     = TXN_W'($urandom_range(255));
+    install_look.part    = write_look.part;
+    install_look.install = 1'b1;
+    wait_replay[line]    = 1'b1;
+    replay_at[line]      = cycle + 4 + int'($urandom_range(40));
+    replay_vic_of[line]  = -1;
+    replay_look[line]    = install_look;
+    active[line]         = 1'b0;
+  endtask
+
+  // Check an install lookup against the reference
+  task automatic process_install(input look_t lk, input int line, input int set);
+    logic [SF_WAYS-1:0] invalid_free;
+    logic [SF_WAYS-1:0] valid_free;
+    logic [SF_WAYS-1:0] open_ways;
+    bit poison_set;
+    bit row_error;
+    int target;
+    target = int'(lk.agent);
+    if (in_f[line]) fail($sformatf("line %0d: install found its line in the filter", line));
+
+    // Find errors and free ways in the set
+    poison_set = 1'b0;
+    row_error  = 1'b0;
+    open_ways  = '0;
+    for (int way = 0; way < SF_WAYS; way++) begin
+      int other;
+      other = way_line[set][way];
+      if (other == POISONED) poison_set = 1'b1;
+      if (other >= 0 && (state_lost[other] || tag_lost[other])) row_error = 1'b1;
+      if (other == NO_LINE || (other >= 0 && !line_busy(other, cycle))) open_ways[way] = 1'b1;
+    end
+    free_ways(set, cfg.way_mask[lk.part], line, invalid_free, valid_free);
+
+    // Send nothing else for an install
+    if (act.act.stash_go) fail("stash_go on an install");
+    if (snpjob.valid) fail("install sent a snoop job");
+    if (mrd.cancel) fail("install cancelled a memory read");
+    if (fmp.alloc || fmp.write) fail("install used a pool vector");
+
+    // Cancel on an error or when every way is busy or reserved
+    if (poison_set || row_error || (invalid_free == '0 && valid_free == '0)) begin
+      if (act.act.kind != ACT_CANCEL || act.act.grant != ST_I || act.act.record_valid) begin
+        fail($sformatf("line %0d: install cancel expected, got %s %s", line, act.act.kind.name(),
+                       act.act.replay.name()));
+      end
+      if (vic.alloc || fmp.release_valid) fail("cancelled install made a victim or a release");
+      if (poison_set) cancel_poison++;
+      else if (row_error) cancel_error++;
+      else if ((open_ways & cfg.way_mask[lk.part]) != '0) cancel_reserved++;
+      else cancel_busy++;
+      end_at[line] = cycle + 1 + int'($urandom_range(12));
+      return;
+    end
+
+    // Replay while no victim entry can be given
+    if (invalid_free == '0 && !vic.avail[lk.part]) begin
+      if (act.act.kind != ACT_REPLAY || act.act.replay != RPL_NO_VICTIM) begin
+        fail($sformatf("line %0d: install no-victim replay expected, got %s", line,
+                       act.act.kind.name()));
+      end
+      install_no_victim++;
+      take_replay(line, lk, 3, -1);
+      return;
+    end
+
+    // Install the target as sole owner
+    if (act.act.kind != ACT_INSTALL || act.act.grant != ST_M || !act.act.record_valid) begin
+      fail($sformatf("line %0d: install expected, got %s/%s", line, act.act.kind.name(),
+                     act.act.grant.name()));
+      end_at[line] = cycle + 1;
+      return;
+    end
+    take_way(line, set, lk, invalid_free, valid_free);
+    if (vic.alloc) install_victims++;
+    for (int ca = 0; ca < NUM_CA; ca++) st[line][ca] = I;
+    st[line][target] = M;
+    age_touch(set, way_of[line]);
+    pend_rec.push_back(line);
+    end_at[line] = cycle + 1 + int'($urandom_range(12));
+    installs++;
+  endtask
 
   // Check one action against the reference
   task automatic process_act(input flight_t entry);
@@ -453,6 +643,7 @@ module tb_sf;
     bit listed;
     bit unique_op;
     bit invalidates;
+    bit expect_go;
 
     lk   = entry.look;
     line = int'(lk.trk);
@@ -488,6 +679,12 @@ module tb_sf;
       if (vic.alloc || snpjob.valid) fail("replayed lookup made a victim or snoop");
       if (speculates(lk.opcode) && !mrd.cancel) fail("replay did not cancel the read");
       take_replay(line, lk, 1, entry.ahead_vic);
+      return;
+    end
+
+    // Install a taken stash
+    if (lk.install) begin
+      process_install(lk, line, set);
       return;
     end
 
@@ -586,6 +783,18 @@ module tb_sf;
       vcorrupt[line] = 1'b0;
     end
 
+    // Check the stash of a write before the write changes the set
+    begin
+      int reason;
+      expect_go = stash_expected(lk, set, reason);
+      if (act.act.stash_go != expect_go) begin
+        fail($sformatf("line %0d %s: stash_go %0d expected %0d (reason %0d)", line,
+                       lk.opcode.name(), act.act.stash_go, expect_go, reason));
+      end
+      if (expect_go) stash_go_count++;
+      else if (reason >= 0) stash_refused[reason]++;
+    end
+
     // Normal transition
     owner = hit ? owner_of(line) : -1;
     holders = hit ? holders_of(line) : '0;
@@ -604,35 +813,7 @@ module tb_sf;
       logic [SF_WAYS-1:0] invalid_free;
       logic [SF_WAYS-1:0] valid_free;
       mask = cfg.way_mask[lk.part];
-      invalid_free = '0;
-      valid_free = '0;
-      for (int way = 0; way < SF_WAYS; way++) begin
-        int other;
-        other = way_line[set][way];
-        if (mask[way] && other == NO_LINE) invalid_free[way] = 1'b1;
-        if (mask[way] && other >= 0 && !line_busy(
-                other, cycle
-            ) && !state_lost[other] && !tag_lost[other]) begin
-          valid_free[way] = 1'b1;
-        end
-      end
-
-      // Keep the reserved way for its reserving lookup
-      for (int index = 0; index < 2; index++) begin
-        logic [SF_WAYS-1:0] reserved;
-        if (resv[index].valid && resv[index].known && resv[index].set == set
-            && cycle >= resv[index].take_at + 2
-            && (resv[index].end_at < 0 || cycle <= resv[index].end_at + 1)) begin
-          reserved = SF_WAYS'(1) << resv[index].way;
-          if (resv[index].trk != line) begin
-            invalid_free &= ~reserved;
-            valid_free &= ~reserved;
-          end else if (way_line[set][resv[index].way] != POISONED) begin
-            invalid_free &= reserved;
-            valid_free &= reserved;
-          end
-        end
-      end
+      free_ways(set, mask, line, invalid_free, valid_free);
 
       if (invalid_free == '0 && valid_free == '0) begin
         bit open;
@@ -664,34 +845,7 @@ module tb_sf;
         take_replay(line, lk, 3, -1);
         return;
       end
-      if (invalid_free != '0) begin
-        if (!invalid_free[act.act.way]) fail("new entry not in a free invalid way");
-        if (vic.alloc) fail("victim made while an invalid way was free");
-      end else begin
-        int victim_line;
-        victim_line = way_line[set][act.act.way];
-        if (!valid_free[act.act.way]) begin
-          fail($sformatf("victim way %0d busy or outside the mask", act.act.way));
-        end else begin
-          if (int'(act.act.way) != age_victim(set, valid_free)) begin
-            fail($sformatf("victim way %0d, pseudo-LRU order gives way %0d", act.act.way,
-                           age_victim(set, valid_free)));
-          end
-          plru_victims++;
-          check_victim(victim_line, 1'b0, int'(lk.part));
-          if (vcorrupt[victim_line]) begin
-            pool_errors++;
-            ref_release(victim_line, 1'b1);
-          end
-          ref_remove(victim_line, 1'b1);
-        end
-      end
-      way_line[set][act.act.way] = line;
-      way_of[line] = int'(act.act.way);
-      part_of[line] = int'(lk.part);
-      in_f[line] = 1'b1;
-      bcast[line] = 1'b0;
-      mapped[line] = 1'b0;
+      take_way(line, set, lk, invalid_free, valid_free);
     end else begin
       if (act.act.kind == ACT_REPLAY) begin
         fail($sformatf("line %0d: unexpected replay %s", line, act.act.replay.name()));
@@ -860,6 +1014,9 @@ module tb_sf;
     // Keep the tracker busy for a while
     if (act.act.record_valid) pend_rec.push_back(line);
     end_at[line] = cycle + 1 + (only_hits ? 0 : int'($urandom_range(12)));
+
+    // Let most targets take a stash that goes ahead
+    if (expect_go && act.act.stash_go && $urandom_range(99) < 80) schedule_install(line, lk);
   endtask
 
   // Pick a legal request for an agent
@@ -885,6 +1042,18 @@ module tb_sf;
       M: return REQ_WRITE_BACK;
       default: return roll < 50 ? REQ_UPGRADE : REQ_WRITE_BACK;
     endcase
+  endfunction
+
+  // Pick a stash target, most often in the writer's partition
+  function automatic logic [CA_W-1:0] pick_target(input int part);
+    int same[$];
+    for (int ca = 0; ca < NUM_CA; ca++) begin
+      if (int'(cfg.agent_part[ca]) == part) same.push_back(ca);
+    end
+    if (same.size() > 0 && $urandom_range(99) < 80) begin
+      return CA_W'(same[$urandom_range(same.size() - 1)]);
+    end
+    return CA_W'($urandom_range(NUM_CA - 1));
   endfunction
 
   function automatic bit line_free(input int line);
@@ -996,6 +1165,10 @@ module tb_sf;
           present.txn = TXN_W'($urandom_range(255));
           present.part = cfg.agent_part[agent];
           present.opcode = pick_op(line, agent);
+          if (agent >= NUM_CA && $urandom_range(99) < 60) begin
+            present.stash = 1'b1;
+            present.stash_target = pick_target(int'(present.part));
+          end
           presenting = 1'b1;
         end
       end
@@ -1051,7 +1224,8 @@ module tb_sf;
       bit expect_issue;
       expect_issue = 1'b0;
       foreach (flight[index]) begin
-        if (flight[index].accepted == cycle - 2 && speculates(flight[index].look.opcode)) begin
+        if (flight[index].accepted == cycle - 2 && speculates(flight[index].look.opcode)
+            && !flight[index].look.install) begin
           expect_issue = 1'b1;
           if (mrd.issue_trk != flight[index].look.trk || mrd.issue_line != flight[index].look.line) begin
             fail("speculative read fields");
@@ -1334,6 +1508,7 @@ module tb_sf;
     cfg.pool_limit[1] = 11'd2;
     cfg.pool_limit[2] = 11'd1;
     cfg.pool_limit[3] = 11'd8;
+    cfg.stash_enable  = 4'b0111;
 
     // Reference at reset
     for (int line = 0; line < LINES; line++) begin
@@ -1379,6 +1554,13 @@ module tb_sf;
       if (block % 3 == 2 || block == 20 || block == 45) begin
         inject_error((block == 20 || block == 45) ? 5 : int'($urandom_range(4)));
       end
+
+      // Change the stash enables between lookups
+      if (block % 4 == 1) begin
+        quiesce();
+        for (int part = 0; part < NUM_PARTS; part++) cfg.stash_enable[part] = $urandom_range(3) != 0;
+        traffic_on = 1'b1;
+      end
       if (block % 10 == 9) begin
         $display(
             "cycle %0d: %0d acts, %0d replays, %0d victims (%0d error, %0d sweep), %0d forwards, %0d pool vectors taken, %0d broadcast fallbacks, %0d errors",
@@ -1386,6 +1568,18 @@ module tb_sf;
             pool_fails, errors);
       end
     end
+
+    // Stash checks and install outcomes
+    $display("stash checks: %0d go, refused %0d disabled, %0d other partition, %0d filter error, %0d swept",
+             stash_go_count, stash_refused[0], stash_refused[1], stash_refused[2], stash_refused[3]);
+    $display("installs: %0d installed (%0d with a victim), %0d no-victim replays, cancelled %0d busy, %0d reserved, %0d row error, %0d poisoned set",
+             installs, install_victims, install_no_victim, cancel_busy, cancel_reserved,
+             cancel_error, cancel_poison);
+    if (stash_go_count == 0 || installs == 0 || install_victims == 0) fail("no stash installed");
+    foreach (stash_refused[reason]) begin
+      if (stash_refused[reason] == 0) fail($sformatf("no stash refused for reason %0d", reason));
+    end
+    if (cancel_busy == 0 || cancel_error + cancel_poison == 0) fail("an install cancel case was not reached");
 
     // Error events
     $display("error events: %0d error victims, %0d corrected rows after %0d single-bit errors",
