@@ -197,6 +197,11 @@ module tb_sf;
   int cancel_error;
   int cancel_poison;
 
+  // Directed lookups and held trackers
+  look_t directed[$];
+  bit long_hold;
+  bit avail_steady;
+
   // Answer the busy query from the tracker records
   always_comb begin
     busy.busy = '0;
@@ -1013,7 +1018,7 @@ module tb_sf;
 
     // Keep the tracker busy for a while
     if (act.act.record_valid) pend_rec.push_back(line);
-    end_at[line] = cycle + 1 + (only_hits ? 0 : int'($urandom_range(12)));
+    end_at[line] = cycle + 1 + (only_hits ? 0 : long_hold ? 2000 : int'($urandom_range(12)));
 
     // Let most targets take a stash that goes ahead
     if (expect_go && act.act.stash_go && $urandom_range(99) < 80) schedule_install(line, lk);
@@ -1103,7 +1108,7 @@ module tb_sf;
     // Offer victim entries
     if (avail_hold > 0) begin
       avail_hold--;
-    end else if (!only_hits && $urandom_range(99) < 2) begin
+    end else if (!only_hits && !avail_steady && $urandom_range(99) < 2) begin
       avail_hold = 10 + int'($urandom_range(40));
     end
     begin
@@ -1131,6 +1136,12 @@ module tb_sf;
             presenting = 1'b1;
             present = replay_look[line];
           end
+        end
+      end
+      if (!presenting && directed.size() > 0) begin
+        if (line_free(int'(directed[0].trk))) begin
+          present = directed.pop_front();
+          presenting = 1'b1;
         end
       end
       if (!presenting && forced.size() > 0) begin
@@ -1411,6 +1422,215 @@ module tb_sf;
     traffic_on = 1'b1;
   endtask
 
+  // Wait until no lookup, tracker or victim is left
+  task automatic drain();
+    bit busy_left;
+    new_traffic = 1'b0;
+    traffic_on  = 1'b1;
+    for (int wait_cycles = 0; wait_cycles < 3000; wait_cycles++) begin
+      @(negedge clk);
+      busy_left = presenting || directed.size() > 0 || flight.size() > 0;
+      for (int line = 0; line < LINES; line++) begin
+        busy_left |= active[line] || wait_replay[line] || rec_valid[line];
+      end
+      for (int index = 0; index < NUM_VIC; index++) busy_left |= vic_used[index];
+      if (!busy_left) begin
+        repeat (4) @(negedge clk);
+        return;
+      end
+    end
+    fail("the pipeline did not drain");
+  endtask
+
+  // Present one lookup and wait for its first action
+  task automatic lookup_once(input int line, input int agent, input req_op_e opcode,
+                             input bit install, input int target, input bit settle = 1'b1);
+    int acts_before;
+    look_t lk;
+    lk = '0;
+    lk.trk = TRK_W'(line);
+    lk.line = line_addr[line];
+    lk.agent = AGENT_W'(agent);
+    lk.txn = TXN_W'($urandom_range(255));
+    lk.part = cfg.agent_part[agent];
+    lk.opcode = opcode;
+    lk.install = install;
+    if (install) lk.part = cfg.agent_part[target];
+    if (opcode inside {REQ_WR_FULL, REQ_WR_PARTIAL} && target >= 0) begin
+      lk.stash = 1'b1;
+      lk.stash_target = CA_W'(target);
+    end
+    directed.push_back(lk);
+    acts_before = acts;
+    for (int wait_cycles = 0; wait_cycles < 400 && acts == acts_before; wait_cycles++) begin
+      @(negedge clk);
+    end
+    if (acts == acts_before) fail($sformatf("directed lookup of line %0d got no action", line));
+    repeat (2) @(negedge clk);
+
+    // Wait for the replays of a lookup that is not expected to wait on busy ways
+    if (settle) begin
+      for (int wait_cycles = 0; wait_cycles < 400 && wait_replay[line]; wait_cycles++) begin
+        @(negedge clk);
+      end
+      repeat (6) @(negedge clk);
+      if (wait_replay[line] || flight.size() > 0) fail($sformatf("line %0d still replays", line));
+    end
+  endtask
+
+  // Pick a line of a set that the filter does not hold
+  // A full write invalidates a held line when every line of the set is in the filter.
+  task automatic absent_line(input int set, input int except, input int except_too,
+                             output int chosen);
+    chosen = NO_LINE;
+    for (int line = 0; line < LINES && chosen == NO_LINE; line++) begin
+      if (line_set[line] == set && !in_f[line] && line != except && line != except_too
+          && line_free(line)) begin
+        chosen = line;
+      end
+    end
+    for (int line = 0; line < LINES && chosen == NO_LINE; line++) begin
+      if (line_set[line] == set && line != except && line != except_too && line_free(line)
+          && !state_lost[line]
+          && !tag_lost[line]) begin
+        lookup_once(line, NUM_CA, REQ_WR_FULL, 1'b0, -1);
+        drain();
+        if (!in_f[line]) chosen = line;
+      end
+    end
+    if (chosen == NO_LINE) fail($sformatf("no absent line in set %0d", set));
+  endtask
+
+  // Wait until a line has no lookup or tracker
+  task automatic wait_line(input int line);
+    for (int wait_cycles = 0; wait_cycles < 400; wait_cycles++) begin
+      @(negedge clk);
+      if (line_free(line) && flight.size() == 0 && directed.size() == 0) return;
+    end
+    fail($sformatf("line %0d stayed busy", line));
+  endtask
+
+  // Pick a set without errors or poisoned ways
+  function automatic int clean_set(input int skip);
+    for (int index = 0; index < USED_SETS; index++) begin
+      int set;
+      bit clean;
+      set = index * 3 % SETS;
+      clean = set != skip;
+      for (int way = 0; way < SF_WAYS; way++) begin
+        int other;
+        other = way_line[set][way];
+        if (other == POISONED || (other >= 0 && (state_lost[other] || tag_lost[other]))) clean = 0;
+      end
+      if (clean) return set;
+    end
+    return -1;
+  endfunction
+
+  // Drive the install corners directly
+  // Partition 2 has the single way 12, so one held line makes its mask busy.
+  task automatic stash_corners();
+    int set;
+    int held;
+    int install_line;
+    int reserving;
+    int count_before;
+    $display("cycle %0d: stash corner cases", cycle);
+    avail_steady = 1'b1;
+    avail_hold = 0;
+    cfg.stash_enable = '1;
+    drain();
+
+    // Cancel an install while every masked way is busy
+    set = clean_set(-1);
+    absent_line(set, NO_LINE, NO_LINE, held);
+    absent_line(set, held, NO_LINE, install_line);
+    absent_line(set, held, install_line, reserving);
+    $display("cycle %0d: set %0d, held line %0d, install line %0d, reserving line %0d", cycle, set,
+             held, install_line, reserving);
+    long_hold = 1'b1;
+    lookup_once(held, 12, REQ_RD_SHARED, 1'b0, 0);
+    long_hold = 1'b0;
+    if (!in_f[held] || way_of[held] != 12) fail("held line not in way 12");
+    count_before = cancel_busy;
+    lookup_once(install_line, 13, REQ_RD_UNIQUE, 1'b1, 13);
+    if (cancel_busy != count_before + 1) fail("install on a busy mask was not cancelled");
+    wait_line(install_line);
+
+    // Cancel an install whose only idle way is reserved for another lookup
+    lookup_once(reserving, 12, REQ_RD_SHARED, 1'b0, 0, 1'b0);
+    if (!resv[0].valid || resv[0].trk != reserving) fail("no reservation taken for the busy set");
+    end_at[held] = cycle + 1;
+    repeat (4) @(negedge clk);
+    count_before = cancel_reserved;
+    lookup_once(install_line, 13, REQ_RD_UNIQUE, 1'b1, 13);
+    if (cancel_reserved != count_before + 1) fail("install took a reserved way");
+    drain();
+    if (!in_f[reserving]) fail("reserving lookup did not take its way");
+
+    // Cancel an install beside a busy way with a lost state word
+    set = clean_set(set);
+    absent_line(set, NO_LINE, NO_LINE, held);
+    absent_line(set, held, NO_LINE, install_line);
+    $display("cycle %0d: set %0d, held line %0d, install line %0d", cycle, set, held,
+             install_line);
+    long_hold = 1'b1;
+    lookup_once(held, 1, REQ_RD_SHARED, 1'b0, 0);
+    long_hold = 1'b0;
+    repeat (12) @(negedge clk);
+    flip_row_bits(set, way_of[held] * WAY_CODE_W + 3, way_of[held] * WAY_CODE_W + 4);
+    state_lost[held] = 1'b1;
+    count_before = stash_refused[2];
+    lookup_once(install_line, NUM_CA, REQ_WR_FULL, 1'b0, 2);
+    if (stash_refused[2] != count_before + 1) fail("stash went ahead beside a lost word");
+    wait_line(install_line);
+    count_before = cancel_error;
+    lookup_once(install_line, 2, REQ_RD_UNIQUE, 1'b1, 2);
+    if (cancel_error != count_before + 1) fail("install beside a lost word was not cancelled");
+    wait_line(install_line);
+
+    // Cancel again once the lost way is idle, without an error eviction
+    end_at[held] = cycle + 1;
+    repeat (4) @(negedge clk);
+    count_before = cancel_error;
+    lookup_once(install_line, 2, REQ_RD_UNIQUE, 1'b1, 2);
+    if (cancel_error != count_before + 1) fail("install beside an idle lost word was not cancelled");
+    drain();
+
+    // Cancel an install in a poisoned set
+    set = -1;
+    for (int index = 0; index < USED_SETS && set < 0; index++) begin
+      for (int way = 0; way < SF_WAYS; way++) begin
+        if (way_line[index*3%SETS][way] == POISONED) set = index * 3 % SETS;
+      end
+    end
+    if (set < 0) begin
+      $display("cycle %0d: no poisoned set yet, poisoning one", cycle);
+      inject_error(5);
+      drain();
+      for (int index = 0; index < USED_SETS && set < 0; index++) begin
+        for (int way = 0; way < SF_WAYS; way++) begin
+          if (way_line[index*3%SETS][way] == POISONED) set = index * 3 % SETS;
+        end
+      end
+    end
+    if (set < 0) begin
+      fail("no poisoned set for the install corner");
+    end else begin
+      absent_line(set, NO_LINE, NO_LINE, install_line);
+      count_before = stash_refused[3];
+      lookup_once(install_line, NUM_CA, REQ_WR_PARTIAL, 1'b0, 3);
+      drain();
+      if (stash_refused[3] != count_before + 1) fail("stash of a swept write went ahead");
+      count_before = cancel_poison;
+      lookup_once(install_line, 3, REQ_RD_UNIQUE, 1'b1, 3);
+      if (cancel_poison != count_before + 1) fail("install in a poisoned set was not cancelled");
+    end
+    drain();
+    avail_steady = 1'b0;
+    new_traffic  = 1'b1;
+  endtask
+
   // Measure hit lookups over a bank sequence
   task automatic measure_hits(input bit spread, output real rate);
     int chosen[SF_BANKS][$];
@@ -1569,6 +1789,8 @@ module tb_sf;
       end
     end
 
+    stash_corners();
+
     // Stash checks and install outcomes
     $display("stash checks: %0d go, refused %0d disabled, %0d other partition, %0d filter error, %0d swept",
              stash_go_count, stash_refused[0], stash_refused[1], stash_refused[2], stash_refused[3]);
@@ -1579,7 +1801,9 @@ module tb_sf;
     foreach (stash_refused[reason]) begin
       if (stash_refused[reason] == 0) fail($sformatf("no stash refused for reason %0d", reason));
     end
-    if (cancel_busy == 0 || cancel_error + cancel_poison == 0) fail("an install cancel case was not reached");
+    if (cancel_busy == 0 || cancel_reserved == 0 || cancel_error == 0 || cancel_poison == 0) begin
+      fail("an install cancel case was not reached");
+    end
 
     // Error events
     $display("error events: %0d error victims, %0d corrected rows after %0d single-bit errors",
