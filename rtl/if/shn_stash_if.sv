@@ -5,10 +5,10 @@ interface shn_stash_if;
 
   logic              valid;
   logic              ready;
-  logic [TRK_W-1:0]  trk;
+  logic [TRK_W-1:0]  tracker;
   logic [CA_W-1:0]   target;
   logic [LINE_W-1:0] line;
 
-  modport trk(output valid, output trk, output target, output line, input ready);
-  modport snp(input valid, input trk, input target, input line, output ready);
+  modport trk(output valid, output tracker, output target, output line, input ready);
+  modport snp(input valid, input tracker, input target, input line, output ready);
 endinterface

@@ -6,7 +6,7 @@ module shn_trk
     parameter int unsigned TRACKERS = NUM_TRK,
     localparam int unsigned TRK_INDEX_W = $clog2(TRACKERS),
     localparam int unsigned COUNT_W = $clog2(TRACKERS + 1),
-    localparam int unsigned ERR_W = 6
+    localparam int unsigned ERR_W = 7
 ) (
     input logic clk,
     input logic rst_n,
@@ -42,6 +42,9 @@ module shn_trk
     shn_io_if.trk  io,
     shn_amo_if.trk amo,
 
+    // Stash offers
+    shn_stash_if.trk stash,
+
     // RSP out channel
     output logic          rsp_out_valid,
     output rsp_out_flit_t rsp_out_flit,
@@ -53,6 +56,9 @@ module shn_trk
     input  logic          dat_out_crd_rtn,
 
     output logic [ERR_W-1:0] err_events,
+
+    // Stash outcome events this cycle
+    output logic [NUM_STASH_EVENTS-1:0][1:0] stash_hits,
 
     // Occupancy for the registers
     output logic [NUM_PARTS-1:0][TRK_W:0] occupancy,
@@ -66,6 +72,7 @@ module shn_trk
   localparam int unsigned ERR_WRITE_DATA = 3;
   localparam int unsigned ERR_EVENT = 4;
   localparam int unsigned ERR_ACTION = 5;
+  localparam int unsigned ERR_STASH_FIELD = 6;
 
   // Tracker fields
   logic          [   TRACKERS-1:0][AGENT_W-1:0] trk_agent;
@@ -128,6 +135,10 @@ module shn_trk
   logic                                         take_new;
   logic                                         take_old;
   logic                                         request_legal;
+  logic                                         stash_write;
+  logic                                         stash_legal;
+  logic                                         stash_refused;
+  logic                                         stash_refused_q;
   logic                                         fresh_valid;
   logic                                         fresh_admit;
   logic                                         resv_valid;
@@ -178,6 +189,12 @@ module shn_trk
       end
     endcase
   end
+
+  // Check the stash fields
+  // A refused stash field only drops the stash, and the request runs without it.
+  assign stash_write = (req.flit.opcode == REQ_WR_FULL) || (req.flit.opcode == REQ_WR_PARTIAL);
+  assign stash_legal = stash_write && (req.flit.stash_target < AGENT_W'(NUM_CA));
+  assign stash_refused = admitted && req.flit.stash && !stash_legal;
 
   // Select the pipeline input
   // Woken and replayed trackers go first, but a waiting new request gets the slot after
@@ -616,7 +633,27 @@ module shn_trk
       err_events[ERR_WRITE_DATA]     <= datin.stray;
       err_events[ERR_EVENT]          <= event_error;
       err_events[ERR_ACTION]         <= action_error;
+      err_events[ERR_STASH_FIELD]    <= stash_refused;
     end
+  end
+
+  // Count a refused stash field as dropped
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stash_refused_q <= 1'b0;
+    end else begin
+      stash_refused_q <= stash_refused;
+    end
+  end
+
+  // Offer no stash yet
+  always_comb begin
+    stash.valid   = 1'b0;
+    stash.tracker = '0;
+    stash.target  = '0;
+    stash.line    = '0;
+    stash_hits    = '0;
+    stash_hits[STASH_DROPPED] = {1'b0, stash_refused_q};
   end
 
 endmodule

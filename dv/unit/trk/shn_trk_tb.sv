@@ -66,6 +66,7 @@ module shn_trk_tb;
   shn_rty_if rty ();
   shn_io_if io ();
   shn_amo_if amo ();
+  shn_stash_if stash ();
 
   // The unit test sends no I/O writes or atomics
   assign io.ordered = '1;
@@ -75,6 +76,7 @@ module shn_trk_tb;
   assign amo.done_err = 1'b0;
   assign amo.old_data = '0;
   assign amo.old_beat = 1'b0;
+  assign stash.ready = 1'b1;
 
   // Without atomics or partial writes no line is handed on early
   assign dbctl.copy_ready = 1'b0;
@@ -87,7 +89,8 @@ module shn_trk_tb;
   logic                                   dat_out_valid;
   dat_out_flit_t                          dat_out_flit;
   logic                                   dat_out_crd_rtn;
-  logic          [          5:0]          err_events;
+  logic          [          6:0]          err_events;
+  logic [NUM_STASH_EVENTS-1:0][1:0] stash_hits;
   logic          [NUM_PARTS-1:0][TRK_W:0] trk_held;
   logic          [      TRK_W:0]          trk_free;
   logic          [          0:0]          rty_err_events;
@@ -113,6 +116,7 @@ module shn_trk_tb;
       .rty            (rty),
       .io             (io),
       .amo            (amo),
+      .stash          (stash),
       .rsp_out_valid  (rsp_out_valid),
       .rsp_out_flit   (rsp_out_flit),
       .rsp_out_crd_rtn(rsp_out_crd_rtn),
@@ -120,6 +124,7 @@ module shn_trk_tb;
       .dat_out_flit   (dat_out_flit),
       .dat_out_crd_rtn(dat_out_crd_rtn),
       .err_events     (err_events),
+      .stash_hits     (stash_hits),
       .occupancy      (trk_held),
       .free_count     (trk_free)
   );
@@ -216,9 +221,9 @@ module shn_trk_tb;
   bit                       dbr_pending_err;
 
   // Expected errors
-  int                       expect_err         [         6] [longint];
-  int unsigned              seen_err           [         6];
-  int unsigned              want_err           [         6];
+  int                       expect_err         [         7] [longint];
+  int unsigned              seen_err           [         7];
+  int unsigned              want_err           [         7];
 
   // Statistics
   int unsigned              stat_admitted;
@@ -702,7 +707,7 @@ module shn_trk_tb;
     pending_before = pending_last;
     pending_last = model_pending;
     // Check expected error pulses
-    for (int bit_index = 0; bit_index < 6; bit_index++) begin
+    for (int bit_index = 0; bit_index < 7; bit_index++) begin
       bit expected;
       expected = expect_err[bit_index].exists(cyc);
       if (err_events[bit_index]) begin
@@ -1831,7 +1836,7 @@ module shn_trk_tb;
     if (stat_own_decisive == 0) begin
       fail("no fresh request was held back by its agent's own retried ones alone");
     end
-    for (int bit_index = 0; bit_index < 6; bit_index++) begin
+    for (int bit_index = 0; bit_index < 7; bit_index++) begin
       if (seen_err[bit_index] != want_err[bit_index]) begin
         fail($sformatf(
              "err_events[%0d]: %0d pulses, %0d expected",
