@@ -80,6 +80,10 @@ module shn_trk
   logic          [   TRACKERS-1:0][ PART_W-1:0] trk_part;
   req_op_e       [   TRACKERS-1:0]              trk_opcode;
   logic          [   TRACKERS-1:0][ LINE_W-1:0] trk_line;
+  logic          [   TRACKERS-1:0]              trk_stash;
+  logic          [   TRACKERS-1:0][   CA_W-1:0] trk_target;
+  logic          [   TRACKERS-1:0][AGENT_W-1:0] trk_stash_agent;
+  logic          [   TRACKERS-1:0][  TXN_W-1:0] trk_stash_txn;
 
   // Entry status
   logic          [   TRACKERS-1:0]              free;
@@ -174,6 +178,32 @@ module shn_trk
   logic                                         ack_error;
   logic                                         event_error;
   logic                                         action_error;
+
+  // Stash phase
+  logic          [   TRACKERS-1:0]              offer_request;
+  logic          [   TRACKERS-1:0]              offer_pick;
+  logic                                         offer_pick_valid;
+  logic          [TRK_INDEX_W-1:0]              offer_pick_trk;
+  logic                                         offer_taken;
+  logic                                         offer_slot_valid;
+  logic          [TRK_INDEX_W-1:0]              offer_slot_trk;
+  logic                                         offer_slot_drop;
+  logic                                         offer_slot_move;
+  logic          [   TRACKERS-1:0]              install;
+  logic          [   TRACKERS-1:0]              dat_stash;
+  logic          [   TRACKERS-1:0]              stash_dropped;
+  logic                                         ack_from_agent;
+  logic                                         ack_from_target;
+  logic                                         answer_valid;
+  logic                                         answer_in_range;
+  logic                                         answer_accept;
+  logic                                         stash_beat_err;
+  logic          [TRK_INDEX_W-1:0]              stash_beat_trk;
+  logic                                         act_q_valid;
+  act_kind_e                                    act_q_kind;
+  logic                                         act_q_stash_go;
+  logic          [TRK_INDEX_W-1:0]              act_q_trk;
+  logic                                         decline_q;
 
   assign req_line = req.flit.addr[PA_W-1:LINE_OFFSET_W];
 
@@ -327,11 +357,31 @@ module shn_trk
       trk_txn    <= '0;
       trk_part   <= '0;
       trk_opcode <= '{default: REQ_RD_SHARED};
+      trk_stash  <= '0;
+      trk_target <= '0;
     end else if (admitted) begin
       trk_agent[alloc_trk]  <= req.flit.src;
       trk_txn[alloc_trk]    <= req.flit.txn;
       trk_part[alloc_trk]   <= cfg.agent_part[req.flit.src];
       trk_opcode[alloc_trk] <= req.flit.opcode;
+      trk_stash[alloc_trk]  <= req.flit.stash && stash_legal;
+      trk_target[alloc_trk] <= req.flit.stash_target[CA_W-1:0];
+    end
+  end
+
+  // Store the txn of a take answer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      trk_stash_txn <= '0;
+    end else if (answer_accept && (rspin.flit.opcode == RSPI_STASH_TAKE)) begin
+      trk_stash_txn[ack_trk] <= rspin.flit.txn;
+    end
+  end
+
+  // Widen each target to an agent ID
+  always_comb begin
+    for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
+      trk_stash_agent[trk] = AGENT_W'(trk_target[trk]);
     end
   end
 
@@ -348,6 +398,16 @@ module shn_trk
       look.look.part   = trk_part[ready_trk];
       look.look.swept  = swept[ready_trk];
       look.look.buffered = buffered[ready_trk];
+      look.look.stash  = trk_stash[ready_trk];
+      look.look.stash_target = trk_target[ready_trk];
+
+      // Look up a taken stash for its target
+      if (install[ready_trk]) begin
+        look.look.opcode  = REQ_RD_UNIQUE;
+        look.look.agent   = trk_stash_agent[ready_trk];
+        look.look.stash   = 1'b0;
+        look.look.install = 1'b1;
+      end
     end else begin
       look.look.trk[TRK_INDEX_W-1:0] = alloc_trk;
       look.look.opcode = req.flit.opcode;
@@ -355,6 +415,8 @@ module shn_trk
       look.look.agent  = req.flit.src;
       look.look.txn    = req.flit.txn;
       look.look.part   = cfg.agent_part[req.flit.src];
+      look.look.stash  = req.flit.stash && stash_legal;
+      look.look.stash_target = req.flit.stash_target[CA_W-1:0];
     end
   end
 
@@ -468,9 +530,15 @@ module shn_trk
 
   // Decode inbound acknowledgments and write beats
   assign ack_valid = rspin.valid && (rspin.flit.opcode == RSPI_COMP_ACK);
-  assign ack_in_range   = (rspin.flit.htid < HTID_W'(TRACKERS))
-                          && (trk_agent[ack_trk] == rspin.flit.src);
+  assign ack_from_agent = trk_agent[ack_trk] == rspin.flit.src;
+  assign ack_from_target = trk_stash_agent[ack_trk] == rspin.flit.src;
+  assign ack_in_range   = (rspin.flit.htid < HTID_W'(TRACKERS)) && (ack_from_agent || ack_from_target);
   assign ack_trk = rspin.flit.htid[TRK_INDEX_W-1:0];
+
+  // Decode stash answers, which only the target may send
+  assign answer_valid   = rspin.valid && ((rspin.flit.opcode == RSPI_STASH_TAKE)
+                                          || (rspin.flit.opcode == RSPI_STASH_DECLINE));
+  assign answer_in_range = (rspin.flit.htid < HTID_W'(TRACKERS)) && ack_from_target;
   assign write_valid    = datin.valid && datin.ready_dbuf && (datin.flit.kind == DATI_WRITE)
                           && (datin.flit.htid < HTID_W'(NUM_TRK));
   assign write_in_range = (datin.flit.htid < HTID_W'(TRACKERS)) && write_owner[write_trk];
@@ -501,6 +569,7 @@ module shn_trk
       .alloc_trk       (alloc_trk),
       .alloc_chained   (chained),
       .alloc_opcode    (req.flit.opcode),
+      .alloc_stash     (req.flit.stash && stash_legal),
       .reenter         (take_old),
       .wake            (wake),
       .early_wake      (early_wake),
@@ -532,12 +601,26 @@ module shn_trk
       .snoop_lost      (snpdone.lost),
       .comp_ack        (ack_valid && ack_in_range),
       .comp_ack_trk    (ack_trk),
+      .comp_ack_agent  (ack_from_agent),
+      .comp_ack_target (ack_from_target),
       .write_beat      (write_valid && write_in_range),
       .write_trk       (write_trk),
       .write_beat_index(datin.flit.beat),
       .mwr_done        (mwr_done_valid),
       .mwr_done_trk    (mwr.done_htid[TRK_INDEX_W-1:0]),
       .mwr_err         (mwr.done_err),
+      .offer_request   (offer_request),
+      .offer_taken     (offer_taken),
+      .offer_taken_pick(offer_pick),
+      .answer          (answer_valid && answer_in_range),
+      .answer_trk      (ack_trk),
+      .answer_take     (rspin.flit.opcode == RSPI_STASH_TAKE),
+      .answer_accept   (answer_accept),
+      .stash_beat_err  (stash_beat_err),
+      .stash_beat_trk  (stash_beat_trk),
+      .install         (install),
+      .dat_stash       (dat_stash),
+      .stash_dropped   (stash_dropped),
       .ordered         (io.ordered[TRACKERS-1:0]),
       .exec_valid      (exec_valid),
       .exec_trk        (exec_trk),
@@ -583,6 +666,11 @@ module shn_trk
       .grant_space    (grant_space),
       .trk_agent      (trk_agent),
       .trk_txn        (trk_txn),
+      .dat_stash      (dat_stash),
+      .stash_agent    (trk_stash_agent),
+      .stash_txn      (trk_stash_txn),
+      .stash_beat_err (stash_beat_err),
+      .stash_beat_trk (stash_beat_trk),
       .alloc          (admitted),
       .alloc_trk      (alloc_trk),
       .alloc_line     (req_line),
@@ -629,7 +717,8 @@ module shn_trk
     end else begin
       err_events[ERR_NO_RESERVATION] <= resv_valid && !resv_admit;
       err_events[ERR_BAD_REQUEST]    <= take_new && !request_legal;
-      err_events[ERR_ACK]            <= (ack_valid && !ack_in_range) || ack_error;
+      err_events[ERR_ACK]            <= (ack_valid && !ack_in_range) || (answer_valid && !answer_in_range)
+                                        || ack_error;
       err_events[ERR_WRITE_DATA]     <= datin.stray;
       err_events[ERR_EVENT]          <= event_error;
       err_events[ERR_ACTION]         <= action_error;
@@ -637,23 +726,89 @@ module shn_trk
     end
   end
 
-  // Count a refused stash field as dropped
+  // Pick the next stash to offer
+  shn_rr_arb #(
+      .N(TRACKERS)
+  ) u_offer_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (offer_request),
+      .advance    (offer_taken),
+      .grant      (offer_pick),
+      .grant_valid(offer_pick_valid)
+  );
+
+  shn_onehot_enc #(
+      .N(TRACKERS)
+  ) u_offer_enc (
+      .onehot(offer_pick),
+      .index (offer_pick_trk)
+  );
+
+  // Hold the pick in a slot, which selects the line from flops
+  // A pick whose line is flagged is dropped by its tracker, and it leaves the slot without an
+  // offer.
+  assign offer_taken = offer_pick_valid && !offer_slot_valid;
+  assign offer_slot_drop = offer_slot_valid && stash_dropped[offer_slot_trk];
+  assign offer_slot_move = offer_slot_valid && (offer_slot_drop || !stash.valid || stash.ready);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stash_refused_q <= 1'b0;
+      offer_slot_valid <= 1'b0;
+      offer_slot_trk   <= '0;
     end else begin
-      stash_refused_q <= stash_refused;
+      if (offer_taken) begin
+        offer_slot_valid <= 1'b1;
+        offer_slot_trk   <= offer_pick_trk;
+      end else if (offer_slot_move) begin
+        offer_slot_valid <= 1'b0;
+      end
     end
   end
 
-  // Offer no stash yet
-  always_comb begin
-    stash.valid   = 1'b0;
-    stash.tracker = '0;
-    stash.target  = '0;
-    stash.line    = '0;
-    stash_hits    = '0;
-    stash_hits[STASH_DROPPED] = {1'b0, stash_refused_q};
+  // Raise the offer to the snoop unit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stash.valid   <= 1'b0;
+      stash.tracker <= '0;
+      stash.target  <= '0;
+      stash.line    <= '0;
+    end else begin
+      if (offer_slot_move && !offer_slot_drop) begin
+        stash.valid   <= 1'b1;
+        stash.tracker <= TRK_W'(offer_slot_trk);
+        stash.target  <= trk_target[offer_slot_trk];
+        stash.line    <= trk_line[offer_slot_trk];
+      end else if (stash.ready) begin
+        stash.valid <= 1'b0;
+      end
+    end
+  end
+
+  // Register the outcome events
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stash_refused_q <= 1'b0;
+      act_q_valid     <= 1'b0;
+      act_q_kind      <= ACT_REPLAY;
+      act_q_stash_go  <= 1'b0;
+      act_q_trk       <= '0;
+      decline_q       <= 1'b0;
+      stash_hits      <= '0;
+    end else begin
+      stash_refused_q <= stash_refused;
+      act_q_valid     <= act.valid;
+      act_q_kind      <= act.act.kind;
+      act_q_stash_go  <= act.act.stash_go;
+      act_q_trk       <= act.act.trk[TRK_INDEX_W-1:0];
+      decline_q       <= answer_accept && (rspin.flit.opcode == RSPI_STASH_DECLINE);
+      stash_hits[STASH_TAKEN]     <= {1'b0, act_q_valid && (act_q_kind == ACT_INSTALL)};
+      stash_hits[STASH_CANCELLED] <= {1'b0, act_q_valid && (act_q_kind == ACT_CANCEL)};
+      stash_hits[STASH_DECLINED]  <= {1'b0, decline_q};
+      stash_hits[STASH_DROPPED]   <= 2'(stash_refused_q) + 2'(offer_slot_drop)
+                                     + 2'(act_q_valid && (act_q_kind == ACT_WRITE)
+                                          && trk_stash[act_q_trk] && !act_q_stash_go);
+    end
   end
 
 endmodule

@@ -61,6 +61,41 @@ module shn_trk_checker
     input logic                    rsp_out_crd_rtn,
     input logic                    dat_out_crd_rtn,
 
+    // Stash phase
+    // The checker reads a few fields of each record.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                                  admitted,
+    input logic                [TRK_INDEX_W-1:0] alloc_trk,
+    input logic                [   TRACKERS-1:0] trk_stash,
+    input req_op_e             [   TRACKERS-1:0] trk_opcode,
+    input logic                [   TRACKERS-1:0][AGENT_W-1:0] stash_agent,
+    input logic                [   TRACKERS-1:0][  TXN_W-1:0] stash_txn,
+    input logic                                  act_valid,
+    input act_t                                  act,
+    input logic                                  look_valid,
+    input look_t                                 look,
+    input logic                                  slot_drop,
+    input logic                [TRK_INDEX_W-1:0] slot_trk,
+    input logic                                  answer_accept,
+    input logic                                  answer_take,
+    input logic                [TRK_INDEX_W-1:0] answer_trk,
+    input logic                                  offer_valid,
+    input logic                                  offer_ready,
+    input logic                [      TRK_W-1:0] offer_trk,
+    input logic                                  end_valid,
+    input logic                [TRK_INDEX_W-1:0] end_trk,
+    input logic                                  handoff_go,
+    input logic                [TRK_INDEX_W-1:0] handoff_source,
+    input logic                                  mwr_taken,
+    input logic                [   TRACKERS-1:0] mwr_taken_pick,
+    input logic                                  rspin_valid,
+    input rsp_in_flit_t                          rspin_flit,
+    input logic                                  rsp_out_valid,
+    input rsp_out_flit_t                         rsp_out_flit,
+    input logic                                  dat_out_valid,
+    input dat_out_flit_t                         dat_out_flit,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // Cover points
     input logic grant_accept,
     input logic retried,
@@ -307,6 +342,182 @@ module shn_trk_checker
     (dat_credits <= DAT_CREDIT_W'(DAT_OUT_CREDITS))
     && !(dat_out_crd_rtn && !dat_issue && (dat_credits == DAT_CREDIT_W'(DAT_OUT_CREDITS))));
 
+  // Follow each stashing write
+  // The shadow flags are set by the events that the tracker sees and cleared at admission.
+  logic [TRACKERS-1:0]      stash_held;
+  logic [TRACKERS-1:0]      stash_taken;
+  logic [TRACKERS-1:0]      stash_installed;
+  logic [TRACKERS-1:0]      stash_cancelled;
+  logic [TRACKERS-1:0]      stash_offered;
+  logic [TRACKERS-1:0]      stash_ordered;
+  logic [TRACKERS-1:0]      stash_acked;
+  logic [TRACKERS-1:0][1:0] stash_beats;
+  logic [TRACKERS-1:0][1:0] stash_outcomes;
+  logic                     act_trk_ok;
+  logic [TRK_INDEX_W-1:0]   act_trk;
+  logic                     act_drop;
+  logic                     act_outcome;
+  logic                     decline;
+  logic                     offer_go;
+  logic [TRK_INDEX_W-1:0]   offer_index;
+  logic                     rsp_ok;
+  logic [TRK_INDEX_W-1:0]   rsp_trk;
+  logic                     dat_ok;
+  logic [TRK_INDEX_W-1:0]   dat_trk;
+  logic                     ack_ok;
+  logic [TRK_INDEX_W-1:0]   ack_trk;
+  logic                     target_ack;
+  logic [TRACKERS-1:0]      write_trk;
+
+  // Mark the write trackers
+  always_comb begin
+    for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
+      write_trk[trk] = (trk_opcode[trk] == REQ_WR_FULL) || (trk_opcode[trk] == REQ_WR_PARTIAL);
+    end
+  end
+
+  assign act_trk = act.trk[TRK_INDEX_W-1:0];
+  assign act_trk_ok = act_valid && (32'(act.trk) < TRACKERS);
+  assign act_drop = act_trk_ok && (act.kind == ACT_WRITE) && trk_stash[act_trk] && !act.stash_go;
+  assign act_outcome = act_trk_ok && ((act.kind == ACT_INSTALL) || (act.kind == ACT_CANCEL));
+  assign decline = answer_accept && !answer_take;
+  assign offer_go = offer_valid && offer_ready;
+  assign offer_index = offer_trk[TRK_INDEX_W-1:0];
+  assign rsp_ok = rsp_out_valid && (32'(rsp_out_flit.htid) < TRACKERS);
+  assign rsp_trk = rsp_out_flit.htid[TRK_INDEX_W-1:0];
+  assign dat_ok = dat_out_valid && (32'(dat_out_flit.htid) < TRACKERS);
+  assign dat_trk = dat_out_flit.htid[TRK_INDEX_W-1:0];
+  assign ack_ok = rspin_valid && (32'(rspin_flit.htid) < TRACKERS);
+  assign ack_trk = rspin_flit.htid[TRK_INDEX_W-1:0];
+  assign target_ack = ack_ok && (rspin_flit.opcode == RSPI_COMP_ACK)
+                      && (rspin_flit.src == stash_agent[ack_trk]) && stash_installed[ack_trk]
+                      && (stash_beats[ack_trk] == 2'd2);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stash_held      <= '0;
+      stash_taken     <= '0;
+      stash_installed <= '0;
+      stash_cancelled <= '0;
+      stash_offered   <= '0;
+      stash_ordered   <= '0;
+      stash_acked     <= '0;
+      stash_beats     <= '0;
+      stash_outcomes  <= '0;
+    end else begin
+      if (act_trk_ok && (act.kind == ACT_WRITE) && trk_stash[act_trk] && act.stash_go) begin
+        stash_held[act_trk] <= 1'b1;
+      end
+      if (act_drop || act_outcome) begin
+        stash_outcomes[act_trk] <= stash_outcomes[act_trk] + 2'd1;
+      end
+      if (act_outcome) begin
+        stash_installed[act_trk] <= 1'b1;
+        stash_cancelled[act_trk] <= act.kind == ACT_CANCEL;
+        if (act.kind == ACT_CANCEL) begin
+          stash_held[act_trk] <= 1'b0;
+        end
+      end
+      if (slot_drop) begin
+        stash_held[slot_trk]     <= 1'b0;
+        stash_outcomes[slot_trk] <= stash_outcomes[slot_trk] + 2'd1;
+      end
+      if (answer_accept) begin
+        stash_taken[answer_trk] <= answer_take;
+      end
+      if (decline) begin
+        stash_held[answer_trk]     <= 1'b0;
+        stash_outcomes[answer_trk] <= stash_outcomes[answer_trk] + 2'd1;
+      end
+      if (offer_go) begin
+        stash_offered[offer_index] <= 1'b1;
+      end
+      if (rsp_ok && (rsp_out_flit.opcode == RSPO_ORDER_ACK)) begin
+        stash_ordered[rsp_trk] <= 1'b1;
+      end
+      if (dat_ok && stash_installed[dat_trk] && (stash_beats[dat_trk] != 2'd2)) begin
+        stash_beats[dat_trk] <= stash_beats[dat_trk] + 2'd1;
+      end
+      if (target_ack) begin
+        stash_acked[ack_trk] <= 1'b1;
+      end
+      if (admitted) begin
+        stash_held[alloc_trk]      <= 1'b0;
+        stash_taken[alloc_trk]     <= 1'b0;
+        stash_installed[alloc_trk] <= 1'b0;
+        stash_cancelled[alloc_trk] <= 1'b0;
+        stash_offered[alloc_trk]   <= 1'b0;
+        stash_ordered[alloc_trk]   <= 1'b0;
+        stash_acked[alloc_trk]     <= 1'b0;
+        stash_beats[alloc_trk]     <= '0;
+        stash_outcomes[alloc_trk]  <= '0;
+      end
+    end
+  end
+
+  // Count one outcome per stashing write and none for any other tracker
+  stash_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    end_valid |-> (stash_outcomes[end_trk] == 2'(trk_stash[end_trk])));
+
+  stash_outcome_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((act_drop || act_outcome) |-> (stash_outcomes[act_trk] == '0))
+    and (slot_drop |-> (stash_outcomes[slot_trk] == '0))
+    and (decline |-> (stash_outcomes[answer_trk] == '0)));
+
+  // Hold the memory write and the early wake while the stash may be taken
+  stash_no_memory_write_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mwr_taken |-> ((mwr_taken_pick & stash_held) == '0));
+
+  stash_no_pass_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    handoff_go |-> !stash_held[handoff_source]);
+
+  // Offer once, after the ordering acknowledgment, for a write that holds its stash
+  stash_offer_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    offer_go |-> ((32'(offer_trk) < TRACKERS) && !stash_offered[offer_index]
+                  && stash_ordered[offer_index] && stash_held[offer_index]));
+
+  // Re-enter and install only a taken stash
+  stash_install_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (look_valid && look.install) |-> stash_taken[look.trk[TRK_INDEX_W-1:0]]);
+
+  stash_action_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    act_outcome |-> (stash_taken[act_trk] && !stash_installed[act_trk]));
+
+  // Send a write's data only as stash beats to the target, after its install action
+  stash_beats_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (dat_ok && write_trk[dat_trk]) |-> (stash_installed[dat_trk]
+                                        && (stash_beats[dat_trk] != 2'd2)
+                                        && (dat_out_flit.dst == stash_agent[dat_trk])
+                                        && (dat_out_flit.txn == stash_txn[dat_trk])
+                                        && (dat_out_flit.state
+                                            == (stash_cancelled[dat_trk] ? ST_I : ST_M))));
+
+  // Complete an installed or cancelled stash after the target's acknowledgment
+  stash_complete_after_ack :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rsp_ok && (rsp_out_flit.opcode == RSPO_WRITE_COMP) && stash_installed[rsp_trk])
+    |-> stash_acked[rsp_trk]);
+
+  // Take, decline, cancel and drop a stash
+  cov_trk_stash_offer :
+  cover property (@(posedge clk) disable iff (!rst_n) offer_go);
+  cov_trk_stash_decline :
+  cover property (@(posedge clk) disable iff (!rst_n) decline);
+  cov_trk_stash_install :
+  cover property (@(posedge clk) disable iff (!rst_n) act_outcome && (act.kind == ACT_INSTALL));
+  cov_trk_stash_cancel :
+  cover property (@(posedge clk) disable iff (!rst_n) act_outcome && (act.kind == ACT_CANCEL));
+  cov_trk_stash_flagged_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) slot_drop);
+
   // Retry a fresh request, grant a credit and admit the resent request
   cov_trk_retry :
   cover property (@(posedge clk) disable iff (!rst_n) retried);
@@ -383,6 +594,38 @@ bind shn_trk shn_trk_checker #(
     .dat_issue(u_out.dat_issue),
     .rsp_out_crd_rtn(rsp_out_crd_rtn),
     .dat_out_crd_rtn(dat_out_crd_rtn),
+
+    // Stash phase
+    .admitted(admitted),
+    .alloc_trk(alloc_trk),
+    .trk_stash(trk_stash),
+    .trk_opcode(trk_opcode),
+    .stash_agent(trk_stash_agent),
+    .stash_txn(trk_stash_txn),
+    .act_valid(act.valid),
+    .act(act.act),
+    .look_valid(look.valid && look.ready),
+    .look(look.look),
+    .slot_drop(offer_slot_drop),
+    .slot_trk(offer_slot_trk),
+    .answer_accept(answer_accept),
+    .answer_take(rspin.flit.opcode == RSPI_STASH_TAKE),
+    .answer_trk(ack_trk),
+    .offer_valid(stash.valid),
+    .offer_ready(stash.ready),
+    .offer_trk(stash.tracker),
+    .end_valid(end_valid),
+    .end_trk(end_trk),
+    .handoff_go(handoff),
+    .handoff_source(handoff_source),
+    .mwr_taken(mwr_taken),
+    .mwr_taken_pick(mwr_taken_pick),
+    .rspin_valid(rspin.valid),
+    .rspin_flit(rspin.flit),
+    .rsp_out_valid(rsp_out_valid),
+    .rsp_out_flit(rsp_out_flit),
+    .dat_out_valid(dat_out_valid),
+    .dat_out_flit(dat_out_flit),
 
     // Cover points
     .grant_accept(grant_accept),

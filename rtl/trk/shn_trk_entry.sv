@@ -12,6 +12,7 @@ module shn_trk_entry
     input logic alloc_early,
     input logic alloc_merge,
     input logic alloc_single,
+    input logic alloc_stash,
     input logic reenter,
     input logic wake,
 
@@ -54,6 +55,19 @@ module shn_trk_entry
     input logic write_beat_index,
     input logic mwr_done,
     input logic mwr_err,
+
+    // Stash offer, answer and beats
+    input  logic offer_taken,
+    input  logic answer,
+    input  logic answer_take,
+    input  logic stash_ack,
+    input  logic stash_beat_err,
+    output logic offer_request,
+    output logic answer_open,
+    output logic stash_ack_open,
+    output logic install,
+    output logic dat_stash,
+    output logic dropped,
 
     // Stream order and atomic execution
     input logic ordered,
@@ -137,6 +151,14 @@ module shn_trk_entry
   logic                              buffered_flag;
   logic                              behind;
   logic                              superseded;
+  logic                              stash_req;
+  logic                              stash_go;
+  logic                              offer_done;
+  logic                              stash_free;
+  logic                              stash_taken;
+  logic                              stash_acked;
+  logic                              stash_err_flag;
+  logic                              stash_dropped;
 
   logic                              active;
   logic                              need_snoop;
@@ -156,8 +178,14 @@ module shn_trk_entry
   logic                              exec_window;
   logic                              copy_window;
   logic                              ack_error;
+  logic                              stash_hold;
+  logic                              stash_kind;
 
   assign active = state == TS_ACTIVE;
+
+  // Hold the memory write and the early wake while a stash may still be taken
+  assign stash_hold = stash_go && !stash_free;
+  assign stash_kind = (kind == ACT_INSTALL) || (kind == ACT_CANCEL);
 
   // Grant I/O write data and atomic operands from admission on
   assign early_grant_due = early && !grant_sent && (state != TS_FREE);
@@ -179,7 +207,8 @@ module shn_trk_entry
   // Offer the final line to a successor
   // Only atomics and partial writes hand their line on, once it is final in the buffer.
   assign passes = active && (((kind == ACT_ATOMIC) && exec_finished)
-                             || ((kind == ACT_WRITE) && merge_needed && beats_complete && line_ready));
+                             || ((kind == ACT_WRITE) && merge_needed && beats_complete && line_ready
+                                 && !stash_hold));
   assign buffered = buffered_flag;
   assign line_err = fill_error_flag;
 
@@ -222,6 +251,11 @@ module shn_trk_entry
           rsp_gate   = mwr_finished && ordered;
         end
       end
+      ACT_INSTALL, ACT_CANCEL: begin
+        need_rsp   = 1'b1;
+        rsp_opcode = RSPO_WRITE_COMP;
+        rsp_gate   = stash_acked && ordered && ((kind == ACT_INSTALL) || mwr_finished);
+      end
       default: begin
       end
     endcase
@@ -248,7 +282,8 @@ module shn_trk_entry
   assign fill_window = !fill_done
                        && ((state == TS_PIPE) || (active && ((kind == ACT_READ_MEM) || merge_needed)));
   assign snoop_window = active && need_snoop && !snoop_seen;
-  assign mwr_window = active && ((kind == ACT_WRITE_BACK) || (kind == ACT_WRITE) || (kind == ACT_ATOMIC))
+  assign mwr_window = active && ((kind == ACT_WRITE_BACK) || (kind == ACT_WRITE) || (kind == ACT_ATOMIC)
+                                 || (kind == ACT_CANCEL))
                       && mwr_loaded && !mwr_finished;
   assign exec_window = active && (kind == ACT_ATOMIC) && exec_loaded && !exec_finished;
   assign copy_window = buffered_flag && !fill_done && (state != TS_FREE);
@@ -269,6 +304,8 @@ module shn_trk_entry
       ACT_EVICT:      complete = rsp_sent;
       ACT_WRITE:      complete = final_sent;
       ACT_ATOMIC:     complete = (mwr_finished || (superseded && !mwr_loaded)) && dat_done;
+      ACT_INSTALL:    complete = rsp_sent;
+      ACT_CANCEL:     complete = rsp_sent;
       default:        complete = 1'b1;
     endcase
   end
@@ -281,19 +318,28 @@ module shn_trk_entry
   assign done = (state == TS_DONE) && !behind && !copy_window && !copy_reading;
   assign swept = swept_flag;
   assign rsp_request = early_grant_due || (active && need_rsp && rsp_gate && !rsp_finished);
-  assign rsp_err = !early_grant_due && (kind == ACT_WRITE) && rsp_sent
-                   && (mwr_err_flag || fill_error_flag);
+  assign rsp_err = !early_grant_due && (((kind == ACT_WRITE) && rsp_sent
+                                          && (mwr_err_flag || fill_error_flag))
+                                         || (stash_kind && (mwr_err_flag || stash_err_flag)));
   assign dat_request = active && !dat_loaded
                        && (((kind == ACT_READ_MEM) && (fill_done || snoop_data_seen)
                             && (!need_snoop || snoop_seen))
-                           || ((kind == ACT_ATOMIC) && exec_finished));
-  assign dat_state = grant;
+                           || ((kind == ACT_ATOMIC) && exec_finished)
+                           || stash_kind);
+  always_comb begin
+    case (kind)
+      ACT_INSTALL: dat_state = ST_M;
+      ACT_CANCEL:  dat_state = ST_I;
+      default:     dat_state = grant;
+    endcase
+  end
   assign dat_err = fill_error_flag || exec_err_flag;
   assign dat_single = single_beat;
   assign mwr_request = active && !mwr_loaded && !behind
                        && (((kind == ACT_WRITE_BACK) && (&beats_now))
-                           || ((kind == ACT_WRITE) && beats_complete && line_ready)
-                           || ((kind == ACT_ATOMIC) && exec_finished && !superseded));
+                           || ((kind == ACT_WRITE) && beats_complete && line_ready && !stash_hold)
+                           || ((kind == ACT_ATOMIC) && exec_finished && !superseded)
+                           || (kind == ACT_CANCEL));
   assign exec_request = active && (kind == ACT_ATOMIC) && beats_complete && line_ready
                         && !exec_loaded;
 
@@ -308,6 +354,17 @@ module shn_trk_entry
   assign exec_open = exec_window;
   assign copy_open = copy_window;
   assign pipe = state == TS_PIPE;
+
+  // Offer the stash once the write is ordered and its line is final
+  // A write woken early offers only after its predecessor has ended. A flagged line is
+  // offered too, and the offer stage drops it without a snoop.
+  assign offer_request = active && (kind == ACT_WRITE) && stash_go && !offer_done && rsp_sent
+                         && beats_complete && line_ready && !behind;
+  assign answer_open = active && (kind == ACT_WRITE) && offer_done && stash_hold;
+  assign stash_ack_open = active && stash_kind && dat_done && !stash_acked;
+  assign install = stash_taken;
+  assign dat_stash = stash_taken;
+  assign dropped = stash_dropped;
 
   // Advance the entry
   always_ff @(posedge clk) begin
@@ -342,6 +399,14 @@ module shn_trk_entry
       buffered_flag   <= 1'b0;
       behind          <= 1'b0;
       superseded      <= 1'b0;
+      stash_req       <= 1'b0;
+      stash_go        <= 1'b0;
+      offer_done      <= 1'b0;
+      stash_free      <= 1'b0;
+      stash_taken     <= 1'b0;
+      stash_acked     <= 1'b0;
+      stash_err_flag  <= 1'b0;
+      stash_dropped   <= 1'b0;
     end else begin
       // Record inbound events inside their windows
       if (fill && fill_window) begin
@@ -411,6 +476,24 @@ module shn_trk_entry
         mwr_loaded <= 1'b1;
       end
 
+      // Follow the stash
+      // A flagged line is dropped at the offer stage, and a decline frees the write.
+      if (offer_taken) begin
+        offer_done    <= 1'b1;
+        stash_free    <= fill_error_flag;
+        stash_dropped <= fill_error_flag;
+      end
+      if (answer && answer_open) begin
+        stash_free  <= !answer_take;
+        stash_taken <= answer_take;
+      end
+      if (stash_ack && stash_ack_open) begin
+        stash_acked <= 1'b1;
+      end
+      if (stash_beat_err && stash_kind) begin
+        stash_err_flag <= 1'b1;
+      end
+
       case (state)
         TS_FREE: begin
           if (alloc) begin
@@ -426,6 +509,12 @@ module shn_trk_entry
             buffered_flag <= 1'b0;
             behind <= 1'b0;
             superseded <= 1'b0;
+            stash_req <= alloc_stash;
+            stash_go <= 1'b0;
+            offer_done <= 1'b0;
+            stash_free <= 1'b0;
+            stash_taken <= 1'b0;
+            stash_dropped <= 1'b0;
           end
         end
         TS_CHAIN: begin
@@ -441,7 +530,7 @@ module shn_trk_entry
         TS_READY: begin
           if (reenter) begin
             state <= TS_PIPE;
-            if (!buffered_flag) begin
+            if (!buffered_flag && !stash_taken) begin
               fill_done <= 1'b0;
             end
           end
@@ -468,6 +557,11 @@ module shn_trk_entry
             exec_loaded     <= 1'b0;
             exec_finished   <= 1'b0;
             exec_err_flag   <= 1'b0;
+            stash_acked     <= 1'b0;
+            stash_err_flag  <= 1'b0;
+            if (act.kind == ACT_WRITE) begin
+              stash_go <= stash_req && act.stash_go;
+            end
             if (act.kind != ACT_REPLAY) begin
               state <= TS_ACTIVE;
             end else begin
@@ -504,7 +598,10 @@ module shn_trk_entry
           end
         end
         TS_ACTIVE: begin
-          if (complete) begin
+          if (answer && answer_open && answer_take) begin
+            // Re-enter the pipeline as the target's install lookup
+            state <= TS_READY;
+          end else if (complete) begin
             state <= TS_DONE;
           end
         end

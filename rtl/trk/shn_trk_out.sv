@@ -23,6 +23,13 @@ module shn_trk_out
     input logic [TRACKERS-1:0][AGENT_W-1:0] trk_agent,
     input logic [TRACKERS-1:0][  TXN_W-1:0] trk_txn,
 
+    // Stash beats go to the target with the txn of its take answer
+    input  logic [   TRACKERS-1:0]              dat_stash,
+    input  logic [   TRACKERS-1:0][AGENT_W-1:0] stash_agent,
+    input  logic [   TRACKERS-1:0][  TXN_W-1:0] stash_txn,
+    output logic                                stash_beat_err,
+    output logic [TRK_INDEX_W-1:0]              stash_beat_trk,
+
     // Line of a new tracker
     input logic                   alloc,
     input logic [TRK_INDEX_W-1:0] alloc_trk,
@@ -213,6 +220,7 @@ module shn_trk_out
   logic                            dat_pick_single;
   logic                            dat_issue;
   logic                            read_valid;
+  logic                            read_stash;
   dat_out_flit_t                   read_flit;
 
   shn_rr_arb #(
@@ -301,13 +309,15 @@ module shn_trk_out
       read_valid  <= 1'b0;
       read_flit   <= '0;
       read_single <= 1'b0;
+      read_stash  <= 1'b0;
     end else begin
       read_valid  <= dat_issue;
       read_single <= dat_issue && job_single;
+      read_stash  <= dat_issue && dat_stash[job_trk];
       if (dat_issue) begin
         read_flit       <= '0;
-        read_flit.dst   <= trk_agent[job_trk];
-        read_flit.txn   <= trk_txn[job_trk];
+        read_flit.dst   <= dat_stash[job_trk] ? stash_agent[job_trk] : trk_agent[job_trk];
+        read_flit.txn   <= dat_stash[job_trk] ? stash_txn[job_trk] : trk_txn[job_trk];
         read_flit.htid  <= HTID_W'(job_trk);
         read_flit.beat  <= job_beat;
         read_flit.state <= dat_state[job_trk];
@@ -334,6 +344,10 @@ module shn_trk_out
       end
     end
   end
+
+  // Report a stash beat read with an uncorrectable error to its tracker
+  assign stash_beat_err = read_valid && read_stash && dbr.rsp_err;
+  assign stash_beat_trk = read_flit.htid[TRK_INDEX_W-1:0];
 
   // Memory writes
 

@@ -14,6 +14,7 @@ module shn_trk_seq
     input  logic    [TRK_INDEX_W-1:0] alloc_trk,
     input  logic                      alloc_chained,
     input  req_op_e                   alloc_opcode,
+    input  logic                      alloc_stash,
     input  logic                      reenter,
     input  logic    [   TRACKERS-1:0] wake,
     input  logic    [   TRACKERS-1:0] early_wake,
@@ -51,12 +52,28 @@ module shn_trk_seq
     input logic                   snoop_lost,
     input logic                   comp_ack,
     input logic [TRK_INDEX_W-1:0] comp_ack_trk,
+    input logic                   comp_ack_agent,
+    input logic                   comp_ack_target,
     input logic                   write_beat,
     input logic [TRK_INDEX_W-1:0] write_trk,
     input logic                   write_beat_index,
     input logic                   mwr_done,
     input logic [TRK_INDEX_W-1:0] mwr_done_trk,
     input logic                   mwr_err,
+
+    // Stash offer, answer and beats
+    output logic [   TRACKERS-1:0] offer_request,
+    input  logic                   offer_taken,
+    input  logic [   TRACKERS-1:0] offer_taken_pick,
+    input  logic                   answer,
+    input  logic [TRK_INDEX_W-1:0] answer_trk,
+    input  logic                   answer_take,
+    output logic                   answer_accept,
+    input  logic                   stash_beat_err,
+    input  logic [TRK_INDEX_W-1:0] stash_beat_trk,
+    output logic [   TRACKERS-1:0] install,
+    output logic [   TRACKERS-1:0] dat_stash,
+    output logic [   TRACKERS-1:0] stash_dropped,
 
     // Stream order and atomic execution
     input  logic [   TRACKERS-1:0] ordered,
@@ -116,6 +133,8 @@ module shn_trk_seq
   logic [   TRACKERS-1:0] exec_open;
   logic [   TRACKERS-1:0] copy_open;
   logic [   TRACKERS-1:0] pipe;
+  logic [   TRACKERS-1:0] answer_open;
+  logic [   TRACKERS-1:0] stash_ack_open;
   logic [   TRACKERS-1:0] exec_request;
   logic [   TRACKERS-1:0] exec_pick;
   logic [     RECENT-2:0] end_history;
@@ -246,6 +265,7 @@ module shn_trk_seq
         .alloc_early     (alloc_early),
         .alloc_merge     (alloc_merge),
         .alloc_single    (alloc_single),
+        .alloc_stash     (alloc_stash),
         .reenter         (reenter && ready_pick[trk]),
         .wake            (wake[trk]),
         .early_wake      (early_wake[trk]),
@@ -271,12 +291,23 @@ module shn_trk_seq
         .snoop_done      (snoop_done && (snoop_trk == TRK_INDEX_W'(trk))),
         .snoop_data      (snoop_data),
         .snoop_lost      (snoop_lost),
-        .comp_ack        (comp_ack && (comp_ack_trk == TRK_INDEX_W'(trk))),
+        .comp_ack        (comp_ack && comp_ack_agent && (comp_ack_trk == TRK_INDEX_W'(trk))),
         .write_index     (write_beat_index),
         .write_beat      (beat_taken && (beat_taken_trk == TRK_INDEX_W'(trk))),
         .write_beat_index(beat_taken_index),
         .mwr_done        (mwr_done && (mwr_done_trk == TRK_INDEX_W'(trk))),
         .mwr_err         (mwr_err),
+        .offer_taken     (offer_taken && offer_taken_pick[trk]),
+        .answer          (answer && (answer_trk == TRK_INDEX_W'(trk))),
+        .answer_take     (answer_take),
+        .stash_ack       (comp_ack && comp_ack_target && (comp_ack_trk == TRK_INDEX_W'(trk))),
+        .stash_beat_err  (stash_beat_err && (stash_beat_trk == TRK_INDEX_W'(trk))),
+        .offer_request   (offer_request[trk]),
+        .answer_open     (answer_open[trk]),
+        .stash_ack_open  (stash_ack_open[trk]),
+        .install         (install[trk]),
+        .dat_stash       (dat_stash[trk]),
+        .dropped         (stash_dropped[trk]),
         .ordered         (ordered[trk]),
         .exec_taken      (exec_ready && exec_pick[trk]),
         .exec_done       (exec_done && (exec_done_trk == TRK_INDEX_W'(trk))),
@@ -311,7 +342,12 @@ module shn_trk_seq
   end
 
   // Flag events outside the addressed entry's window
-  assign ack_error = comp_ack && !ack_open[comp_ack_trk];
+  // An acknowledgment counts for the window that its source opens, and a stash answer for an
+  // open offer.
+  assign answer_accept = answer && answer_open[answer_trk];
+  assign ack_error = (comp_ack && !((comp_ack_agent && ack_open[comp_ack_trk])
+                                    || (comp_ack_target && stash_ack_open[comp_ack_trk])))
+                     || (answer && !answer_open[answer_trk]);
   assign event_error  = (fill && !fill_open[fill_trk]) || (snoop_done && !snoop_open[snoop_trk])
                         || (mwr_done && !mwr_open[mwr_done_trk])
                         || (exec_done && !exec_open[exec_done_trk])
