@@ -67,6 +67,8 @@ module shn_rx
     logic                allow_retry;
     logic [STREAM_W-1:0] stream;
     amo_op_e             amo;
+    logic                stash;
+    logic [AGENT_W-1:0]  stash_target;
   } stored_req_t;
 
   req_flit_t                                     incoming;
@@ -147,6 +149,8 @@ module shn_rx
   assign stored.allow_retry        = incoming.allow_retry;
   assign stored.stream             = incoming.stream;
   assign stored.amo                = incoming.amo;
+  assign stored.stash              = incoming.stash;
+  assign stored.stash_target       = incoming.stash_target;
 
   for (genvar agent = 0; agent < NUM_AGENTS; agent++) begin : g_agent
     shn_fifo #(
@@ -221,14 +225,16 @@ module shn_rx
 
   always_ff @(posedge clk) begin
     if (popped) begin
-      out_flit.opcode      <= granted_flit.opcode;
-      out_flit.src         <= granted_agent;
-      out_flit.txn         <= granted_flit.txn;
-      out_flit.addr        <= granted_flit.addr;
-      out_flit.qos         <= granted_flit.qos;
-      out_flit.allow_retry <= granted_flit.allow_retry;
-      out_flit.stream      <= granted_flit.stream;
-      out_flit.amo         <= granted_flit.amo;
+      out_flit.opcode       <= granted_flit.opcode;
+      out_flit.src          <= granted_agent;
+      out_flit.txn          <= granted_flit.txn;
+      out_flit.addr         <= granted_flit.addr;
+      out_flit.qos          <= granted_flit.qos;
+      out_flit.allow_retry  <= granted_flit.allow_retry;
+      out_flit.stream       <= granted_flit.stream;
+      out_flit.amo          <= granted_flit.amo;
+      out_flit.stash        <= granted_flit.stash;
+      out_flit.stash_target <= granted_flit.stash_target;
     end
   end
 
@@ -283,7 +289,8 @@ module shn_rx
   logic         response_ok;
 
   assign response = rsp_in_flit_t'(rsp_in_flit);
-  assign response_ok = response.opcode inside {RSPI_SNP_ACK, RSPI_SNP_FWD, RSPI_SNP_DATA, RSPI_COMP_ACK};
+  assign response_ok = response.opcode inside {RSPI_SNP_ACK, RSPI_SNP_FWD, RSPI_SNP_DATA, RSPI_COMP_ACK,
+                                               RSPI_STASH_TAKE, RSPI_STASH_DECLINE};
 
   assign errors[ERR_RSP_OPCODE] = rsp_in_valid && !response_ok;
 
