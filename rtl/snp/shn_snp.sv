@@ -20,6 +20,7 @@ module shn_snp
     shn_snpdone_if.snp snpdone,
     shn_rspin_if.sink  rspin,
     shn_datin_if.snp   datin,
+    shn_stash_if.snp   stash,
     shn_mwr_if.req     mwr,
 
     // SNP channel
@@ -190,31 +191,88 @@ module shn_snp
       .mwr(mwr)
   );
 
+  // Stash offers
+
+  logic      stash_held;
+  snp_flit_t offer_flit;
+  snp_flit_t stash_flit;
+  logic      stash_take;
+  logic      stash_accept;
+
+  // Build the stash flit, with the forwarding fields zero
+  always_comb begin
+    offer_flit        = '0;
+    offer_flit.opcode = SNP_STASH;
+    offer_flit.dst    = AGENT_W'(stash.target);
+    offer_flit.htid   = HTID_W'(stash.trk);
+    offer_flit.line   = stash.line;
+  end
+
+  // Hold one offer until its flit is sent
+  assign stash.ready  = !stash_held || stash_take;
+  assign stash_accept = stash.valid && stash.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stash_held <= 1'b0;
+    end else if (stash_accept) begin
+      stash_held <= 1'b1;
+    end else if (stash_take) begin
+      stash_held <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stash_accept) begin
+      stash_flit <= offer_flit;
+    end
+  end
+
   // SNP port
 
   logic [CREDIT_W-1:0] credits;
   logic                credit_take;
   logic                lane_ready;
   logic                mc_ready;
-  logic                mc_turn;
+  logic                stash_ready;
+  logic                pool_ready;
+  logic                pool_take;
+  logic                pool_turn;
+  logic                stash_turn;
+  logic                stash_pick;
   logic                send;
 
   // Keep the last credit for the forwarding lane
-  assign lane_ready = lane_valid && (credits != '0);
-  assign mc_ready   = mc_valid && (credits > CREDIT_W'(1));
+  assign lane_ready  = lane_valid && (credits != '0);
+  assign mc_ready    = mc_valid && (credits > CREDIT_W'(1));
+  assign stash_ready = stash_held && (credits > CREDIT_W'(1));
+  assign pool_ready  = mc_ready || stash_ready;
 
-  // Alternate when both sides wait
-  assign lane_take  = lane_ready && !(mc_turn && mc_ready);
-  assign mc_take    = mc_ready && !lane_take;
-  assign send       = lane_take || mc_take;
+  // Alternate the lane with the pool side when both wait
+  assign lane_take   = lane_ready && !(pool_turn && pool_ready);
+  assign pool_take   = pool_ready && !lane_take;
+
+  // Alternate the multicast queues with the stash offer within the pool side
+  assign stash_pick  = stash_ready && (!mc_ready || stash_turn);
+  assign stash_take  = pool_take && stash_pick;
+  assign mc_take     = pool_take && !stash_pick;
+  assign send        = lane_take || pool_take;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      mc_turn <= 1'b0;
-    end else if (lane_take && mc_ready) begin
-      mc_turn <= 1'b1;
-    end else if (mc_take) begin
-      mc_turn <= 1'b0;
+      pool_turn  <= 1'b0;
+      stash_turn <= 1'b0;
+    end else begin
+      if (lane_take && pool_ready) begin
+        pool_turn <= 1'b1;
+      end else if (pool_take) begin
+        pool_turn <= 1'b0;
+      end
+      if (mc_take && stash_ready) begin
+        stash_turn <= 1'b1;
+      end else if (stash_take) begin
+        stash_turn <= 1'b0;
+      end
     end
   end
 
@@ -234,7 +292,13 @@ module shn_snp
 
   always_ff @(posedge clk) begin
     if (send) begin
-      snp_flit <= lane_take ? lane_flit : mc_flit;
+      if (lane_take) begin
+        snp_flit <= lane_flit;
+      end else if (stash_take) begin
+        snp_flit <= stash_flit;
+      end else begin
+        snp_flit <= mc_flit;
+      end
     end
   end
 

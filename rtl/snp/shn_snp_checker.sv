@@ -18,11 +18,21 @@ module shn_snp_checker
     // SNP port
     input logic      [CREDIT_W-1:0] credits,
     input logic                     send,
+    input logic                     lane_take,
     input logic                     mc_take,
+    input logic                     stash_take,
     input logic                     snp_crd_rtn,
     input logic      [         5:0] err_events,
     input logic                     snp_valid,
     input snp_flit_t                snp_flit,
+
+    // Stash offers
+    input logic              stash_valid,
+    input logic              stash_ready,
+    input logic [ TRK_W-1:0] stash_trk,
+    input logic [  CA_W-1:0] stash_target,
+    input logic [LINE_W-1:0] stash_line,
+    input logic              stash_held,
 
     // Jobs
     input logic       job_in_valid,
@@ -81,7 +91,13 @@ module shn_snp_checker
   assert property (@(posedge clk) disable iff (!rst_n) send |-> credits != '0);
 
   a_lane_credit_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) mc_take |-> credits > CREDIT_W'(1));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (mc_take || stash_take) |-> credits > CREDIT_W'(1));
+
+  a_send_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {lane_take, mc_take, stash_take}
+  ) && (send == (lane_take || mc_take || stash_take)));
 
   a_credit_bound :
   assert property (@(posedge clk) disable iff (!rst_n) credits <= CREDIT_W'(SNP_CREDITS));
@@ -139,11 +155,106 @@ module shn_snp_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     watch_valid && !watch_seen |-> watch_age < 2'd3);
 
+  // Stash offers
+
+  logic              offer_seen;
+  logic [ TRK_W-1:0] offer_trk;
+  logic [  CA_W-1:0] offer_target;
+  logic [LINE_W-1:0] offer_line;
+  logic [       2:0] stash_wait;
+  logic [       2:0] mc_wait;
+
+  // Hold an offer until it is taken
+  a_stash_offer_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stash_valid && !stash_ready |=> stash_valid && $stable(
+      stash_trk
+  ) && $stable(
+      stash_target
+  ) && $stable(
+      stash_line
+  ));
+
+  a_stash_offer_tracker :
+  assert property (@(posedge clk) disable iff (!rst_n) stash_valid |-> 32'(stash_trk) < TRACKERS);
+
+  // Remember the offer that waits for the port
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offer_seen <= 1'b0;
+    end else if (stash_valid && stash_ready) begin
+      offer_seen <= 1'b1;
+    end else if (stash_take) begin
+      offer_seen <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stash_valid && stash_ready) begin
+      offer_trk    <= stash_trk;
+      offer_target <= stash_target;
+      offer_line   <= stash_line;
+    end
+  end
+
+  // Send each accepted offer once
+  a_stash_held_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) stash_held == offer_seen);
+
+  a_stash_take_held :
+  assert property (@(posedge clk) disable iff (!rst_n) stash_take |-> offer_seen);
+
+  // Send the offer's fields with the forwarding fields zero
+  a_stash_flit_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stash_take |=> snp_valid && (snp_flit.opcode == SNP_STASH)
+        && (snp_flit.dst == AGENT_W'($past(
+      offer_target
+  ))) && (snp_flit.htid == HTID_W'($past(
+      offer_trk
+  ))) && (snp_flit.line == $past(
+      offer_line
+  )) && (snp_flit.fwd_agent == '0) && (snp_flit.fwd_txn == '0));
+
+  a_stash_flit_only_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    snp_valid && (snp_flit.opcode == SNP_STASH) |-> $past(
+      stash_take
+  ));
+
+  // Count the cycles an offer or a multicast flit waits with a pool credit free
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stash_wait <= '0;
+      mc_wait    <= '0;
+    end else begin
+      if (stash_take || !stash_held) begin
+        stash_wait <= '0;
+      end else if (credits > CREDIT_W'(1)) begin
+        stash_wait <= stash_wait + 3'd1;
+      end
+      if (mc_take || !mc_valid) begin
+        mc_wait <= '0;
+      end else if (credits > CREDIT_W'(1)) begin
+        mc_wait <= mc_wait + 3'd1;
+      end
+    end
+  end
+
+  // Serve the offer and the multicast queues within three other flits
+  a_stash_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) stash_wait <= 3'd3);
+
+  a_mc_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) mc_wait <= 3'd3);
+
   // Collection
 
   // Every snoop on the port is owed an answer, so no count can underflow
+  // Stash answers go to the trackers, so a stash flit is owed nothing here.
   a_snoop_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) snp_valid |-> active[entry_of(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    snp_valid && (snp_flit.opcode != SNP_STASH) |-> active[entry_of(
       snp_flit.htid
   )] && outstanding[entry_of(
       snp_flit.htid
@@ -234,6 +345,15 @@ module shn_snp_checker
   cover property (@(posedge clk) disable iff (!rst_n)
     lane_valid && mc_valid && credits > CREDIT_W'(1));
 
+  // Contend with the lane, the multicast queues and a stash offer at once
+  cov_snp_stash_three_way :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    lane_valid && mc_valid && stash_held && credits > CREDIT_W'(1));
+
+  // Hold a stash offer on the last credit
+  cov_snp_stash_last_credit :
+  cover property (@(posedge clk) disable iff (!rst_n) stash_held && credits == CREDIT_W'(1));
+
   // Keep the last credit for the forwarding lane, and run out of credits
   cov_snp_last_credit_kept :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -261,11 +381,19 @@ bind shn_snp shn_snp_checker #(
     .rst_n(rst_n),
     .credits(credits),
     .send(send),
+    .lane_take(lane_take),
     .mc_take(mc_take),
+    .stash_take(stash_take),
     .snp_crd_rtn(snp_crd_rtn),
     .err_events(err_events),
     .snp_valid(snp_valid),
     .snp_flit(snp_flit),
+    .stash_valid(stash.valid),
+    .stash_ready(stash.ready),
+    .stash_trk(stash.trk),
+    .stash_target(stash.target),
+    .stash_line(stash.line),
+    .stash_held(stash_held),
     .job_in_valid(snpjob.valid),
     .job_in(snpjob.job),
     .lane_valid(lane_valid),

@@ -112,7 +112,10 @@ module shn_snp_collect
 
   // Match responses
 
+  // verilator lint_off UNUSEDSIGNAL
+  // A take answer's txn is read by the trackers.
   rsp_in_flit_t                response;
+  // verilator lint_on UNUSEDSIGNAL
   logic                        response_snoop;
   logic                        response_victim;
   logic         [ ENTRY_W-1:0] response_entry;
@@ -126,6 +129,7 @@ module shn_snp_collect
   logic                        response_home;
   logic                        response_lost;
 
+  // Leave completion and stash answers to the trackers
   assign response = rspin.flit;
   assign response_snoop = rspin.valid
       && (response.opcode inside {RSPI_SNP_ACK, RSPI_SNP_FWD, RSPI_SNP_DATA});
