@@ -26,6 +26,11 @@
 #define SHN_FLUSH_CTRL             0x090u
 #define SHN_SCRUB_CTRL             0x094u
 #define SHN_POISON_CLEAR           0x098u
+#define SHN_STASH_CTRL             0x0A0u
+#define SHN_STASH_TAKEN            0x0A4u
+#define SHN_STASH_DECLINED         0x0A8u
+#define SHN_STASH_DROPPED          0x0ACu
+#define SHN_STASH_CANCELLED        0x0B0u
 #define SHN_OCC_TRK(p)             (0x100u + 16u * (unsigned)(p))
 #define SHN_OCC_SF(p)              (0x104u + 16u * (unsigned)(p))
 #define SHN_OCC_POOL(p)            (0x108u + 16u * (unsigned)(p))
@@ -53,6 +58,11 @@
 #define SHN_POOL_LIMIT_RESET       0x00000400u
 #define SHN_FLUSH_RANGE_RESET      0x00000000u
 #define SHN_SCRUB_CTRL_RESET       0x01000000u
+#define SHN_STASH_CTRL_RESET       0x00000000u
+#define SHN_STASH_TAKEN_RESET      0x00000000u
+#define SHN_STASH_DECLINED_RESET   0x00000000u
+#define SHN_STASH_DROPPED_RESET    0x00000000u
+#define SHN_STASH_CANCELLED_RESET  0x00000000u
 #define SHN_OCC_RESET              0x00000000u
 
 /* STATUS fields */
@@ -94,6 +104,8 @@
 #define SHN_ERR_LOG_SET_MASK       0x00FFE000u
 #define SHN_ERR_LOG_SOURCE_SHIFT   24u
 #define SHN_ERR_LOG_SOURCE_MASK    0x07000000u
+#define SHN_ERR_LOG_STASH_SHIFT    27u
+#define SHN_ERR_LOG_STASH_MASK     0x08000000u
 #define SHN_ERR_LOG_OVERFLOW_SHIFT 30u
 #define SHN_ERR_LOG_OVERFLOW_MASK  0x40000000u
 #define SHN_ERR_LOG_VALID_SHIFT    31u
@@ -172,6 +184,11 @@
 
 /* POISON_CLEAR bits */
 #define SHN_POISON_CLEAR_START     0x00000001u
+
+/* STASH_CTRL fields, ENABLE bit p for partition p */
+#define SHN_STASH_CTRL_ENABLE_SHIFT   0u
+#define SHN_STASH_CTRL_ENABLE_MASK    0x0000000Fu
+#define SHN_STASH_CTRL_CLEAR_COUNTS   0x80000000u
 
 /* Occupancy fields */
 #define SHN_OCC_TRK_MASK           0x000000FFu

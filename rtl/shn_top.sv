@@ -127,6 +127,7 @@ module shn_top
   shn_rty_if     rty_bus ();
   shn_amo_if     amo_bus ();
   shn_io_if      io_bus ();
+  shn_stash_if   stash_bus ();
 
   cfg_t    cfg;
   maint_t  maint;
@@ -137,6 +138,7 @@ module shn_top
   logic       [          TRK_W:0]            trk_free;
   logic       [NUM_PARTS-1:0][      TRK_W:0] trk_held;
   logic       [NUM_PARTS-1:0][FMP_INDEX_W:0] pool_held;
+  logic       [NUM_STASH_EVENTS-1:0][1:0]    stash_hits;
 
   err_event_t [NUM_ERR_SOURCES-1:0] errors;
   err_hits_t  [NUM_ERR_SOURCES-1:0] error_hits;
@@ -152,7 +154,7 @@ module shn_top
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic [5:0] rx_err_events;
-  logic [5:0] trk_err_events;
+  logic [6:0] trk_err_events;
   logic [0:0] rty_err_events;
   logic [5:0] snp_err_events;
   logic [2:0] dbuf_err_events;
@@ -250,6 +252,7 @@ module shn_top
     .rty            (rty_bus),
     .io             (io_bus),
     .amo            (amo_bus),
+    .stash          (stash_bus),
     .rsp_out_valid  (trk_rsp_out_valid),
     .rsp_out_flit   (rsp_out_flit_struct),
     .rsp_out_crd_rtn(rsp_out_crd_rtn),
@@ -257,6 +260,7 @@ module shn_top
     .dat_out_flit   (dat_out_flit_struct),
     .dat_out_crd_rtn(dat_out_crd_rtn),
     .err_events     (trk_err_events),
+    .stash_hits     (stash_hits),
     .occupancy      (trk_held),
     .free_count     (trk_free)
   );
@@ -315,6 +319,7 @@ module shn_top
     .snpdone    (snpdone_bus),
     .rspin      (rspin_bus),
     .datin      (datin_bus),
+    .stash      (stash_bus),
     .mwr        (vic_write_bus),
     .snp_valid  (snp_out_valid),
     .snp_flit   (snp_flit_struct),
@@ -420,7 +425,7 @@ module shn_top
     .clk                (clk),
     .rst_n              (rst_n),
     .rx_events          (rx_err_events),
-    .trk_events         (trk_err_events | {2'b00, io_err_events[0] || amo_err_events[0], 3'b000}),
+    .trk_events         (trk_err_events | {3'b000, io_err_events[0] || amo_err_events[0], 3'b000}),
     .rty_events         (rty_err_events),
     .sf_events          (sf_err_events[3:0]),
     .fmp_events         (fmp_err_events[1]),
@@ -477,7 +482,8 @@ module shn_top
     .maint      (maint),
     .status     (status),
     .err        (errors),
-    .err_hits   (error_hits)
+    .err_hits   (error_hits),
+    .stash_hits (stash_hits)
   );
 
 endmodule

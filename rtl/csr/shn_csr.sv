@@ -31,7 +31,10 @@ module shn_csr
     // Status and error events from the units
     input status_t                          status,
     input err_event_t [NUM_ERR_SOURCES-1:0] err,
-    input err_hits_t  [NUM_ERR_SOURCES-1:0] err_hits
+    input err_hits_t  [NUM_ERR_SOURCES-1:0] err_hits,
+
+    // Stash outcomes from the trackers
+    input logic [NUM_STASH_EVENTS-1:0][1:0] stash_hits
 );
 
   // Register offsets
@@ -57,6 +60,8 @@ module shn_csr
   localparam logic [APB_ADDR_W-1:0] ADDR_FLUSH_CTRL = 12'h090;
   localparam logic [APB_ADDR_W-1:0] ADDR_SCRUB_CTRL = 12'h094;
   localparam logic [APB_ADDR_W-1:0] ADDR_POISON_CLEAR = 12'h098;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STASH_CTRL = 12'h0A0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STASH_COUNT = 12'h0A4;
   localparam logic [APB_ADDR_W-1:0] ADDR_OCC_TRK = 12'h100;
   localparam logic [APB_ADDR_W-1:0] ADDR_OCC_SF = 12'h104;
   localparam logic [APB_ADDR_W-1:0] ADDR_OCC_POOL = 12'h108;
@@ -123,7 +128,8 @@ module shn_csr
   typedef struct packed {
     logic                valid;
     logic                overflow;
-    logic [2:0]          unused;
+    logic [1:0]          unused;
+    logic                stash;
     logic [SOURCE_W-1:0] source;
     logic [SET_W-1:0]    set;
     logic [WAY_W-1:0]    way;
@@ -144,6 +150,12 @@ module shn_csr
     logic [14:0]                 unused;
     logic                        enable;
   } scrub_word_t;
+
+  typedef struct packed {
+    logic                 clear_counts;
+    logic [26:0]          unused;
+    logic [NUM_PARTS-1:0] enable;
+  } stash_word_t;
 
   // Register selected by the address
   typedef enum logic [4:0] {
@@ -170,6 +182,8 @@ module shn_csr
     REG_FLUSH_CTRL,
     REG_SCRUB_CTRL,
     REG_POISON_CLEAR,
+    REG_STASH_CTRL,
+    REG_STASH_COUNT,
     REG_OCC_TRK,
     REG_OCC_SF,
     REG_OCC_POOL
@@ -189,6 +203,7 @@ module shn_csr
   logic           [        SOURCE_W-1:0]              log_source_q;
   logic                                               log_overflow_q;
   logic           [ NUM_ERR_CLASSES-1:0][COUNT_W-1:0] count_q;
+  logic           [NUM_STASH_EVENTS-1:0][COUNT_W-1:0] stash_count_q;
 
   // APB response
   logic                                               ready_q;
@@ -213,6 +228,7 @@ module shn_csr
   qos_word_t                                          qos_write;
   err_ctrl_word_t                                     err_ctrl_write;
   scrub_word_t                                        scrub_write;
+  stash_word_t                                        stash_write;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Error events
@@ -225,6 +241,7 @@ module shn_csr
   logic           [           IRQ_W-1:0]              irq_set;
   logic                                               clear_log;
   logic                                               clear_counts;
+  logic                                               clear_stash_counts;
 
   // Decode the address
   always_comb begin
@@ -250,6 +267,7 @@ module shn_csr
       ADDR_FLUSH_CTRL: register = REG_FLUSH_CTRL;
       ADDR_SCRUB_CTRL: register = REG_SCRUB_CTRL;
       ADDR_POISON_CLEAR: register = REG_POISON_CLEAR;
+      ADDR_STASH_CTRL: register = REG_STASH_CTRL;
       default: ;
     endcase
 
@@ -257,6 +275,14 @@ module shn_csr
     for (int unsigned n = 0; n < NUM_ERR_CLASSES; n++) begin
       if (apb_paddr == ADDR_ERR_COUNT + APB_ADDR_W'(WORD_STRIDE * n)) begin
         register = REG_ERR_COUNT;
+        index    = INDEX_W'(n);
+      end
+    end
+
+    // Decode the stash counts
+    for (int unsigned n = 0; n < NUM_STASH_EVENTS; n++) begin
+      if (apb_paddr == ADDR_STASH_COUNT + APB_ADDR_W'(WORD_STRIDE * n)) begin
+        register = REG_STASH_COUNT;
         index    = INDEX_W'(n);
       end
     end
@@ -296,6 +322,7 @@ module shn_csr
     log_info_word_t log_info_word;
     qos_word_t      qos_word;
     scrub_word_t    scrub_word;
+    stash_word_t    stash_word;
 
     status_word                   = '0;
     status_word.init_done         = status.init_done;
@@ -309,6 +336,7 @@ module shn_csr
     log_info_word.valid           = log_event_q.valid;
     log_info_word.overflow        = log_overflow_q;
     log_info_word.source          = log_source_q;
+    log_info_word.stash           = log_event_q.stash;
     log_info_word.set             = log_event_q.set;
     log_info_word.way             = log_event_q.way;
     log_info_word.agent           = log_event_q.agent;
@@ -322,6 +350,9 @@ module shn_csr
     scrub_word                    = '0;
     scrub_word.enable             = scrub_enable_q;
     scrub_word.interval           = scrub_interval_q;
+
+    stash_word                    = '0;
+    stash_word.enable             = config_q.stash_enable;
 
     read_data                     = '0;
     case (register)
@@ -344,6 +375,8 @@ module shn_csr
       REG_FLUSH_LIMIT_LO: read_data = flush_limit_q[LINE_LO_W-1:0];
       REG_FLUSH_LIMIT_HI: read_data = APB_DATA_W'(flush_limit_q[LINE_W-1:LINE_LO_W]);
       REG_SCRUB_CTRL: read_data = scrub_word;
+      REG_STASH_CTRL: read_data = stash_word;
+      REG_STASH_COUNT: read_data = stash_count_q[index];
       REG_OCC_TRK: read_data = APB_DATA_W'(status.occ_trk[partition]);
       REG_OCC_SF: read_data = APB_DATA_W'(status.occ_sf[partition]);
       REG_OCC_POOL: read_data = APB_DATA_W'(status.occ_pool[partition]);
@@ -368,6 +401,7 @@ module shn_csr
   assign qos_write = qos_word_t'(apb_pwdata);
   assign err_ctrl_write = err_ctrl_word_t'(apb_pwdata);
   assign scrub_write = scrub_word_t'(apb_pwdata);
+  assign stash_write = stash_word_t'(apb_pwdata);
 
   // Classify the access
   always_comb begin
@@ -375,7 +409,7 @@ module shn_csr
     refused   = 1'b0;
     case (register)
       REG_STATUS, REG_ERR_LOG_INFO, REG_ERR_LOG_LINE_LO, REG_ERR_LOG_LINE_HI, REG_ERR_COUNT,
-      REG_POISON_COUNT, REG_OCC_TRK, REG_OCC_SF, REG_OCC_POOL:
+      REG_POISON_COUNT, REG_STASH_COUNT, REG_OCC_TRK, REG_OCC_SF, REG_OCC_POOL:
       read_only = 1'b1;
       REG_QOS_CTRL: refused = (qos_write.weight0 == '0) || (qos_write.weight1 == '0);
       REG_TRK_MIN: refused = trk_min_sum > TRK_MIN_SUM_W'(TRK_MIN_SUM_MAX);
@@ -434,6 +468,7 @@ module shn_csr
         REG_TRK_MIN: config_q.trk_min[partition] <= apb_pwdata[TRK_MIN_W-1:0];
         REG_WAY_MASK: config_q.way_mask[partition] <= apb_pwdata[SF_WAYS-1:0];
         REG_POOL_LIMIT: config_q.pool_limit[partition] <= apb_pwdata[POOL_LIMIT_W-1:0];
+        REG_STASH_CTRL: config_q.stash_enable <= stash_write.enable;
         default: ;
       endcase
     end
@@ -525,6 +560,8 @@ module shn_csr
   // is logged and counted.
   assign clear_log = write_enable && (register == REG_ERR_CTRL) && err_ctrl_write.clear_log;
   assign clear_counts = write_enable && (register == REG_ERR_CTRL) && err_ctrl_write.clear_counts;
+  assign clear_stash_counts = write_enable && (register == REG_STASH_CTRL)
+                              && stash_write.clear_counts;
 
   // Keep the first error
   always_ff @(posedge clk) begin
@@ -561,6 +598,21 @@ module shn_csr
         sum = (clear_counts ? '0 : {1'b0, count_q[class_index]})
               + (COUNT_W + 1)'(class_hits[class_index]);
         count_q[class_index] <= sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
+      end
+    end
+  end
+
+  // Count stash outcomes with saturation
+  // Only STASH_CTRL.CLEAR_COUNTS clears them, so ERR_CTRL leaves them alone.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stash_count_q <= '0;
+    end else begin
+      for (int unsigned kind = 0; kind < NUM_STASH_EVENTS; kind++) begin
+        logic [COUNT_W:0] sum;
+        sum = (clear_stash_counts ? '0 : {1'b0, stash_count_q[kind]})
+              + (COUNT_W + 1)'(stash_hits[kind]);
+        stash_count_q[kind] <= sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
       end
     end
   end

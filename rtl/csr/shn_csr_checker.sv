@@ -17,7 +17,11 @@ module shn_csr_checker
     input cfg_t                             cfg,
     input logic                             flush_start,
     input logic                             poison_clear_start,
-    input err_event_t [NUM_ERR_SOURCES-1:0] err
+    input err_event_t [NUM_ERR_SOURCES-1:0] err,
+
+    // Stash counts
+    input logic [NUM_STASH_EVENTS-1:0][31:0] stash_count,
+    input logic                              clear_stash_counts
 );
 
   localparam int unsigned TRK_MIN_SUM_W = TRK_W + 1 + $clog2(NUM_PARTS);
@@ -29,6 +33,7 @@ module shn_csr_checker
   logic                     way_mask_zero;
   logic                     weight_zero;
   logic                     code_zero;
+  logic                     stash_misplaced;
 
   assign setup  = apb_psel && !apb_penable;
   assign access = apb_psel && apb_penable;
@@ -56,6 +61,15 @@ module shn_csr_checker
     code_zero = 1'b0;
     for (int unsigned source = 0; source < NUM_ERR_SOURCES; source++) begin
       code_zero = code_zero || (err[source].valid && (err[source].code == '0));
+    end
+  end
+
+  // Find stash marks outside the trackers' code 11
+  always_comb begin
+    stash_misplaced = 1'b0;
+    for (int unsigned source = 0; source < NUM_ERR_SOURCES; source++) begin
+      stash_misplaced = stash_misplaced || (err[source].valid && err[source].stash
+                                            && ((source != 1) || (err[source].code != 4'd11)));
     end
   end
 
@@ -145,6 +159,19 @@ module shn_csr_checker
   err_code_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) !code_zero);
 
+  // Mark only a refused stash field, code 11 of the trackers
+  err_stash_code :
+  assert property (@(posedge clk) disable iff (!rst_n) !stash_misplaced);
+
+  // Lower a stash count only by its clear
+  for (genvar kind = 0; kind < NUM_STASH_EVENTS; kind++) begin : g_stash_count
+    stash_count_rises :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !clear_stash_counts |=> stash_count[kind] >= $past(
+        stash_count[kind]
+    ));
+  end
+
 endmodule
 
 bind shn_csr shn_csr_checker u_shn_csr_checker (
@@ -162,5 +189,7 @@ bind shn_csr shn_csr_checker u_shn_csr_checker (
     .cfg               (cfg),
     .flush_start       (maint.flush_start),
     .poison_clear_start(maint.poison_clear_start),
-    .err               (err)
+    .err               (err),
+    .stash_count       (stash_count_q),
+    .clear_stash_counts(clear_stash_counts)
 );

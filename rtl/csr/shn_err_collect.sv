@@ -8,7 +8,7 @@ module shn_err_collect
 
     // Unit event bits
     input logic [5:0] rx_events,
-    input logic [5:0] trk_events,
+    input logic [6:0] trk_events,
     input logic [0:0] rty_events,
     input logic [3:0] sf_events,
     input logic [0:0] fmp_events,
@@ -43,6 +43,7 @@ module shn_err_collect
   err_event_t response_context;
   err_event_t beat_context;
   err_event_t retry_context;
+  err_event_t stash_context;
 
   // Name an agent and a line
   function automatic err_event_t named(input logic [AGENT_W-1:0] agent,
@@ -75,6 +76,12 @@ module shn_err_collect
     end
   end
 
+  // Mark a refused stash field, which names its request
+  always_comb begin
+    stash_context       = request_context;
+    stash_context.stash = 1'b1;
+  end
+
   // Ingress
   shn_err_pick #(
       .EVENTS(6),
@@ -95,11 +102,12 @@ module shn_err_collect
 
   // Trackers, with the byte-enable errors of I/O writes and atomics
   shn_err_pick #(
-      .EVENTS(6),
-      .CODES ({4'd11, 4'd13, 4'd14, 4'd13, 4'd11, 4'd12})
+      .EVENTS(7),
+      .CODES ({4'd11, 4'd11, 4'd13, 4'd14, 4'd13, 4'd11, 4'd12})
   ) u_trk (
       .events(trk_events),
       .details({
+        stash_context,
         err_event_t'('0),
         err_event_t'('0),
         beat_context,

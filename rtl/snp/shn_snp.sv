@@ -204,7 +204,7 @@ module shn_snp
     offer_flit        = '0;
     offer_flit.opcode = SNP_STASH;
     offer_flit.dst    = AGENT_W'(stash.target);
-    offer_flit.htid   = HTID_W'(stash.trk);
+    offer_flit.htid   = HTID_W'(stash.tracker);
     offer_flit.line   = stash.line;
   end
 

@@ -29,7 +29,7 @@ module shn_snp_checker
     // Stash offers
     input logic              stash_valid,
     input logic              stash_ready,
-    input logic [ TRK_W-1:0] stash_trk,
+    input logic [ TRK_W-1:0] stash_tracker,
     input logic [  CA_W-1:0] stash_target,
     input logic [LINE_W-1:0] stash_line,
     input logic              stash_held,
@@ -158,9 +158,14 @@ module shn_snp_checker
   // Stash offers
 
   logic              offer_seen;
-  logic [ TRK_W-1:0] offer_trk;
+  logic [ TRK_W-1:0] offer_tracker;
   logic [  CA_W-1:0] offer_target;
   logic [LINE_W-1:0] offer_line;
+  logic              sent_valid;
+  logic [ TRK_W-1:0] sent_tracker;
+  logic [  CA_W-1:0] sent_target;
+  logic [LINE_W-1:0] sent_line;
+  logic              stash_on_port;
   logic [       2:0] stash_wait;
   logic [       2:0] mc_wait;
 
@@ -168,32 +173,44 @@ module shn_snp_checker
   a_stash_offer_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     stash_valid && !stash_ready |=> stash_valid && $stable(
-      stash_trk
-  ) && $stable(
+      stash_tracker
+  ));
+
+  a_stash_offer_fields_held :
+  assert property (@(posedge clk) disable iff (!rst_n) stash_valid && !stash_ready |=> $stable(
       stash_target
   ) && $stable(
       stash_line
   ));
 
   a_stash_offer_tracker :
-  assert property (@(posedge clk) disable iff (!rst_n) stash_valid |-> 32'(stash_trk) < TRACKERS);
+  assert property (@(posedge clk) disable iff (!rst_n) stash_valid |-> 32'(stash_tracker) < TRACKERS);
 
-  // Remember the offer that waits for the port
+  // Remember the offer that waits for the port and the one sent
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       offer_seen <= 1'b0;
-    end else if (stash_valid && stash_ready) begin
-      offer_seen <= 1'b1;
-    end else if (stash_take) begin
-      offer_seen <= 1'b0;
+      sent_valid <= 1'b0;
+    end else begin
+      if (stash_valid && stash_ready) begin
+        offer_seen <= 1'b1;
+      end else if (stash_take) begin
+        offer_seen <= 1'b0;
+      end
+      sent_valid <= stash_take;
     end
   end
 
   always_ff @(posedge clk) begin
     if (stash_valid && stash_ready) begin
-      offer_trk    <= stash_trk;
-      offer_target <= stash_target;
-      offer_line   <= stash_line;
+      offer_tracker <= stash_tracker;
+      offer_target  <= stash_target;
+      offer_line    <= stash_line;
+    end
+    if (stash_take) begin
+      sent_tracker <= offer_tracker;
+      sent_target  <= offer_target;
+      sent_line    <= offer_line;
     end
   end
 
@@ -204,23 +221,17 @@ module shn_snp_checker
   a_stash_take_held :
   assert property (@(posedge clk) disable iff (!rst_n) stash_take |-> offer_seen);
 
+  assign stash_on_port = snp_valid && (snp_flit.opcode == SNP_STASH);
+
+  a_stash_flit_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) stash_on_port == sent_valid);
+
   // Send the offer's fields with the forwarding fields zero
   a_stash_flit_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-    stash_take |=> snp_valid && (snp_flit.opcode == SNP_STASH)
-        && (snp_flit.dst == AGENT_W'($past(
-      offer_target
-  ))) && (snp_flit.htid == HTID_W'($past(
-      offer_trk
-  ))) && (snp_flit.line == $past(
-      offer_line
-  )) && (snp_flit.fwd_agent == '0) && (snp_flit.fwd_txn == '0));
-
-  a_stash_flit_only_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    snp_valid && (snp_flit.opcode == SNP_STASH) |-> $past(
-      stash_take
-  ));
+    stash_on_port |-> (snp_flit.dst == AGENT_W'(sent_target))
+        && (snp_flit.htid == HTID_W'(sent_tracker)) && (snp_flit.line == sent_line)
+        && (snp_flit.fwd_agent == '0) && (snp_flit.fwd_txn == '0));
 
   // Count the cycles an offer or a multicast flit waits with a pool credit free
   always_ff @(posedge clk) begin
@@ -390,7 +401,7 @@ bind shn_snp shn_snp_checker #(
     .snp_flit(snp_flit),
     .stash_valid(stash.valid),
     .stash_ready(stash.ready),
-    .stash_trk(stash.trk),
+    .stash_tracker(stash.tracker),
     .stash_target(stash.target),
     .stash_line(stash.line),
     .stash_held(stash_held),

@@ -29,6 +29,11 @@ module shn_csr_tb;
   localparam logic [11:0] FLUSH_CTRL = 12'h090;
   localparam logic [11:0] SCRUB_CTRL = 12'h094;
   localparam logic [11:0] POISON_CLEAR = 12'h098;
+  localparam logic [11:0] STASH_CTRL = 12'h0A0;
+  localparam logic [11:0] STASH_TAKEN = 12'h0A4;
+  localparam logic [11:0] STASH_DECLINED = 12'h0A8;
+  localparam logic [11:0] STASH_DROPPED = 12'h0AC;
+  localparam logic [11:0] STASH_CANCELLED = 12'h0B0;
   localparam logic [11:0] OCC_TRK0 = 12'h100;
   localparam logic [11:0] OCC_SF0 = 12'h104;
   localparam logic [11:0] OCC_POOL0 = 12'h108;
@@ -40,6 +45,7 @@ module shn_csr_tb;
   localparam logic [31:0] WAY_MASK_RESET = 32'h0000_FFFF;
   localparam logic [31:0] POOL_LIMIT_RESET = 32'h0000_0400;
   localparam logic [31:0] SCRUB_CTRL_RESET = 32'h0100_0000;
+  localparam logic [31:0] STASH_CTRL_RESET = 32'h0000_0000;
 
   // Writable bits from the register map
   localparam logic [31:0] IRQ_BITS = 32'h0000_00FF;
@@ -50,6 +56,11 @@ module shn_csr_tb;
   localparam logic [31:0] POOL_LIMIT_BITS = 32'h0000_07FF;
   localparam logic [31:0] LINE_HI_BITS = 32'h0000_03FF;
   localparam logic [31:0] SCRUB_CTRL_BITS = 32'hFFFF_0001;
+  localparam logic [31:0] STASH_ENABLE_BITS = 32'h0000_000F;
+
+  // STASH_CTRL action bit and the ERR_LOG_INFO stash mark
+  localparam logic [31:0] STASH_CLEAR_COUNTS = 32'h8000_0000;
+  localparam logic [31:0] LOG_STASH = 32'h0800_0000;
 
   // Interrupt bits
   localparam logic [31:0] IRQ_SF_SBE = 32'h01;
@@ -61,37 +72,39 @@ module shn_csr_tb;
   localparam logic [31:0] IRQ_FLUSH_DONE = 32'h40;
   localparam logic [31:0] IRQ_POISON_CLEAR_DONE = 32'h80;
 
-  logic                              clk;
-  logic                              rst_n;
-  logic                              apb_psel;
-  logic                              apb_penable;
-  logic                              apb_pwrite;
-  logic        [     APB_ADDR_W-1:0] apb_paddr;
-  logic        [     APB_DATA_W-1:0] apb_pwdata;
-  logic        [                3:0] apb_pstrb;
-  logic        [                2:0] apb_pprot;
-  logic                              apb_pready;
-  logic        [     APB_DATA_W-1:0] apb_prdata;
-  logic                              apb_pslverr;
-  logic                              irq;
-  cfg_t                              cfg;
-  maint_t                            maint;
-  status_t                           status;
-  err_event_t  [NUM_ERR_SOURCES-1:0] err;
-  err_hits_t   [NUM_ERR_SOURCES-1:0] err_hits;
+  logic                                    clk;
+  logic                                    rst_n;
+  logic                                    apb_psel;
+  logic                                    apb_penable;
+  logic                                    apb_pwrite;
+  logic        [      APB_ADDR_W-1:0]      apb_paddr;
+  logic        [      APB_DATA_W-1:0]      apb_pwdata;
+  logic        [                 3:0]      apb_pstrb;
+  logic        [                 2:0]      apb_pprot;
+  logic                                    apb_pready;
+  logic        [      APB_DATA_W-1:0]      apb_prdata;
+  logic                                    apb_pslverr;
+  logic                                    irq;
+  cfg_t                                    cfg;
+  maint_t                                  maint;
+  status_t                                 status;
+  err_event_t  [ NUM_ERR_SOURCES-1:0]      err;
+  err_hits_t   [ NUM_ERR_SOURCES-1:0]      err_hits;
+  logic        [NUM_STASH_EVENTS-1:0][1:0] stash_hits;
 
   // Further events of a source in the same cycle, by class
-  err_hits_t   [NUM_ERR_SOURCES-1:0] extra_hits;
+  err_hits_t   [ NUM_ERR_SOURCES-1:0]      extra_hits;
 
   // Events driven in the access phase of the next transfer
-  err_event_t  [NUM_ERR_SOURCES-1:0] access_err;
-  logic                              access_flush_done;
+  err_event_t  [ NUM_ERR_SOURCES-1:0]      access_err;
+  logic                                    access_flush_done;
+  logic        [NUM_STASH_EVENTS-1:0][1:0] access_stash_hits;
 
-  int unsigned                       errors;
-  int unsigned                       checks;
-  int unsigned                       cycle;
-  int unsigned                       flush_pulses;
-  int unsigned                       poison_clear_pulses;
+  int unsigned                             errors;
+  int unsigned                             checks;
+  int unsigned                             cycle;
+  int unsigned                             flush_pulses;
+  int unsigned                             poison_clear_pulses;
 
   shn_csr u_csr (
       .clk        (clk),
@@ -111,7 +124,8 @@ module shn_csr_tb;
       .maint      (maint),
       .status     (status),
       .err        (err),
-      .err_hits   (err_hits)
+      .err_hits   (err_hits),
+      .stash_hits (stash_hits)
   );
 
   // Count class of each code, from the error count table
@@ -200,7 +214,8 @@ module shn_csr_tb;
     @(negedge clk);
     apb_penable = 1'b1;
     #1;
-    check($sformatf("pready in the first access cycle at 0x%03h", address), 64'(apb_pready), 64'(0));
+    check($sformatf("pready in the first access cycle at 0x%03h", address), 64'(apb_pready),
+          64'(0));
     check($sformatf("pslverr in the first access cycle at 0x%03h", address), 64'(apb_pslverr),
           64'(0));
 
@@ -208,6 +223,7 @@ module shn_csr_tb;
     @(negedge clk);
     err               = access_err;
     status.flush_done = access_flush_done;
+    stash_hits        = access_stash_hits;
     #1;
     if (!apb_pready) begin
       errors++;
@@ -221,8 +237,10 @@ module shn_csr_tb;
     bus_idle();
     err               = '0;
     status.flush_done = 1'b0;
+    stash_hits        = '0;
     access_err        = '0;
     access_flush_done = 1'b0;
+    access_stash_hits = '0;
   endtask
 
   // Read and compare a register
@@ -268,6 +286,7 @@ module shn_csr_tb;
     err_event_t error_event;
     error_event.valid = 1'b1;
     error_event.code  = code;
+    error_event.stash = 1'b0;
     error_event.agent = agent;
     error_event.set   = set;
     error_event.way   = way;
@@ -338,6 +357,11 @@ module shn_csr_tb;
     read_expect("FLUSH_CTRL", FLUSH_CTRL, 32'h0);
     read_expect("SCRUB_CTRL", SCRUB_CTRL, SCRUB_CTRL_RESET);
     read_expect("POISON_CLEAR", POISON_CLEAR, 32'h0);
+    read_expect("STASH_CTRL", STASH_CTRL, STASH_CTRL_RESET);
+    read_expect("STASH_TAKEN", STASH_TAKEN, 32'h0);
+    read_expect("STASH_DECLINED", STASH_DECLINED, 32'h0);
+    read_expect("STASH_DROPPED", STASH_DROPPED, 32'h0);
+    read_expect("STASH_CANCELLED", STASH_CANCELLED, 32'h0);
 
     // Compare the configuration outputs with the reset configuration
     for (int agent = 0; agent < 20; agent++) begin
@@ -351,6 +375,7 @@ module shn_csr_tb;
       check($sformatf("cfg way_mask %0d", p), 64'(cfg.way_mask[p]), 64'hFFFF);
       check($sformatf("cfg pool_limit %0d", p), 64'(cfg.pool_limit[p]), 64'(1024));
     end
+    check("cfg stash enable", 64'(cfg.stash_enable), 64'(0));
     check("maint flush base", 64'(maint.flush_base), 64'(0));
     check("maint flush limit", 64'(maint.flush_limit), 64'(0));
     check("maint scrub enable", 64'(maint.scrub_enable), 64'(0));
@@ -409,6 +434,9 @@ module shn_csr_tb;
     read_expect("SCRUB_CTRL", SCRUB_CTRL, pattern & SCRUB_CTRL_BITS);
     check("maint scrub enable", 64'(maint.scrub_enable), 64'(pattern[0]));
     check("maint scrub interval", 64'(maint.scrub_interval), 64'(pattern[31:16]));
+    write_ok("STASH_CTRL", STASH_CTRL, pattern);
+    read_expect("STASH_CTRL", STASH_CTRL, pattern & STASH_ENABLE_BITS);
+    check("cfg stash enable", 64'(cfg.stash_enable), 64'(pattern[3:0]));
   endtask
 
   // Check the minimums and their sum limit
@@ -450,7 +478,7 @@ module shn_csr_tb;
         12'h01C,
         12'h04C,
         12'h09C,
-        12'h0A0,
+        12'h0B4,
         12'h0FC,
         12'h10C,
         12'h13C,
@@ -476,6 +504,9 @@ module shn_csr_tb;
       write_refused($sformatf("ERR_COUNT%0d", n), ERR_COUNT0 + 12'(4 * n), 32'h1, 4'hF);
     end
     write_refused("POISON_COUNT", POISON_COUNT, 32'hFFFF_FFFF, 4'hF);
+    for (int kind = 0; kind < 4; kind++) begin
+      write_refused($sformatf("stash count %0d", kind), STASH_TAKEN + 12'(4 * kind), 32'h1, 4'hF);
+    end
     for (int p = 0; p < 4; p++) begin
       write_refused($sformatf("OCC_TRK%0d", p), OCC_TRK0 + 12'(16 * p), 32'h1, 4'hF);
       write_refused($sformatf("OCC_SF%0d", p), OCC_SF0 + 12'(16 * p), 32'h1, 4'hF);
@@ -494,6 +525,12 @@ module shn_csr_tb;
     write_refused("WAY_MASK1 strobe 0xE", WAY_MASK0 + 12'h4, 32'h1, 4'hE);
     write_refused("FLUSH_CTRL strobe 0x1", FLUSH_CTRL, 32'h1, 4'h1);
     write_refused("ERR_CTRL strobe 0x1", ERR_CTRL, 32'h3, 4'h1);
+    write_ok("STASH_CTRL", STASH_CTRL, 32'h5);
+    write_refused("STASH_CTRL strobe 0x1", STASH_CTRL, 32'hA, 4'h1);
+    write_refused("STASH_CTRL strobe 0x8", STASH_CTRL, 32'h8000_000A, 4'h8);
+    read_expect("STASH_CTRL after strobes", STASH_CTRL, 32'h5);
+    check("cfg stash enable after strobes", 64'(cfg.stash_enable), 64'h5);
+    write_ok("STASH_CTRL off", STASH_CTRL, 32'h0);
 
     // Refuse an empty way mask
     for (int p = 0; p < 4; p++) begin
@@ -832,6 +869,12 @@ module shn_csr_tb;
     write_ok("TRK_MIN1", TRK_MIN0 + 12'h4, 32'd9);
     write_ok("SCRUB_CTRL", SCRUB_CTRL, 32'h0002_0001);
     write_ok("IRQ_ENABLE", IRQ_ENABLE, 32'hFF);
+    write_ok("STASH_CTRL", STASH_CTRL, 32'h0000_000C);
+    @(negedge clk);
+    stash_hits = {4{2'd2}};
+    @(negedge clk);
+    stash_hits = '0;
+    read_expect("STASH_DROPPED before reset", STASH_DROPPED, 32'd2);
     pulse_events({NUM_ERR_SOURCES{make_event(4'd13, 5'd4, 11'h0, 4'h0, 42'h0)}});
     check("irq before reset", 64'(irq), 64'(1));
 
@@ -903,6 +946,126 @@ module shn_csr_tb;
     @(negedge clk);
     check("cfg way_mask 1 after a write cut by reset", 64'(cfg.way_mask[1]), 64'hFFFF);
     read_expect("WAY_MASK1 after a write cut by reset", WAY_MASK0 + 12'h4, WAY_MASK_RESET);
+  endtask
+
+  // Read the four stash counts
+  task automatic expect_stash_counts(input string what,
+                                     input logic [NUM_STASH_EVENTS-1:0][31:0] expected);
+    read_expect({"STASH_TAKEN ", what}, STASH_TAKEN, expected[shn_pkg::STASH_TAKEN]);
+    read_expect({"STASH_DECLINED ", what}, STASH_DECLINED, expected[shn_pkg::STASH_DECLINED]);
+    read_expect({"STASH_DROPPED ", what}, STASH_DROPPED, expected[shn_pkg::STASH_DROPPED]);
+    read_expect({"STASH_CANCELLED ", what}, STASH_CANCELLED, expected[shn_pkg::STASH_CANCELLED]);
+  endtask
+
+  // Check the stash counts, their clear and their saturation
+  task automatic check_stash_counts();
+    logic [NUM_STASH_EVENTS-1:0][31:0] expected;
+    logic [NUM_STASH_EVENTS-1:0][ 1:0] hits;
+    $display("csr: stash counts");
+    write_ok("STASH_CTRL clear counts", STASH_CTRL, STASH_CLEAR_COUNTS);
+    expected = '0;
+    expect_stash_counts("cleared", expected);
+
+    // Count zero to three events of each kind a cycle
+    for (int step = 0; step < 40; step++) begin
+      for (int kind = 0; kind < NUM_STASH_EVENTS; kind++) begin
+        hits[kind] = 2'((step * (kind + 1) + kind) % 4);
+        expected[kind] = expected[kind] + 32'(hits[kind]);
+      end
+      @(negedge clk);
+      stash_hits = hits;
+    end
+    @(negedge clk);
+    stash_hits = '0;
+    expect_stash_counts("after counting", expected);
+
+    // Keep them over an error count clear
+    write_ok("ERR_CTRL clear both", ERR_CTRL, 32'h3);
+    expect_stash_counts("after ERR_CTRL clear", expected);
+
+    // Set the enables and clear the counts in one write, reading CLEAR_COUNTS as 0
+    write_ok("STASH_CTRL enable and clear", STASH_CTRL, STASH_CLEAR_COUNTS | 32'h0000_0009);
+    read_expect("STASH_CTRL after clear", STASH_CTRL, 32'h0000_0009);
+    check("cfg stash enable with clear", 64'(cfg.stash_enable), 64'h9);
+    expected = '0;
+    expect_stash_counts("after STASH_CTRL clear", expected);
+
+    // Change the enables without clearing
+    for (int kind = 0; kind < NUM_STASH_EVENTS; kind++) begin
+      @(negedge clk);
+      stash_hits = '0;
+      stash_hits[kind] = 2'(kind % 3 + 1);
+      expected[kind] = 32'(kind % 3 + 1);
+    end
+    @(negedge clk);
+    stash_hits = '0;
+    write_ok("STASH_CTRL enable only", STASH_CTRL, 32'hFFFF_FFF6 & ~STASH_CLEAR_COUNTS);
+    read_expect("STASH_CTRL enable only", STASH_CTRL, 32'h0000_0006);
+    check("cfg stash enable only", 64'(cfg.stash_enable), 64'h6);
+    expect_stash_counts("kept over an enable write", expected);
+
+    // Count outcomes that meet the clear
+    access_stash_hits = {2'd1, 2'd2, 2'd3, 2'd1};
+    write_ok("STASH_CTRL clear meeting outcomes", STASH_CTRL, STASH_CLEAR_COUNTS);
+    expected = {32'd1, 32'd2, 32'd3, 32'd1};
+    expect_stash_counts("outcomes at clear", expected);
+
+    // Saturate the counts loaded through the hierarchy
+    $display("csr: stash count saturation (counts preloaded through the hierarchy)");
+    @(negedge clk);
+    force u_csr.stash_count_q = {4{32'hFFFF_FFFD}};
+    @(negedge clk);
+    release u_csr.stash_count_q;
+    expected = {4{32'hFFFF_FFFD}};
+    expect_stash_counts("preloaded", expected);
+    @(negedge clk);
+    stash_hits = {2'd3, 2'd2, 2'd3, 2'd1};
+    @(negedge clk);
+    stash_hits = '0;
+    expected   = {32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFE};
+    expect_stash_counts("near saturation", expected);
+    @(negedge clk);
+    stash_hits = {4{2'd3}};
+    @(negedge clk);
+    stash_hits = '0;
+    expected   = {4{32'hFFFF_FFFF}};
+    expect_stash_counts("saturated", expected);
+    write_ok("STASH_CTRL clear after saturation", STASH_CTRL, STASH_CLEAR_COUNTS);
+    expected = '0;
+    expect_stash_counts("cleared after saturation", expected);
+  endtask
+
+  // Check the stash mark of the error log
+  task automatic check_stash_log();
+    err_event_t [NUM_ERR_SOURCES-1:0] events;
+    $display("csr: stash mark in ERR_LOG_INFO");
+    write_ok("ERR_CTRL clear both", ERR_CTRL, 32'h3);
+
+    // Log a refused stash field of the trackers
+    events          = '0;
+    events[1]       = make_event(4'd11, 5'd18, 11'h0, 4'h0, 42'h3A5_0F0F_1234);
+    events[1].stash = 1'b1;
+    pulse_events(events);
+    read_expect("ERR_LOG_INFO stash", ERR_LOG_INFO, info_word(4'd11, 5'd18, 11'h0, 4'h0, 3'd1, 1'b0
+                ) | LOG_STASH);
+    read_expect("ERR_LOG_LINE_LO stash", ERR_LOG_LINE_LO, 32'h0F0F_1234);
+    read_expect("ERR_LOG_LINE_HI stash", ERR_LOG_LINE_HI, 32'h0000_03A5);
+    read_expect("ERR_COUNT6 stash", ERR_COUNT0 + 12'h18, 32'd1);
+
+    // Keep the mark while later errors overflow the log
+    events    = '0;
+    events[0] = make_event(4'd11, 5'd2, 11'h0, 4'h0, 42'h1);
+    pulse_events(events);
+    read_expect("ERR_LOG_INFO stash kept", ERR_LOG_INFO, info_word(
+                4'd11, 5'd18, 11'h0, 4'h0, 3'd1, 1'b1) | LOG_STASH);
+    read_expect("ERR_COUNT6 after a plain code 11", ERR_COUNT0 + 12'h18, 32'd2);
+
+    // Log a plain code 11 without the mark after a clear
+    write_ok("ERR_CTRL clear log", ERR_CTRL, 32'h1);
+    pulse_events(events);
+    read_expect("ERR_LOG_INFO plain code 11", ERR_LOG_INFO, info_word(
+                4'd11, 5'd2, 11'h0, 4'h0, 3'd0, 1'b0));
+    write_ok("ERR_CTRL clear both after stash", ERR_CTRL, 32'h3);
   endtask
 
   // Keep the decision of the first access cycle when the walker finishes in the wait state
@@ -979,6 +1142,8 @@ module shn_csr_tb;
     extra_hits          = '0;
     access_err          = '0;
     access_flush_done   = 1'b0;
+    stash_hits          = '0;
+    access_stash_hits   = '0;
     bus_idle();
     status_reset();
     $display("csr: start");
@@ -1029,6 +1194,8 @@ module shn_csr_tb;
     check_maintenance();
     check_status();
     check_errors();
+    check_stash_counts();
+    check_stash_log();
     check_refusal_held();
     check_reset_mid_access();
     check_reset_at_completion();
