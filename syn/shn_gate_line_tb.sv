@@ -14,8 +14,8 @@ module shn_gate_line_tb;
   localparam int unsigned CONTROLS = 14;
 
   // Flit widths
-  localparam int unsigned REQ_W = 75;
-  localparam int unsigned RSP_IN_W = 17;
+  localparam int unsigned REQ_W = 81;
+  localparam int unsigned RSP_IN_W = 25;
   localparam int unsigned DAT_IN_W = 304;
   localparam int unsigned SNP_W = 71;
   localparam int unsigned RSP_OUT_W = 28;
@@ -416,7 +416,7 @@ module shn_gate_line_tb;
                           input logic [7:0] txn);
     @(negedge clk);
     req_valid = 1'b1;
-    req_flit  = {opcode, source, txn, LINE, 6'h00, 1'b0, 1'b1, 5'h00, 3'h0};
+    req_flit  = {opcode, source, txn, LINE, 6'h00, 1'b0, 1'b1, 5'h00, 3'h0, 1'b0, 5'h00};
     @(negedge clk);
     req_valid = 1'b0;
   endtask
@@ -424,7 +424,7 @@ module shn_gate_line_tb;
   task automatic send_comp_ack(input logic [4:0] source, input logic [7:0] htid);
     @(negedge clk);
     rsp_in_valid = 1'b1;
-    rsp_in_flit  = {RSPI_COMP_ACK, source, htid, 1'b0};
+    rsp_in_flit  = {RSPI_COMP_ACK, source, htid, 8'h00, 1'b0};
     @(negedge clk);
     rsp_in_valid = 1'b0;
   endtask

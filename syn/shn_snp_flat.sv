@@ -43,6 +43,13 @@ module shn_snp_flat
     output logic         datin_discard,
     output logic         datin_hold,
 
+    // Stash offers
+    input  logic              stash_valid,
+    output logic              stash_ready,
+    input  logic [ TRK_W-1:0] stash_tracker,
+    input  logic [  CA_W-1:0] stash_target,
+    input  logic [LINE_W-1:0] stash_line,
+
     // Victim memory writes
     output logic              mwr_valid,
     output logic [HTID_W-1:0] mwr_htid,
@@ -66,6 +73,7 @@ module shn_snp_flat
   shn_rspin_if rspin_bus ();
   shn_datin_if datin_bus ();
   shn_mwr_if mwr_bus ();
+  shn_stash_if stash_bus ();
 
   // Connect the filter side
   assign snpjob_bus.valid     = snpjob_valid;
@@ -95,6 +103,13 @@ module shn_snp_flat
   assign datin_discard        = datin_bus.discard;
   assign datin_hold           = datin_bus.hold;
 
+  // Connect the stash offers
+  assign stash_bus.valid      = stash_valid;
+  assign stash_ready          = stash_bus.ready;
+  assign stash_bus.tracker    = stash_tracker;
+  assign stash_bus.target     = stash_target;
+  assign stash_bus.line       = stash_line;
+
   // Connect the memory writes
   assign mwr_valid            = mwr_bus.valid;
   assign mwr_htid             = mwr_bus.htid;
@@ -116,6 +131,7 @@ module shn_snp_flat
       .snpdone(snpdone_bus.snp),
       .rspin(rspin_bus.sink),
       .datin(datin_bus.snp),
+      .stash(stash_bus.snp),
       .mwr(mwr_bus.req),
       .snp_valid(snp_valid),
       .snp_flit(snp_flit),

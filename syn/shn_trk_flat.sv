@@ -4,7 +4,7 @@ module shn_trk_flat
   import shn_pkg::*;
 #(
     parameter  int unsigned TRACKERS = NUM_TRK,
-    localparam int unsigned ERR_W    = 6
+    localparam int unsigned ERR_W    = 7
 ) (
     input logic clk,
     input logic rst_n,
@@ -113,6 +113,13 @@ module shn_trk_flat
     input  logic    [       BEAT_W-1:0] amo_old_data,
     input  logic                        amo_old_beat,
 
+    // Stash offers
+    output logic              stash_valid,
+    input  logic              stash_ready,
+    output logic [ TRK_W-1:0] stash_tracker,
+    output logic [  CA_W-1:0] stash_target,
+    output logic [LINE_W-1:0] stash_line,
+
     // RSP out channel
     output logic          rsp_out_valid,
     output rsp_out_flit_t rsp_out_flit,
@@ -124,6 +131,9 @@ module shn_trk_flat
     input  logic          dat_out_crd_rtn,
 
     output logic [ERR_W-1:0] err_events,
+
+    // Stash outcome events
+    output logic [NUM_STASH_EVENTS-1:0][1:0] stash_hits,
 
     // Occupancy for the registers
     output logic [NUM_PARTS-1:0][TRK_W:0] occupancy,
@@ -145,6 +155,7 @@ module shn_trk_flat
   shn_rty_if rty_bus ();
   shn_io_if io_bus ();
   shn_amo_if amo_bus ();
+  shn_stash_if stash_bus ();
 
   // Connect the pipeline input
   assign req_bus.valid            = req_valid;
@@ -247,6 +258,13 @@ module shn_trk_flat
   assign amo_bus.old_data         = amo_old_data;
   assign amo_bus.old_beat         = amo_old_beat;
 
+  // Connect the stash offers
+  assign stash_valid              = stash_bus.valid;
+  assign stash_bus.ready          = stash_ready;
+  assign stash_tracker            = stash_bus.tracker;
+  assign stash_target             = stash_bus.target;
+  assign stash_line               = stash_bus.line;
+
   shn_trk #(
       .TRACKERS(TRACKERS)
   ) u_trk (
@@ -268,6 +286,7 @@ module shn_trk_flat
       .rty(rty_bus.trk),
       .io(io_bus.trk),
       .amo(amo_bus.trk),
+      .stash(stash_bus.trk),
       .rsp_out_valid(rsp_out_valid),
       .rsp_out_flit(rsp_out_flit),
       .rsp_out_crd_rtn(rsp_out_crd_rtn),
@@ -275,6 +294,7 @@ module shn_trk_flat
       .dat_out_flit(dat_out_flit),
       .dat_out_crd_rtn(dat_out_crd_rtn),
       .err_events(err_events),
+      .stash_hits(stash_hits),
       .occupancy(occupancy),
       .free_count(free_count)
   );
