@@ -1516,10 +1516,11 @@ Operations that meet on a set or a resource
      - reads or writes waiting for a free ID
      - order is free. Responses of different IDs return in any order.
    * - SNP credits
-     - forwarding snoops and multicast snoops
+     - forwarding snoops, multicast snoops and stash offers
      - forwarding snoops use their own lane and a kept credit. When both
-       wait they alternate. Invalidations of different partitions are sent
-       round-robin one flit at a time.
+       wait they alternate. ``SNP_STASH`` uses a pool credit and alternates
+       with the multicast snoops within their turn. Invalidations of
+       different partitions are sent round-robin one flit at a time.
    * - RSP_OUT and DAT_OUT credits
      - answers of different transactions
      - order is free, within the per-transaction rules of the message flows
