@@ -28,6 +28,7 @@ module shn_ioamo_tb;
   shn_rty_if rty ();
   shn_io_if io ();
   shn_amo_if amo ();
+  shn_stash_if stash ();
 
   logic rsp_out_valid;
   rsp_out_flit_t rsp_out_flit;
@@ -35,7 +36,8 @@ module shn_ioamo_tb;
   logic dat_out_valid;
   dat_out_flit_t dat_out_flit;
   logic dat_out_crd_rtn;
-  logic [5:0] trk_err_events;
+  logic [6:0] trk_err_events;
+  logic [NUM_STASH_EVENTS-1:0][1:0] stash_hits;
   logic [2:0] dbuf_err_events;
   logic [0:0] io_err_events;
   logic [0:0] amo_err_events;
@@ -61,13 +63,15 @@ module shn_ioamo_tb;
       .rty            (rty),
       .io             (io),
       .amo            (amo),
+      .stash          (stash),
       .rsp_out_valid  (rsp_out_valid),
       .rsp_out_flit   (rsp_out_flit),
       .rsp_out_crd_rtn(rsp_out_crd_rtn),
       .dat_out_valid  (dat_out_valid),
       .dat_out_flit   (dat_out_flit),
       .dat_out_crd_rtn(dat_out_crd_rtn),
-      .err_events     (trk_err_events)
+      .err_events     (trk_err_events),
+      .stash_hits     (stash_hits)
   );
 
   shn_dbuf u_dbuf (
@@ -130,6 +134,7 @@ module shn_ioamo_tb;
   assign rspin.valid = 1'b0;
   assign rspin.flit = '0;
   assign look.ready = 1'b1;
+  assign stash.ready = 1'b1;
   assign out_rd.rsp_valid = 1'b0;
 
   // Memory and the filter's view of each line
@@ -489,10 +494,17 @@ module shn_ioamo_tb;
   always @(posedge clk) begin
     if (rst_n && trk_err_events[ERR_WRITE_DATA]) stray_reported++;
     if (rst_n && (trk_err_events[ERR_WRITE_DATA] && stray_sent == 0)) fail("write data error without a stray beat");
-    if (rst_n && ((trk_err_events & ~6'(1 << ERR_WRITE_DATA)) != '0 || io_err_events != '0 || amo_err_events != '0
+    if (rst_n && ((trk_err_events & ~7'(1 << ERR_WRITE_DATA)) != '0 || io_err_events != '0 || amo_err_events != '0
                   || dbuf_err_events[1] || dbuf_err_events[2])) begin
       fail($sformatf("error event trk %b io %b amo %b dbuf %b", trk_err_events, io_err_events,
                      amo_err_events, dbuf_err_events));
+    end
+  end
+
+  // Writes without a stash field never offer a stash or count an outcome
+  always @(posedge clk) begin
+    if (rst_n && (stash.valid || stash_hits != '0)) begin
+      fail($sformatf("stash offer %b or outcome %b without a stash field", stash.valid, stash_hits));
     end
   end
 
