@@ -515,18 +515,18 @@ module tb_sf;
 
   // Expected stash check of a write, with the reason for a refusal
   // The reasons are 0 disabled, 1 target in another partition, 2 row error or poisoned way,
-  // 3 replayed behind a victim of its own line.
+  // 3 replayed behind a victim of its own line, each counted only when no earlier one applies.
   function automatic bit stash_expected(input look_t lk, input int set, output int reason);
     reason = -1;
     if (!lk.stash || lk.install || !(lk.opcode inside {REQ_WR_FULL, REQ_WR_PARTIAL})) return 1'b0;
     if (!cfg.stash_enable[lk.part]) reason = 0;
     else if (cfg.agent_part[lk.stash_target] != lk.part) reason = 1;
-    else if (lk.swept) reason = 3;
     for (int way = 0; way < SF_WAYS && reason < 0; way++) begin
       int other;
       other = way_line[set][way];
       if (other == POISONED || (other >= 0 && (state_lost[other] || tag_lost[other]))) reason = 2;
     end
+    if (reason < 0 && lk.swept) reason = 3;
     return reason < 0;
   endfunction
 
@@ -683,6 +683,7 @@ module tb_sf;
       end
       if (vic.alloc || snpjob.valid) fail("replayed lookup made a victim or snoop");
       if (speculates(lk.opcode) && !mrd.cancel) fail("replay did not cancel the read");
+      lk.swept = 1'b1;
       take_replay(line, lk, 1, entry.ahead_vic);
       return;
     end
@@ -721,6 +722,7 @@ module tb_sf;
         check_victim(line, 1'b1, part_of[line]);
         ref_remove(line, 1'b1);
         error_victims++;
+        lk.swept = 1'b1;
         take_replay(line, lk, 1, int'(vic.victim.vic));
       end else begin
         if (act.act.kind != ACT_REPLAY || act.act.replay != RPL_NO_VICTIM)
@@ -1597,6 +1599,19 @@ module tb_sf;
     if (cancel_error != count_before + 1) fail("install beside an idle lost word was not cancelled");
     drain();
 
+    // Refuse the stash of a write replayed behind its own line's error victim
+    set = clean_set(-1);
+    absent_line(set, NO_LINE, NO_LINE, held);
+    lookup_once(held, 1, REQ_RD_SHARED, 1'b0, 0);
+    wait_line(held);
+    repeat (12) @(negedge clk);
+    flip_row_bits(set, way_of[held] * WAY_CODE_W + 3, way_of[held] * WAY_CODE_W + 4);
+    state_lost[held] = 1'b1;
+    count_before = stash_refused[3];
+    lookup_once(held, NUM_CA, REQ_WR_FULL, 1'b0, 2);
+    if (stash_refused[3] != count_before + 1) fail("stash of a write behind its error victim went ahead");
+    drain();
+
     // Cancel an install in a poisoned set
     set = -1;
     for (int index = 0; index < USED_SETS && set < 0; index++) begin
@@ -1618,10 +1633,10 @@ module tb_sf;
       fail("no poisoned set for the install corner");
     end else begin
       absent_line(set, NO_LINE, NO_LINE, install_line);
-      count_before = stash_refused[3];
+      count_before = stash_refused[2];
       lookup_once(install_line, NUM_CA, REQ_WR_PARTIAL, 1'b0, 3);
       drain();
-      if (stash_refused[3] != count_before + 1) fail("stash of a swept write went ahead");
+      if (stash_refused[2] != count_before + 1) fail("stash of a write in a poisoned set went ahead");
       count_before = cancel_poison;
       lookup_once(install_line, 3, REQ_RD_UNIQUE, 1'b1, 3);
       if (cancel_poison != count_before + 1) fail("install in a poisoned set was not cancelled");
