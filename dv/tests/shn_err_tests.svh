@@ -1316,6 +1316,11 @@ function automatic void build_register_map();
   map_add(12'h090, "FLUSH_CTRL", ACCESS_WO, 32'h0, 32'h0, 32'h0);
   map_add(12'h094, "SCRUB_CTRL", ACCESS_RW, 32'h0100_0000, 32'hFFFF_0001, 32'hFFFF_FFFE);
   map_add(12'h098, "POISON_CLEAR", ACCESS_WO, 32'h0, 32'h0, 32'h0);
+  map_add(12'h0A0, "STASH_CTRL", ACCESS_RW, 32'h0, 32'hF, 32'hFFFF_FFF5);
+  map_add(12'h0A4, "STASH_TAKEN", ACCESS_RO, 32'h0, '1, '0);
+  map_add(12'h0A8, "STASH_DECLINED", ACCESS_RO, 32'h0, '1, '0);
+  map_add(12'h0AC, "STASH_DROPPED", ACCESS_RO, 32'h0, '1, '0);
+  map_add(12'h0B0, "STASH_CANCELLED", ACCESS_RO, 32'h0, '1, '0);
   for (int part = 0; part < NUM_PARTS; part++) begin
     map_add(12'h100 + 12'(16 * part), $sformatf("OCC_TRK%0d", part), ACCESS_RO, 32'h0, '1, '0);
     map_add(12'h104 + 12'(16 * part), $sformatf("OCC_SF%0d", part), ACCESS_RO, 32'h0, '1, '0);
@@ -1388,7 +1393,7 @@ task automatic test_reg_reset_access();
   end
 
   // Unmapped addresses
-  unmapped = '{12'h01C, 12'h04C, 12'h09C, 12'h0A0, 12'h0FC, 12'h10C, 12'h11C, 12'h140, 12'h800, 12'hFFC};
+  unmapped = '{12'h01C, 12'h04C, 12'h09C, 12'h0B4, 12'h0FC, 12'h10C, 12'h11C, 12'h140, 12'h800, 12'hFFC};
   foreach (unmapped[index]) begin
     u_apb.apb_read(unmapped[index], value, slverr);
     expect_wait_states($sformatf("read of unmapped %h", unmapped[index]));
