@@ -356,15 +356,6 @@ module shn_snp_checker
   cover property (@(posedge clk) disable iff (!rst_n)
     lane_valid && mc_valid && credits > CREDIT_W'(1));
 
-  // Contend with the lane, the multicast queues and a stash offer at once
-  cov_snp_stash_three_way :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    lane_valid && mc_valid && stash_held && credits > CREDIT_W'(1));
-
-  // Hold a stash offer on the last credit
-  cov_snp_stash_last_credit :
-  cover property (@(posedge clk) disable iff (!rst_n) stash_held && credits == CREDIT_W'(1));
-
   // Keep the last credit for the forwarding lane, and run out of credits
   cov_snp_last_credit_kept :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -23,6 +23,8 @@ if ! verilator --binary --timing --assert -j 2 \
   "$root/rtl/shn_pkg.sv" \
   "$root/rtl/csr/shn_csr.sv" \
   "$root/rtl/csr/shn_csr_checker.sv" \
+  "$root/rtl/common/shn_err_pick.sv" \
+  "$root/rtl/csr/shn_err_collect.sv" \
   "$here/shn_csr_tb.sv" >"$build/build.log" 2>&1; then
   cat "$build/build.log"
   echo "csr: FAIL: build"

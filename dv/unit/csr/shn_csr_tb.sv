@@ -128,6 +128,40 @@ module shn_csr_tb;
       .stash_hits (stash_hits)
   );
 
+  // Error collection of the units, checked on its own
+  logic       [                6:0] collect_trk_events;
+  logic       [        AGENT_W-1:0] collect_request_agent;
+  logic       [         LINE_W-1:0] collect_request_line;
+  err_event_t [NUM_ERR_SOURCES-1:0] collect_errors;
+  err_hits_t  [NUM_ERR_SOURCES-1:0] collect_hits;
+
+  shn_err_collect u_collect (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .rx_events          ('0),
+      .trk_events         (collect_trk_events),
+      .rty_events         ('0),
+      .sf_events          ('0),
+      .fmp_events         ('0),
+      .snp_events         ('0),
+      .dbuf_events        ('0),
+      .mem_events         ('0),
+      .port_request_agent ('0),
+      .port_request_line  ('0),
+      .port_response_agent('0),
+      .port_beat_agent    ('0),
+      .request_agent      (collect_request_agent),
+      .request_line       (collect_request_line),
+      .response_agent     ('0),
+      .beat_agent         ('0),
+      .retry_agent        ('0),
+      .sf_context         ('0),
+      .memory_read_line   ('0),
+      .memory_write_line  ('0),
+      .errors             (collect_errors),
+      .hits               (collect_hits)
+  );
+
   // Count class of each code, from the error count table
   function automatic int unsigned class_of_code(input logic [3:0] code);
     case (code)
@@ -1068,6 +1102,45 @@ module shn_csr_tb;
     write_ok("ERR_CTRL clear both after stash", ERR_CTRL, 32'h3);
   endtask
 
+  // Check that the trackers' refused stash field is logged as code 11 with the stash mark
+  task automatic check_stash_collect();
+    $display("csr: refused stash field in the error collection");
+
+    // Name the request a cycle ahead of its event
+    for (int step = 0; step < 3; step++) begin
+      @(negedge clk);
+      collect_request_agent = 5'd19 - 5'(step);
+      collect_request_line  = 42'h2A5_5A5A_1234 + 42'(step);
+      collect_trk_events    = '0;
+      @(negedge clk);
+      collect_request_agent = '0;
+      collect_request_line  = '0;
+      collect_trk_events    = (step == 1) ? 7'b000_0010 : (step == 2) ? 7'b100_0010 : 7'b100_0000;
+      #1;
+      check($sformatf("collect %0d valid", step), 64'(collect_errors[1].valid), 64'(1));
+      check($sformatf("collect %0d code", step), 64'(collect_errors[1].code), 64'd11);
+      check($sformatf("collect %0d stash mark", step), 64'(collect_errors[1].stash),
+            64'(step == 0));
+      check($sformatf("collect %0d agent", step), 64'(collect_errors[1].agent),
+            64'(5'd19 - 5'(step)));
+      check($sformatf("collect %0d line", step), 64'(collect_errors[1].line),
+            64'(42'h2A5_5A5A_1234 + 42'(step)));
+      check($sformatf("collect %0d set and way", step), 64'({
+            collect_errors[1].set, collect_errors[1].way}), 64'(0));
+      check($sformatf("collect %0d protocol hits", step), 64'(collect_hits[1][6]),
+            64'((step == 2) ? 2 : 1));
+      check($sformatf("collect %0d other hits", step), 64'(collect_hits[1][5:0]), 64'(0));
+      for (int source = 0; source < NUM_ERR_SOURCES; source++) begin
+        if (source != 1) begin
+          check($sformatf("collect %0d source %0d quiet", step, source),
+                64'(collect_errors[source].valid), 64'(0));
+        end
+      end
+    end
+    @(negedge clk);
+    collect_trk_events = '0;
+  endtask
+
   // Keep the decision of the first access cycle when the walker finishes in the wait state
   task automatic check_refusal_held();
     logic [31:0] unused;
@@ -1132,18 +1205,21 @@ module shn_csr_tb;
 
   // Run the test
   initial begin
-    errors              = 0;
-    checks              = 0;
-    cycle               = 0;
-    flush_pulses        = 0;
-    poison_clear_pulses = 0;
-    rst_n               = 1'b0;
-    err                 = '0;
-    extra_hits          = '0;
-    access_err          = '0;
-    access_flush_done   = 1'b0;
-    stash_hits          = '0;
-    access_stash_hits   = '0;
+    errors                = 0;
+    checks                = 0;
+    cycle                 = 0;
+    flush_pulses          = 0;
+    poison_clear_pulses   = 0;
+    rst_n                 = 1'b0;
+    err                   = '0;
+    extra_hits            = '0;
+    access_err            = '0;
+    access_flush_done     = 1'b0;
+    stash_hits            = '0;
+    access_stash_hits     = '0;
+    collect_trk_events    = '0;
+    collect_request_agent = '0;
+    collect_request_line  = '0;
     bus_idle();
     status_reset();
     $display("csr: start");
@@ -1196,6 +1272,7 @@ module shn_csr_tb;
     check_errors();
     check_stash_counts();
     check_stash_log();
+    check_stash_collect();
     check_refusal_held();
     check_reset_mid_access();
     check_reset_at_completion();
