@@ -603,7 +603,7 @@ module shn_csr
   end
 
   // Count stash outcomes with saturation
-  // Only STASH_CTRL.CLEAR_COUNTS clears them, so ERR_CTRL leaves them alone.
+  // ERR_CTRL.CLEAR_COUNTS leaves these counts alone.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stash_count_q <= '0;
