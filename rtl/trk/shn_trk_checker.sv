@@ -75,6 +75,7 @@ module shn_trk_checker
     input logic                                  look_valid,
     input look_t                                 look,
     input logic                                  slot_drop,
+    input logic                [   TRACKERS-1:0] dropped,
     input logic                [TRK_INDEX_W-1:0] slot_trk,
     input logic                                  answer_accept,
     input logic                                  answer_take,
@@ -467,13 +468,14 @@ module shn_trk_checker
     and (decline |-> (stash_outcomes[answer_trk] == '0)));
 
   // Hold the memory write and the early wake while the stash may be taken
+  // A tracker drops a flagged line a cycle before the offer stage reports it.
   stash_no_memory_write_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    mwr_taken |-> ((mwr_taken_pick & stash_held) == '0));
+    mwr_taken |-> ((mwr_taken_pick & stash_held & ~dropped) == '0));
 
   stash_no_pass_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    handoff_go |-> !stash_held[handoff_source]);
+    handoff_go |-> !(stash_held[handoff_source] && !dropped[handoff_source]));
 
   // Offer once, after the ordering acknowledgment, for a write that holds its stash
   stash_offer_once :
@@ -607,6 +609,7 @@ bind shn_trk shn_trk_checker #(
     .look_valid(look.valid && look.ready),
     .look(look.look),
     .slot_drop(offer_slot_drop),
+    .dropped(stash_dropped),
     .slot_trk(offer_slot_trk),
     .answer_accept(answer_accept),
     .answer_take(rspin.flit.opcode == RSPI_STASH_TAKE),

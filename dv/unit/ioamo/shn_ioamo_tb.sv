@@ -28,6 +28,7 @@ module shn_ioamo_tb;
   shn_rty_if rty ();
   shn_io_if io ();
   shn_amo_if amo ();
+  shn_stash_if stash ();
 
   logic rsp_out_valid;
   rsp_out_flit_t rsp_out_flit;
@@ -35,7 +36,11 @@ module shn_ioamo_tb;
   logic dat_out_valid;
   dat_out_flit_t dat_out_flit;
   logic dat_out_crd_rtn;
-  logic [5:0] trk_err_events;
+  logic [6:0] trk_err_events;
+  logic [NUM_STASH_EVENTS-1:0][1:0] stash_hits;
+
+  logic stash_ready = 1'b0;
+  assign stash.ready = stash_ready;
   logic [2:0] dbuf_err_events;
   logic [0:0] io_err_events;
   logic [0:0] amo_err_events;
@@ -61,6 +66,8 @@ module shn_ioamo_tb;
       .rty            (rty),
       .io             (io),
       .amo            (amo),
+      .stash          (stash),
+      .stash_hits     (stash_hits),
       .rsp_out_valid  (rsp_out_valid),
       .rsp_out_flit   (rsp_out_flit),
       .rsp_out_crd_rtn(rsp_out_crd_rtn),
@@ -127,8 +134,6 @@ module shn_ioamo_tb;
   assign rty.grant = 1'b0;
   assign rty.grant_agent = '0;
   assign rty.grant_qos = 1'b0;
-  assign rspin.valid = 1'b0;
-  assign rspin.flit = '0;
   assign look.ready = 1'b1;
   assign out_rd.rsp_valid = 1'b0;
 
@@ -216,17 +221,34 @@ module shn_ioamo_tb;
         record.kind = (hp4.opcode == REQ_ATOMIC) ? ACT_ATOMIC : ACT_WRITE;
         record.grant = ST_I;
         record.snooped = owner_line.exists(hp4.line) || sharers.exists(hp4.line);
+
+        // Decide the stash as the plan of the line says
+        if (hp4.stash && !(plan.exists(hp4.line) && plan[hp4.line].legal)) fail("lookup carries a refused stash");
+        if (hp4.stash && hp4.stash_target != plan[hp4.line].target[CA_W-1:0]) fail("lookup carries the wrong stash target");
+        record.stash_go = hp4.stash && plan[hp4.line].go;
+        if (hp4.install) begin
+          install_lookups++;
+          if (!plan.exists(hp4.line) || !plan[hp4.line].take) fail("install lookup without a take");
+          if (hp4.opcode != REQ_RD_UNIQUE || hp4.stash || hp4.agent != AGENT_W'(plan[hp4.line].target))
+            fail("install lookup fields");
+          record.kind = plan[hp4.line].cancel ? ACT_CANCEL : ACT_INSTALL;
+          record.grant = ST_M;
+          record.snooped = 1'b0;
+          record.record_valid = !plan[hp4.line].cancel;
+          record.set = SET_W'(hp4.line);
+          record.way = WAY_W'(hp4.trk);
+        end
         act_record <= record;
         job.trk = hp4.trk;
         job.line = hp4.line;
         job.owner = owner_line.exists(hp4.line) && hp4.opcode != REQ_WR_FULL;
         if (job.owner) owner_snapshot[hp4.trk] = owner_line[hp4.line];
-        if (record.snooped) begin
+        if (record.snooped && !hp4.install) begin
           snoop_jobs.push_back(job);
           snoop_pending[hp4.trk] = 1'b1;
         end
         // A lookup whose line waits in the data buffer reads no memory
-        if (hp4.opcode != REQ_WR_FULL && !owner_line.exists(hp4.line) && !hp4.buffered) begin
+        if (hp4.opcode != REQ_WR_FULL && !owner_line.exists(hp4.line) && !hp4.buffered && !hp4.install) begin
           if (writes_open.exists(hp4.line)) fail($sformatf("memory read of line %h with a write outstanding", hp4.line));
           fill_jobs.push_back(job);
         end
@@ -296,7 +318,8 @@ module shn_ioamo_tb;
   assign fill.data = fill_data;
   assign mrd.done = mrd_done;
   assign mrd.done_trk = mrd_done_trk;
-  assign mrd.done_err = 1'b0;
+  logic mrd_done_err = 1'b0;
+  assign mrd.done_err = mrd_done_err;
   assign mrd.issue = 1'b0;
   assign mrd.issue_trk = '0;
   assign mrd.issue_line = '0;
@@ -325,8 +348,10 @@ module shn_ioamo_tb;
     fill_valid = 1'b0;
     mrd_done = 1'b1;
     mrd_done_trk = job.trk;
+    mrd_done_err = plan.exists(job.line) && plan[job.line].fill_err;
     @(negedge clk);
     mrd_done = 1'b0;
+    mrd_done_err = 1'b0;
   end
 
   // Memory write model: read the line, answer B after a random delay
@@ -462,13 +487,21 @@ module shn_ioamo_tb;
           if (!answers[key].order || answers[key].comp) fail("write completion out of place");
           answers[key].comp = 1'b1;
           answers[key].comp_cycle = cycle;
+          answers[key].err = rsp_out_flit.err;
           comp_log.push_back(key);
-          if (rsp_out_flit.err) fail("err set on a clean write completion");
+          if (rsp_out_flit.err && !flagged_writes.exists(key)) fail("err set on a clean write completion");
+          if (!rsp_out_flit.err && flagged_writes.exists(key)) fail("err clear on a flagged write completion");
+          if (stash_waits_ack.exists(rsp_out_flit.htid) && stash_waits_ack[rsp_out_flit.htid])
+            fail("write completion before the target acknowledged its stash beats");
         end
         default: fail($sformatf("unexpected response opcode %0d", rsp_out_flit.opcode));
       endcase
     end
-    if (dat_out_valid) begin
+    if (dat_out_valid && stash_beats.exists(key_of(dat_out_flit.dst, dat_out_flit.txn))) begin
+      int key;
+      key = key_of(dat_out_flit.dst, dat_out_flit.txn);
+      stash_beat_seen(key, dat_out_flit);
+    end else if (dat_out_valid) begin
       int key;
       key = key_of(dat_out_flit.dst, dat_out_flit.txn);
       if (answers[key].data) fail("second data beat for an atomic");
@@ -483,13 +516,17 @@ module shn_ioamo_tb;
 
   // Error events fire only for the stray beats that a test sends
   localparam int unsigned ERR_WRITE_DATA = 3;
+  localparam int unsigned ERR_STASH_FIELD = 6;
+  int unsigned refused_sent;
+  int unsigned refused_reported;
   int unsigned stray_sent;
   int unsigned stray_reported;
   int unsigned buffered_lookups;
   always @(posedge clk) begin
+    if (rst_n && trk_err_events[ERR_STASH_FIELD]) refused_reported++;
     if (rst_n && trk_err_events[ERR_WRITE_DATA]) stray_reported++;
     if (rst_n && (trk_err_events[ERR_WRITE_DATA] && stray_sent == 0)) fail("write data error without a stray beat");
-    if (rst_n && ((trk_err_events & ~6'(1 << ERR_WRITE_DATA)) != '0 || io_err_events != '0 || amo_err_events != '0
+    if (rst_n && ((trk_err_events & ~7'((1 << ERR_WRITE_DATA) | (1 << ERR_STASH_FIELD))) != '0 || io_err_events != '0 || amo_err_events != '0
                   || dbuf_err_events[1] || dbuf_err_events[2])) begin
       fail($sformatf("error event trk %b io %b amo %b dbuf %b", trk_err_events, io_err_events,
                      amo_err_events, dbuf_err_events));
@@ -510,6 +547,9 @@ module shn_ioamo_tb;
     flit.allow_retry = 1'b1;
     flit.stream = STREAM_W'(stream);
     flit.amo = op;
+    flit.stash = stash_next;
+    flit.stash_target = AGENT_W'(stash_target_next);
+    stash_next = 1'b0;
     next_txn[agent]++;
     key = key_of(flit.src, flit.txn);
     answers[key] = '{default: '0};
@@ -601,6 +641,8 @@ module shn_ioamo_tb;
   endtask
 
   bit send_stray;
+  bit stash_next;
+  int stash_target_next;
 
   // Wait until every tracker is free
   task automatic wait_idle();
@@ -904,6 +946,241 @@ module shn_ioamo_tb;
     end
   endtask
 
+  // Stash plans by line, set by a test before it writes the line
+  typedef struct {
+    bit legal;
+    bit go;
+    bit take;
+    bit cancel;
+    bit fill_err;
+    int target;
+  } stash_plan_t;
+  stash_plan_t plan[logic [LINE_W-1:0]];
+
+  // Stash model of the snoop unit and the target CAs
+  typedef struct {
+    logic [TRK_W-1:0] trk;
+    logic [CA_W-1:0] target;
+    logic [LINE_W-1:0] line;
+  } offer_t;
+  typedef struct {
+    logic [LINE_W-1:0] line;
+    logic [TRK_W-1:0] trk;
+    int beats;
+    logic [LINE_BITS-1:0] data;
+  } stash_beats_t;
+  offer_t offers[$];
+  rsp_in_flit_t rspin_queue[$];
+  stash_beats_t stash_beats[int];
+  logic [LINE_BITS-1:0] stash_data[logic [LINE_W-1:0]];
+  bit stash_waits_ack[logic [HTID_W-1:0]];
+  int flagged_writes[int];
+  int unsigned stash_counts[NUM_STASH_EVENTS];
+  int unsigned offers_seen;
+  int unsigned install_lookups;
+  logic [TXN_W-1:0] stash_txn = 8'd200;
+  logic rspin_valid = 1'b0;
+  rsp_in_flit_t rspin_head;
+  assign rspin.valid = rspin_valid;
+  assign rspin.flit = rspin_head;
+
+  // Send inbound responses one a cycle
+  always @(posedge clk) begin
+    rspin_valid <= rspin_queue.size() != 0;
+    rspin_head  <= rspin_queue.size() != 0 ? rspin_queue.pop_front() : '0;
+  end
+
+  // Take offers at a random pace
+  always @(posedge clk) begin
+    stash_ready <= $urandom_range(0, 2) != 0;
+    if (rst_n && stash.valid && stash.ready) begin
+      offer_t offer;
+      offer.trk = stash.tracker;
+      offer.target = stash.target;
+      offer.line = stash.line;
+      offers.push_back(offer);
+      offers_seen++;
+    end
+    for (int kind = 0; kind < NUM_STASH_EVENTS; kind++) stash_counts[kind] += int'(stash_hits[kind]);
+  end
+
+  // Answer each offer after a random delay
+  always begin
+    offer_t offer;
+    rsp_in_flit_t flit;
+    while (offers.size() == 0) @(posedge clk);
+    offer = offers.pop_front();
+    if (!plan.exists(offer.line) || !plan[offer.line].go) fail($sformatf("offer of line %h without a stash", offer.line));
+    if (32'(offer.target) != plan[offer.line].target) fail("offer to the wrong target");
+    if (plan[offer.line].fill_err) fail("offer of a flagged line");
+    repeat ($urandom_range(1, 30)) @(posedge clk);
+    flit = '0;
+    flit.src = AGENT_W'(offer.target);
+    flit.htid = HTID_W'(offer.trk);
+    if (plan[offer.line].take) begin
+      stash_beats_t entry;
+      flit.opcode = RSPI_STASH_TAKE;
+      flit.txn = stash_txn;
+      entry.line = offer.line;
+      entry.trk = offer.trk;
+      entry.beats = 0;
+      entry.data = '0;
+      stash_beats[key_of(flit.src, flit.txn)] = entry;
+      stash_waits_ack[HTID_W'(offer.trk)] = 1'b1;
+      stash_txn = (stash_txn == 8'd250) ? 8'd200 : stash_txn + 8'd1;
+    end else begin
+      flit.opcode = RSPI_STASH_DECLINE;
+    end
+    rspin_queue.push_back(flit);
+  end
+
+  // Collect stash beats and acknowledge both
+  task automatic stash_beat_seen(input int key, input dat_out_flit_t flit);
+    stash_beats_t entry;
+    entry = stash_beats[key];
+    if (flit.htid != HTID_W'(entry.trk)) fail("stash beat with the wrong htid");
+    if (flit.state != (plan[entry.line].cancel ? ST_I : ST_M)) fail("stash beat in the wrong state");
+    if (flit.err) fail("stash beat flagged");
+    entry.data[flit.beat*BEAT_W+:BEAT_W] = flit.data;
+    entry.beats++;
+    stash_beats[key] = entry;
+    if (entry.beats == 2) begin
+      rsp_in_flit_t ack;
+      stash_beats.delete(key);
+      if (!plan[entry.line].cancel) begin
+        stash_data[entry.line] = entry.data;
+        owner_line[entry.line] = entry.data;
+      end
+      ack = '0;
+      ack.opcode = RSPI_COMP_ACK;
+      ack.src = flit.dst;
+      ack.htid = flit.htid;
+      fork
+        automatic rsp_in_flit_t late = ack;
+        begin
+          repeat ($urandom_range(1, 20)) @(posedge clk);
+          stash_waits_ack[late.htid] = 1'b0;
+          rspin_queue.push_back(late);
+        end
+      join_none
+    end
+  endtask
+
+  // Stashing writes: take, decline, drop at lookup, cancel, a flagged line and a refused field
+  task automatic test_stash();
+    int key;
+    int want[NUM_STASH_EVENTS];
+    logic [LINE_BITS-1:0] data;
+    logic [LINE_BITS-1:0] expected;
+    logic [LINE_BITS-1:0] old_line;
+    logic [LINE_BYTES-1:0] be;
+    logic [LINE_W-1:0] line;
+    stash_plan_t entry;
+    $display("test: stashing writes");
+    for (int kind = 0; kind < NUM_STASH_EVENTS; kind++) want[kind] = int'(stash_counts[kind]);
+    for (int round = 0; round < 48; round++) begin
+      int scenario;
+      scenario = round % 6;
+      line = LINE_W'(32'h8000 + round);
+      data = random_line();
+      be = (round % 4 < 2) ? '1 : {$urandom(), $urandom()};
+      if (be == '1 && round % 4 >= 2) be[3] = 1'b0;
+      if (scenario == 4) be[0] = 1'b0;
+      entry = '{default: 0};
+      entry.legal = scenario != 5;
+      entry.go = scenario inside {0, 1, 3, 4};
+      entry.take = scenario inside {0, 3};
+      entry.cancel = scenario == 3;
+      entry.fill_err = scenario == 4;
+      entry.target = (scenario == 5) ? 16 + round % 16 : round % 16;
+      plan[line] = entry;
+      old_line = memory_of(line);
+      if (round % 10 == 7) begin
+        owner_line[line] = random_line();
+      end else if (round % 10 == 8) begin
+        sharers[line] = 1'b1;
+      end
+      if (scenario == 4) owner_line.delete(line);
+      expected = old_line;
+      if (owner_line.exists(line) && be != '1) expected = owner_line[line];
+      expected = merge(expected, data, be);
+      stash_next = 1'b1;
+      stash_target_next = entry.target;
+      if (scenario == 5) refused_sent++;
+      key = key_of(AGENT_W'(16 + round % 4), next_txn[16 + round % 4]);
+      if (scenario == 4) flagged_writes[key] = 1;
+      io_write(16 + round % 4, line, data, be, round % 32, key);
+      wait_comp(key);
+      wait_idle();
+      case (scenario)
+        0: want[STASH_TAKEN]++;
+        1: want[STASH_DECLINED]++;
+        3: want[STASH_CANCELLED]++;
+        default: want[STASH_DROPPED]++;
+      endcase
+      if (scenario == 0) begin
+        if (memory[line] != old_line) fail($sformatf("stash round %0d: taken stash wrote memory", round));
+        if (!stash_data.exists(line) || stash_data[line] != expected)
+          fail($sformatf("stash round %0d: target got the wrong line", round));
+        owner_line.delete(line);
+        memory[line] = expected;
+      end else if (scenario != 4 && memory[line] != expected) begin
+        fail($sformatf("stash round %0d: memory %h expected %h", round, memory[line], expected));
+      end
+      for (int kind = 0; kind < NUM_STASH_EVENTS; kind++) begin
+        if (int'(stash_counts[kind]) != want[kind])
+          fail($sformatf("stash round %0d: count %0d is %0d, expected %0d", round, kind, stash_counts[kind], want[kind]));
+      end
+    end
+    if (refused_reported != refused_sent) fail($sformatf("%0d refused stash fields, %0d reported", refused_sent, refused_reported));
+  endtask
+
+  // A partial stashing write with an atomic chained behind it sees the write's data
+  task automatic test_stash_chain();
+    $display("test: atomics behind stashing partial writes");
+    for (int round = 0; round < 8; round++) begin
+      logic [LINE_W-1:0] line;
+      logic [LINE_BITS-1:0] data;
+      logic [LINE_BITS-1:0] expected;
+      logic [LINE_BYTES-1:0] be;
+      logic [63:0] operand;
+      logic [63:0] old_value;
+      stash_plan_t entry;
+      int key;
+      line = LINE_W'(32'h9000 + round);
+      data = random_line();
+      be = {$urandom(), $urandom()};
+      be[0] = 1'b1;
+      be[1] = 1'b0;
+      entry = '{default: 0};
+      entry.legal = 1'b1;
+      entry.go = 1'b1;
+      entry.take = round % 2 == 0;
+      entry.cancel = round % 4 == 2;
+      entry.target = 3;
+      plan[line] = entry;
+      expected = merge(memory_of(line), data, be);
+      operand = {$urandom(), $urandom()};
+      fork
+        begin
+          stash_next = 1'b1;
+          stash_target_next = entry.target;
+          io_write(16, line, data, be, 20, key);
+          wait_comp(key);
+        end
+        begin
+          repeat (2) @(posedge clk);
+          atomic(5, {line, 6'd0}, AMO_ADD, operand, 64'd0, old_value);
+        end
+      join
+      wait_idle();
+      if (old_value != expected[63:0]) fail($sformatf("chain round %0d: atomic old %h expected %h", round, old_value, expected[63:0]));
+      expected[63:0] = expected[63:0] + operand;
+      if (memory[line] != expected) fail($sformatf("chain round %0d: memory lacks the atomic's value", round));
+      owner_line.delete(line);
+    end
+  endtask
+
   // Watchdog
   initial begin
     repeat (($test$plusargs("short")) ? 3000 : 400000) @(posedge clk);
@@ -927,6 +1204,12 @@ module shn_ioamo_tb;
     test_counter();
     test_mixed_chain();
     test_stray_beats();
+    test_stash();
+    test_stash_chain();
+    $display("%0d stash offers, %0d install lookups, counts taken %0d declined %0d dropped %0d cancelled %0d",
+             offers_seen, install_lookups, stash_counts[STASH_TAKEN], stash_counts[STASH_DECLINED],
+             stash_counts[STASH_DROPPED], stash_counts[STASH_CANCELLED]);
+    if (offers_seen == 0 || install_lookups == 0) fail("no stash was offered or installed");
     $display("%0d lookups took their line from the data buffer", buffered_lookups);
     if (buffered_lookups == 0) fail("no successor was woken early");
     $display("%0d cycles", cycle);
