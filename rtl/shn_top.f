@@ -38,6 +38,7 @@ rtl/trk/shn_trk_cam.sv
 rtl/trk/shn_trk_entry.sv
 rtl/trk/shn_trk_seq.sv
 rtl/trk/shn_trk_out.sv
+rtl/trk/shn_trk_stash.sv
 rtl/trk/shn_trk.sv
 rtl/sf/shn_plru16.sv
 rtl/sf/shn_sf_row_dec.sv

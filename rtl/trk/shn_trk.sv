@@ -142,7 +142,6 @@ module shn_trk
   logic                                         stash_write;
   logic                                         stash_legal;
   logic                                         stash_refused;
-  logic                                         stash_refused_q;
   logic                                         fresh_valid;
   logic                                         fresh_admit;
   logic                                         resv_valid;
@@ -182,13 +181,7 @@ module shn_trk
   // Stash phase
   logic          [   TRACKERS-1:0]              offer_request;
   logic          [   TRACKERS-1:0]              offer_pick;
-  logic                                         offer_pick_valid;
-  logic          [TRK_INDEX_W-1:0]              offer_pick_trk;
   logic                                         offer_taken;
-  logic                                         offer_slot_valid;
-  logic          [TRK_INDEX_W-1:0]              offer_slot_trk;
-  logic                                         offer_slot_drop;
-  logic                                         offer_slot_move;
   logic          [   TRACKERS-1:0]              install;
   logic          [   TRACKERS-1:0]              dat_stash;
   logic          [   TRACKERS-1:0]              stash_dropped;
@@ -197,13 +190,10 @@ module shn_trk
   logic                                         answer_valid;
   logic                                         answer_in_range;
   logic                                         answer_accept;
+  logic                                         answer_take;
+  logic                                         unexpected;
   logic                                         stash_beat_err;
   logic          [TRK_INDEX_W-1:0]              stash_beat_trk;
-  logic                                         act_q_valid;
-  act_kind_e                                    act_q_kind;
-  logic                                         act_q_stash_go;
-  logic          [TRK_INDEX_W-1:0]              act_q_trk;
-  logic                                         decline_q;
 
   assign req_line = req.flit.addr[PA_W-1:LINE_OFFSET_W];
 
@@ -222,9 +212,11 @@ module shn_trk
 
   // Check the stash fields
   // A refused stash field only drops the stash, and the request runs without it.
-  assign stash_write = (req.flit.opcode == REQ_WR_FULL) || (req.flit.opcode == REQ_WR_PARTIAL);
-  assign stash_legal = stash_write && (req.flit.stash_target < AGENT_W'(NUM_CA));
-  assign stash_refused = admitted && req.flit.stash && !stash_legal;
+  always_comb begin
+    stash_write   = (req.flit.opcode == REQ_WR_FULL) || (req.flit.opcode == REQ_WR_PARTIAL);
+    stash_legal   = stash_write && (req.flit.stash_target < AGENT_W'(NUM_CA));
+    stash_refused = admitted && req.flit.stash && !stash_legal;
+  end
 
   // Select the pipeline input
   // Woken and replayed trackers go first, but a waiting new request gets the slot after
@@ -373,7 +365,7 @@ module shn_trk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       trk_stash_txn <= '0;
-    end else if (answer_accept && (rspin.flit.opcode == RSPI_STASH_TAKE)) begin
+    end else if (answer_accept && answer_take) begin
       trk_stash_txn[ack_trk] <= rspin.flit.txn;
     end
   end
@@ -539,6 +531,10 @@ module shn_trk
   assign answer_valid   = rspin.valid && ((rspin.flit.opcode == RSPI_STASH_TAKE)
                                           || (rspin.flit.opcode == RSPI_STASH_DECLINE));
   assign answer_in_range = (rspin.flit.htid < HTID_W'(TRACKERS)) && ack_from_target;
+  assign answer_take = rspin.flit.opcode == RSPI_STASH_TAKE;
+
+  // Flag an acknowledgment or answer that no tracker awaits
+  assign unexpected = (ack_valid && !ack_in_range) || (answer_valid && !answer_in_range) || ack_error;
   assign write_valid    = datin.valid && datin.ready_dbuf && (datin.flit.kind == DATI_WRITE)
                           && (datin.flit.htid < HTID_W'(NUM_TRK));
   assign write_in_range = (datin.flit.htid < HTID_W'(TRACKERS)) && write_owner[write_trk];
@@ -614,7 +610,7 @@ module shn_trk
       .offer_taken_pick(offer_pick),
       .answer          (answer_valid && answer_in_range),
       .answer_trk      (ack_trk),
-      .answer_take     (rspin.flit.opcode == RSPI_STASH_TAKE),
+      .answer_take     (answer_take),
       .answer_accept   (answer_accept),
       .stash_beat_err  (stash_beat_err),
       .stash_beat_trk  (stash_beat_trk),
@@ -717,8 +713,7 @@ module shn_trk
     end else begin
       err_events[ERR_NO_RESERVATION] <= resv_valid && !resv_admit;
       err_events[ERR_BAD_REQUEST]    <= take_new && !request_legal;
-      err_events[ERR_ACK]            <= (ack_valid && !ack_in_range) || (answer_valid && !answer_in_range)
-                                        || ack_error;
+      err_events[ERR_ACK]            <= unexpected;
       err_events[ERR_WRITE_DATA]     <= datin.stray;
       err_events[ERR_EVENT]          <= event_error;
       err_events[ERR_ACTION]         <= action_error;
@@ -726,89 +721,25 @@ module shn_trk
     end
   end
 
-  // Pick the next stash to offer
-  shn_rr_arb #(
-      .N(TRACKERS)
-  ) u_offer_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (offer_request),
-      .advance    (offer_taken),
-      .grant      (offer_pick),
-      .grant_valid(offer_pick_valid)
+  // Offer stashes and count their outcomes
+  shn_trk_stash #(
+      .TRACKERS(TRACKERS)
+  ) u_stash (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .offer_request(offer_request),
+      .offer_taken  (offer_taken),
+      .offer_pick   (offer_pick),
+      .dropped      (stash_dropped),
+      .trk_line     (trk_line),
+      .trk_target   (trk_target),
+      .stash        (stash),
+      .refused      (stash_refused),
+      .act_valid    (act.valid),
+      .act          (act.act),
+      .trk_stash    (trk_stash),
+      .decline      (answer_accept && !answer_take),
+      .stash_hits   (stash_hits)
   );
-
-  shn_onehot_enc #(
-      .N(TRACKERS)
-  ) u_offer_enc (
-      .onehot(offer_pick),
-      .index (offer_pick_trk)
-  );
-
-  // Hold the pick in a slot, which selects the line from flops
-  // A pick whose line is flagged is dropped by its tracker, and it leaves the slot without an
-  // offer.
-  assign offer_taken = offer_pick_valid && !offer_slot_valid;
-  assign offer_slot_drop = offer_slot_valid && stash_dropped[offer_slot_trk];
-  assign offer_slot_move = offer_slot_valid && (offer_slot_drop || !stash.valid || stash.ready);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      offer_slot_valid <= 1'b0;
-      offer_slot_trk   <= '0;
-    end else begin
-      if (offer_taken) begin
-        offer_slot_valid <= 1'b1;
-        offer_slot_trk   <= offer_pick_trk;
-      end else if (offer_slot_move) begin
-        offer_slot_valid <= 1'b0;
-      end
-    end
-  end
-
-  // Raise the offer to the snoop unit
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stash.valid   <= 1'b0;
-      stash.tracker <= '0;
-      stash.target  <= '0;
-      stash.line    <= '0;
-    end else begin
-      if (offer_slot_move && !offer_slot_drop) begin
-        stash.valid   <= 1'b1;
-        stash.tracker <= TRK_W'(offer_slot_trk);
-        stash.target  <= trk_target[offer_slot_trk];
-        stash.line    <= trk_line[offer_slot_trk];
-      end else if (stash.ready) begin
-        stash.valid <= 1'b0;
-      end
-    end
-  end
-
-  // Register the outcome events
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stash_refused_q <= 1'b0;
-      act_q_valid     <= 1'b0;
-      act_q_kind      <= ACT_REPLAY;
-      act_q_stash_go  <= 1'b0;
-      act_q_trk       <= '0;
-      decline_q       <= 1'b0;
-      stash_hits      <= '0;
-    end else begin
-      stash_refused_q <= stash_refused;
-      act_q_valid     <= act.valid;
-      act_q_kind      <= act.act.kind;
-      act_q_stash_go  <= act.act.stash_go;
-      act_q_trk       <= act.act.trk[TRK_INDEX_W-1:0];
-      decline_q       <= answer_accept && (rspin.flit.opcode == RSPI_STASH_DECLINE);
-      stash_hits[STASH_TAKEN]     <= {1'b0, act_q_valid && (act_q_kind == ACT_INSTALL)};
-      stash_hits[STASH_CANCELLED] <= {1'b0, act_q_valid && (act_q_kind == ACT_CANCEL)};
-      stash_hits[STASH_DECLINED]  <= {1'b0, decline_q};
-      stash_hits[STASH_DROPPED]   <= 2'(stash_refused_q) + 2'(offer_slot_drop)
-                                     + 2'(act_q_valid && (act_q_kind == ACT_WRITE)
-                                          && trk_stash[act_q_trk] && !act_q_stash_go);
-    end
-  end
 
 endmodule

@@ -64,37 +64,37 @@ module shn_trk_checker
     // Stash phase
     // The checker reads a few fields of each record.
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                                  admitted,
-    input logic                [TRK_INDEX_W-1:0] alloc_trk,
-    input logic                [   TRACKERS-1:0] trk_stash,
-    input req_op_e             [   TRACKERS-1:0] trk_opcode,
-    input logic                [   TRACKERS-1:0][AGENT_W-1:0] stash_agent,
-    input logic                [   TRACKERS-1:0][  TXN_W-1:0] stash_txn,
-    input logic                                  act_valid,
-    input act_t                                  act,
-    input logic                                  look_valid,
-    input look_t                                 look,
-    input logic                                  slot_drop,
-    input logic                [   TRACKERS-1:0] dropped,
-    input logic                [TRK_INDEX_W-1:0] slot_trk,
-    input logic                                  answer_accept,
-    input logic                                  answer_take,
-    input logic                [TRK_INDEX_W-1:0] answer_trk,
-    input logic                                  offer_valid,
-    input logic                                  offer_ready,
-    input logic                [      TRK_W-1:0] offer_trk,
-    input logic                                  end_valid,
-    input logic                [TRK_INDEX_W-1:0] end_trk,
-    input logic                                  handoff_go,
-    input logic                [TRK_INDEX_W-1:0] handoff_source,
-    input logic                                  mwr_taken,
-    input logic                [   TRACKERS-1:0] mwr_taken_pick,
-    input logic                                  rspin_valid,
-    input rsp_in_flit_t                          rspin_flit,
-    input logic                                  rsp_out_valid,
-    input rsp_out_flit_t                         rsp_out_flit,
-    input logic                                  dat_out_valid,
-    input dat_out_flit_t                         dat_out_flit,
+    input logic                                         admitted,
+    input logic          [TRK_INDEX_W-1:0]              alloc_trk,
+    input logic          [   TRACKERS-1:0]              trk_stash,
+    input req_op_e       [   TRACKERS-1:0]              trk_opcode,
+    input logic          [   TRACKERS-1:0][AGENT_W-1:0] stash_agent,
+    input logic          [   TRACKERS-1:0][  TXN_W-1:0] stash_txn,
+    input logic                                         act_valid,
+    input act_t                                         act,
+    input logic                                         look_valid,
+    input look_t                                        look,
+    input logic                                         slot_drop,
+    input logic          [   TRACKERS-1:0]              dropped,
+    input logic          [TRK_INDEX_W-1:0]              slot_trk,
+    input logic                                         answer_accept,
+    input logic                                         answer_take,
+    input logic          [TRK_INDEX_W-1:0]              answer_trk,
+    input logic                                         offer_valid,
+    input logic                                         offer_ready,
+    input logic          [      TRK_W-1:0]              offer_trk,
+    input logic                                         end_valid,
+    input logic          [TRK_INDEX_W-1:0]              end_trk,
+    input logic                                         handoff_go,
+    input logic          [TRK_INDEX_W-1:0]              handoff_source,
+    input logic                                         mwr_taken,
+    input logic          [   TRACKERS-1:0]              mwr_taken_pick,
+    input logic                                         rspin_valid,
+    input rsp_in_flit_t                                 rspin_flit,
+    input logic                                         rsp_out_valid,
+    input rsp_out_flit_t                                rsp_out_flit,
+    input logic                                         dat_out_valid,
+    input dat_out_flit_t                                dat_out_flit,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Cover points
@@ -345,30 +345,30 @@ module shn_trk_checker
 
   // Follow each stashing write
   // The shadow flags are set by the events that the tracker sees and cleared at admission.
-  logic [TRACKERS-1:0]      stash_held;
-  logic [TRACKERS-1:0]      stash_taken;
-  logic [TRACKERS-1:0]      stash_installed;
-  logic [TRACKERS-1:0]      stash_cancelled;
-  logic [TRACKERS-1:0]      stash_offered;
-  logic [TRACKERS-1:0]      stash_ordered;
-  logic [TRACKERS-1:0]      stash_acked;
-  logic [TRACKERS-1:0][1:0] stash_beats;
-  logic [TRACKERS-1:0][1:0] stash_outcomes;
-  logic                     act_trk_ok;
-  logic [TRK_INDEX_W-1:0]   act_trk;
-  logic                     act_drop;
-  logic                     act_outcome;
-  logic                     decline;
-  logic                     offer_go;
-  logic [TRK_INDEX_W-1:0]   offer_index;
-  logic                     rsp_ok;
-  logic [TRK_INDEX_W-1:0]   rsp_trk;
-  logic                     dat_ok;
-  logic [TRK_INDEX_W-1:0]   dat_trk;
-  logic                     ack_ok;
-  logic [TRK_INDEX_W-1:0]   ack_trk;
-  logic                     target_ack;
-  logic [TRACKERS-1:0]      write_trk;
+  logic [   TRACKERS-1:0]      stash_held;
+  logic [   TRACKERS-1:0]      stash_taken;
+  logic [   TRACKERS-1:0]      stash_installed;
+  logic [   TRACKERS-1:0]      stash_cancelled;
+  logic [   TRACKERS-1:0]      stash_offered;
+  logic [   TRACKERS-1:0]      stash_ordered;
+  logic [   TRACKERS-1:0]      stash_acked;
+  logic [   TRACKERS-1:0][1:0] stash_beats;
+  logic [   TRACKERS-1:0][1:0] stash_outcomes;
+  logic                        act_trk_ok;
+  logic [TRK_INDEX_W-1:0]      act_trk;
+  logic                        act_drop;
+  logic                        act_outcome;
+  logic                        decline;
+  logic                        offer_go;
+  logic [TRK_INDEX_W-1:0]      offer_index;
+  logic                        rsp_ok;
+  logic [TRK_INDEX_W-1:0]      rsp_trk;
+  logic                        dat_ok;
+  logic [TRK_INDEX_W-1:0]      dat_trk;
+  logic                        ack_ok;
+  logic [TRK_INDEX_W-1:0]      ack_trk;
+  logic                        target_ack;
+  logic [   TRACKERS-1:0]      write_trk;
 
   // Mark the write trackers
   always_comb begin
@@ -608,11 +608,11 @@ bind shn_trk shn_trk_checker #(
     .act(act.act),
     .look_valid(look.valid && look.ready),
     .look(look.look),
-    .slot_drop(offer_slot_drop),
+    .slot_drop(u_stash.slot_drop),
     .dropped(stash_dropped),
-    .slot_trk(offer_slot_trk),
+    .slot_trk(u_stash.slot_trk),
     .answer_accept(answer_accept),
-    .answer_take(rspin.flit.opcode == RSPI_STASH_TAKE),
+    .answer_take(answer_take),
     .answer_trk(ack_trk),
     .offer_valid(stash.valid),
     .offer_ready(stash.ready),

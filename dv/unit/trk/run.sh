@@ -13,7 +13,7 @@ verilator --binary --timing --assert -j 2 -CFLAGS -O1 --output-split 8000 -Wno-f
   "$rtl/common/shn_fifo.sv" "$rtl/common/shn_first_set.sv" "$rtl/common/shn_onehot_enc.sv" \
   "$rtl/common/shn_tree_sum.sv" "$rtl/common/shn_rr_arb.sv" "$rtl/common/shn_ram_1r1w.sv" \
   "$rtl/trk/shn_trk_entry.sv" "$rtl/trk/shn_trk_cam.sv" "$rtl/trk/shn_trk_admit.sv" "$rtl/trk/shn_trk_occ.sv" \
-  "$rtl/trk/shn_trk_seq.sv" "$rtl/trk/shn_trk_out.sv" "$rtl/trk/shn_trk.sv" \
+  "$rtl/trk/shn_trk_seq.sv" "$rtl/trk/shn_trk_out.sv" "$rtl/trk/shn_trk_stash.sv" "$rtl/trk/shn_trk.sv" \
   "$rtl/rty/shn_rty.sv" "$rtl/trk/shn_trk_checker.sv" "$rtl/rty/shn_rty_checker.sv" \
   "$rtl/common/shn_fifo_order_checker.sv" "$rtl/common/shn_rr_arb_checker.sv" \
   "$rtl/trk/shn_trk_cam_checker.sv" "$rtl/rty/shn_rty_queue_checker.sv" \
