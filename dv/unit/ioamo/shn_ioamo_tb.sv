@@ -74,7 +74,8 @@ module shn_ioamo_tb;
       .dat_out_valid  (dat_out_valid),
       .dat_out_flit   (dat_out_flit),
       .dat_out_crd_rtn(dat_out_crd_rtn),
-      .err_events     (trk_err_events)
+      .err_events     (trk_err_events),
+      .stash_hits     (stash_hits)
   );
 
   shn_dbuf u_dbuf (
@@ -530,6 +531,15 @@ module shn_ioamo_tb;
                   || dbuf_err_events[1] || dbuf_err_events[2])) begin
       fail($sformatf("error event trk %b io %b amo %b dbuf %b", trk_err_events, io_err_events,
                      amo_err_events, dbuf_err_events));
+    end
+  end
+
+  // Writes without a stash field never offer a stash or count an outcome
+  // The stash tests at the end set stash_phase.
+  bit stash_phase;
+  always @(posedge clk) begin
+    if (rst_n && !stash_phase && (stash.valid || stash_hits != '0)) begin
+      fail($sformatf("stash offer %b or outcome %b without a stash field", stash.valid, stash_hits));
     end
   end
 
@@ -1077,6 +1087,7 @@ module shn_ioamo_tb;
     logic [LINE_W-1:0] line;
     stash_plan_t entry;
     $display("test: stashing writes");
+    stash_phase = 1'b1;
     for (int kind = 0; kind < NUM_STASH_EVENTS; kind++) want[kind] = int'(stash_counts[kind]);
     for (int round = 0; round < 48; round++) begin
       int scenario;
