@@ -67,7 +67,6 @@ module shn_ioamo_tb;
       .io             (io),
       .amo            (amo),
       .stash          (stash),
-      .stash_hits     (stash_hits),
       .rsp_out_valid  (rsp_out_valid),
       .rsp_out_flit   (rsp_out_flit),
       .rsp_out_crd_rtn(rsp_out_crd_rtn),
