@@ -80,6 +80,10 @@ module shn_trk
   logic          [   TRACKERS-1:0][ PART_W-1:0] trk_part;
   req_op_e       [   TRACKERS-1:0]              trk_opcode;
   logic          [   TRACKERS-1:0][ LINE_W-1:0] trk_line;
+  logic          [   TRACKERS-1:0]              trk_stash;
+  logic          [   TRACKERS-1:0][   CA_W-1:0] trk_target;
+  logic          [   TRACKERS-1:0][AGENT_W-1:0] trk_stash_agent;
+  logic          [   TRACKERS-1:0][  TXN_W-1:0] trk_stash_txn;
 
   // Entry status
   logic          [   TRACKERS-1:0]              free;
@@ -138,7 +142,6 @@ module shn_trk
   logic                                         stash_write;
   logic                                         stash_legal;
   logic                                         stash_refused;
-  logic                                         stash_refused_q;
   logic                                         fresh_valid;
   logic                                         fresh_admit;
   logic                                         resv_valid;
@@ -175,6 +178,23 @@ module shn_trk
   logic                                         event_error;
   logic                                         action_error;
 
+  // Stash phase
+  logic          [   TRACKERS-1:0]              offer_request;
+  logic          [   TRACKERS-1:0]              offer_pick;
+  logic                                         offer_taken;
+  logic          [   TRACKERS-1:0]              install;
+  logic          [   TRACKERS-1:0]              dat_stash;
+  logic          [   TRACKERS-1:0]              stash_dropped;
+  logic                                         ack_from_agent;
+  logic                                         ack_from_target;
+  logic                                         answer_valid;
+  logic                                         answer_in_range;
+  logic                                         answer_accept;
+  logic                                         answer_take;
+  logic                                         unexpected;
+  logic                                         stash_beat_err;
+  logic          [TRK_INDEX_W-1:0]              stash_beat_trk;
+
   assign req_line = req.flit.addr[PA_W-1:LINE_OFFSET_W];
 
   // Check the request fields
@@ -192,9 +212,11 @@ module shn_trk
 
   // Check the stash fields
   // A refused stash field only drops the stash, and the request runs without it.
-  assign stash_write = (req.flit.opcode == REQ_WR_FULL) || (req.flit.opcode == REQ_WR_PARTIAL);
-  assign stash_legal = stash_write && (req.flit.stash_target < AGENT_W'(NUM_CA));
-  assign stash_refused = admitted && req.flit.stash && !stash_legal;
+  always_comb begin
+    stash_write   = (req.flit.opcode == REQ_WR_FULL) || (req.flit.opcode == REQ_WR_PARTIAL);
+    stash_legal   = stash_write && (req.flit.stash_target < AGENT_W'(NUM_CA));
+    stash_refused = admitted && req.flit.stash && !stash_legal;
+  end
 
   // Select the pipeline input
   // Woken and replayed trackers go first, but a waiting new request gets the slot after
@@ -327,11 +349,31 @@ module shn_trk
       trk_txn    <= '0;
       trk_part   <= '0;
       trk_opcode <= '{default: REQ_RD_SHARED};
+      trk_stash  <= '0;
+      trk_target <= '0;
     end else if (admitted) begin
       trk_agent[alloc_trk]  <= req.flit.src;
       trk_txn[alloc_trk]    <= req.flit.txn;
       trk_part[alloc_trk]   <= cfg.agent_part[req.flit.src];
       trk_opcode[alloc_trk] <= req.flit.opcode;
+      trk_stash[alloc_trk]  <= req.flit.stash && stash_legal;
+      trk_target[alloc_trk] <= req.flit.stash_target[CA_W-1:0];
+    end
+  end
+
+  // Store the txn of a take answer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      trk_stash_txn <= '0;
+    end else if (answer_accept && answer_take) begin
+      trk_stash_txn[ack_trk] <= rspin.flit.txn;
+    end
+  end
+
+  // Widen each target to an agent ID
+  always_comb begin
+    for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
+      trk_stash_agent[trk] = AGENT_W'(trk_target[trk]);
     end
   end
 
@@ -348,6 +390,16 @@ module shn_trk
       look.look.part   = trk_part[ready_trk];
       look.look.swept  = swept[ready_trk];
       look.look.buffered = buffered[ready_trk];
+      look.look.stash  = trk_stash[ready_trk];
+      look.look.stash_target = trk_target[ready_trk];
+
+      // Look up a taken stash for its target
+      if (install[ready_trk]) begin
+        look.look.opcode  = REQ_RD_UNIQUE;
+        look.look.agent   = trk_stash_agent[ready_trk];
+        look.look.stash   = 1'b0;
+        look.look.install = 1'b1;
+      end
     end else begin
       look.look.trk[TRK_INDEX_W-1:0] = alloc_trk;
       look.look.opcode = req.flit.opcode;
@@ -355,6 +407,8 @@ module shn_trk
       look.look.agent  = req.flit.src;
       look.look.txn    = req.flit.txn;
       look.look.part   = cfg.agent_part[req.flit.src];
+      look.look.stash  = req.flit.stash && stash_legal;
+      look.look.stash_target = req.flit.stash_target[CA_W-1:0];
     end
   end
 
@@ -468,9 +522,19 @@ module shn_trk
 
   // Decode inbound acknowledgments and write beats
   assign ack_valid = rspin.valid && (rspin.flit.opcode == RSPI_COMP_ACK);
-  assign ack_in_range   = (rspin.flit.htid < HTID_W'(TRACKERS))
-                          && (trk_agent[ack_trk] == rspin.flit.src);
+  assign ack_from_agent = trk_agent[ack_trk] == rspin.flit.src;
+  assign ack_from_target = trk_stash_agent[ack_trk] == rspin.flit.src;
+  assign ack_in_range   = (rspin.flit.htid < HTID_W'(TRACKERS)) && (ack_from_agent || ack_from_target);
   assign ack_trk = rspin.flit.htid[TRK_INDEX_W-1:0];
+
+  // Decode stash answers, which only the target may send
+  assign answer_valid   = rspin.valid && ((rspin.flit.opcode == RSPI_STASH_TAKE)
+                                          || (rspin.flit.opcode == RSPI_STASH_DECLINE));
+  assign answer_in_range = (rspin.flit.htid < HTID_W'(TRACKERS)) && ack_from_target;
+  assign answer_take = rspin.flit.opcode == RSPI_STASH_TAKE;
+
+  // Flag an acknowledgment or answer that no tracker awaits
+  assign unexpected = (ack_valid && !ack_in_range) || (answer_valid && !answer_in_range) || ack_error;
   assign write_valid    = datin.valid && datin.ready_dbuf && (datin.flit.kind == DATI_WRITE)
                           && (datin.flit.htid < HTID_W'(NUM_TRK));
   assign write_in_range = (datin.flit.htid < HTID_W'(TRACKERS)) && write_owner[write_trk];
@@ -501,6 +565,7 @@ module shn_trk
       .alloc_trk       (alloc_trk),
       .alloc_chained   (chained),
       .alloc_opcode    (req.flit.opcode),
+      .alloc_stash     (req.flit.stash && stash_legal),
       .reenter         (take_old),
       .wake            (wake),
       .early_wake      (early_wake),
@@ -532,12 +597,26 @@ module shn_trk
       .snoop_lost      (snpdone.lost),
       .comp_ack        (ack_valid && ack_in_range),
       .comp_ack_trk    (ack_trk),
+      .comp_ack_agent  (ack_from_agent),
+      .comp_ack_target (ack_from_target),
       .write_beat      (write_valid && write_in_range),
       .write_trk       (write_trk),
       .write_beat_index(datin.flit.beat),
       .mwr_done        (mwr_done_valid),
       .mwr_done_trk    (mwr.done_htid[TRK_INDEX_W-1:0]),
       .mwr_err         (mwr.done_err),
+      .offer_request   (offer_request),
+      .offer_taken     (offer_taken),
+      .offer_taken_pick(offer_pick),
+      .answer          (answer_valid && answer_in_range),
+      .answer_trk      (ack_trk),
+      .answer_take     (answer_take),
+      .answer_accept   (answer_accept),
+      .stash_beat_err  (stash_beat_err),
+      .stash_beat_trk  (stash_beat_trk),
+      .install         (install),
+      .dat_stash       (dat_stash),
+      .stash_dropped   (stash_dropped),
       .ordered         (io.ordered[TRACKERS-1:0]),
       .exec_valid      (exec_valid),
       .exec_trk        (exec_trk),
@@ -583,6 +662,11 @@ module shn_trk
       .grant_space    (grant_space),
       .trk_agent      (trk_agent),
       .trk_txn        (trk_txn),
+      .dat_stash      (dat_stash),
+      .stash_agent    (trk_stash_agent),
+      .stash_txn      (trk_stash_txn),
+      .stash_beat_err (stash_beat_err),
+      .stash_beat_trk (stash_beat_trk),
       .alloc          (admitted),
       .alloc_trk      (alloc_trk),
       .alloc_line     (req_line),
@@ -629,7 +713,7 @@ module shn_trk
     end else begin
       err_events[ERR_NO_RESERVATION] <= resv_valid && !resv_admit;
       err_events[ERR_BAD_REQUEST]    <= take_new && !request_legal;
-      err_events[ERR_ACK]            <= (ack_valid && !ack_in_range) || ack_error;
+      err_events[ERR_ACK]            <= unexpected;
       err_events[ERR_WRITE_DATA]     <= datin.stray;
       err_events[ERR_EVENT]          <= event_error;
       err_events[ERR_ACTION]         <= action_error;
@@ -637,23 +721,25 @@ module shn_trk
     end
   end
 
-  // Count a refused stash field as dropped
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stash_refused_q <= 1'b0;
-    end else begin
-      stash_refused_q <= stash_refused;
-    end
-  end
-
-  // Offer no stash yet
-  always_comb begin
-    stash.valid   = 1'b0;
-    stash.tracker = '0;
-    stash.target  = '0;
-    stash.line    = '0;
-    stash_hits    = '0;
-    stash_hits[STASH_DROPPED] = {1'b0, stash_refused_q};
-  end
+  // Offer stashes and count their outcomes
+  shn_trk_stash #(
+      .TRACKERS(TRACKERS)
+  ) u_stash (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .offer_request(offer_request),
+      .offer_taken  (offer_taken),
+      .offer_pick   (offer_pick),
+      .dropped      (stash_dropped),
+      .trk_line     (trk_line),
+      .trk_target   (trk_target),
+      .stash        (stash),
+      .refused      (stash_refused),
+      .act_valid    (act.valid),
+      .act          (act.act),
+      .trk_stash    (trk_stash),
+      .decline      (answer_accept && !answer_take),
+      .stash_hits   (stash_hits)
+  );
 
 endmodule
