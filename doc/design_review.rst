@@ -8,7 +8,9 @@ be held for a partition. Every case that held is listed below with its fix and
 the test or run that covers it. Rows 1 to 10 come from the first review, rows
 11 to 15 from the second, rows 16 and 18 from the message model, row 17 from a
 fault found in the filter's error handling, and rows 19 to 22 from the review
-of the admission rule. A test marked "known issue" exists and is run by
+of the admission rule. Rows S1 to S5 come from the review of cache stashing
+before its RTL, and rows S6 to S8 from working the stash cases of the
+specification and from the stash model (see Protocol models). A test marked "known issue" exists and is run by
 ``make test``, but has not yet passed and is listed in ``dv/known_issues.txt``
 with its reason.
 
@@ -329,3 +331,107 @@ cycles after a change of ``TRK_MIN`` or ``PART_MAP``.
        current one, and an ended tracker is held for its recorded partition.
      - review_trk_moved_agent_first (passes), tracker unit test (agents
        moved while they hold trackers)
+   * - S1
+     - Stream 3 sends a stashing partial write W1 to line A, which waits for
+       its memory fill, and then stashing full writes W2 to W5 to lines B to
+       E of the same set, all with target CA 3, whose partition has four
+       ways. W2 to W5 are taken and installed into the four ways and then
+       wait for W1 in stream order. W1 is taken, and its install replays on
+       busy ways for as long as they wait for it.
+     - critical
+     - The install never replays on busy ways and never takes a set
+       reservation. When every way of the mask is busy or reserved, or the
+       row has an uncorrectable error or a poisoned way, the install is
+       cancelled. The target gets both beats with state I, the line is
+       written to memory, and the write completes as after a decline.
+     - stash_review_s1 (not yet written), ``make model`` (run
+       ``stash_stream``, and ``stash_install_waits``, which waits instead
+       of cancelling and ends in a deadlock)
+   * - S2
+     - A stashing partial write of line A has CA 5's read chained behind
+       it. Its line is final, so the early wake of release 1.0 wakes the
+       read, which misses and gets E. The target then takes the stash and
+       its install gives it M as well. Or the install comes first, and the
+       read's forwarding snoop reaches the target before its beats.
+     - critical
+     - No successor is woken early while the stash is offered or taken. The
+       early wake applies only after a decline, drop or cancel, and a
+       successor behind a taken stash is woken when the write ends.
+     - stash_review_s2 (not yet written), ``make model`` (run
+       ``stash_target``, and ``stash_wake_behind_taken``, which wakes as
+       in release 1.0 and fails)
+   * - S3
+     - CA 5 holds line A in S and its ``SNP_INV`` waits behind a broadcast
+       victim's snoops. The stash offer goes out once the line is merged,
+       CA 3 takes it, and its M beats arrive while CA 5 still holds the old
+       line.
+     - high
+     - The offer waits until the write has sent ``RSPO_ORDER_ACK``, that
+       is until every CA that the write invalidated has answered.
+     - stash_review_s3 (not yet written), ``make model`` (run
+       ``stash_target``, and ``stash_offer_before_order_ack``, which
+       offers once the line is merged and fails)
+   * - S4
+     - CA 3 has a read of another line at another home outstanding with
+       ``txn`` 5, and the stash beats carry IO 16's ``txn`` 5. CA 3 fills its
+       read with the stash line and never acknowledges the stash.
+     - high
+     - The take answer names a ``txn`` that the target keeps for the stash.
+       RSP_IN carries it in a new ``txn`` field, and the stash beats carry
+       it.
+     - stash_review_s4 (not yet written). The model leaves out ``txn``
+       values.
+   * - S5
+     - A stash field on a read once must be logged, but every value of the
+       4-bit code field is in use, and a new count would move release 1.0
+       register fields.
+     - medium
+     - No release 1.0 field moves. The case is logged as code 11 with the
+       new ``ERR_LOG_INFO.STASH`` bit set, counted in ``ERR_COUNT6`` and
+       ``STASH_DROPPED``, and the request runs without the stash.
+     - stash_review_s5 (not yet written), the register header check of the
+       CSR unit test
+   * - S6
+     - Found while modelling the stash. CA 0 holds line A in O and CA 1 in
+       S. An IO partial write of A, with no stash or with its stash dropped
+       at the lookup, sends ``SNP_INV_HOME`` to CA 0 and ``SNP_INV`` to CA 1.
+       CA 0 answers at once and the line is merged, which the stash section
+       called final. CA 0's read unique, chained behind the write, is woken
+       early, misses and gets E while CA 1's answer is still on its way, so
+       CA 1 still holds the old line in S.
+     - high
+     - A line is final only when it is merged and every CA that its write
+       invalidated has answered. The early wake and the stash offer both
+       wait for that. The RTL already waits for every snoop answer before it
+       hands the line on, so only the specification changed.
+     - stash_review_s6 (not yet written), ``make model`` (run
+       ``stash_wake_before_answers``, which wakes once the line is merged
+       and fails)
+   * - S7
+     - Found by the stash model. A stashing partial write W1 of line A is
+       taken by CA 3 and its install is cancelled. W1's state I beats are
+       slow. The cancel lets W1 wake its successor early, a stashing write
+       W2 of A of the same stream with target CA 3. W2 offers while CA 3 is
+       still in the transient state of W1, which the agent rules said no
+       snoop could reach, and the rules let CA 3 take it. If W2's M beats
+       overtake W1's I beats, a CA that applies "the line stays I" to the
+       late beats drops the line that the filter lists it as owning.
+     - medium
+     - A target must decline while it has taken a stash of the line whose
+       beats have not both arrived, and the agent rules name that offer as
+       the one snoop that can reach the transient state. No RTL change.
+     - stash_review_s7 (not yet written), ``make model`` (run
+       ``stash_stream``, and ``stash_offer_in_transient``, in which the
+       target may take and which fails)
+   * - S8
+     - Software moves the target CA from partition 0 (ways 0 to 7) to
+       partition 1 (ways 8 to 15) after a stashing write's lookup and before
+       its install. The specification put the install "in the target's
+       partition", which then reads either way. One reading installs in ways
+       8 to 15 and may back-invalidate a partition 1 line, the other in ways
+       0 to 7, so the victim snoops at the port differ.
+     - low
+     - The install uses the partition that the write's tracker recorded,
+       which the stash checks found to be the target's at the write's
+       lookup.
+     - stash_review_s8 (not yet written)

@@ -1187,8 +1187,9 @@ lookup.
      - Target CA
    * - offer
      - once the write has sent ``RSPO_ORDER_ACK`` and its line is final in
-       the data buffer (both agent beats taken, and for a partial write the
-       owner's line or the memory fill merged), ``SNP_STASH`` to the target
+       the data buffer (both agent beats taken, every invalidated CA
+       answered, and for a partial write the owner's line or the memory fill
+       merged), ``SNP_STASH`` to the target
        with the write's ``htid`` and line
      - answers ``RSPI_STASH_TAKE`` with a ``txn`` of its own, or
        ``RSPI_STASH_DECLINE``, with the snoop's ``htid``
@@ -1217,12 +1218,13 @@ lookup.
 
 Each stashing write is counted exactly once, in one of the four counts.
 
-The install lookup is a read unique miss of the target in the target's
-partition, with the line already in the data buffer. The write still holds
-its line, so no other transaction has changed the filter entry since the
+The install lookup is a read unique miss of the target in the partition that
+the write's tracker recorded, which the checks found to be the target's at
+the write's lookup, with the line already in the data buffer. The write
+still holds its line, so no other transaction has changed the filter entry since the
 write invalidated it, and the install always misses. It allocates a
-pointer-mode entry with the target as sole owner, in the ways of the
-target's partition mask, and it may evict a valid way of that mask that is
+pointer-mode entry with the target as sole owner, in the ways of that
+partition's mask, and it may evict a valid way of that mask that is
 not busy, which becomes a victim as for any miss. It differs from an
 ordinary miss in four ways:
 
@@ -1244,14 +1246,17 @@ A target CA obeys these rules:
 #. It answers ``SNP_STASH`` without waiting for any request of its own and
    without waiting for DAT_IN credits.
 #. It must decline while it has a request for the line outstanding (sent,
-   retried or waiting to be resent) or an eviction of the line outstanding.
-   It may decline at any other time.
+   retried or waiting to be resent), an eviction of the line outstanding, or
+   a stash of the line taken whose beats have not both arrived. It may
+   decline at any other time.
 #. A take answer names a ``txn`` that the CA then treats as outstanding
    until both stash beats have arrived. It must not be the ``txn`` of any
    other transaction of the CA that is outstanding.
 #. From its take answer until both beats have arrived, the CA holds the line
-   in a transient state. It sends no request for the line then. No snoop of
-   the line can reach it, because the write holds the line.
+   in a transient state. It sends no request for the line then. The write
+   holds the line, so no snoop of the line can reach it, except the
+   ``SNP_STASH`` of a later write woken early after a cancel, which it
+   declines.
 #. After both beats it answers ``RSPI_COMP_ACK`` with their ``htid``. After
    beats with state M it holds the line in M and may write it or evict it
    like any other line.
@@ -1394,8 +1399,10 @@ and is free.
 
 A successor of an atomic or of a partial write does not wait for the memory
 write. It is woken as soon as the line is final in the data buffer and takes
-a copy of the line from there, without a memory read. Bytes of a partial
-write that the successor's agent has already sent are kept over the copy. A
+a copy of the line from there, without a memory read. The line is final once
+it is merged and every CA that the predecessor invalidated has answered.
+Bytes of a partial write that the successor's agent has already sent are
+kept over the copy. A
 copied word with an uncorrectable data-buffer error stays uncorrectable, and
 a memory read error of the predecessor's line is flagged to the successor as
 well. The memory writes of such a chain are issued in chain order, each one

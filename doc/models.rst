@@ -1,8 +1,9 @@
 Protocol models
 ===============
 
-Two Murphi models check the coherence protocol and the home pipeline before
-their RTL is written. Both are checked with rumur. You run them with
+Three Murphi models check the coherence protocol, the home pipeline and cache
+stashing of I/O writes before their RTL is written. All are checked with
+rumur. You run them with
 ``make model``, which calls ``model/run.sh`` and builds into ``build/model``
 (or the folder given as its first argument). The target is not part of CI.
 
@@ -227,6 +228,146 @@ The properties are:
   its line is in HP1 to HP3 or accepted in that clock;
 * no bank write queue overflows.
 
+Stash model
+-----------
+
+``model/shn_stash.m`` models cache stashing of I/O writes (see Stashing writes
+in the specification) at the level of flits, with the message names of the
+specification. It is a model of its own, smaller than the message model, so
+that its runs finish within five minutes. With two writes and two CA requests
+in flight and every feature at once it explored more than 1.6 million states
+without finishing, so its features are checked in separate runs.
+
+.. list-table:: Sizes
+   :header-rows: 1
+
+   * - Item
+     - Size
+   * - IO writers
+     - 1, with one stream and 2 writes in flight (1 in ``stash_target`` and
+       ``stash_errors``)
+   * - Caching agents
+     - 2 (symmetric). Either can be the target of a write.
+   * - Lines
+     - 2 (symmetric), both in one set
+   * - Ways
+     - 1 for both lines, so a miss or an install of one line evicts the
+       other or finds its way busy
+   * - Trackers
+     - 1 per write in flight and 1 or 2 for the CAs, 2 or 3 in all
+   * - Victim entries
+     - 1
+   * - Data
+     - a flag per copy, as in the message model
+
+A CA sends ``REQ_RD_SHARED``, ``REQ_RD_UNIQUE``, ``REQ_WRITE_BACK`` and
+``REQ_EVICT``, stores silently from E, and has one request in flight. It sends
+a request only while a tracker is free for it, so no request is retried. The
+IO writer sends ``REQ_WR_FULL`` and ``REQ_WR_PARTIAL``, with or without a
+stash, each to either line and either target, and sends the next write of its
+stream only after ``RSPO_ORDER_ACK``.
+
+The home serializes each line as a chain, as in the message model, and a
+write's lookup invalidates as the specification's table of home actions
+gives. The write is ordered when every invalidated CA has answered. From then
+on its line is the newest write, so memory and every copy still held are
+marked old at that point. A partial write's line counts as the newest only if
+it was merged over the newest line, from the owner's answer or from memory at
+the lookup. A write's stash is offered once the write is ordered and its line
+is final. The target may decline at any time and takes only when it has no
+request, eviction or stash of the line outstanding. The install lookup takes
+the free way, or evicts the other line when it is idle and the victim entry is
+free (it waits for a victim to end), and is cancelled when the other line's
+way is busy. With errors on, an install may also find a row error and be
+cancelled. The memory write is issued by the head of the chain after a
+decline or cancel, and ``RSPO_WRITE_COMP`` follows stream order, after the
+memory write response or the target's ``RSPI_COMP_ACK``. A partial write hands
+its final line to the next request of the chain, which takes a copy and ends
+after it, never while its stash is offered or taken.
+
+Home steps that wait for nothing outside the home (the offer, the install
+lookup, the early wake, the write completion and a lookup that waited for a
+way) are taken at once, at the end of the step that makes them possible. A
+memory fill, a memory write response and every flit are steps of their own,
+in any order.
+
+The properties are:
+
+* at most one CA holds a line in M or E, and then no other CA holds it;
+* every valid copy, including a live eviction buffer, holds the newest write,
+  every unique grant and every stash install delivers it, and memory holds it
+  whenever the line has no transaction and no CA holds it in M or O;
+* the filter lists every holder, or a snoop to that holder is still
+  outstanding;
+* order: a stash is offered only when no CA holds the line, no request is
+  served on a line whose stash is taken until the write ends (so the install
+  always misses), and no snoop other than an offer reaches a target between
+  its take answer and its beats;
+* no state is stuck (rumur's deadlock check).
+
+``RSPO_WRITE_COMP`` in stream order is built into the model's home rather than
+checked. Cover properties make each run reach its cases: an install with its
+beats on their way, a decline while the target's write-back is outstanding,
+an install cancelled on a busy way, an install that evicts the other line, a
+read waiting behind a taken stash, a successor woken early after a decline, a
+taken stash waiting for an older write of its stream, and an offer that
+reaches a target whose earlier stash beats are still on their way.
+
+.. list-table:: Stash model runs
+   :header-rows: 1
+   :widths: 18 22 30 30
+
+   * - Run
+     - Settings
+     - Checks
+     - Leaves out
+   * - ``stash_target``
+     - 1 write in flight, always stashing, 2 CA requests, no silent store,
+       no Evict, no errors
+     - take, decline, cancel on a busy way, a read and a write-back of the
+       target racing the stash, the early wake after a decline, an install
+       that evicts
+     - a second write, writes without a stash, errors, Evict, a store from
+       E other than at a unique grant
+   * - ``stash_stream``
+     - 2 writes in flight, always stashing, 1 CA request, shared reads only
+       (no read unique, write-back, Evict or silent store), errors on
+     - two stashing writes of one stream on one or two lines, an install
+       cancelled because a younger write of the stream holds the way, an
+       offer behind a cancelled stash, row errors at the install
+     - a second CA request, writes without a stash, CA writes
+   * - ``stash_errors``
+     - 1 write in flight, with or without a stash, 1 CA request, every CA
+       request and the silent store, errors on
+     - row errors at the install, stashing and plain writes, Evict and
+       write-back of the target
+     - a second request in flight of either kind
+   * - ``stash_wake_behind_taken``
+     - as ``stash_target``, early wake as in release 1.0
+       (``STASH_HOLDS_WAKE=false``)
+     - counterexample run (see Counterexamples)
+     - as ``stash_target``
+   * - ``stash_offer_before_order_ack``
+     - as ``stash_target``, offer once the line is merged
+       (``OFFER_AFTER_ORDER_ACK=false``)
+     - counterexample run
+     - as ``stash_target``
+   * - ``stash_install_waits``
+     - as ``stash_stream`` without errors, the install waits on a busy way
+       (``INSTALL_CANCELS_ON_BUSY=false``)
+     - counterexample run
+     - as ``stash_stream``
+   * - ``stash_wake_before_answers``
+     - as ``stash_target`` with writes without a stash as well, a line
+       final once merged (``FINAL_AFTER_ANSWERS=false``)
+     - counterexample run
+     - as ``stash_target``
+   * - ``stash_offer_in_transient``
+     - as ``stash_stream``, the target may take while its earlier stash
+       beats are on their way (``TRANSIENT_DECLINES=false``)
+     - counterexample run
+     - as ``stash_stream``
+
 Decisions
 ---------
 
@@ -300,6 +441,16 @@ testbench as well.
    * - Queue push and drain
      - A bank queue can drain its oldest row and take the HP4 row in the same
        clock.
+   * - Final line
+     - A write's line is final in the data buffer once it is merged and
+       every CA that the write invalidated has answered. The early wake and
+       the stash offer both wait for it. The specification's stash section
+       first left out the answers (design review row S6).
+   * - Stash offer in the transient state
+     - A later write woken early behind a cancelled stash can offer the same
+       line to the same target while the cancel beats are still on their
+       way. The target declines it. The specification first said that no
+       snoop could reach the transient state (design review row S7).
 
 Results
 -------
@@ -514,3 +665,19 @@ of one bank in flight, so those runs have four lines, three of them in set 0. Be
 line are never back to back and a newly allocated vector is written without
 being read, the pool's same-index bypass is never used in the model, so the
 pool property is met without it.
+
+The stash model leaves out the ``txn`` values (the take answer's ``txn`` of
+design review row S4 is left to a directed test), the stash field checks and
+their logging (row S5), ``STASH_CTRL`` and the partition checks (a stash
+dropped at the lookup behaves as a write without a stash, which the runs with
+such writes cover), the drop of a flagged merged line, partitions and way
+masks, the set reservation, the pseudo-LRU bits, pool vectors (two CAs never
+need one), several streams or IO writers, read once, atomics, upgrades,
+retry and credit grants, poisoned ways and sweeps, capacity victims other than
+those of a miss or an install, data-buffer errors and reset. Each CA has one
+request in flight, and ``RSPO_WRITE_COMP`` in stream order is built in rather
+than checked. What each run leaves out beyond this is listed in Stash model
+runs. No run has two writes and two CA requests in flight together, and
+errors meet a second write only in ``stash_stream``. Liveness is not checked,
+as for the other models.
+
