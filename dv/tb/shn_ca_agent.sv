@@ -16,6 +16,13 @@ module shn_ca_agent
     input int unsigned       slot_limit,
     input logic        [1:0] class_select,
 
+    // Stash policy and answer delays set by the test
+    input int unsigned stash_take_percent,
+    input int          stash_mode,
+    input int unsigned snoop_answer_delay,
+    input int unsigned stash_answer_delay,
+    input int unsigned stash_txn_low,
+
     // Commands from the test
     input  logic                    cmd_valid,
     input  logic [             3:0] cmd_op,
@@ -54,6 +61,15 @@ module shn_ca_agent
     output logic [ENTRIES+SLOTS-1:0]             copy_valid,
     output logic [ENTRIES+SLOTS-1:0][LINE_W-1:0] copy_line,
     output logic [ENTRIES+SLOTS-1:0][       2:0] copy_state,
+    output logic [ENTRIES+SLOTS-1:0]             copy_stashed,
+
+    // Stashes taken and waiting for their beats
+    output logic [STASH_SLOTS-1:0]             stash_busy,
+    output logic [STASH_SLOTS-1:0][LINE_W-1:0] stash_busy_line,
+    output logic [31:0]                        stash_takes,
+    output logic [31:0]                        stash_declines,
+    output logic [31:0]                        stash_installs,
+    output logic [31:0]                        stash_cancels,
 
     // Outstanding requests for the checker
     output logic [SLOTS-1:0]       slot_busy,
@@ -100,11 +116,21 @@ module shn_ca_agent
     model.note_limit();
     model.slot_limit = slot_limit;
     model.class_select = class_select;
+    model.stash_take_percent = stash_take_percent;
+    model.stash_mode = stash_mode;
+    model.snoop_answer_delay = snoop_answer_delay;
+    model.stash_answer_delay = stash_answer_delay;
+    model.stash_txn_low = stash_txn_low;
   endfunction
 
   // Export copies and counts after every change of the model
   function automatic void export_state();
-    model.export_copies(copy_valid, copy_line, copy_state, slot_busy, slot_sequence);
+    model.export_copies(copy_valid, copy_line, copy_state, copy_stashed, slot_busy, slot_sequence, stash_busy,
+                        stash_busy_line);
+    stash_takes = model.stash_takes;
+    stash_declines = model.stash_declines;
+    stash_installs = model.stash_installs;
+    stash_cancels = model.stash_cancels;
     error_count = model.errors;
     load_count = model.loads;
     store_count = model.stores;
@@ -142,7 +168,9 @@ module shn_ca_agent
     end else begin
       model.armed_valid = 1'b0;
       model.armed_slot  = -1;
+      model.now++;
       if (snp_in_valid) model.handle_snoop(snp_in_flit);
+      model.release_late();
 
       // Keep held responses in arrival order, releasing one per cycle
       if (!hold_responses && model.held_responses.size() != 0)

@@ -11,6 +11,13 @@ package shn_ca_pkg;
   localparam logic [2:0] CS_E = 3'd2;
   localparam logic [2:0] CS_M = 3'd3;
   localparam logic [2:0] CS_O = 3'd4;
+  localparam logic [2:0] CS_STASH = 3'd5;
+
+  // Stash policy
+  localparam int STASH_BY_RATE = 0;
+  localparam int STASH_FORCE_TAKE = 1;
+  localparam int STASH_FORCE_DECLINE = 2;
+  localparam int unsigned STASH_SLOTS = 16;
 
   // Commands
   localparam logic [3:0] CMD_READ = 4'd1;
@@ -41,6 +48,13 @@ package shn_ca_pkg;
     int unsigned                   entry_reach;
     int unsigned                   slot_limit;
     logic          [          1:0] class_select;
+    int unsigned                   stash_take_percent;
+    int                            stash_mode;
+    int unsigned                   snoop_answer_delay;
+    int unsigned                   stash_answer_delay;
+    int unsigned                   stash_txn_low;
+    longint unsigned               now;
+    int unsigned                   answer_delay;
 
     // Cache entries
     logic                          entry_valid        [ENTRIES];
@@ -48,6 +62,7 @@ package shn_ca_pkg;
     logic          [          2:0] entry_state        [ENTRIES];
     logic          [LINE_BITS-1:0] entry_data         [ENTRIES];
     logic                          entry_pending      [ENTRIES];
+    logic                          entry_stashed      [ENTRIES];
 
     // Outstanding requests, indexed by txn
     logic                          slot_valid         [  SLOTS];
@@ -75,6 +90,27 @@ package shn_ca_pkg;
     logic          [          2:0] evict_state        [  SLOTS];
     logic          [LINE_BITS-1:0] evict_data         [  SLOTS];
     logic                          evict_answered     [  SLOTS];
+
+    // Stashes taken and waiting for their beats
+    logic                          stash_valid        [STASH_SLOTS];
+    logic          [   LINE_W-1:0] stash_line         [STASH_SLOTS];
+    logic          [    TXN_W-1:0] stash_txn          [STASH_SLOTS];
+    logic          [   HTID_W-1:0] stash_htid         [STASH_SLOTS];
+    int                            stash_entry        [STASH_SLOTS];
+    logic          [          1:0] stash_beats        [STASH_SLOTS];
+    grant_e                        stash_state        [STASH_SLOTS];
+    logic          [LINE_BITS-1:0] stash_data         [STASH_SLOTS];
+    int unsigned                   stash_offers;
+    int unsigned                   stash_takes;
+    int unsigned                   stash_declines;
+    int unsigned                   stash_installs;
+    int unsigned                   stash_cancels;
+
+    // Answers held back by the answer delays, each with the cycle it leaves
+    rsp_in_flit_t                  late_rsp           [      $];
+    longint unsigned               late_rsp_due       [      $];
+    dat_in_flit_t                  late_dat           [      $];
+    longint unsigned               late_dat_due       [      $];
 
     // Responses held back by the test, as if still in the fabric
     rsp_out_flit_t                 held_responses     [      $];
@@ -116,11 +152,24 @@ package shn_ca_pkg;
       entry_reach = 1;
       export_span = ENTRIES;
       raw_mode = 1'b0;
+      stash_take_percent = 50;
+      stash_mode = STASH_BY_RATE;
+      snoop_answer_delay = 0;
+      stash_answer_delay = 0;
+      stash_txn_low = SLOTS;
+      now = 0;
+      stash_offers = 0;
+      stash_takes = 0;
+      stash_declines = 0;
+      stash_installs = 0;
+      stash_cancels = 0;
       for (int index = 0; index < ENTRIES; index++) begin
         entry_valid[index]   = 1'b0;
         entry_state[index]   = CS_I;
         entry_pending[index] = 1'b0;
+        entry_stashed[index] = 1'b0;
       end
+      for (int index = 0; index < STASH_SLOTS; index++) stash_valid[index] = 1'b0;
       for (int slot = 0; slot < SLOTS; slot++) begin
         sequence_counter[slot] = 0;
         slot_aborted[slot] = 1'b0;
@@ -141,6 +190,7 @@ package shn_ca_pkg;
         CS_E: return "E";
         CS_M: return "M";
         CS_O: return "O";
+        CS_STASH: return "stash";
         default: return "?";
       endcase
     endfunction
@@ -172,12 +222,33 @@ package shn_ca_pkg;
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (slot_valid[slot] && slot_line[slot] == line) return 1'b1;
       end
-      return 1'b0;
+      return stash_of_line(line) >= 0;
+    endfunction
+
+    // Stash helpers
+    function int stash_of_line(input logic [LINE_W-1:0] line);
+      for (int index = 0; index < STASH_SLOTS; index++) begin
+        if (stash_valid[index] && stash_line[index] == line) return index;
+      end
+      return -1;
+    endfunction
+
+    function int stash_of_txn(input logic [TXN_W-1:0] txn);
+      for (int index = 0; index < STASH_SLOTS; index++) begin
+        if (stash_valid[index] && stash_txn[index] == txn) return index;
+      end
+      return -1;
+    endfunction
+
+    // Tell whether a txn is held by a request or a stash
+    function logic txn_in_use(input int txn);
+      if (txn < SLOTS && slot_valid[txn]) return 1'b1;
+      return stash_of_txn(TXN_W'(txn)) >= 0;
     endfunction
 
     function int free_slot();
       for (int slot = 0; slot < SLOTS && slot < slot_limit; slot++) begin
-        if (!slot_valid[slot]) return slot;
+        if (!slot_valid[slot] && stash_of_txn(TXN_W'(slot)) < 0) return slot;
       end
       return -1;
     endfunction
@@ -186,7 +257,7 @@ package shn_ca_pkg;
       int count;
       count = 0;
       for (int slot = 0; slot < SLOTS && slot < slot_limit; slot++) begin
-        if (!slot_valid[slot]) count++;
+        if (!slot_valid[slot] && stash_of_txn(TXN_W'(slot)) < 0) count++;
       end
       return count;
     endfunction
@@ -249,6 +320,7 @@ package shn_ca_pkg;
       shn_sb_pkg::sb_ca_holds(int'(ID), entry_line[entry], 1'b0);
       entry_valid[entry] = 1'b0;
       entry_state[entry] = CS_I;
+      entry_stashed[entry] = 1'b0;
       return slot;
     endfunction
 
@@ -300,7 +372,12 @@ package shn_ca_pkg;
         flit.dirty = (kind == DATI_SNOOP) ? dirty : 1'b0;
         flit.be = '1;
         flit.data = flit.beat ? data[LINE_BITS-1:BEAT_W] : data[BEAT_W-1:0];
-        dat_queue.push_back(flit);
+        if (answer_delay != 0) begin
+          late_dat.push_back(flit);
+          late_dat_due.push_back(now + answer_delay);
+        end else begin
+          dat_queue.push_back(flit);
+        end
       end
     endfunction
 
@@ -312,6 +389,165 @@ package shn_ca_pkg;
       flit.src = AGENT_W'(ID);
       flit.htid = htid;
       flit.dirty = dirty;
+      if (answer_delay != 0) begin
+        late_rsp.push_back(flit);
+        late_rsp_due.push_back(now + answer_delay);
+      end else begin
+        rsp_queue.push_back(flit);
+      end
+    endfunction
+
+    // Move delayed answers that are due to the output queues, keeping their order
+    function void release_late();
+      while (late_rsp.size() != 0 && late_rsp_due[0] <= now) begin
+        rsp_queue.push_back(late_rsp.pop_front());
+        void'(late_rsp_due.pop_front());
+      end
+      while (late_dat.size() != 0 && late_dat_due[0] <= now) begin
+        dat_queue.push_back(late_dat.pop_front());
+        void'(late_dat_due.pop_front());
+      end
+    endfunction
+
+    // Pick a txn for a stash that no request or stash of this agent holds, or -1
+    function int pick_stash_txn();
+      int candidates[$];
+      int low;
+      low = stash_txn_low > 255 ? 255 : int'(stash_txn_low);
+      for (int txn = low; txn < 256; txn++) begin
+        if (!txn_in_use(txn)) candidates.push_back(txn);
+        if (candidates.size() >= 8) break;
+      end
+      if (candidates.size() == 0) return -1;
+      return candidates[$urandom_range(candidates.size()-1, 0)];
+    endfunction
+
+    // Answer a stash offer at once, without waiting for any request of this agent
+    function void handle_stash_offer(input snp_flit_t snoop);
+      int entry;
+      int index;
+      int txn;
+      logic take;
+      rsp_in_flit_t flit;
+      stash_offers++;
+      entry = find_entry(snoop.line);
+      if (entry >= 0 && entry_state[entry] != CS_I) begin
+        fail($sformatf("stash offer htid %0d for line %h held in %s", snoop.htid, snoop.line,
+                       state_name(entry_state[entry])));
+      end
+      if (snoop.fwd_agent != '0 || snoop.fwd_txn != '0)
+        fail($sformatf("stash offer htid %0d with forwarding fields", snoop.htid));
+
+      // Decline while a request, an eviction or a stash of the line is outstanding
+      case (stash_mode)
+        STASH_FORCE_TAKE: take = 1'b1;
+        STASH_FORCE_DECLINE: take = 1'b0;
+        default: take = $urandom_range(99, 0) < stash_take_percent;
+      endcase
+      if (line_busy(snoop.line)) take = 1'b0;
+
+      // Reserve a txn, a stash slot and a cache entry, else decline
+      index = -1;
+      txn = -1;
+      if (take) begin
+        for (int other = 0; other < STASH_SLOTS; other++) begin
+          if (!stash_valid[other]) begin
+            index = other;
+            break;
+          end
+        end
+        txn = pick_stash_txn();
+        if (index < 0 || txn < 0) take = 1'b0;
+      end
+      if (take) begin
+        entry = -1;
+        for (int other = 0; other < ENTRIES && other < entry_limit; other++) begin
+          if (!entry_valid[other]) begin
+            entry = other;
+            break;
+          end
+        end
+        if (entry < 0) entry = claim_entry(snoop.line);
+        if (entry < 0) take = 1'b0;
+      end
+      flit = '0;
+      flit.src = AGENT_W'(ID);
+      flit.htid = snoop.htid;
+      if (take) begin
+        entry_valid[entry] = 1'b1;
+        entry_line[entry] = snoop.line;
+        entry_state[entry] = CS_I;
+        entry_pending[entry] = 1'b1;
+        entry_stashed[entry] = 1'b0;
+        stash_valid[index] = 1'b1;
+        stash_line[index] = snoop.line;
+        stash_txn[index] = TXN_W'(txn);
+        stash_htid[index] = snoop.htid;
+        stash_entry[index] = entry;
+        stash_beats[index] = 2'b00;
+        stash_state[index] = ST_I;
+        stash_data[index] = '0;
+        flit.opcode = RSPI_STASH_TAKE;
+        flit.txn = TXN_W'(txn);
+        stash_takes++;
+      end else begin
+        flit.opcode = RSPI_STASH_DECLINE;
+        stash_declines++;
+      end
+      if (stash_answer_delay != 0) begin
+        late_rsp.push_back(flit);
+        late_rsp_due.push_back(now + stash_answer_delay);
+      end else begin
+        rsp_queue.push_back(flit);
+      end
+    endfunction
+
+    // Take one stash beat; after both, install in M or drop after a cancel
+    function void handle_stash_beat(input int index, input dat_out_flit_t flit, input logic forwarded);
+      int entry;
+      entry = stash_entry[index];
+      if (forwarded) fail($sformatf("stash beat txn %0d forwarded by an agent", flit.txn));
+      if (flit.htid != stash_htid[index])
+        fail($sformatf("stash beat txn %0d htid %0d, offer htid %0d", flit.txn, flit.htid, stash_htid[index]));
+      if (stash_beats[index][flit.beat]) fail($sformatf("stash beat %0d twice, txn %0d", flit.beat, flit.txn));
+      if (stash_beats[index] != 2'b00 && stash_state[index] != flit.state) fail("stash beats with two states");
+      if (!(flit.state inside {ST_M, ST_I})) fail($sformatf("stash beat with state %0d", flit.state));
+      if (flit.err) fail($sformatf("data error on stashed line %h", stash_line[index]));
+      stash_beats[index][flit.beat] = 1'b1;
+      stash_state[index] = flit.state;
+      if (flit.beat) stash_data[index][LINE_BITS-1:BEAT_W] = flit.data;
+      else stash_data[index][BEAT_W-1:0] = flit.data;
+      if (stash_beats[index] != 2'b11) return;
+
+      // Install the line in M, or leave it I
+      if (stash_state[index] == ST_M) begin
+        shn_sb_pkg::sb_check_read(stash_line[index], stash_data[index], int'(ID));
+        loads++;
+        entry_valid[entry] = 1'b1;
+        entry_line[entry] = stash_line[index];
+        entry_state[entry] = CS_M;
+        entry_data[entry] = stash_data[index];
+        entry_pending[entry] = 1'b0;
+        entry_stashed[entry] = 1'b1;
+        shn_sb_pkg::sb_ca_holds(int'(ID), stash_line[index], 1'b1);
+        stash_installs++;
+      end else begin
+        entry_valid[entry] = 1'b0;
+        entry_state[entry] = CS_I;
+        entry_pending[entry] = 1'b0;
+        entry_stashed[entry] = 1'b0;
+        stash_cancels++;
+      end
+      stash_valid[index] = 1'b0;
+      flit_ack(stash_htid[index]);
+    endfunction
+
+    function void flit_ack(input logic [HTID_W-1:0] htid);
+      rsp_in_flit_t flit;
+      flit = '0;
+      flit.opcode = RSPI_COMP_ACK;
+      flit.src = AGENT_W'(ID);
+      flit.htid = htid;
       rsp_queue.push_back(flit);
     endfunction
 
@@ -379,6 +615,12 @@ package shn_ca_pkg;
       logic [2:0] next;
       logic [LINE_BITS-1:0] data;
       if (snoop.dst != AGENT_W'(ID)) fail($sformatf("snoop for agent %0d delivered here", snoop.dst));
+      if (snoop.opcode == SNP_STASH) begin
+        handle_stash_offer(snoop);
+        return;
+      end
+      if (stash_of_line(snoop.line) >= 0)
+        fail($sformatf("%s for line %h while its stash is taken", snoop.opcode.name(), snoop.line));
       entry = find_entry(snoop.line);
       slot  = find_eviction(snoop.line);
 
@@ -396,12 +638,15 @@ package shn_ca_pkg;
         state = CS_I;
         data  = '0;
       end
+      answer_delay = snoop_answer_delay;
       next = answer_snoop(snoop, state, data, slot >= 0 && slot_op[slot] == REQ_EVICT);
+      answer_delay = 0;
 
       // Record the new state
       if (entry >= 0) begin
         entry_state[entry] = next;
         if (next == CS_I) begin
+          entry_stashed[entry] = 1'b0;
           shn_sb_pkg::sb_ca_holds(int'(ID), snoop.line, 1'b0);
           if (entry_pending[entry]) begin
             for (int other = 0; other < SLOTS; other++) begin
@@ -438,6 +683,7 @@ package shn_ca_pkg;
       entry_line[entry] = slot_line[slot];
       entry_data[entry] = data;
       entry_pending[entry] = 1'b0;
+      entry_stashed[entry] = 1'b0;
       case (grant)
         ST_S: entry_state[entry] = CS_S;
         ST_E: entry_state[entry] = CS_E;
@@ -493,6 +739,10 @@ package shn_ca_pkg;
       end
       slot = int'(flit.txn);
       if (flit.dst != AGENT_W'(ID)) fail($sformatf("data for agent %0d delivered here", flit.dst));
+      if (stash_of_txn(flit.txn) >= 0) begin
+        handle_stash_beat(stash_of_txn(flit.txn), flit, forwarded);
+        return;
+      end
       if (slot >= SLOTS || !slot_valid[slot] || slot_done[slot] ||
           !(slot_op[slot] inside {REQ_RD_SHARED, REQ_RD_UNIQUE, REQ_UPGRADE})) begin
         fail($sformatf(
@@ -654,7 +904,13 @@ package shn_ca_pkg;
         entry_valid[index]   = 1'b0;
         entry_state[index]   = CS_I;
         entry_pending[index] = 1'b0;
+        entry_stashed[index] = 1'b0;
       end
+      for (int index = 0; index < STASH_SLOTS; index++) stash_valid[index] = 1'b0;
+      late_rsp.delete();
+      late_rsp_due.delete();
+      late_dat.delete();
+      late_dat_due.delete();
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (slot == armed_slot) continue;
         if (slot_valid[slot]) slot_aborted[slot] = 1'b1;
@@ -688,12 +944,20 @@ package shn_ca_pkg;
     function void export_copies(inout logic [ENTRIES+SLOTS-1:0] valid,
                                 inout logic [ENTRIES+SLOTS-1:0][LINE_W-1:0] line,
                                 inout logic [ENTRIES+SLOTS-1:0][2:0] state,
+                                inout logic [ENTRIES+SLOTS-1:0] stashed,
                                 output logic [SLOTS-1:0] busy,
-                                output logic [SLOTS-1:0][31:0] sequence_number);
+                                output logic [SLOTS-1:0][31:0] sequence_number,
+                                output logic [STASH_SLOTS-1:0] stash_busy,
+                                output logic [STASH_SLOTS-1:0][LINE_W-1:0] stash_busy_line);
       for (int index = 0; index < ENTRIES && index < export_span; index++) begin
         valid[index] = entry_valid[index] && entry_state[index] != CS_I;
         line[index]  = entry_line[index];
         state[index] = entry_state[index];
+        stashed[index] = entry_valid[index] && entry_state[index] != CS_I && entry_stashed[index];
+      end
+      for (int index = 0; index < STASH_SLOTS; index++) begin
+        stash_busy[index] = stash_valid[index];
+        stash_busy_line[index] = stash_line[index];
       end
       export_span = entry_reach;
       for (int slot = 0; slot < SLOTS; slot++) begin
@@ -701,6 +965,7 @@ package shn_ca_pkg;
             !evict_answered[slot] && (slot_op[slot] == REQ_WRITE_BACK || slot_op[slot] == REQ_EVICT);
         line[ENTRIES+slot] = slot_line[slot];
         state[ENTRIES+slot] = evict_state[slot];
+        stashed[ENTRIES+slot] = 1'b0;
         busy[slot] = slot_valid[slot];
         sequence_number[slot] = sequence_counter[slot];
       end

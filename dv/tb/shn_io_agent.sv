@@ -17,6 +17,7 @@ module shn_io_agent
     input  logic [            63:0] cmd_data,
     input  logic [            63:0] cmd_aux,
     input  logic [             7:0] cmd_param,
+    input  logic [             5:0] cmd_stash,
     input  logic [            31:0] cmd_tag,
     output logic                    done_valid,
     output logic [            31:0] done_tag,
@@ -37,6 +38,10 @@ module shn_io_agent
     input logic          dat_in_valid,
     input logic          dat_in_forwarded,
     input dat_out_flit_t dat_in_flit,
+
+    // Home RSP out port, where the home orders this agent's writes
+    input logic          home_rsp_valid,
+    input rsp_out_flit_t home_rsp_flit,
 
     // Request held back for the first cycle after reset
     output logic      post_reset_valid,
@@ -64,6 +69,7 @@ module shn_io_agent
     logic [63:0]     data;
     logic [63:0]     aux;
     logic [7:0]      param;
+    logic [5:0]      stash;
     logic [31:0]     tag;
   } command_t;
 
@@ -262,10 +268,6 @@ module shn_io_agent
         end else begin
           slot_ordered[slot] = 1'b1;
           stream_busy[slot_request[slot].stream] = 1'b0;
-
-          // The write is ordered here, so later readers must see it
-          shn_sb_pkg::sb_write(slot_request[slot].addr[PA_W-1:LINE_OFFSET_W], slot_write_mask[slot],
-                               slot_write_data[slot], int'(ID));
         end
       end
       RSPO_WRITE_COMP: begin
@@ -305,6 +307,18 @@ module shn_io_agent
     clear_state();
   end
 
+  // Order a write when the home sends its RSPO_ORDER_ACK, ahead of any successor's data or completion
+  always @(posedge clk) begin
+    if (rst_n && home_rsp_valid && home_rsp_flit.opcode == RSPO_ORDER_ACK && home_rsp_flit.dst == agent_id &&
+        int'(home_rsp_flit.txn) < SLOTS) begin
+      int slot;
+      slot = int'(home_rsp_flit.txn);
+      if (slot_valid[slot] && slot_request[slot].opcode inside {REQ_WR_FULL, REQ_WR_PARTIAL})
+        shn_sb_pkg::sb_write(slot_request[slot].addr[PA_W-1:LINE_OFFSET_W], slot_write_mask[slot],
+                             slot_write_data[slot], int'(ID));
+    end
+  end
+
   // Message handler
   always @(posedge clk) begin
     req_valid  <= 1'b0;
@@ -313,7 +327,7 @@ module shn_io_agent
     done_valid <= 1'b0;
     if (cmd_valid) begin
       command_queue.push_back('{op: cmd_op, addr: cmd_addr, data: cmd_data, aux: cmd_aux,
-                              param: cmd_param, tag: cmd_tag});
+                              param: cmd_param, stash: cmd_stash, tag: cmd_tag});
     end
     if (!rst_n) begin
       // A request armed for the first cycle after reset survives the reset
@@ -382,6 +396,10 @@ module shn_io_agent
         flit.amo = amo_op_e'(command.param[2:0]);
       end
     endcase
+
+    // Name a stash target, on any opcode when a test breaks the rule on purpose
+    flit.stash = command.stash[5];
+    flit.stash_target = command.stash[4:0];
     return flit;
   endfunction
 

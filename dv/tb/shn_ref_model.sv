@@ -113,6 +113,15 @@ module shn_ref_model
     CASE_VICTIM
   } case_e;
 
+  // Outcome of a stashing write
+  typedef enum int {
+    SO_NONE,
+    SO_TAKEN,
+    SO_DECLINED,
+    SO_DROPPED,
+    SO_CANCELLED
+  } stash_outcome_e;
+
   // Event buffered for a transaction not yet identified
   typedef enum int {
     EV_SNP,
@@ -186,6 +195,22 @@ module shn_ref_model
     bit                         b_error;
     event_t                     pending            [     $];
 
+    // Stash of a write, its prediction and what the port showed
+    bit                         stash_req;
+    bit                         stash_refused;
+    int                         stash_target;
+    bit                         stash_must_drop;
+    bit                         stash_may_drop;
+    string                      stash_drop_reason;
+    bit                         stash_offered;
+    longint unsigned            stash_offer_cycle;
+    int                         stash_answer;
+    int                         stash_txn;
+    logic            [     1:0] stash_beats;
+    grant_e                     stash_state;
+    bit                         stash_ack_seen;
+    stash_outcome_e             stash_outcome;
+
     function new();
       serial = 0;
       victim = 1'b0;
@@ -231,6 +256,20 @@ module shn_ref_model
       aw_seen = 1'b0;
       b_seen = 1'b0;
       b_error = 1'b0;
+      stash_req = 1'b0;
+      stash_refused = 1'b0;
+      stash_target = -1;
+      stash_must_drop = 1'b0;
+      stash_may_drop = 1'b0;
+      stash_drop_reason = "";
+      stash_offered = 1'b0;
+      stash_offer_cycle = 0;
+      stash_answer = 0;
+      stash_txn = -1;
+      stash_beats = '0;
+      stash_state = ST_I;
+      stash_ack_seen = 1'b0;
+      stash_outcome = SO_NONE;
     endfunction
 
     // Return every CA snooped so far
@@ -276,6 +315,19 @@ module shn_ref_model
 
   // Lines whose write data a test damaged in the data buffer
   bit buffer_error_lines[line_t];
+
+  // Stash configuration, the outcomes counted and the stash txns that targets hold
+  localparam logic [APB_ADDR_W-1:0] WAY_MASK_OFFSET = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] STASH_CTRL_OFFSET = 12'h0A0;
+  logic [NUM_PARTS-1:0] stash_enable;
+  logic [NUM_PARTS-1:0][SF_WAYS-1:0] way_mask;
+  longint unsigned stash_config_cycle;
+  bit stash_config_written;
+  bit stash_errors_allowed;
+  int unsigned stash_counts[4];
+  int unsigned stash_uncertain_drops;
+  int unsigned stash_writes;
+  txn_c stash_keys[int unsigned];
 
   // Directory and pool
   entry_t directory[line_t];
@@ -362,7 +414,211 @@ module shn_ref_model
   // Set the partition of an agent
   function automatic void ref_set_agent_part(int agent, int part);
     agent_part[agent] = PART_W'(part);
+    stash_config_cycle = cycle;
+    stash_config_written = 1'b1;
   endfunction
+
+  // Accept a drop or a cancel of any stash, for tests that damage the filter or its lookups
+  function automatic void ref_allow_stash_errors(bit allow);
+    stash_errors_allowed = allow;
+  endfunction
+
+  // Count one stash outcome and check that a write has only one
+  function automatic void stash_settle(txn_c txn, stash_outcome_e outcome);
+    if (txn.stash_outcome != SO_NONE) begin
+      fail(txn.line, $sformatf("one stash outcome for %s", name_of(txn)), $sformatf(
+           "%s after %s", outcome.name(), txn.stash_outcome.name()));
+      return;
+    end
+    txn.stash_outcome = outcome;
+    case (outcome)
+      SO_TAKEN: stash_counts[STASH_TAKEN]++;
+      SO_DECLINED: stash_counts[STASH_DECLINED]++;
+      SO_DROPPED: stash_counts[STASH_DROPPED]++;
+      default: stash_counts[STASH_CANCELLED]++;
+    endcase
+    if (trace) $display("[%0t] REF TRACE stash of %s %s", $time, name_of(txn), outcome.name());
+  endfunction
+
+  // Settle a stash as dropped where the home may have dropped it
+  function automatic bit stash_take_drop(txn_c txn, string seen);
+    if (!txn.stash_must_drop && !txn.stash_may_drop) begin
+      fail(txn.line, $sformatf("a stash offer to ca%0d for %s", txn.stash_target, name_of(txn)), seen);
+      return 1'b0;
+    end
+    stash_settle(txn, SO_DROPPED);
+    return 1'b1;
+  endfunction
+
+  // Predict at the lookup whether the home's checks must drop a stash
+  function automatic void predict_stash(txn_c txn);
+    int part;
+    part = int'(agent_part[txn.req.src]);
+    txn.stash_must_drop = 1'b0;
+    txn.stash_may_drop = stash_errors_allowed || sweep_victims;
+    if (!stash_enable[part]) begin
+      txn.stash_must_drop = 1'b1;
+      txn.stash_drop_reason = $sformatf("stashing off for partition %0d", part);
+    end else if (int'(agent_part[txn.stash_target]) != part) begin
+      txn.stash_must_drop = 1'b1;
+      txn.stash_drop_reason = $sformatf("ca%0d in partition %0d, the write in %0d", txn.stash_target,
+                                        agent_part[txn.stash_target], part);
+    end
+
+    // A configuration write near the lookup may be seen either way
+    if (stash_config_written && stash_config_cycle + LIMIT_WINDOW >= txn.arrival) begin
+      txn.stash_may_drop = 1'b1;
+      if (txn.stash_must_drop) begin
+        txn.stash_must_drop = 1'b0;
+        txn.stash_drop_reason = {txn.stash_drop_reason, " near a configuration write"};
+      end
+    end
+  endfunction
+
+  // Check the merged line's flags once every invalidation has been answered
+  function automatic void predict_stash_merge(txn_c txn);
+    for (int agent = 0; agent < NUM_CA; agent++) begin
+      if (txn.expect_inv_home[agent] && txn.answered[agent] && !txn.data_answer[agent]) begin
+        txn.stash_must_drop = 1'b1;
+        txn.stash_drop_reason = $sformatf("the owner ca%0d answered without its line", agent);
+      end
+    end
+    if (txn.req.opcode == REQ_WR_PARTIAL && txn.expect_inv_home == '0 && last_read.exists(txn.line) &&
+        last_read[txn.line] >= txn.arrival && read_error.exists(txn.line) && read_error[txn.line]) begin
+      txn.stash_must_drop = 1'b1;
+      txn.stash_drop_reason = "the memory fill had an error";
+    end
+  endfunction
+
+  // Tell whether an install could have found every way of its mask busy
+  function automatic bit cancel_possible(txn_c txn, output string detail);
+    logic [SET_W-1:0] set;
+    bit lines[line_t];
+    int unsigned ways;
+    set = set_of(txn.line);
+    foreach (requests[key]) begin
+      if (requests[key] != txn && requests[key].state != TS_DONE && set_of(requests[key].line) == set &&
+          requests[key].line != txn.line) begin
+        lines[requests[key].line] = 1'b1;
+      end
+    end
+    foreach (open_victims[htid]) begin
+      if (set_of(open_victims[htid].line) == set && open_victims[htid].line != txn.line) lines[open_victims[htid].line] = 1'b1;
+    end
+    ways = $countones(way_mask[agent_part[txn.stash_target]]);
+
+    // One more way may be held by a set reservation
+    detail = $sformatf("%0d other lines of set %0d in flight, %0d ways in ca%0d's mask", lines.num(), set, ways,
+                       txn.stash_target);
+    return stash_errors_allowed || sweep_victims || lines.num() + 1 >= ways;
+  endfunction
+
+  // Return the expected counts
+  function automatic void ref_stash_counts(output int unsigned taken, output int unsigned declined,
+                                           output int unsigned dropped, output int unsigned cancelled);
+    taken = stash_counts[STASH_TAKEN];
+    declined = stash_counts[STASH_DECLINED];
+    dropped = stash_counts[STASH_DROPPED];
+    cancelled = stash_counts[STASH_CANCELLED];
+  endfunction
+
+  // Check the stash count registers against the outcomes seen
+  function automatic void ref_check_stash_counts(int unsigned taken, int unsigned declined, int unsigned dropped,
+                                                 int unsigned cancelled);
+    $display("REF stash counts read taken %0d declined %0d dropped %0d cancelled %0d", taken, declined, dropped,
+             cancelled);
+    $display("REF stash counts expected taken %0d declined %0d dropped %0d (%0d more possible) cancelled %0d",
+             stash_counts[STASH_TAKEN], stash_counts[STASH_DECLINED], stash_counts[STASH_DROPPED],
+             stash_uncertain_drops, stash_counts[STASH_CANCELLED]);
+    if (taken != stash_counts[STASH_TAKEN])
+      fail('0, $sformatf("STASH_TAKEN %0d", stash_counts[STASH_TAKEN]), $sformatf("%0d", taken));
+    if (declined != stash_counts[STASH_DECLINED])
+      fail('0, $sformatf("STASH_DECLINED %0d", stash_counts[STASH_DECLINED]), $sformatf("%0d", declined));
+    if (dropped < stash_counts[STASH_DROPPED] || dropped > stash_counts[STASH_DROPPED] + stash_uncertain_drops)
+      fail('0, $sformatf("STASH_DROPPED %0d to %0d", stash_counts[STASH_DROPPED],
+                         stash_counts[STASH_DROPPED] + stash_uncertain_drops), $sformatf("%0d", dropped));
+    if (cancelled != stash_counts[STASH_CANCELLED])
+      fail('0, $sformatf("STASH_CANCELLED %0d", stash_counts[STASH_CANCELLED]), $sformatf("%0d", cancelled));
+  endfunction
+
+  // Take a stash offer
+  function automatic void on_stash_offer(txn_c txn, snp_flit_t flit);
+    if (!txn.stash_req || txn.victim) begin
+      fail(flit.line, "SNP_STASH only for a stashing write", $sformatf("htid %0d of %s", flit.htid, name_of(txn)));
+      return;
+    end
+    if (flit.line != txn.line) fail(txn.line, $sformatf("SNP_STASH for %s", name_of(txn)), $sformatf(
+        "for line 0x%0h", flit.line));
+    if (int'(flit.dst) != txn.stash_target)
+      fail(txn.line, $sformatf("SNP_STASH to ca%0d", txn.stash_target), $sformatf("to %0d", flit.dst));
+    if (txn.stash_offered) fail(txn.line, "one stash offer", $sformatf("second offer for %s", name_of(txn)));
+    if (txn.in_beats != 2'b11 || !txn.snoops_done())
+      fail(txn.line, "the offer after both write beats and every invalidation answer", name_of(txn));
+    if (txn.aw_seen) fail(txn.line, "no memory write before the stash offer", name_of(txn));
+    predict_stash_merge(txn);
+    if (txn.stash_must_drop) fail(txn.line, $sformatf("the stash dropped (%s)", txn.stash_drop_reason), "SNP_STASH");
+    txn.stash_offered = 1'b1;
+    txn.stash_offer_cycle = cycle;
+  endfunction
+
+  // Take a stash answer of the target
+  function automatic void on_stash_answer(txn_c txn, rsp_in_flit_t flit);
+    int unsigned key;
+    if (!txn.stash_req || !txn.stash_offered || txn.stash_answer != 0 || int'(flit.src) != txn.stash_target) begin
+      agent_fail($sformatf("%s from %0d with no stash offer waiting (%s)", flit.opcode.name(), flit.src, name_of(txn)));
+      return;
+    end
+    if (flit.opcode == RSPI_STASH_DECLINE) begin
+      txn.stash_answer = 2;
+      stash_settle(txn, SO_DECLINED);
+      try_end(txn);
+      return;
+    end
+    txn.stash_answer = 1;
+    txn.stash_txn = int'(flit.txn);
+    key = key_of(flit.src, flit.txn);
+
+    // The target reserves a txn of its own and holds no request for the line
+    if (requests.exists(key) && requests[key].state != TS_DONE)
+      agent_fail($sformatf("ca%0d took a stash with txn %0d of its open %s", flit.src, flit.txn, name_of(requests[key])));
+    if (stash_keys.exists(key)) agent_fail($sformatf("ca%0d took two stashes with txn %0d", flit.src, flit.txn));
+    foreach (requests[other]) begin
+      if (requests[other].req.src == flit.src && requests[other].line == txn.line && requests[other].state != TS_DONE &&
+          !requests[other].dropped) begin
+        agent_fail($sformatf("ca%0d took a stash of line 0x%0h while its %s was open", flit.src, txn.line,
+                             name_of(requests[other])));
+      end
+    end
+    stash_keys[key] = txn;
+  endfunction
+
+  // Take a stash beat to the target
+  function automatic void on_stash_beat(txn_c txn, dat_out_flit_t flit);
+    string detail;
+    if (txn.stash_beats[flit.beat]) fail(txn.line, "each stash beat once", $sformatf("beat %0d twice", flit.beat));
+    if (txn.stash_beats != '0 && flit.state != txn.stash_state) fail(txn.line, "stash beats of one state", name_of(txn));
+    if (!(flit.state inside {ST_M, ST_I}))
+      fail(txn.line, "stash beats in M or I", $sformatf("state %s", flit.state.name()));
+    if (flit.err && !buffer_error_lines.exists(txn.line)) fail(txn.line, "stash beat err zero", name_of(txn));
+    txn.stash_beats[flit.beat] = 1'b1;
+    txn.stash_state = flit.state;
+    if (txn.stash_beats != 2'b01 && txn.stash_beats != 2'b10) return;
+
+    // Install in M, or cancel with the line written to memory
+    if (flit.state == ST_M) begin
+      if (txn.aw_seen) fail(txn.line, $sformatf("no memory write for the taken stash of %s", name_of(txn)), "an AXI write");
+      remove_writer(txn);
+      txn.expect_write = 1'b0;
+      stash_settle(txn, SO_TAKEN);
+      if (directory.exists(txn.line)) fail(txn.line, "the line invalid until the install", "a directory entry");
+      make_sole_owner(txn.line, txn.stash_target, int'(agent_part[txn.stash_target]));
+      publish(txn.line);
+    end else begin
+      if (!cancel_possible(txn, detail)) fail(txn.line, "a stash install with a free way", {"cancelled with ", detail});
+      stash_settle(txn, SO_CANCELLED);
+    end
+  endfunction
+
 
   // Take a pool limit write from its access phase
   // The step applies it after the cycle's flits, so a request whose first snoop or answer leaves in
@@ -370,6 +626,19 @@ module shn_ref_model
   function automatic void take_pool_limit_write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data);
     int part;
     int unsigned limit;
+
+    // Follow the stash enables, the stash count clear and the way masks
+    if (addr == STASH_CTRL_OFFSET) begin
+      stash_enable = data[NUM_PARTS-1:0];
+      stash_config_cycle = cycle;
+      stash_config_written = 1'b1;
+      if (data[31]) foreach (stash_counts[index]) stash_counts[index] = 0;
+      return;
+    end
+    if (addr >= WAY_MASK_OFFSET && addr < WAY_MASK_OFFSET + APB_ADDR_W'(4 * NUM_PARTS) && addr[1:0] == 2'b00) begin
+      way_mask[(addr - WAY_MASK_OFFSET) >> 2] = data[SF_WAYS-1:0];
+      return;
+    end
     if (addr < POOL_LIMIT_OFFSET || addr >= POOL_LIMIT_OFFSET + APB_ADDR_W'(4 * NUM_PARTS) || addr[1:0] != 2'b00) begin
       return;
     end
@@ -803,6 +1072,16 @@ module shn_ref_model
     foreach (closing[index]) close_victim(closing[index], "a later transaction on the line began");
     if (line_owner.exists(txn.line)) begin
       previous = line_owner[txn.line];
+
+      // A successor woken early behind a partial stashing write shows that the home dropped the stash
+      if (!previous.victim && previous.stash_req && previous.stash_outcome == SO_NONE && !previous.stash_offered &&
+          previous.stash_may_drop && previous.req.opcode == REQ_WR_PARTIAL && previous.snoops_done() &&
+          previous.in_beats == 2'b11 && previous.order_ack_seen) begin
+        stash_settle(previous, SO_DROPPED);
+        release_line(previous);
+        line_owner[txn.line] = txn;
+        return;
+      end
       fail(txn.line, $sformatf("%s to wait for %s", name_of(txn), name_of(previous)),
            "two transactions active on one line");
     end
@@ -864,6 +1143,7 @@ module shn_ref_model
     decide(txn);
     deciding = null;
     note_pool_delta(txn);
+    if (txn.stash_req) predict_stash(txn);
     if (trace) begin
       $display("[%0t] REF TRACE begin %s as %s inv 0x%04h inv_home 0x%04h fwd %0d", $time, name_of(txn),
                txn.kind.name(), txn.expect_inv, txn.expect_inv_home, txn.expect_fwd ? int'(txn.fwd_target) : -1);
@@ -918,6 +1198,7 @@ module shn_ref_model
   function automatic void finish(txn_c txn);
     if (trace) $display("[%0t] REF TRACE end %s", $time, name_of(txn));
     check_complete(txn);
+    if (txn.stash_req && txn.stash_outcome == SO_NONE) fail(txn.line, $sformatf("one stash outcome for %s", name_of(txn)), "none");
     release_line(txn);
     txn.state = TS_DONE;
     if (txn.htid >= 0 && by_htid.exists(txn.htid) && by_htid[txn.htid] == txn) by_htid.delete(txn.htid);
@@ -937,10 +1218,13 @@ module shn_ref_model
       CASE_WB_OWNER: done = txn.in_beats == 2'b11 && txn.b_seen;
       CASE_WB_STALE, CASE_EVICT: done = 1'b1;
       CASE_WRITE: begin
-        if (txn.req.opcode == REQ_WR_PARTIAL && txn.snoops_done() && txn.in_beats == 2'b11 && txn.order_ack_seen) begin
+        // A successor is woken early only once the stash is no longer taken
+        if (txn.req.opcode == REQ_WR_PARTIAL && txn.snoops_done() && txn.in_beats == 2'b11 && txn.order_ack_seen &&
+            (!txn.stash_req || txn.stash_must_drop || txn.stash_outcome inside {SO_DECLINED, SO_DROPPED, SO_CANCELLED})) begin
           release_line(txn);
         end
-        done = txn.b_seen && txn.write_comp_seen;
+        done = (txn.b_seen || txn.stash_outcome == SO_TAKEN) && txn.write_comp_seen;
+        if (txn.stash_outcome inside {SO_TAKEN, SO_CANCELLED} && !txn.stash_ack_seen) done = 1'b0;
       end
       CASE_ATOMIC: begin
         if (txn.snoops_done() && txn.in_beats != 2'b00) release_line(txn);
@@ -1020,6 +1304,22 @@ module shn_ref_model
   function automatic void on_rsp_in(txn_c txn, rsp_in_flit_t flit);
     ca_mask_t source;
     source = bit_of(flit.src);
+
+    // Stash answers and the target's acknowledgment of the stash beats
+    if (flit.opcode inside {RSPI_STASH_TAKE, RSPI_STASH_DECLINE}) begin
+      if (txn.victim) agent_fail($sformatf("%s from %0d for a victim", flit.opcode.name(), flit.src));
+      else on_stash_answer(txn, flit);
+      return;
+    end
+    if (flit.opcode == RSPI_COMP_ACK && !txn.victim && txn.stash_req && txn.stash_answer == 1 &&
+        int'(flit.src) == txn.stash_target) begin
+      if (txn.stash_beats != 2'b11) agent_fail($sformatf("RSPI_COMP_ACK before both stash beats of %s", name_of(txn)));
+      if (txn.stash_ack_seen) agent_fail($sformatf("second stash RSPI_COMP_ACK for %s", name_of(txn)));
+      txn.stash_ack_seen = 1'b1;
+      if (stash_keys.exists(key_of(flit.src, TXN_W'(txn.stash_txn)))) stash_keys.delete(key_of(flit.src, TXN_W'(txn.stash_txn)));
+      try_end(txn);
+      return;
+    end
     if (flit.opcode == RSPI_COMP_ACK) begin
       if (txn.victim || !txn.expect_comp_ack || flit.src != txn.req.src) begin
         agent_fail($sformatf("RSPI_COMP_ACK from %0d for %s", flit.src, name_of(txn)));
@@ -1162,6 +1462,11 @@ module shn_ref_model
       return;
     end
 
+    // A target holds its stash txn until both stash beats have arrived
+    if (stash_keys.exists(key)) begin
+      agent_fail($sformatf("agent %0d reused txn %0d of the stash of %s", flit.src, flit.txn, name_of(stash_keys[key])));
+    end
+
     // New request
     // The agent may reuse a txn once it has sent RSPI_COMP_ACK or its write-back data, and the new
     // request can reach the home first, so a transaction that only waits for those lets go of the txn.
@@ -1207,6 +1512,22 @@ module shn_ref_model
       txn.dropped = 1'b1;
     end
     if (txn.dropped) $display("[%0t] REF request %s is malformed and must be dropped", $time, name_of(txn));
+
+    // Note a stash target, or a stash field that the home must refuse
+    if (flit.stash) begin
+      if (flit.opcode inside {REQ_WR_FULL, REQ_WR_PARTIAL} && flit.stash_target < NUM_CA) begin
+        txn.stash_req = 1'b1;
+        txn.stash_target = int'(flit.stash_target);
+      end else begin
+        txn.stash_refused = 1'b1;
+      end
+      if (txn.dropped) begin
+        stash_uncertain_drops++;
+        txn.stash_req = 1'b0;
+        txn.stash_refused = 1'b0;
+      end
+      if (txn.stash_req) stash_writes++;
+    end
   endfunction
 
   // Find the request a home message answers
@@ -1250,6 +1571,9 @@ module shn_ref_model
     end
     txn.htid = htid;
     by_htid[htid] = txn;
+
+    // A refused stash field is counted once the request is admitted
+    if (txn.stash_refused) stash_counts[STASH_DROPPED]++;
     return 1'b1;
   endfunction
 
@@ -1270,7 +1594,7 @@ module shn_ref_model
     int htid;
     htid = int'(flit.htid);
     if (flit.dst >= NUM_CA) fail(flit.line, "a snoop to a CA", $sformatf("snoop to agent %0d", flit.dst));
-    if (!(flit.opcode inside {SNP_FWD_SHARED, SNP_FWD_UNIQUE, SNP_FWD_ONCE, SNP_INV, SNP_INV_HOME})) begin
+    if (!(flit.opcode inside {SNP_FWD_SHARED, SNP_FWD_UNIQUE, SNP_FWD_ONCE, SNP_INV, SNP_INV_HOME, SNP_STASH})) begin
       fail(flit.line, "a defined snoop opcode", $sformatf("opcode %0d", flit.opcode));
       return;
     end
@@ -1278,6 +1602,16 @@ module shn_ref_model
         (flit.fwd_agent != '0 || flit.fwd_txn != '0)) begin
       fail(flit.line, "zero forwarding fields", $sformatf(
            "%s with fwd %0d/%0d", flit.opcode.name(), flit.fwd_agent, flit.fwd_txn));
+    end
+
+    // Stash offers name their write by htid
+    if (flit.opcode == SNP_STASH) begin
+      if (!by_htid.exists(htid) || by_htid[htid].unknown || by_htid[htid].victim) begin
+        fail(flit.line, "SNP_STASH for an open stashing write", $sformatf("htid %0d", htid));
+      end else begin
+        on_stash_offer(by_htid[htid], flit);
+      end
+      return;
     end
 
     // Victim snoops
@@ -1449,13 +1783,23 @@ module shn_ref_model
         if (!txn.snoops_done())
           fail(txn.line, "RSPO_ORDER_ACK after every invalidation answer", $sformatf(
                "answered 0x%04h of 0x%04h", txn.answered, txn.expected()));
+        if (txn.stash_offered && txn.stash_offer_cycle != cycle)
+          fail(txn.line, "SNP_STASH after RSPO_ORDER_ACK", name_of(txn));
         txn.order_ack_seen = 1'b1;
         stream_acked[txn.req.stream].push_back(txn);
       end
       default: begin
         if (txn.kind != CASE_WRITE || txn.write_comp_seen)
           fail(txn.line, $sformatf("no WRITE_COMP for %s", name_of(txn)), what);
-        if (!txn.order_ack_seen || !txn.b_seen)
+
+        // A stash ends before the write completes
+        if (txn.stash_req && txn.stash_outcome == SO_NONE) begin
+          if (txn.stash_offered) fail(txn.line, "RSPO_WRITE_COMP after the stash answer and beats", name_of(txn));
+          else void'(stash_take_drop(txn, "RSPO_WRITE_COMP without one"));
+        end
+        if (txn.stash_outcome inside {SO_TAKEN, SO_CANCELLED} && !txn.stash_ack_seen)
+          fail(txn.line, "RSPO_WRITE_COMP after the target's RSPI_COMP_ACK", name_of(txn));
+        if (!txn.order_ack_seen || (!txn.b_seen && txn.stash_outcome != SO_TAKEN))
           fail(txn.line, "RSPO_WRITE_COMP after ORDER_ACK and the AXI B", name_of(txn));
         if (flit.err != (txn.b_error || buffer_error_lines.exists(txn.line)))
           fail(txn.line, $sformatf("WRITE_COMP err %0d", txn.b_error || buffer_error_lines.exists(txn.line)),
@@ -1478,6 +1822,17 @@ module shn_ref_model
   // Handle an outbound data beat
   function automatic void on_dat_out(dat_out_flit_t flit);
     txn_c txn;
+
+    // Stash beats carry the write's htid and the target's txn
+    if (by_htid.exists(int'(flit.htid))) begin
+      txn = by_htid[int'(flit.htid)];
+      if (!txn.victim && !txn.unknown && txn.stash_req && txn.stash_answer == 1 && int'(flit.dst) == txn.stash_target &&
+          int'(flit.txn) == txn.stash_txn) begin
+        on_stash_beat(txn, flit);
+        try_end(txn);
+        return;
+      end
+    end
     txn = request_of(flit.dst, flit.txn, "DAT_OUT");
     if (txn == null) return;
     if (!bind_htid(txn, int'(flit.htid), "DAT_OUT")) return;
@@ -1554,6 +1909,12 @@ module shn_ref_model
     end
     txn.aw_seen = 1'b1;
     aw_txn[id]  = txn;
+
+    // A stashing write writes memory only once its stash is dropped, declined or cancelled
+    if (txn.stash_req && txn.stash_outcome == SO_NONE) begin
+      if (!txn.stash_offered) void'(stash_take_drop(txn, "an AXI write without one"));
+      else if (txn.stash_answer == 0) fail(line, "no memory write before the stash answer", name_of(txn));
+    end
   endfunction
 
   // Handle an AXI write response
@@ -1620,12 +1981,13 @@ module shn_ref_model
     rsp_out = rsp_out_flit_t'(rsp_out_flit);
     dat_out = dat_out_flit_t'(dat_out_flit);
     if (req_valid) begin
-      $display("[%0t] REF TRACE REQ %s src %0d txn %0d line 0x%0h qos %0d retry %0d", $time, req.opcode.name(),
-               req.src, req.txn, req.addr[PA_W-1:LINE_OFFSET_W], req.qos, req.allow_retry);
+      $display("[%0t] REF TRACE REQ %s src %0d txn %0d line 0x%0h qos %0d retry %0d stash %0d/%0d", $time,
+               req.opcode.name(), req.src, req.txn, req.addr[PA_W-1:LINE_OFFSET_W], req.qos, req.allow_retry,
+               req.stash, req.stash_target);
     end
     if (rsp_in_valid) begin
-      $display("[%0t] REF TRACE RSP_IN %s src %0d htid %0d dirty %0d", $time, rsp_in.opcode.name(), rsp_in.src,
-               rsp_in.htid, rsp_in.dirty);
+      $display("[%0t] REF TRACE RSP_IN %s src %0d htid %0d txn %0d dirty %0d", $time, rsp_in.opcode.name(),
+               rsp_in.src, rsp_in.htid, rsp_in.txn, rsp_in.dirty);
     end
     if (dat_in_valid) begin
       $display("[%0t] REF TRACE DAT_IN src %0d htid %0d beat %0d kind %0d", $time, dat_in.src, dat_in.htid,
@@ -1682,6 +2044,9 @@ module shn_ref_model
   function automatic void ref_report();
     $display("REF transactions %0d victims %0d errors %0d (agent rule %0d) open %0d", transactions_checked,
              victims_checked, errors, agent_errors, requests.size());
+    $display("REF stashing writes %0d: taken %0d declined %0d dropped %0d cancelled %0d", stash_writes,
+             stash_counts[STASH_TAKEN], stash_counts[STASH_DECLINED], stash_counts[STASH_DROPPED],
+             stash_counts[STASH_CANCELLED]);
     foreach (case_count[kind]) begin
       case_e named;
       named = case_e'(kind);
@@ -1718,6 +2083,13 @@ module shn_ref_model
     read_line_of_id.delete();
     read_error.delete();
     buffer_error_lines.delete();
+    stash_enable = '0;
+    way_mask = '1;
+    stash_config_cycle = 0;
+    stash_config_written = 1'b0;
+    foreach (stash_counts[index]) stash_counts[index] = 0;
+    stash_uncertain_drops = 0;
+    stash_keys.delete();
     foreach (req_held[agent]) req_held[agent] = 0;
     foreach (retried[agent, qos]) retried[agent][qos] = 0;
     full_count_drops = 0;
@@ -1731,6 +2103,8 @@ module shn_ref_model
 
   initial begin
     sweep_victims = 1'b0;
+    stash_errors_allowed = 1'b0;
+    stash_writes = 0;
     announced_agent_faults = 0;
     reset_cycles = 0;
     trace = $test$plusargs("ref_trace");

@@ -29,6 +29,7 @@ module shn_tb
     logic [63:0]     data;
     logic [63:0]     aux;
     logic [7:0]      param;
+    logic [5:0]      stash;
     logic [31:0]     tag;
   } command_t;
 
@@ -138,6 +139,13 @@ module shn_tb
   logic [NUM_CA-1:0][CA_COPIES-1:0] copy_valid;
   logic [NUM_CA-1:0][CA_COPIES-1:0][LINE_W-1:0] copy_line;
   logic [NUM_CA-1:0][CA_COPIES-1:0][2:0] copy_state;
+  logic [NUM_CA-1:0][CA_COPIES-1:0] copy_stashed;
+  logic [NUM_CA-1:0][shn_ca_pkg::STASH_SLOTS-1:0] ca_stash_busy;
+  logic [NUM_CA-1:0][shn_ca_pkg::STASH_SLOTS-1:0][LINE_W-1:0] ca_stash_busy_line;
+  logic [NUM_CA-1:0][31:0] ca_stash_takes;
+  logic [NUM_CA-1:0][31:0] ca_stash_declines;
+  logic [NUM_CA-1:0][31:0] ca_stash_installs;
+  logic [NUM_CA-1:0][31:0] ca_stash_cancels;
   logic [NUM_AGENTS-1:0][AGENT_SLOTS-1:0] slot_busy;
   logic [NUM_AGENTS-1:0][AGENT_SLOTS-1:0][31:0] slot_sequence;
 
@@ -169,12 +177,28 @@ module shn_tb
   int unsigned ca_slot_limit[NUM_CA];
   logic [NUM_CA-1:0][1:0] ca_class_select;
 
+  // Stash policy of each CA: a take percentage used under STASH_BY_RATE, or a forced answer
+  int unsigned ca_stash_take_percent[NUM_CA];
+  int ca_stash_mode[NUM_CA];
+
+  // Answer delays in cycles: of every snoop but a stash offer, and of stash offers
+  int unsigned ca_snoop_answer_delay[NUM_CA];
+  int unsigned ca_stash_answer_delay[NUM_CA];
+
+  // Lowest txn a CA picks for a stash; txns below AGENT_SLOTS may then meet its request txns
+  int unsigned ca_stash_txn_low[NUM_CA];
+
   initial begin
     for (int agent = 0; agent < NUM_AGENTS; agent++) agent_ids[agent] = AGENT_W'(agent);
     for (int agent = 0; agent < NUM_CA; agent++) begin
       ca_entry_limit[agent]  = 8;
       ca_slot_limit[agent]   = 12;
       ca_class_select[agent] = 2'b00;
+      ca_stash_take_percent[agent] = 50;
+      ca_stash_mode[agent] = shn_ca_pkg::STASH_BY_RATE;
+      ca_snoop_answer_delay[agent] = 0;
+      ca_stash_answer_delay[agent] = 0;
+      ca_stash_txn_low[agent] = AGENT_SLOTS;
     end
   end
 
@@ -323,6 +347,11 @@ module shn_tb
         .entry_limit     (ca_entry_limit[ca]),
         .slot_limit      (ca_slot_limit[ca]),
         .class_select    (ca_class_select[ca]),
+        .stash_take_percent(ca_stash_take_percent[ca]),
+        .stash_mode      (ca_stash_mode[ca]),
+        .snoop_answer_delay(ca_snoop_answer_delay[ca]),
+        .stash_answer_delay(ca_stash_answer_delay[ca]),
+        .stash_txn_low   (ca_stash_txn_low[ca]),
         .cmd_valid       (cmd_valid[ca]),
         .cmd_op          (cmd[ca].op),
         .cmd_addr        (cmd[ca].addr),
@@ -352,6 +381,13 @@ module shn_tb
         .copy_valid      (copy_valid[ca]),
         .copy_line       (copy_line[ca]),
         .copy_state      (copy_state[ca]),
+        .copy_stashed    (copy_stashed[ca]),
+        .stash_busy      (ca_stash_busy[ca]),
+        .stash_busy_line (ca_stash_busy_line[ca]),
+        .stash_takes     (ca_stash_takes[ca]),
+        .stash_declines  (ca_stash_declines[ca]),
+        .stash_installs  (ca_stash_installs[ca]),
+        .stash_cancels   (ca_stash_cancels[ca]),
         .slot_busy       (slot_busy[ca]),
         .slot_sequence   (slot_sequence[ca]),
         .error_count     (agent_errors[ca]),
@@ -374,6 +410,7 @@ module shn_tb
         .cmd_data        (cmd[NUM_CA+io].data),
         .cmd_aux         (cmd[NUM_CA+io].aux),
         .cmd_param       (cmd[NUM_CA+io].param),
+        .cmd_stash       (cmd[NUM_CA+io].stash),
         .cmd_tag         (cmd[NUM_CA+io].tag),
         .done_valid      (done_valid[NUM_CA+io]),
         .done_tag        (done_tag[NUM_CA+io]),
@@ -390,6 +427,8 @@ module shn_tb
         .dat_in_valid    (to_agent_dat_valid[NUM_CA+io]),
         .dat_in_forwarded(to_agent_dat_forwarded[NUM_CA+io]),
         .dat_in_flit     (to_agent_dat_flit[NUM_CA+io]),
+        .home_rsp_valid  (rsp_out_valid),
+        .home_rsp_flit   (rsp_out_flit),
         .post_reset_valid(post_reset_valid[NUM_CA+io]),
         .post_reset_flit (post_reset_flit[NUM_CA+io]),
         .slot_busy       (slot_busy[NUM_CA+io][IO_SLOTS-1:0]),
@@ -628,6 +667,235 @@ module shn_tb
     old_value = data[addr[5:0]*8+:64];
     if (!ok && rst_n) test_error($sformatf("agent %0d atomic %h did not complete", agent, addr));
   endtask
+
+  // Stashing writes
+  localparam logic [APB_ADDR_W-1:0] REG_STASH_CTRL = 12'h0A0;
+  localparam logic [APB_ADDR_W-1:0] REG_STASH_TAKEN = 12'h0A4;
+  localparam logic [APB_ADDR_W-1:0] REG_STASH_DECLINED = 12'h0A8;
+  localparam logic [APB_ADDR_W-1:0] REG_STASH_DROPPED = 12'h0AC;
+  localparam logic [APB_ADDR_W-1:0] REG_STASH_CANCELLED = 12'h0B0;
+  localparam logic [2:0] CS_STASH = shn_ca_pkg::CS_STASH;
+  localparam int STASH_BY_RATE = shn_ca_pkg::STASH_BY_RATE;
+  localparam int STASH_FORCE_TAKE = shn_ca_pkg::STASH_FORCE_TAKE;
+  localparam int STASH_FORCE_DECLINE = shn_ca_pkg::STASH_FORCE_DECLINE;
+
+  // Send a stashing write and wait for its completion
+  task automatic io_write_stash(input int agent, input logic [PA_W-1:0] addr, input logic [63:0] value,
+                                input logic [63:0] byte_mask, input int stream, input logic partial,
+                                input int target);
+    logic ok;
+    logic [LINE_BITS-1:0] data;
+    requests_run_stash(agent, partial ? CMD_IO_WRITE_PARTIAL : CMD_IO_WRITE_FULL, addr, value, byte_mask,
+                       8'(stream), target, ok, data);
+    if (!ok && rst_n) test_error($sformatf("agent %0d stashing write %h did not complete", agent, addr));
+  endtask
+
+  // Run any I/O command with the stash field set, for a target of 0 to 31
+  task automatic requests_run_stash(input int agent, input logic [3:0] op, input logic [PA_W-1:0] addr,
+                                    input logic [63:0] data, input logic [63:0] aux, input logic [7:0] param,
+                                    input int target, output logic ok, output logic [LINE_BITS-1:0] line_data);
+    int unsigned tag;
+    tag = requests.post(agent, op, addr, data, aux, param, {1'b1, 5'(target)});
+    while (!requests.done(tag)) @(posedge clk);
+    requests.take(tag, ok, line_data);
+  endtask
+
+  // State of a line in a CA model: CS_I, S, E, M, O (0 to 4), or CS_STASH between take and beats
+  function automatic logic [2:0] ca_line_state(input int agent, input logic [LINE_W-1:0] line);
+    for (int index = 0; index < shn_ca_pkg::STASH_SLOTS; index++) begin
+      if (ca_stash_busy[agent][index] && ca_stash_busy_line[agent][index] == line) return CS_STASH;
+    end
+    for (int copy = 0; copy < CA_COPIES; copy++) begin
+      if (copy_valid[agent][copy] && copy_line[agent][copy] == line) return copy_state[agent][copy];
+    end
+    return 3'd0;
+  endfunction
+
+  // Tell whether a CA waits for the beats of a stash it took
+  function automatic logic ca_stash_pending(input int agent, input logic [LINE_W-1:0] line);
+    return ca_line_state(agent, line) == CS_STASH;
+  endfunction
+
+  // Tell whether a CA holds a line that a stash installed and nothing has refilled since
+  function automatic logic ca_holds_stashed(input int agent, input logic [LINE_W-1:0] line);
+    for (int copy = 0; copy < CA_CACHE_ENTRIES; copy++) begin
+      if (copy_valid[agent][copy] && copy_stashed[agent][copy] && copy_line[agent][copy] == line) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Count the stashed lines a CA holds
+  function automatic int unsigned ca_stashed_lines(input int agent);
+    int unsigned count;
+    count = 0;
+    for (int copy = 0; copy < CA_CACHE_ENTRIES; copy++) begin
+      if (copy_valid[agent][copy] && copy_stashed[agent][copy]) count++;
+    end
+    return count;
+  endfunction
+
+  // Set every CA's stash policy at once
+  function automatic void ca_stash_policy_all(input int mode, input int unsigned take_percent);
+    for (int agent = 0; agent < NUM_CA; agent++) begin
+      ca_stash_mode[agent] = mode;
+      ca_stash_take_percent[agent] = take_percent;
+    end
+  endfunction
+
+  // Stash events at the home's ports, one record per stashing write
+  typedef enum int {
+    STASH_OPEN,
+    STASH_SEEN_TAKEN,
+    STASH_SEEN_DECLINED,
+    STASH_SEEN_DROPPED,
+    STASH_SEEN_CANCELLED
+  } stash_outcome_e;
+
+  typedef struct {
+    int                io_agent;
+    int                io_txn;
+    int                target;
+    logic [LINE_W-1:0] line;
+    logic              partial;
+    int                htid;
+    int                stash_txn;
+    longint unsigned   request_cycle;
+    longint unsigned   grant_cycle;
+    longint unsigned   order_ack_cycle;
+    longint unsigned   offer_cycle;
+    longint unsigned   answer_cycle;
+    longint unsigned   beat_cycle[2];
+    longint unsigned   comp_ack_cycle;
+    longint unsigned   write_comp_cycle;
+    stash_outcome_e    outcome;
+  } stash_record_t;
+
+  stash_record_t stash_records[$];
+  int stash_open_by_request[int unsigned];
+  int stash_open_by_htid[int];
+
+  always @(posedge clk) begin
+    int unsigned key;
+    int index;
+    if (!rst_n) begin
+      stash_open_by_request.delete();
+      stash_open_by_htid.delete();
+    end else begin
+      // A fresh stashing write opens a record, a resend moves its request cycle
+      if (req_valid && req_flit.stash && req_flit.opcode inside {REQ_WR_FULL, REQ_WR_PARTIAL} &&
+          req_flit.stash_target < NUM_CA) begin
+        key = {req_flit.src, req_flit.txn};
+        if (req_flit.allow_retry || !stash_open_by_request.exists(key)) begin
+          stash_record_t record;
+          record = '{io_agent: int'(req_flit.src), io_txn: int'(req_flit.txn), target: int'(req_flit.stash_target),
+                     line: req_flit.addr[PA_W-1:LINE_OFFSET_W], partial: req_flit.opcode == REQ_WR_PARTIAL,
+                     htid: -1, stash_txn: -1, request_cycle: cycle, grant_cycle: 0, order_ack_cycle: 0,
+                     offer_cycle: 0, answer_cycle: 0, beat_cycle: '{0, 0}, comp_ack_cycle: 0,
+                     write_comp_cycle: 0, outcome: STASH_OPEN};
+          stash_records.push_back(record);
+          stash_open_by_request[key] = stash_records.size() - 1;
+        end else begin
+          stash_records[stash_open_by_request[key]].request_cycle = cycle;
+        end
+      end
+
+      // Home answers to the IO agent
+      if (rsp_out_valid && rsp_out_flit.opcode inside {RSPO_DBUF_GRANT, RSPO_ORDER_ACK, RSPO_WRITE_COMP}) begin
+        key = {rsp_out_flit.dst, rsp_out_flit.txn};
+        if (stash_open_by_request.exists(key)) begin
+          index = stash_open_by_request[key];
+          case (rsp_out_flit.opcode)
+            RSPO_DBUF_GRANT: begin
+              stash_records[index].grant_cycle = cycle;
+              stash_records[index].htid = int'(rsp_out_flit.htid);
+              stash_open_by_htid[int'(rsp_out_flit.htid)] = index;
+            end
+            RSPO_ORDER_ACK: stash_records[index].order_ack_cycle = cycle;
+            default: begin
+              stash_records[index].write_comp_cycle = cycle;
+              if (stash_records[index].outcome == STASH_OPEN) stash_records[index].outcome = STASH_SEEN_DROPPED;
+              stash_open_by_request.delete(key);
+              if (stash_open_by_htid.exists(stash_records[index].htid) &&
+                  stash_open_by_htid[stash_records[index].htid] == index) begin
+                stash_open_by_htid.delete(stash_records[index].htid);
+              end
+            end
+          endcase
+        end
+      end
+
+      // Offer, answer, beats and acknowledgment of the target
+      if (snp_valid && snp_flit.opcode == SNP_STASH && stash_open_by_htid.exists(int'(snp_flit.htid))) begin
+        stash_records[stash_open_by_htid[int'(snp_flit.htid)]].offer_cycle = cycle;
+      end
+      if (rsp_in_valid && stash_open_by_htid.exists(int'(rsp_in_flit.htid))) begin
+        index = stash_open_by_htid[int'(rsp_in_flit.htid)];
+        if (rsp_in_flit.opcode == RSPI_STASH_TAKE) begin
+          stash_records[index].answer_cycle = cycle;
+          stash_records[index].stash_txn = int'(rsp_in_flit.txn);
+        end else if (rsp_in_flit.opcode == RSPI_STASH_DECLINE) begin
+          stash_records[index].answer_cycle = cycle;
+          stash_records[index].outcome = STASH_SEEN_DECLINED;
+        end else if (rsp_in_flit.opcode == RSPI_COMP_ACK && int'(rsp_in_flit.src) == stash_records[index].target) begin
+          stash_records[index].comp_ack_cycle = cycle;
+        end
+      end
+      if (dat_out_valid && stash_open_by_htid.exists(int'(dat_out_flit.htid))) begin
+        index = stash_open_by_htid[int'(dat_out_flit.htid)];
+        if (int'(dat_out_flit.dst) == stash_records[index].target) begin
+          stash_records[index].beat_cycle[dat_out_flit.beat] = cycle;
+          stash_records[index].outcome = dat_out_flit.state == ST_M ? STASH_SEEN_TAKEN : STASH_SEEN_CANCELLED;
+        end
+      end
+    end
+  end
+
+  // Count the records of one outcome
+  function automatic int unsigned stash_seen(input stash_outcome_e outcome);
+    int unsigned count;
+    count = 0;
+    foreach (stash_records[index]) if (stash_records[index].outcome == outcome) count++;
+    return count;
+  endfunction
+
+  // Read the four stash counts
+  task automatic stash_read_counts(output int unsigned taken, output int unsigned declined,
+                                   output int unsigned dropped, output int unsigned cancelled);
+    logic [APB_DATA_W-1:0] value;
+    logic slverr;
+    u_apb.apb_read(REG_STASH_TAKEN, value, slverr);
+    taken = value;
+    u_apb.apb_read(REG_STASH_DECLINED, value, slverr);
+    declined = value;
+    u_apb.apb_read(REG_STASH_DROPPED, value, slverr);
+    dropped = value;
+    u_apb.apb_read(REG_STASH_CANCELLED, value, slverr);
+    cancelled = value;
+  endtask
+
+  // Check the stash counts against the reference model once traffic has drained
+  task automatic stash_check_counts();
+    int unsigned seen[4];
+    stash_read_counts(seen[0], seen[1], seen[2], seen[3]);
+    u_ref.ref_check_stash_counts(seen[0], seen[1], seen[2], seen[3]);
+  endtask
+
+  // Print the share of each outcome of the stashing writes seen so far
+  function automatic void stash_report(input string name);
+    int unsigned total;
+    int unsigned counts[5];
+    foreach (counts[index]) counts[index] = stash_seen(stash_outcome_e'(index));
+    total = stash_records.size();
+    $display("INFO %s: %0d stashing writes, taken %0d, declined %0d, dropped %0d, cancelled %0d, open %0d", name, total,
+             counts[STASH_SEEN_TAKEN], counts[STASH_SEEN_DECLINED], counts[STASH_SEEN_DROPPED],
+             counts[STASH_SEEN_CANCELLED], counts[STASH_OPEN]);
+    if (total != 0) begin
+      $display("FIGURE stash_taken_share %0.3f", real'(counts[STASH_SEEN_TAKEN]) / real'(total));
+      $display("FIGURE stash_declined_share %0.3f", real'(counts[STASH_SEEN_DECLINED]) / real'(total));
+      $display("FIGURE stash_dropped_share %0.3f", real'(counts[STASH_SEEN_DROPPED]) / real'(total));
+      $display("FIGURE stash_cancelled_share %0.3f", real'(counts[STASH_SEEN_CANCELLED]) / real'(total));
+    end
+  endfunction
 
   // Test bookkeeping
   string test_name;

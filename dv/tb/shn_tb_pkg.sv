@@ -12,6 +12,7 @@ package shn_tb_pkg;
     logic [63:0]     data;
     logic [63:0]     aux;
     logic [7:0]      param;
+    logic [5:0]      stash;
     logic [31:0]     tag;
   } request_t;
 
@@ -34,10 +35,11 @@ package shn_tb_pkg;
     // Queue a command and return its tag
     function int unsigned post(input int agent, input logic [3:0] op, input logic [PA_W-1:0] addr,
                                input logic [63:0] data, input logic [63:0] aux,
-                               input logic [7:0] param);
+                               input logic [7:0] param, input logic [5:0] stash = '0);
       int unsigned tag;
       tag = next_tag++;
-      waiting[agent].push_back('{op: op, addr: addr, data: data, aux: aux, param: param, tag: tag});
+      waiting[agent].push_back('{op: op, addr: addr, data: data, aux: aux, param: param, stash: stash,
+                                 tag: tag});
       return tag;
     endfunction
 

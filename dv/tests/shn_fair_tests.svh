@@ -658,6 +658,25 @@ task automatic isolation_set_worker(input int agent, input int unsigned sets);
   end
 endtask
 
+// Stash lines of the shared sets into B's CAs from B's IO agents, so that installs fill B's ways there
+logic iso_stash;
+int unsigned iso_stash_writes;
+
+initial iso_stash = 1'b0;
+
+task automatic isolation_stash_worker(input int agent);
+  int unsigned count;
+  count = 0;
+  while (!stream_stop) begin
+    logic [LINE_W-1:0] line;
+    line = line_in_set(ISOLATION_FIRST_SET + count % 2, 300 + (agent - NUM_CA) * 64 + (count / 2) % 64);
+    io_write_stash(agent, addr_of(line, 0), {8'(agent), 8'h5C, 48'(count)}, '1, agent - NUM_CA, 1'b0,
+                   8 + $urandom_range(7, 0));
+    iso_stash_writes++;
+    count++;
+  end
+endtask
+
 task automatic test_uc_isolation();
   logic [LINE_BITS-1:0] data;
   logic [APB_DATA_W-1:0] occupancy;
@@ -684,6 +703,13 @@ task automatic test_uc_isolation();
   // bound here. Their worst latency is printed.
   for (int agent = 8; agent < NUM_CA; agent++) set_partition(agent, 1);
   for (int agent = 8; agent < NUM_CA; agent++) u_checker.latency_free[agent] = 1'b1;
+  if (iso_stash) begin
+    for (int agent = NUM_CA + 2; agent < NUM_AGENTS; agent++) begin
+      set_partition(agent, 1);
+      u_checker.latency_free[agent] = 1'b1;
+    end
+    reg_write(REG_STASH_CTRL, 32'h2);
+  end
   reg_write(REG_WAY_MASK0, 32'h00FF);
   reg_write(REG_WAY_MASK0 + 12'h4, 32'hFF00);
   reg_write(REG_TRK_MIN0, minimum);
@@ -732,6 +758,15 @@ task automatic test_uc_isolation();
       automatic int worker = agent;
       isolation_set_worker(worker, sets);
     join_none
+  end
+  iso_stash_writes = 0;
+  if (iso_stash) begin
+    for (int agent = NUM_CA + 2; agent < NUM_AGENTS; agent++) begin
+      fork
+        automatic int worker = agent;
+        isolation_stash_worker(worker);
+      join_none
+    end
   end
   fair_settle();
   fair_start_retries("uc_isolation");
@@ -798,6 +833,10 @@ task automatic test_uc_isolation();
   if (below != 0)
     test_error($sformatf("A held %0d trackers in %0d of %0d samples, below its minimum %0d", lowest, below,
                          samples, minimum));
+  if (iso_stash) begin
+    stash_report("uc_isolation_stash");
+    if (stash_seen(STASH_SEEN_TAKEN) == 0) test_error("no stash was installed in B's ways");
+  end
   report_figure("isolation_a_back_invalidations", real'(iso_a_victims), 0.0, 1'b0);
   report_figure("isolation_a_lowest_trackers_while_waiting", real'(samples == 0 ? 0 : lowest), real'(minimum),
                 1'b1);
@@ -807,6 +846,13 @@ endtask
 task automatic run_uc_isolation();
   watchdog_cycles = 300000;
   test_uc_isolation();
+endtask
+
+task automatic run_uc_isolation_stash();
+  watchdog_cycles = 300000;
+  iso_stash = 1'b1;
+  test_uc_isolation();
+  stash_check_counts();
 endtask
 
 // ---------------------------------------------------------------------------

@@ -412,15 +412,72 @@ task automatic start_random(input int unsigned target, input int unsigned thread
   end
 endtask
 
+// Mix I/O reads and writes into the random traffic, a share of the writes stashing into a random CA
+// Each IO agent writes only its own quarter of the pool, because the scoreboard orders two agents'
+// writes to one line by their RSPO_ORDER_ACK, which a successor woken early can overtake.
+task automatic random_io_worker(input int agent, input int unsigned stash_percent);
+  int unsigned count;
+  count = 0;
+  while (!random_stop && random_done < random_target) begin
+    logic [LINE_W-1:0] line;
+    logic [LINE_BITS-1:0] data;
+    logic [63:0] mask;
+    logic ok;
+    int unsigned pick;
+    logic partial;
+    pick = $urandom_range(random_pool.size() / NUM_IO - 1, 0) * NUM_IO + (agent - NUM_CA);
+    line = random_pool[pick];
+    partial = 1'($urandom_range(1, 0));
+    mask = partial ? {$urandom, $urandom} : '1;
+    if ($urandom_range(99, 0) < 25) begin
+      agent_run(agent, CMD_IO_READ, addr_of(line, 0), '0, '0, '0, ok, data);
+    end else if ($urandom_range(99, 0) < stash_percent) begin
+      requests_run_stash(agent, partial ? CMD_IO_WRITE_PARTIAL : CMD_IO_WRITE_FULL, addr_of(line, 0),
+                         {8'(agent), 8'hA5, 16'(count), 32'(random_done)}, mask, 8'($urandom_range(3, 0)),
+                         $urandom_range(NUM_CA - 1, 0), ok, data);
+    end else begin
+      agent_run(agent, partial ? CMD_IO_WRITE_PARTIAL : CMD_IO_WRITE_FULL, addr_of(line, 0),
+                {8'(agent), 8'h5A, 16'(count), 32'(random_done)}, mask, 8'($urandom_range(3, 0)), ok, data);
+    end
+    if (!ok && !aborts_expected) test_error($sformatf("agent %0d random I/O command failed", agent));
+    count++;
+    random_done++;
+  end
+endtask
+
 task automatic test_rand_sharing();
   int unsigned target;
+  int unsigned stash_percent;
+  logic stash_on;
   if (!$value$plusargs("txns=%d", target)) target = 20000;
+  stash_on = $value$plusargs("stash_percent=%d", stash_percent);
   settle();
   build_pool(4, 6);
+
+  // Stashing writes come from the IO agents, with stashing on in every partition
+  if (stash_on) begin
+    reg_write(REG_STASH_CTRL, 32'hF);
+    $display("INFO rand_sharing: IO agents mixed in, %0d%% of their writes stash", stash_percent);
+  end
   start_random(target, 2);
+  if (stash_on) begin
+    for (int agent = NUM_CA; agent < NUM_AGENTS; agent++) begin
+      fork
+        automatic int worker = agent;
+        random_io_worker(worker, stash_percent);
+      join_none
+    end
+  end
   wait fork;
   $display("INFO %0d transactions done at cycle %0d", random_done, cycle);
   wait_idle(10000);
+  if (stash_on) begin
+    stash_report("rand_sharing");
+    stash_check_counts();
+    if (stash_records.size() == 0) test_error("no stashing write was sent");
+    if (stash_seen(STASH_SEEN_TAKEN) == 0 || stash_seen(STASH_SEEN_DECLINED) == 0)
+      test_error("the random run took or declined no stash");
+  end
 endtask
 
 // Filter-hit reads without a snoop
@@ -816,6 +873,9 @@ task automatic run_test(input string name);
     join
     "uc_isolation": fork
       run_uc_isolation();
+    join
+    "uc_isolation_stash": fork
+      run_uc_isolation_stash();
     join
     "uc_cas_counter": fork
       run_uc_cas_counter();
