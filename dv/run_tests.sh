@@ -20,7 +20,7 @@ tests=(
   "retry_storm 7"
   "rand_sharing 11 +txns=30000"
   "rand_sharing 12 +txns=30000"
-  "rand_sharing 13 +txns=10000 +stash_percent=50"
+  "rand_sharing_stash 13 +txns=10000 +stash_percent=50 +filter_backdoor"
   "reset_mid_traffic 21"
   "perf_hit_rate 31"
   "perf_mem_rate 32 +axi_pace_pct=0"
@@ -43,7 +43,7 @@ tests=(
   "dir_busy_way_starve 63"
   "dir_amo_chain_latency 64"
   "uc_isolation 65 +keep_reserve"
-  "uc_isolation_stash 140 +keep_reserve"
+  "uc_isolation_stash 140 +keep_reserve +filter_backdoor"
   "uc_cas_counter 66"
   "cc_wb_cross_inv 67"
   "cc_backinv_race 68"
@@ -182,7 +182,7 @@ elif ! verilator --binary --timing --assert -j "${JOBS:-$(nproc)}" -Wno-fatal -W
     dv/tb/shn_ref_model.sv \
     dv/tb/shn_filter_monitor.sv \
     dv/tb/shn_tb.sv \
-    -Idv/tests -Irtl \
+    -Idv/tests -Irtl +define+SHN_FILTER_BACKDOOR \
     --top-module shn_tb -Mdir "$build/obj" -o shn_tb >"$build/build.log" 2>&1; then
   tail -20 "$build/build.log"
   echo "FAIL build: see $build/build.log"

@@ -125,13 +125,17 @@ module shn_filter_monitor
     end
   endfunction
 
-  // Read the design's filter every recheck period
+  // Read the design's filter every recheck period, in runs given +filter_backdoor
+  bit backdoor_on;
+
+  initial backdoor_on = $test$plusargs("filter_backdoor");
+
   always @(negedge clk) begin
     now++;
     if (!rst_n) begin
       suspects.delete();
       reported.delete();
-    end else if (now % RECHECK_CYCLES == 0) check_dut_filter();
+    end else if (backdoor_on && now % RECHECK_CYCLES == 0) check_dut_filter();
   end
 `endif
 

@@ -450,7 +450,8 @@ task automatic test_rand_sharing();
   int unsigned stash_percent;
   logic stash_on;
   if (!$value$plusargs("txns=%d", target)) target = 20000;
-  stash_on = $value$plusargs("stash_percent=%d", stash_percent);
+  stash_on = test_name == "rand_sharing_stash";
+  if (!$value$plusargs("stash_percent=%d", stash_percent)) stash_percent = 50;
   settle();
   build_pool(4, 6);
 
@@ -763,7 +764,7 @@ task automatic run_test(input string name);
     "retry_storm": fork
       run_retry_storm();
     join
-    "rand_sharing": begin
+    "rand_sharing", "rand_sharing_stash": begin
       watchdog_cycles = 3000000;
       fork
         test_rand_sharing();
