@@ -413,8 +413,8 @@ task automatic start_random(input int unsigned target, input int unsigned thread
 endtask
 
 // Mix I/O reads and writes into the random traffic, a share of the writes stashing into a random CA
-// Each IO agent writes only its own quarter of the pool, because the scoreboard orders two agents'
-// writes to one line by their RSPO_ORDER_ACK, which a successor woken early can overtake.
+// Each IO agent writes only its own quarter of the pool and uses streams of its own, because an agent
+// waits only for its own previous write of a stream, and stream numbers are global to the home.
 task automatic random_io_worker(input int agent, input int unsigned stash_percent);
   int unsigned count;
   count = 0;
@@ -422,6 +422,7 @@ task automatic random_io_worker(input int agent, input int unsigned stash_percen
     logic [LINE_W-1:0] line;
     logic [LINE_BITS-1:0] data;
     logic [63:0] mask;
+    logic [7:0] stream;
     logic ok;
     int unsigned pick;
     logic partial;
@@ -429,15 +430,16 @@ task automatic random_io_worker(input int agent, input int unsigned stash_percen
     line = random_pool[pick];
     partial = 1'($urandom_range(1, 0));
     mask = partial ? {$urandom, $urandom} : '1;
+    stream = 8'((agent - NUM_CA) * 8 + $urandom_range(3, 0));
     if ($urandom_range(99, 0) < 25) begin
       agent_run(agent, CMD_IO_READ, addr_of(line, 0), '0, '0, '0, ok, data);
     end else if ($urandom_range(99, 0) < stash_percent) begin
       requests_run_stash(agent, partial ? CMD_IO_WRITE_PARTIAL : CMD_IO_WRITE_FULL, addr_of(line, 0),
-                         {8'(agent), 8'hA5, 16'(count), 32'(random_done)}, mask, 8'($urandom_range(3, 0)),
+                         {8'(agent), 8'hA5, 16'(count), 32'(random_done)}, mask, stream,
                          $urandom_range(NUM_CA - 1, 0), ok, data);
     end else begin
       agent_run(agent, partial ? CMD_IO_WRITE_PARTIAL : CMD_IO_WRITE_FULL, addr_of(line, 0),
-                {8'(agent), 8'h5A, 16'(count), 32'(random_done)}, mask, 8'($urandom_range(3, 0)), ok, data);
+                {8'(agent), 8'h5A, 16'(count), 32'(random_done)}, mask, stream, ok, data);
     end
     if (!ok && !aborts_expected) test_error($sformatf("agent %0d random I/O command failed", agent));
     count++;
