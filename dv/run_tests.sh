@@ -100,6 +100,21 @@ tests=(
   "early_wake_copy_port 136"
   "dbuf_read_behind_merge 137"
   "pool_vector_bypass 138"
+  "stash_review_s1 141"
+  "stash_review_s2 142"
+  "stash_review_s3 143"
+  "stash_review_s4 144"
+  "stash_review_s5 145"
+  "stash_outcomes 146"
+  "stash_dirty_partial 147"
+  "stash_target_wb 148"
+  "stash_victim 149"
+  "stash_pool_empty 150"
+  "stash_stream_mix 151"
+  "stash_install_dbe 152"
+  "stash_many 153"
+  "stash_reset 154"
+  "perf_stash_latency 155 +fab_lat=0"
 )
 if [ $# -gt 0 ]; then
   selected=()

@@ -715,6 +715,7 @@ module shn_tb
   `include "shn_owner_ack_tests.svh"
   `include "shn_pressure_tests.svh"
   `include "shn_admit_tests.svh"
+  `include "shn_stash_tests.svh"
 
   // Finish with a verdict
   task automatic finish_test(input string reason);

@@ -889,6 +889,11 @@ task automatic run_test(input string name);
         "dbuf_read_behind_merge", "pool_vector_bypass": fork
       run_admit_test(name);
     join
+    "stash_review_s1", "stash_review_s2", "stash_review_s3", "stash_review_s4", "stash_review_s5", "stash_outcomes",
+        "stash_dirty_partial", "stash_target_wb", "stash_victim", "stash_pool_empty", "stash_stream_mix",
+        "stash_install_dbe", "stash_many", "stash_reset", "perf_stash_latency": fork
+      run_stash_test(name);
+    join
     default: run_err_test(name);
   endcase
 endtask
