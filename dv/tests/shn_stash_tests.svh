@@ -1,8 +1,6 @@
 // Cache stashing tests
 
 // Stash registers
-localparam logic [APB_ADDR_W-1:0] REG_STASH_CTRL = 12'h0A0;
-localparam logic [APB_ADDR_W-1:0] REG_STASH_COUNT0 = 12'h0A4;
 localparam int unsigned STASH_COUNTS = 4;
 localparam int unsigned STASH_CLEAR_BIT = 31;
 localparam int unsigned ERR_LOG_STASH_BIT = 27;
@@ -36,7 +34,7 @@ typedef enum int {
   OUTCOME_DECLINE,
   OUTCOME_DROP,
   OUTCOME_CANCEL
-} stash_outcome_e;
+} stash_expect_e;
 
 // ---------------------------------------------------------------------------
 // Port records
@@ -343,7 +341,7 @@ endtask
 task automatic stash_snapshot_counts();
   repeat (STASH_COUNT_SETTLE) @(posedge clk);
   for (int index = 0; index < STASH_COUNTS; index++) begin
-    reg_read(REG_STASH_COUNT0 + APB_ADDR_W'(4 * index), stash_counts_before[index]);
+    reg_read(REG_STASH_TAKEN + APB_ADDR_W'(4 * index), stash_counts_before[index]);
   end
 endtask
 
@@ -355,7 +353,7 @@ task automatic stash_expect_counts(input string what, input int unsigned taken, 
   expected = '{taken, declined, dropped, cancelled};
   repeat (STASH_COUNT_SETTLE) @(posedge clk);
   for (int index = 0; index < STASH_COUNTS; index++) begin
-    reg_read(REG_STASH_COUNT0 + APB_ADDR_W'(4 * index), value);
+    reg_read(REG_STASH_TAKEN + APB_ADDR_W'(4 * index), value);
     if (value - stash_counts_before[index] != expected[index]) begin
       test_error($sformatf("%s: %s grew by %0d, expected %0d", what, stash_count_name(index),
                            value - stash_counts_before[index], expected[index]));
@@ -474,39 +472,44 @@ endtask
 // ---------------------------------------------------------------------------
 // Stash agents
 
-localparam int STASH_POLICY_RATE = 0;
-localparam int STASH_POLICY_TAKE = 1;
-localparam int STASH_POLICY_DECLINE = 2;
-
-int stash_policy_of[NUM_CA];
-
-initial foreach (stash_policy_of[ca]) stash_policy_of[ca] = STASH_POLICY_RATE;
-
 // Choose how a CA answers SNP_STASH
 task automatic stash_policy(input int ca, input int policy);
-  stash_policy_of[ca] = policy;
+  ca_stash_mode[ca] = policy;
 endtask
 
 // One I/O write naming a stash target
 task automatic stash_io_write(input int io, input logic [LINE_W-1:0] line, input logic [63:0] value,
                               input logic [63:0] mask, input int stream, input logic partial, input int target);
-  fork
-    stash_mark_request(io, partial ? REQ_WR_PARTIAL : REQ_WR_FULL, line, 1'b1, target);
-    io_write(io, addr_of(line, 0), value, mask, stream, partial);
-  join
+  io_write_stash(io, addr_of(line, 0), value, mask, stream, partial, target);
 endtask
 
-// A full stashing write armed for the first cycle after reset
-task automatic stash_io_write_after_reset(input int io, input logic [LINE_W-1:0] line, input logic [63:0] value,
-                                          input int stream, input int target);
-  test_error("no stashing write can be armed for the first cycle after reset");
+// A full stashing write of agent 17 armed for the first cycle after reset
+// The I/O model arms only a read once for that cycle, so the armed request is turned into a write
+// in the model before reset ends. The model keeps the write data of every command.
+task automatic stash_io_write_after_reset(input logic [LINE_W-1:0] line, input logic [63:0] value, input int stream,
+                                          input int target, output logic ok);
+  logic [LINE_BITS-1:0] data;
+  fork
+    requests_run_stash(NUM_CA + 1, CMD_IO_READ_AFTER_RESET, addr_of(line, 0), value, '1, 8'(stream), target, ok,
+                       data);
+    begin
+      int slot;
+      while (!g_io[1].u_agent.armed_valid) @(negedge clk);
+      slot = int'(g_io[1].u_agent.armed_flit.txn);
+      g_io[1].u_agent.armed_flit.opcode = REQ_WR_FULL;
+      g_io[1].u_agent.armed_flit.stream = STREAM_W'(stream);
+      g_io[1].u_agent.slot_request[slot].opcode = REQ_WR_FULL;
+      g_io[1].u_agent.slot_request[slot].stream = STREAM_W'(stream);
+      $display("INFO write of line %h armed for the first cycle after reset with txn %0d", line, slot);
+    end
+  join
 endtask
 
 // ---------------------------------------------------------------------------
 // Outcome of one stashing write, from its port messages
 
 task automatic stash_check_outcome(input string what, input int io, input logic [LINE_W-1:0] line,
-                                   input int target, input stash_outcome_e outcome,
+                                   input int target, input stash_expect_e outcome,
                                    input logic [LINE_BITS-1:0] expected, input logic [LINE_BITS-1:0] memory_before,
                                    input logic expect_err);
   int htid;
@@ -677,7 +680,7 @@ task automatic test_stash_review_s1();
   set_partition(WRITER, 1);
   reg_write(REG_WAY_MASK0 + 12'h4, 32'h0000_000F);
   stash_enable(4'b0010);
-  stash_policy(TARGET, STASH_POLICY_TAKE);
+  stash_policy(TARGET, STASH_FORCE_TAKE);
   stash_snapshot_counts();
   for (int index = 0; index < 5; index++) begin
     lines[index] = line_in_set(STASH_S1_SET, index);
@@ -775,7 +778,7 @@ task automatic stash_s2_round(input string what, input logic take, input logic a
   longint data_at;
   longint end_at;
   rsp_in_flit_t answer;
-  stash_policy(TARGET, take ? STASH_POLICY_TAKE : STASH_POLICY_DECLINE);
+  stash_policy(TARGET, take ? STASH_FORCE_TAKE : STASH_FORCE_DECLINE);
   memory_before = u_mem.read_line(line);
   expected = stash_after_write(line, 64'h5200_0000 | 64'(set_of(line)), STASH_WORD2_MASK);
   successor = atomic ? ATOMIC_AGENT : READER;
@@ -951,7 +954,7 @@ endtask
 task automatic test_stash_review_s3();
   review_settle();
   stash_enable(4'b0001);
-  stash_policy(3, STASH_POLICY_TAKE);
+  stash_policy(3, STASH_FORCE_TAKE);
   stash_s3_round("stash_review_s3 full write", 1'b0, line_in_set(STASH_S3_SET, 0));
   stash_s3_round("stash_review_s3 partial write", 1'b1, line_in_set(STASH_S3_SET + 1, 0));
   review_finish(20000);
@@ -977,7 +980,7 @@ task automatic test_stash_review_s4();
   int htid;
   review_settle();
   stash_enable(4'b0001);
-  stash_policy(TARGET, STASH_POLICY_TAKE);
+  stash_policy(TARGET, STASH_FORCE_TAKE);
   stash_snapshot_counts();
   slow_line = line_in_set(STASH_S4_SET + 9, 0);
   for (int index = 0; index < READS; index++) read_lines[index] = line_in_set(STASH_S4_SET + 1 + index, 0);
@@ -1086,21 +1089,30 @@ task automatic stash_s5_case(input string what, input int agent, input req_op_e 
   logic [LINE_BITS-1:0] data;
   logic [LINE_BITS-1:0] expected;
   logic [APB_DATA_W-1:0] info;
-  logic [63:0] old_value;
   clear_error_state();
   snapshot_err_counts();
   stash_snapshot_counts();
   stash_clear_logs();
   expected = stash_io_line(64'h5500_0000 | 64'(set_of(line)));
-  fork
-    stash_mark_request(agent, op, line, stash, target);
+  if (op == REQ_RD_SHARED || !stash) begin
+    // A CA request, or a target named without the stash bit, is changed on its way
+    fork
+      stash_mark_request(agent, op, line, stash, target);
+      if (op == REQ_RD_SHARED) ca_read(agent, addr_of(line, 0), data);
+      else io_write(agent, addr_of(line, 0), 64'h5500_0000 | 64'(set_of(line)), '1, 8, 1'b0);
+    join
+  end else begin
+    logic ok;
     case (op)
-      REQ_RD_ONCE: io_read(agent, addr_of(line, 0), data);
-      REQ_RD_SHARED: ca_read(agent, addr_of(line, 0), data);
-      REQ_ATOMIC: io_atomic(agent, addr_of(line, 1), AMO_SWAP, 64'h55, '0, old_value);
-      default: io_write(agent, addr_of(line, 0), 64'h5500_0000 | 64'(set_of(line)), '1, 8, 1'b0);
+      REQ_RD_ONCE: requests_run_stash(agent, CMD_IO_READ, addr_of(line, 0), '0, '0, '0, target, ok, data);
+      REQ_ATOMIC: requests_run_stash(agent, CMD_ATOMIC, addr_of(line, 1), 64'h55, '0, 8'(AMO_SWAP), target, ok, data);
+      default: begin
+        requests_run_stash(agent, CMD_IO_WRITE_FULL, addr_of(line, 0), 64'h5500_0000 | 64'(set_of(line)), '1, 8'd8,
+                           target, ok, data);
+      end
     endcase
-  join
+    if (!ok) test_error($sformatf("%s: the request did not complete", what));
+  end
   repeat (100) @(posedge clk);
 
   // The request ran as without a stash
@@ -1132,7 +1144,7 @@ endtask
 task automatic test_stash_review_s5();
   review_settle();
   stash_enable(4'b0001);
-  stash_policy(3, STASH_POLICY_TAKE);
+  stash_policy(3, STASH_FORCE_TAKE);
   stash_s5_case("stash_review_s5 read once", NUM_CA, REQ_RD_ONCE, 3, line_in_set(STASH_S5_SET, 0), 1'b1, 1'b1);
   stash_s5_case("stash_review_s5 write to an I/O agent", NUM_CA + 1, REQ_WR_FULL, NUM_CA + 2,
                 line_in_set(STASH_S5_SET + 1, 0), 1'b1, 1'b1);
@@ -1153,7 +1165,7 @@ endtask
 // Send one stashing write and check its outcome
 task automatic stash_write_case(input string what, input int writer, input logic [LINE_W-1:0] line,
                                 input int target, input logic partial, input logic [63:0] value,
-                                input stash_outcome_e outcome);
+                                input stash_expect_e outcome);
   logic [LINE_BITS-1:0] expected;
   logic [LINE_BITS-1:0] memory_before;
   memory_before = u_mem.read_line(line);
@@ -1203,10 +1215,10 @@ task automatic test_stash_outcomes();
   set_partition(BUSY_READER, 1);
   set_partition(OTHER_PART, 2);
   stash_enable(4'b0010);
-  stash_policy(TARGET, STASH_POLICY_TAKE);
-  stash_policy(DECLINER, STASH_POLICY_DECLINE);
-  stash_policy(TARGET_OFF, STASH_POLICY_TAKE);
-  stash_policy(OTHER_PART, STASH_POLICY_TAKE);
+  stash_policy(TARGET, STASH_FORCE_TAKE);
+  stash_policy(DECLINER, STASH_FORCE_DECLINE);
+  stash_policy(TARGET_OFF, STASH_FORCE_TAKE);
+  stash_policy(OTHER_PART, STASH_FORCE_TAKE);
   u_ref.ref_allow_sweep_victims(1'b1);
 
   // Take and decline
@@ -1321,7 +1333,7 @@ task automatic test_stash_dirty_partial();
     string what;
     what = round == 0 ? "stash_dirty_partial take" : "stash_dirty_partial decline";
     line = line_in_set(STASH_CASE_SET + round, 0);
-    stash_policy(TARGET, round == 0 ? STASH_POLICY_TAKE : STASH_POLICY_DECLINE);
+    stash_policy(TARGET, round == 0 ? STASH_FORCE_TAKE : STASH_FORCE_DECLINE);
     ca_write(OWNER, addr_of(line, 1), 64'h5700_0000 | 64'(round));
     expect_state(OWNER, line, 3'd3);
     memory_before = u_mem.read_line(line);
@@ -1374,7 +1386,7 @@ task automatic test_stash_target_wb();
   int htid;
   review_settle();
   stash_enable(4'b0001);
-  stash_policy(TARGET, STASH_POLICY_TAKE);
+  stash_policy(TARGET, STASH_FORCE_TAKE);
 
   // Write-back admitted first
   line = line_in_set(STASH_CASE_SET + 2, 0);
@@ -1473,7 +1485,7 @@ task automatic test_stash_victim();
   set_partition(NUM_CA, 1);
   reg_write(REG_WAY_MASK0 + 12'h4, 32'h0000_0003);
   stash_enable(4'b0010);
-  stash_policy(TARGET, STASH_POLICY_TAKE);
+  stash_policy(TARGET, STASH_FORCE_TAKE);
 
   // Ways 0 and 1 hold dirty lines of partition 1, way 2 a clean line of partition 0
   line = line_in_set(SET, 0);
@@ -1544,7 +1556,7 @@ task automatic test_stash_pool_empty();
   set_partition(NUM_CA, 1);
   set_pool_limit(1, 1);
   stash_enable(4'b0010);
-  stash_policy(TARGET, STASH_POLICY_TAKE);
+  stash_policy(TARGET, STASH_FORCE_TAKE);
   line = line_in_set(SET, 0);
   stash_snapshot_counts();
   stash_clear_logs();
@@ -1638,7 +1650,7 @@ task automatic test_stash_stream_mix();
   logic [LINE_W-1:0] lines[STASH_MIX_WRITES];
   logic [LINE_BITS-1:0] expected[STASH_MIX_WRITES];
   logic [LINE_BITS-1:0] memory_before[STASH_MIX_WRITES];
-  stash_outcome_e outcomes[STASH_MIX_WRITES];
+  stash_expect_e outcomes[STASH_MIX_WRITES];
   longint comp_at[STASH_MIX_WRITES];
   logic writer_done;
   longint admitted;
@@ -1650,8 +1662,8 @@ task automatic test_stash_stream_mix();
   outcomes = '{OUTCOME_TAKE, OUTCOME_DROP, OUTCOME_DECLINE, OUTCOME_TAKE, OUTCOME_DROP, OUTCOME_TAKE};
   review_settle();
   stash_enable(4'b0001);
-  stash_policy(3, STASH_POLICY_TAKE);
-  stash_policy(4, STASH_POLICY_DECLINE);
+  stash_policy(3, STASH_FORCE_TAKE);
+  stash_policy(4, STASH_FORCE_DECLINE);
   stash_snapshot_counts();
   for (int index = 0; index < STASH_MIX_WRITES; index++) begin
     lines[index] = line_in_set(STASH_CASE_SET + 6 + index, 0);
@@ -1761,7 +1773,7 @@ task automatic test_stash_install_dbe();
   int unsigned waited;
   review_settle();
   stash_enable(4'b0001);
-  stash_policy(3, STASH_POLICY_TAKE);
+  stash_policy(3, STASH_FORCE_TAKE);
   u_ref.ref_allow_sweep_victims(1'b1);
 
   // A valid way's tag word, rebuilt from the XOR word
@@ -1811,7 +1823,7 @@ task automatic test_stash_many();
   review_settle();
   ca_entry_limit[TARGET] = 64;
   stash_enable(4'b0001);
-  stash_policy(TARGET, STASH_POLICY_RATE);
+  stash_policy(TARGET, STASH_BY_RATE);
   stash_snapshot_counts();
   for (int io = 0; io < NUM_IO; io++) begin
     for (int index = 0; index < STASH_MANY_PER_WRITER; index++) begin
@@ -1921,7 +1933,7 @@ task automatic test_stash_reset();
   longint released;
   review_settle();
   stash_enable(4'b0001);
-  stash_policy(TARGET, STASH_POLICY_TAKE);
+  stash_policy(TARGET, STASH_FORCE_TAKE);
 
   // Reset while the target's take answer is on its way
   line = line_in_set(STASH_CASE_SET + 15, 0);
@@ -1960,10 +1972,10 @@ task automatic test_stash_reset();
   reg_read(REG_STASH_CTRL, value);
   if (value != 0) test_error($sformatf("stash_reset: STASH_CTRL reads %h after reset", value));
   for (int index = 0; index < STASH_COUNTS; index++) begin
-    reg_read(REG_STASH_COUNT0 + APB_ADDR_W'(4 * index), value);
+    reg_read(REG_STASH_TAKEN + APB_ADDR_W'(4 * index), value);
     if (value != 0) test_error($sformatf("stash_reset: %s reads %0d after reset", stash_count_name(index), value));
   end
-  stash_policy(TARGET, STASH_POLICY_TAKE);
+  stash_policy(TARGET, STASH_FORCE_TAKE);
 
   // A stashing write in the first cycle after reset, enabled during the initialization
   line = line_in_set(STASH_CASE_SET + 16, 0);
@@ -1973,7 +1985,11 @@ task automatic test_stash_reset();
   rst_n <= 1'b0;
   repeat (5) @(posedge clk);
   fork
-    stash_io_write_after_reset(NUM_CA + 1, line, 64'h5e10_0000, 14, TARGET);
+    begin
+      logic written;
+      stash_io_write_after_reset(line, 64'h5e10_0000, 14, TARGET, written);
+      if (!written) test_error("stash_reset: the write of the first cycle after reset did not complete");
+    end
   join_none
   repeat (10) @(posedge clk);
   reset_ending = 1'b1;
@@ -2008,7 +2024,7 @@ task automatic test_perf_stash_latency();
   longint worst_install;
   review_settle();
   stash_enable(4'b0001);
-  stash_policy(TARGET, STASH_POLICY_TAKE);
+  stash_policy(TARGET, STASH_FORCE_TAKE);
   worst = -1;
   worst_offer = -1;
   worst_install = -1;
