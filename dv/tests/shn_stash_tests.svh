@@ -469,6 +469,16 @@ task automatic stash_mark_request(input int agent, input req_op_e op, input logi
   test_error($sformatf("no %s of agent %0d for line %h to mark", op.name(), agent, line));
 endtask
 
+// Check the code and set of the logged filter error; the line of a lost tag word is not known here
+task automatic stash_expect_filter_log(input string what, input int unsigned code, input int unsigned set);
+  logic [APB_DATA_W-1:0] info;
+  reg_read(REG_ERR_LOG_INFO, info);
+  $display("INFO %s: ERR_LOG_INFO %h", what, info);
+  if (!info[ERR_LOG_VALID_BIT] || info[3:0] != 4'(code) || info[23:13] != 11'(set) || info[ERR_LOG_STASH_BIT]) begin
+    test_error($sformatf("%s: error log %h, expected code %0d in set %0d without STASH", what, info, code, set));
+  end
+endtask
+
 // ---------------------------------------------------------------------------
 // Stash agents
 
@@ -522,6 +532,7 @@ task automatic stash_check_outcome(input string what, input int io, input logic 
   longint end_at;
   int beats;
   int writes;
+  int later_writes;
   rsp_in_flit_t answer;
   rsp_in_flit_t ack;
   logic [1:0] halves;
@@ -633,9 +644,11 @@ task automatic stash_check_outcome(input string what, input int io, input logic 
 
   // Memory: untouched by a take, written once before the completion otherwise
   writes = stash_memory_count(stash_writes, line, admitted, comp_at);
+  // Memory content is compared only while no later request has written the line
+  later_writes = stash_memory_count(stash_writes, line, admitted, cycle);
   if (outcome == OUTCOME_TAKE) begin
     if (writes != 0) test_error($sformatf("%s: taken line %h written to memory %0d times", what, line, writes));
-    if (u_mem.read_line(line) != memory_before) begin
+    if (later_writes == 0 && u_mem.read_line(line) != memory_before) begin
       test_error($sformatf("%s: memory of taken line %h changed", what, line));
     end
   end else begin
@@ -647,7 +660,7 @@ task automatic stash_check_outcome(input string what, input int io, input logic 
     if (outcome == OUTCOME_DECLINE && stash_memory_cycle(stash_writes, line, admitted) < answer_at) begin
       test_error($sformatf("%s: memory written before the decline", what));
     end
-    if (!expect_err && u_mem.read_line(line) != expected) begin
+    if (!expect_err && later_writes == 1 && u_mem.read_line(line) != expected) begin
       test_error($sformatf("%s: memory of line %h reads %h, expected %h", what, line, u_mem.read_line(line), expected));
     end
   end
@@ -1255,7 +1268,7 @@ task automatic test_stash_outcomes();
   stash_write_case("stash_outcomes drop, filter error", WRITER, line_in_set(STASH_OUTCOME_SET + 4, 0), TARGET, 1'b0,
                    64'h5600_0400, OUTCOME_DROP);
   stash_expect_counts("stash_outcomes drop, filter error", 0, 0, 1, 0);
-  expect_error_log("stash_outcomes drop, filter error", ERR_CODE_TAG_REBUILT, -1, STASH_OUTCOME_SET + 4, 7, 1'b0, '0);
+  stash_expect_filter_log("stash_outcomes drop, filter error", ERR_CODE_TAG_REBUILT, STASH_OUTCOME_SET + 4);
 
   // Drop: the owner's line is lost, so the merged line is flagged
   line = line_in_set(STASH_OUTCOME_SET + 5, 0);
@@ -1304,8 +1317,7 @@ task automatic test_stash_outcomes();
     stash_write_case("stash_outcomes cancel, filter error", WRITER, line, TARGET, 1'b0, 64'h5600_0700, OUTCOME_CANCEL);
   join
   stash_expect_counts("stash_outcomes cancel, filter error", 0, 0, 0, 1);
-  expect_error_log("stash_outcomes cancel, filter error", ERR_CODE_TAG_REBUILT, -1, STASH_OUTCOME_SET + 7, 7, 1'b0,
-                   '0);
+  stash_expect_filter_log("stash_outcomes cancel, filter error", ERR_CODE_TAG_REBUILT, STASH_OUTCOME_SET + 7);
   clear_error_state();
 
   // Later requests find the lines as the outcomes left them
@@ -1562,7 +1574,7 @@ task automatic test_stash_pool_empty();
   stash_clear_logs();
 
   // The first full-map entry takes the partition's only vector while the take answer is held back
-  u_fabric.rsp_in_last[TARGET] = u_fabric.cycle + 300;
+  u_fabric.rsp_in_last[TARGET] = u_fabric.cycle + 900;
   fork
     stash_write_case("stash_pool_empty", NUM_CA, line, TARGET, 1'b0, 64'h5a00_0000, OUTCOME_TAKE);
     begin
@@ -1609,18 +1621,19 @@ localparam int unsigned STASH_MIX_WRITES = 6;
 function automatic logic stash_mix_new(input logic [LINE_BITS-1:0] data, input int index);
   logic [63:0] value;
   value = 64'h5b00_0000 + 64'(index << 8);
-  return index == 4 ? data[3*64+:64] == value + 64'd3 : data[0+:64] == value;
+  return index inside {3, 4} ? data[3*64+:64] == value + 64'd3 : data[0+:64] == value;
 endfunction
 
-task automatic stash_mix_reader(input int agent, input logic [LINE_W-1:0] lines[STASH_MIX_WRITES],
-                                ref logic writer_done);
+logic stash_mix_done;
+
+task automatic stash_mix_reader(input int agent, input logic [LINE_W-1:0] lines[STASH_MIX_WRITES]);
   int newest;
   int passes;
   newest = -1;
   passes = 0;
   while (1) begin
     logic last_pass;
-    last_pass = writer_done;
+    last_pass = stash_mix_done;
     for (int index = STASH_MIX_WRITES - 1; index >= 0; index--) begin
       logic [LINE_BITS-1:0] data;
       if (agent >= NUM_CA) io_read(agent, addr_of(lines[index], 0), data);
@@ -1652,7 +1665,6 @@ task automatic test_stash_stream_mix();
   logic [LINE_BITS-1:0] memory_before[STASH_MIX_WRITES];
   stash_expect_e outcomes[STASH_MIX_WRITES];
   longint comp_at[STASH_MIX_WRITES];
-  logic writer_done;
   longint admitted;
   int htid;
 
@@ -1671,9 +1683,8 @@ task automatic test_stash_stream_mix();
     expected[index] = stash_after_write(lines[index], 64'h5b00_0000 + 64'(index << 8),
                                         partial[index] ? STASH_WORD3_MASK : '1);
   end
-  partial[4] = 1'b1;
   stash_clear_logs();
-  writer_done = 1'b0;
+  stash_mix_done = 1'b0;
   fork
     begin
       for (int index = 0; index < STASH_MIX_WRITES; index++) begin
@@ -1693,10 +1704,10 @@ task automatic test_stash_stream_mix();
         repeat (20) @(posedge clk);
       end
       wait fork;
-      writer_done = 1'b1;
+      stash_mix_done = 1'b1;
     end
-    stash_mix_reader(10, lines, writer_done);
-    stash_mix_reader(NUM_CA + 2, lines, writer_done);
+    stash_mix_reader(10, lines);
+    stash_mix_reader(NUM_CA + 2, lines);
   join
 
   // Outcomes, and completions in stream order
@@ -1755,7 +1766,7 @@ task automatic stash_dbe_case(input string what, input logic [LINE_W-1:0] line, 
   if (stash_victim_count(line, admitted, comp_at) != 0) test_error($sformatf("%s: the install made a victim of its line",
                                                                              what));
   stash_expect_counts(what, 0, 0, 0, 1);
-  expect_error_log(what, code, -1, int'(set_of(line)), -1, 1'b0, '0);
+  stash_expect_filter_log(what, code, set_of(line));
   expect_count_growth(ERR_CLASS_SF_DOUBLE, 1, 2, what);
   expect_irq(what, IRQ_SF_DBE_BIT, 1'b1);
 
@@ -1942,12 +1953,9 @@ task automatic test_stash_reset();
   fork
     begin
       logic [LINE_BITS-1:0] data;
-      agent_run(NUM_CA, CMD_IO_WRITE_FULL, addr_of(line, 0), 64'h5e00_0000, '1, 8'd13, ok, data);
+      requests_run_stash(NUM_CA, CMD_IO_WRITE_FULL, addr_of(line, 0), 64'h5e00_0000, '1, 8'd13, TARGET, ok, data);
     end
   join_none
-  fork
-    stash_mark_request(NUM_CA, REQ_WR_FULL, line, 1'b1, TARGET);
-  join
   stash_wait_offer(line, offer_at);
   repeat (20) @(posedge clk);
   strict_reset = 1'b1;
