@@ -186,6 +186,22 @@ module tb_sf;
   int first_measured;
   int last_measured;
 
+  // Stash checks and install outcomes
+  int stash_go_count;
+  int stash_refused[4];
+  int installs;
+  int install_victims;
+  int install_no_victim;
+  int cancel_busy;
+  int cancel_reserved;
+  int cancel_error;
+  int cancel_poison;
+
+  // Directed lookups and held trackers
+  look_t directed[$];
+  bit long_hold;
+  bit avail_steady;
+
   // Answer the busy query from the tracker records
   always_comb begin
     busy.busy = '0;
@@ -413,6 +429,7 @@ module tb_sf;
   // Replay bookkeeping
   task automatic take_replay(input int line, input look_t look_value, input int delay,
                              input int wait_vic);
+    if (act.act.stash_go) fail($sformatf("line %0d: stash_go on a replay", line));
     wait_replay[line] = 1'b1;
     replay_at[line] = cycle + delay;
     replay_vic_of[line] = wait_vic;
@@ -425,6 +442,184 @@ module tb_sf;
     return opcode inside {REQ_RD_SHARED, REQ_RD_UNIQUE, REQ_UPGRADE, REQ_RD_ONCE,
                           REQ_WR_PARTIAL, REQ_ATOMIC};
   endfunction
+
+  // Free ways of a mask for a new entry of a line
+  // A reservation binds lookups whose HP3 stage came after it was taken and before it ended.
+  task automatic free_ways(input int set, input logic [SF_WAYS-1:0] mask, input int line,
+                           output logic [SF_WAYS-1:0] invalid_free,
+                           output logic [SF_WAYS-1:0] valid_free);
+    invalid_free = '0;
+    valid_free = '0;
+    for (int way = 0; way < SF_WAYS; way++) begin
+      int other;
+      other = way_line[set][way];
+      if (mask[way] && other == NO_LINE) invalid_free[way] = 1'b1;
+      if (mask[way] && other >= 0 && !line_busy(
+              other, cycle
+          ) && !state_lost[other] && !tag_lost[other]) begin
+        valid_free[way] = 1'b1;
+      end
+    end
+
+    // Keep the reserved way for its reserving lookup
+    for (int index = 0; index < 2; index++) begin
+      logic [SF_WAYS-1:0] reserved;
+      if (resv[index].valid && resv[index].known && resv[index].set == set
+          && cycle >= resv[index].take_at + 2
+          && (resv[index].end_at < 0 || cycle <= resv[index].end_at + 1)) begin
+        reserved = SF_WAYS'(1) << resv[index].way;
+        if (resv[index].trk != line) begin
+          invalid_free &= ~reserved;
+          valid_free &= ~reserved;
+        end else if (way_line[set][resv[index].way] != POISONED) begin
+          invalid_free &= reserved;
+          valid_free &= reserved;
+        end
+      end
+    end
+  endtask
+
+  // Check the way a new entry takes and move its victim out
+  task automatic take_way(input int line, input int set, input look_t lk,
+                          input logic [SF_WAYS-1:0] invalid_free,
+                          input logic [SF_WAYS-1:0] valid_free);
+    if (invalid_free != '0) begin
+      if (!invalid_free[act.act.way]) fail("new entry not in a free invalid way");
+      if (vic.alloc) fail("victim made while an invalid way was free");
+    end else begin
+      int victim_line;
+      victim_line = way_line[set][act.act.way];
+      if (!valid_free[act.act.way]) begin
+        fail($sformatf("victim way %0d busy or outside the mask", act.act.way));
+      end else begin
+        if (int'(act.act.way) != age_victim(set, valid_free)) begin
+          fail($sformatf("victim way %0d, pseudo-LRU order gives way %0d", act.act.way,
+                         age_victim(set, valid_free)));
+        end
+        plru_victims++;
+        check_victim(victim_line, 1'b0, int'(lk.part));
+        if (vcorrupt[victim_line]) begin
+          pool_errors++;
+          ref_release(victim_line, 1'b1);
+        end
+        ref_remove(victim_line, 1'b1);
+      end
+    end
+    way_line[set][act.act.way] = line;
+    way_of[line] = int'(act.act.way);
+    part_of[line] = int'(lk.part);
+    in_f[line] = 1'b1;
+    bcast[line] = 1'b0;
+    mapped[line] = 1'b0;
+  endtask
+
+  // Expected stash check of a write, with the reason for a refusal
+  // The reasons are 0 disabled, 1 target in another partition, 2 row error or poisoned way,
+  // 3 replayed behind a victim of its own line.
+  function automatic bit stash_expected(input look_t lk, input int set, output int reason);
+    reason = -1;
+    if (!lk.stash || lk.install || !(lk.opcode inside {REQ_WR_FULL, REQ_WR_PARTIAL})) return 1'b0;
+    if (!cfg.stash_enable[lk.part]) reason = 0;
+    else if (cfg.agent_part[lk.stash_target] != lk.part) reason = 1;
+    else if (lk.swept) reason = 3;
+    for (int way = 0; way < SF_WAYS && reason < 0; way++) begin
+      int other;
+      other = way_line[set][way];
+      if (other == POISONED || (other >= 0 && (state_lost[other] || tag_lost[other]))) reason = 2;
+    end
+    return reason < 0;
+  endfunction
+
+  // Send the install lookup of a taken stash later
+  task automatic schedule_install(input int line, input look_t write_look);
+    look_t install_look;
+    install_look         = '0;
+    install_look.trk     = write_look.trk;
+    install_look.opcode  = REQ_RD_UNIQUE;
+    install_look.line    = write_look.line;
+    install_look.agent   = AGENT_W'(write_look.stash_target);
+    install_look.txn     = TXN_W'($urandom_range(255));
+    install_look.part    = write_look.part;
+    install_look.install = 1'b1;
+    wait_replay[line]    = 1'b1;
+    replay_at[line]      = cycle + 4 + int'($urandom_range(40));
+    replay_vic_of[line]  = -1;
+    replay_look[line]    = install_look;
+    active[line]         = 1'b0;
+  endtask
+
+  // Check an install lookup against the reference
+  task automatic process_install(input look_t lk, input int line, input int set);
+    logic [SF_WAYS-1:0] invalid_free;
+    logic [SF_WAYS-1:0] valid_free;
+    logic [SF_WAYS-1:0] open_ways;
+    bit poison_set;
+    bit row_error;
+    int target;
+    target = int'(lk.agent);
+    if (in_f[line]) fail($sformatf("line %0d: install found its line in the filter", line));
+
+    // Find errors and free ways in the set
+    poison_set = 1'b0;
+    row_error  = 1'b0;
+    open_ways  = '0;
+    for (int way = 0; way < SF_WAYS; way++) begin
+      int other;
+      other = way_line[set][way];
+      if (other == POISONED) poison_set = 1'b1;
+      if (other >= 0 && (state_lost[other] || tag_lost[other])) row_error = 1'b1;
+      if (other == NO_LINE || (other >= 0 && !line_busy(other, cycle))) open_ways[way] = 1'b1;
+    end
+    free_ways(set, cfg.way_mask[lk.part], line, invalid_free, valid_free);
+
+    // Send nothing else for an install
+    if (act.act.stash_go) fail("stash_go on an install");
+    if (snpjob.valid) fail("install sent a snoop job");
+    if (mrd.cancel) fail("install cancelled a memory read");
+    if (fmp.alloc || fmp.write) fail("install used a pool vector");
+
+    // Cancel on an error or when every way is busy or reserved
+    if (poison_set || row_error || (invalid_free == '0 && valid_free == '0)) begin
+      if (act.act.kind != ACT_CANCEL || act.act.grant != ST_I || act.act.record_valid) begin
+        fail($sformatf("line %0d: install cancel expected, got %s %s", line, act.act.kind.name(),
+                       act.act.replay.name()));
+      end
+      if (vic.alloc || fmp.release_valid) fail("cancelled install made a victim or a release");
+      if (poison_set) cancel_poison++;
+      else if (row_error) cancel_error++;
+      else if ((open_ways & cfg.way_mask[lk.part]) != '0) cancel_reserved++;
+      else cancel_busy++;
+      end_at[line] = cycle + 1 + int'($urandom_range(12));
+      return;
+    end
+
+    // Replay while no victim entry can be given
+    if (invalid_free == '0 && !vic.avail[lk.part]) begin
+      if (act.act.kind != ACT_REPLAY || act.act.replay != RPL_NO_VICTIM) begin
+        fail($sformatf("line %0d: install no-victim replay expected, got %s", line,
+                       act.act.kind.name()));
+      end
+      install_no_victim++;
+      take_replay(line, lk, 3, -1);
+      return;
+    end
+
+    // Install the target as sole owner
+    if (act.act.kind != ACT_INSTALL || act.act.grant != ST_M || !act.act.record_valid) begin
+      fail($sformatf("line %0d: install expected, got %s/%s", line, act.act.kind.name(),
+                     act.act.grant.name()));
+      end_at[line] = cycle + 1;
+      return;
+    end
+    take_way(line, set, lk, invalid_free, valid_free);
+    if (vic.alloc) install_victims++;
+    for (int ca = 0; ca < NUM_CA; ca++) st[line][ca] = I;
+    st[line][target] = M;
+    age_touch(set, way_of[line]);
+    pend_rec.push_back(line);
+    end_at[line] = cycle + 1 + int'($urandom_range(12));
+    installs++;
+  endtask
 
   // Check one action against the reference
   task automatic process_act(input flight_t entry);
@@ -453,6 +648,7 @@ module tb_sf;
     bit listed;
     bit unique_op;
     bit invalidates;
+    bit expect_go;
 
     lk   = entry.look;
     line = int'(lk.trk);
@@ -488,6 +684,12 @@ module tb_sf;
       if (vic.alloc || snpjob.valid) fail("replayed lookup made a victim or snoop");
       if (speculates(lk.opcode) && !mrd.cancel) fail("replay did not cancel the read");
       take_replay(line, lk, 1, entry.ahead_vic);
+      return;
+    end
+
+    // Install a taken stash
+    if (lk.install) begin
+      process_install(lk, line, set);
       return;
     end
 
@@ -586,6 +788,18 @@ module tb_sf;
       vcorrupt[line] = 1'b0;
     end
 
+    // Check the stash of a write before the write changes the set
+    begin
+      int reason;
+      expect_go = stash_expected(lk, set, reason);
+      if (act.act.stash_go != expect_go) begin
+        fail($sformatf("line %0d %s: stash_go %0d expected %0d (reason %0d)", line,
+                       lk.opcode.name(), act.act.stash_go, expect_go, reason));
+      end
+      if (expect_go) stash_go_count++;
+      else if (reason >= 0) stash_refused[reason]++;
+    end
+
     // Normal transition
     owner = hit ? owner_of(line) : -1;
     holders = hit ? holders_of(line) : '0;
@@ -604,35 +818,7 @@ module tb_sf;
       logic [SF_WAYS-1:0] invalid_free;
       logic [SF_WAYS-1:0] valid_free;
       mask = cfg.way_mask[lk.part];
-      invalid_free = '0;
-      valid_free = '0;
-      for (int way = 0; way < SF_WAYS; way++) begin
-        int other;
-        other = way_line[set][way];
-        if (mask[way] && other == NO_LINE) invalid_free[way] = 1'b1;
-        if (mask[way] && other >= 0 && !line_busy(
-                other, cycle
-            ) && !state_lost[other] && !tag_lost[other]) begin
-          valid_free[way] = 1'b1;
-        end
-      end
-
-      // Keep the reserved way for its reserving lookup
-      for (int index = 0; index < 2; index++) begin
-        logic [SF_WAYS-1:0] reserved;
-        if (resv[index].valid && resv[index].known && resv[index].set == set
-            && cycle >= resv[index].take_at + 2
-            && (resv[index].end_at < 0 || cycle <= resv[index].end_at + 1)) begin
-          reserved = SF_WAYS'(1) << resv[index].way;
-          if (resv[index].trk != line) begin
-            invalid_free &= ~reserved;
-            valid_free &= ~reserved;
-          end else if (way_line[set][resv[index].way] != POISONED) begin
-            invalid_free &= reserved;
-            valid_free &= reserved;
-          end
-        end
-      end
+      free_ways(set, mask, line, invalid_free, valid_free);
 
       if (invalid_free == '0 && valid_free == '0) begin
         bit open;
@@ -664,34 +850,7 @@ module tb_sf;
         take_replay(line, lk, 3, -1);
         return;
       end
-      if (invalid_free != '0) begin
-        if (!invalid_free[act.act.way]) fail("new entry not in a free invalid way");
-        if (vic.alloc) fail("victim made while an invalid way was free");
-      end else begin
-        int victim_line;
-        victim_line = way_line[set][act.act.way];
-        if (!valid_free[act.act.way]) begin
-          fail($sformatf("victim way %0d busy or outside the mask", act.act.way));
-        end else begin
-          if (int'(act.act.way) != age_victim(set, valid_free)) begin
-            fail($sformatf("victim way %0d, pseudo-LRU order gives way %0d", act.act.way,
-                           age_victim(set, valid_free)));
-          end
-          plru_victims++;
-          check_victim(victim_line, 1'b0, int'(lk.part));
-          if (vcorrupt[victim_line]) begin
-            pool_errors++;
-            ref_release(victim_line, 1'b1);
-          end
-          ref_remove(victim_line, 1'b1);
-        end
-      end
-      way_line[set][act.act.way] = line;
-      way_of[line] = int'(act.act.way);
-      part_of[line] = int'(lk.part);
-      in_f[line] = 1'b1;
-      bcast[line] = 1'b0;
-      mapped[line] = 1'b0;
+      take_way(line, set, lk, invalid_free, valid_free);
     end else begin
       if (act.act.kind == ACT_REPLAY) begin
         fail($sformatf("line %0d: unexpected replay %s", line, act.act.replay.name()));
@@ -859,7 +1018,10 @@ module tb_sf;
 
     // Keep the tracker busy for a while
     if (act.act.record_valid) pend_rec.push_back(line);
-    end_at[line] = cycle + 1 + (only_hits ? 0 : int'($urandom_range(12)));
+    end_at[line] = cycle + 1 + (only_hits ? 0 : long_hold ? 2000 : int'($urandom_range(12)));
+
+    // Let most targets take a stash that goes ahead
+    if (expect_go && act.act.stash_go && $urandom_range(99) < 80) schedule_install(line, lk);
   endtask
 
   // Pick a legal request for an agent
@@ -885,6 +1047,18 @@ module tb_sf;
       M: return REQ_WRITE_BACK;
       default: return roll < 50 ? REQ_UPGRADE : REQ_WRITE_BACK;
     endcase
+  endfunction
+
+  // Pick a stash target, most often in the writer's partition
+  function automatic logic [CA_W-1:0] pick_target(input int part);
+    int same[$];
+    for (int ca = 0; ca < NUM_CA; ca++) begin
+      if (int'(cfg.agent_part[ca]) == part) same.push_back(ca);
+    end
+    if (same.size() > 0 && $urandom_range(99) < 80) begin
+      return CA_W'(same[$urandom_range(same.size() - 1)]);
+    end
+    return CA_W'($urandom_range(NUM_CA - 1));
   endfunction
 
   function automatic bit line_free(input int line);
@@ -934,7 +1108,7 @@ module tb_sf;
     // Offer victim entries
     if (avail_hold > 0) begin
       avail_hold--;
-    end else if (!only_hits && $urandom_range(99) < 2) begin
+    end else if (!only_hits && !avail_steady && $urandom_range(99) < 2) begin
       avail_hold = 10 + int'($urandom_range(40));
     end
     begin
@@ -962,6 +1136,12 @@ module tb_sf;
             presenting = 1'b1;
             present = replay_look[line];
           end
+        end
+      end
+      if (!presenting && directed.size() > 0) begin
+        if (line_free(int'(directed[0].trk))) begin
+          present = directed.pop_front();
+          presenting = 1'b1;
         end
       end
       if (!presenting && forced.size() > 0) begin
@@ -996,6 +1176,10 @@ module tb_sf;
           present.txn = TXN_W'($urandom_range(255));
           present.part = cfg.agent_part[agent];
           present.opcode = pick_op(line, agent);
+          if (agent >= NUM_CA && $urandom_range(99) < 60) begin
+            present.stash = 1'b1;
+            present.stash_target = pick_target(int'(present.part));
+          end
           presenting = 1'b1;
         end
       end
@@ -1051,7 +1235,8 @@ module tb_sf;
       bit expect_issue;
       expect_issue = 1'b0;
       foreach (flight[index]) begin
-        if (flight[index].accepted == cycle - 2 && speculates(flight[index].look.opcode)) begin
+        if (flight[index].accepted == cycle - 2 && speculates(flight[index].look.opcode)
+            && !flight[index].look.install) begin
           expect_issue = 1'b1;
           if (mrd.issue_trk != flight[index].look.trk || mrd.issue_line != flight[index].look.line) begin
             fail("speculative read fields");
@@ -1237,6 +1422,215 @@ module tb_sf;
     traffic_on = 1'b1;
   endtask
 
+  // Wait until no lookup, tracker or victim is left
+  task automatic drain();
+    bit busy_left;
+    new_traffic = 1'b0;
+    traffic_on  = 1'b1;
+    for (int wait_cycles = 0; wait_cycles < 3000; wait_cycles++) begin
+      @(negedge clk);
+      busy_left = presenting || directed.size() > 0 || flight.size() > 0;
+      for (int line = 0; line < LINES; line++) begin
+        busy_left |= active[line] || wait_replay[line] || rec_valid[line];
+      end
+      for (int index = 0; index < NUM_VIC; index++) busy_left |= vic_used[index];
+      if (!busy_left) begin
+        repeat (4) @(negedge clk);
+        return;
+      end
+    end
+    fail("the pipeline did not drain");
+  endtask
+
+  // Present one lookup and wait for its first action
+  task automatic lookup_once(input int line, input int agent, input req_op_e opcode,
+                             input bit install, input int target, input bit settle = 1'b1);
+    int acts_before;
+    look_t lk;
+    lk = '0;
+    lk.trk = TRK_W'(line);
+    lk.line = line_addr[line];
+    lk.agent = AGENT_W'(agent);
+    lk.txn = TXN_W'($urandom_range(255));
+    lk.part = cfg.agent_part[agent];
+    lk.opcode = opcode;
+    lk.install = install;
+    if (install) lk.part = cfg.agent_part[target];
+    if (opcode inside {REQ_WR_FULL, REQ_WR_PARTIAL} && target >= 0) begin
+      lk.stash = 1'b1;
+      lk.stash_target = CA_W'(target);
+    end
+    directed.push_back(lk);
+    acts_before = acts;
+    for (int wait_cycles = 0; wait_cycles < 400 && acts == acts_before; wait_cycles++) begin
+      @(negedge clk);
+    end
+    if (acts == acts_before) fail($sformatf("directed lookup of line %0d got no action", line));
+    repeat (2) @(negedge clk);
+
+    // Wait for the replays of a lookup that is not expected to wait on busy ways
+    if (settle) begin
+      for (int wait_cycles = 0; wait_cycles < 400 && wait_replay[line]; wait_cycles++) begin
+        @(negedge clk);
+      end
+      repeat (6) @(negedge clk);
+      if (wait_replay[line] || flight.size() > 0) fail($sformatf("line %0d still replays", line));
+    end
+  endtask
+
+  // Pick a line of a set that the filter does not hold
+  // A full write invalidates a held line when every line of the set is in the filter.
+  task automatic absent_line(input int set, input int except, input int except_too,
+                             output int chosen);
+    chosen = NO_LINE;
+    for (int line = 0; line < LINES && chosen == NO_LINE; line++) begin
+      if (line_set[line] == set && !in_f[line] && line != except && line != except_too
+          && line_free(line)) begin
+        chosen = line;
+      end
+    end
+    for (int line = 0; line < LINES && chosen == NO_LINE; line++) begin
+      if (line_set[line] == set && line != except && line != except_too && line_free(line)
+          && !state_lost[line]
+          && !tag_lost[line]) begin
+        lookup_once(line, NUM_CA, REQ_WR_FULL, 1'b0, -1);
+        drain();
+        if (!in_f[line]) chosen = line;
+      end
+    end
+    if (chosen == NO_LINE) fail($sformatf("no absent line in set %0d", set));
+  endtask
+
+  // Wait until a line has no lookup or tracker
+  task automatic wait_line(input int line);
+    for (int wait_cycles = 0; wait_cycles < 400; wait_cycles++) begin
+      @(negedge clk);
+      if (line_free(line) && flight.size() == 0 && directed.size() == 0) return;
+    end
+    fail($sformatf("line %0d stayed busy", line));
+  endtask
+
+  // Pick a set without errors or poisoned ways
+  function automatic int clean_set(input int skip);
+    for (int index = 0; index < USED_SETS; index++) begin
+      int set;
+      bit clean;
+      set = index * 3 % SETS;
+      clean = set != skip;
+      for (int way = 0; way < SF_WAYS; way++) begin
+        int other;
+        other = way_line[set][way];
+        if (other == POISONED || (other >= 0 && (state_lost[other] || tag_lost[other]))) clean = 0;
+      end
+      if (clean) return set;
+    end
+    return -1;
+  endfunction
+
+  // Drive the install corners directly
+  // Partition 2 has the single way 12, so one held line makes its mask busy.
+  task automatic stash_corners();
+    int set;
+    int held;
+    int install_line;
+    int reserving;
+    int count_before;
+    $display("cycle %0d: stash corner cases", cycle);
+    avail_steady = 1'b1;
+    avail_hold = 0;
+    cfg.stash_enable = '1;
+    drain();
+
+    // Cancel an install while every masked way is busy
+    set = clean_set(-1);
+    absent_line(set, NO_LINE, NO_LINE, held);
+    absent_line(set, held, NO_LINE, install_line);
+    absent_line(set, held, install_line, reserving);
+    $display("cycle %0d: set %0d, held line %0d, install line %0d, reserving line %0d", cycle, set,
+             held, install_line, reserving);
+    long_hold = 1'b1;
+    lookup_once(held, 12, REQ_RD_SHARED, 1'b0, 0);
+    long_hold = 1'b0;
+    if (!in_f[held] || way_of[held] != 12) fail("held line not in way 12");
+    count_before = cancel_busy;
+    lookup_once(install_line, 13, REQ_RD_UNIQUE, 1'b1, 13);
+    if (cancel_busy != count_before + 1) fail("install on a busy mask was not cancelled");
+    wait_line(install_line);
+
+    // Cancel an install whose only idle way is reserved for another lookup
+    lookup_once(reserving, 12, REQ_RD_SHARED, 1'b0, 0, 1'b0);
+    if (!resv[0].valid || resv[0].trk != reserving) fail("no reservation taken for the busy set");
+    end_at[held] = cycle + 1;
+    repeat (4) @(negedge clk);
+    count_before = cancel_reserved;
+    lookup_once(install_line, 13, REQ_RD_UNIQUE, 1'b1, 13);
+    if (cancel_reserved != count_before + 1) fail("install took a reserved way");
+    drain();
+    if (!in_f[reserving]) fail("reserving lookup did not take its way");
+
+    // Cancel an install beside a busy way with a lost state word
+    set = clean_set(set);
+    absent_line(set, NO_LINE, NO_LINE, held);
+    absent_line(set, held, NO_LINE, install_line);
+    $display("cycle %0d: set %0d, held line %0d, install line %0d", cycle, set, held,
+             install_line);
+    long_hold = 1'b1;
+    lookup_once(held, 1, REQ_RD_SHARED, 1'b0, 0);
+    long_hold = 1'b0;
+    repeat (12) @(negedge clk);
+    flip_row_bits(set, way_of[held] * WAY_CODE_W + 3, way_of[held] * WAY_CODE_W + 4);
+    state_lost[held] = 1'b1;
+    count_before = stash_refused[2];
+    lookup_once(install_line, NUM_CA, REQ_WR_FULL, 1'b0, 2);
+    if (stash_refused[2] != count_before + 1) fail("stash went ahead beside a lost word");
+    wait_line(install_line);
+    count_before = cancel_error;
+    lookup_once(install_line, 2, REQ_RD_UNIQUE, 1'b1, 2);
+    if (cancel_error != count_before + 1) fail("install beside a lost word was not cancelled");
+    wait_line(install_line);
+
+    // Cancel again once the lost way is idle, without an error eviction
+    end_at[held] = cycle + 1;
+    repeat (4) @(negedge clk);
+    count_before = cancel_error;
+    lookup_once(install_line, 2, REQ_RD_UNIQUE, 1'b1, 2);
+    if (cancel_error != count_before + 1) fail("install beside an idle lost word was not cancelled");
+    drain();
+
+    // Cancel an install in a poisoned set
+    set = -1;
+    for (int index = 0; index < USED_SETS && set < 0; index++) begin
+      for (int way = 0; way < SF_WAYS; way++) begin
+        if (way_line[index*3%SETS][way] == POISONED) set = index * 3 % SETS;
+      end
+    end
+    if (set < 0) begin
+      $display("cycle %0d: no poisoned set yet, poisoning one", cycle);
+      inject_error(5);
+      drain();
+      for (int index = 0; index < USED_SETS && set < 0; index++) begin
+        for (int way = 0; way < SF_WAYS; way++) begin
+          if (way_line[index*3%SETS][way] == POISONED) set = index * 3 % SETS;
+        end
+      end
+    end
+    if (set < 0) begin
+      fail("no poisoned set for the install corner");
+    end else begin
+      absent_line(set, NO_LINE, NO_LINE, install_line);
+      count_before = stash_refused[3];
+      lookup_once(install_line, NUM_CA, REQ_WR_PARTIAL, 1'b0, 3);
+      drain();
+      if (stash_refused[3] != count_before + 1) fail("stash of a swept write went ahead");
+      count_before = cancel_poison;
+      lookup_once(install_line, 3, REQ_RD_UNIQUE, 1'b1, 3);
+      if (cancel_poison != count_before + 1) fail("install in a poisoned set was not cancelled");
+    end
+    drain();
+    avail_steady = 1'b0;
+    new_traffic  = 1'b1;
+  endtask
+
   // Measure hit lookups over a bank sequence
   task automatic measure_hits(input bit spread, output real rate);
     int chosen[SF_BANKS][$];
@@ -1334,6 +1728,7 @@ module tb_sf;
     cfg.pool_limit[1] = 11'd2;
     cfg.pool_limit[2] = 11'd1;
     cfg.pool_limit[3] = 11'd8;
+    cfg.stash_enable  = 4'b0111;
 
     // Reference at reset
     for (int line = 0; line < LINES; line++) begin
@@ -1379,12 +1774,35 @@ module tb_sf;
       if (block % 3 == 2 || block == 20 || block == 45) begin
         inject_error((block == 20 || block == 45) ? 5 : int'($urandom_range(4)));
       end
+
+      // Change the stash enables between lookups
+      if (block % 4 == 1) begin
+        quiesce();
+        for (int part = 0; part < NUM_PARTS; part++) cfg.stash_enable[part] = $urandom_range(3) != 0;
+        traffic_on = 1'b1;
+      end
       if (block % 10 == 9) begin
         $display(
             "cycle %0d: %0d acts, %0d replays, %0d victims (%0d error, %0d sweep), %0d forwards, %0d pool vectors taken, %0d broadcast fallbacks, %0d errors",
             cycle, acts, replays, victims, error_victims, sweeps, forwards, pool_allocs,
             pool_fails, errors);
       end
+    end
+
+    stash_corners();
+
+    // Stash checks and install outcomes
+    $display("stash checks: %0d go, refused %0d disabled, %0d other partition, %0d filter error, %0d swept",
+             stash_go_count, stash_refused[0], stash_refused[1], stash_refused[2], stash_refused[3]);
+    $display("installs: %0d installed (%0d with a victim), %0d no-victim replays, cancelled %0d busy, %0d reserved, %0d row error, %0d poisoned set",
+             installs, install_victims, install_no_victim, cancel_busy, cancel_reserved,
+             cancel_error, cancel_poison);
+    if (stash_go_count == 0 || installs == 0 || install_victims == 0) fail("no stash installed");
+    foreach (stash_refused[reason]) begin
+      if (stash_refused[reason] == 0) fail($sformatf("no stash refused for reason %0d", reason));
+    end
+    if (cancel_busy == 0 || cancel_reserved == 0 || cancel_error == 0 || cancel_poison == 0) begin
+      fail("an install cancel case was not reached");
     end
 
     // Error events
