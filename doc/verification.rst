@@ -300,6 +300,63 @@ Top-level tests
      - 138
      - every CA shares full-map lines, then evicts and reads them again at
        once
+   * - ``stash_review_s1``
+     - 141
+     - one stream's slow partial write and four full writes of one set,
+       stashed to a CA whose partition has four ways
+   * - ``stash_review_s2``
+     - 142
+     - a read and an atomic behind a partial stashing write that is taken,
+       and behind one that is declined
+   * - ``stash_review_s3``
+     - 143
+     - a stash whose target held the line, with another sharer slow to
+       answer its invalidation
+   * - ``stash_review_s4``
+     - 144
+     - stashes to a CA whose outstanding reads use the writers' ``txn``
+       values
+   * - ``stash_review_s5``
+     - 145
+     - stash fields on a read once, an atomic, a CA read and writes to
+       non-CA targets
+   * - ``stash_outcomes``
+     - 146
+     - take, decline, every cause of a drop and every cause of a cancel,
+       with the four counts
+   * - ``stash_dirty_partial``
+     - 147
+     - a partial stashing write over a line another CA holds dirty
+   * - ``stash_target_wb``
+     - 148
+     - the target's own write-back of the line, admitted before and after
+       the stashing write
+   * - ``stash_victim``
+     - 149
+     - an install that evicts a way of the target's partition, and one that
+       waits for a victim entry
+   * - ``stash_pool_empty``
+     - 150
+     - a stash in flight while its partition reaches its pool limit
+   * - ``stash_stream_mix``
+     - 151
+     - one stream mixing stashed and plain writes, read back to front by a
+       CA and an IO agent
+   * - ``stash_install_dbe``
+     - 152
+     - filter double-bit errors and poisoned ways found by the install
+       lookup
+   * - ``stash_many``
+     - 153
+     - 24 stashes from four writers to one CA, taken or declined at random
+   * - ``stash_reset``
+     - 154
+     - reset in mid-stash, and a stashing write in the first cycle after
+       reset
+   * - ``perf_stash_latency``
+     - 155
+     - cycles from a stashing write's admission to its first stash beat,
+       with the home idle
 
 ``make scale`` runs ``rand_sharing`` at 200,000 transactions and
 ``perf_stream_share`` over 100,000 cycles, outside CI. For this release it

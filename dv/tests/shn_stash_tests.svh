@@ -1546,7 +1546,101 @@ task automatic test_stash_victim();
   foreach (kept[index]) drop_list.push_back(kept[index]);
   drop_lines();
   review_finish(20000);
+  stash_victim_full();
   check_occupancy("stash_victim");
+endtask
+
+// An install that needs a victim while partition 1 holds every victim entry it may take waits for
+// a victim to end and is then taken, not cancelled
+localparam int unsigned STASH_FULL_FIRST_SET = 2000;
+localparam int unsigned STASH_FULL_SETS = NUM_VIC - (NUM_PARTS - 1);
+localparam int unsigned STASH_FULL_HOLD = 800;
+
+task automatic stash_victim_full();
+  localparam int TARGET = 3;
+  int holders[2];
+  int requesters[2];
+  logic [LINE_W-1:0] line;
+  logic [LINE_W-1:0] held;
+  logic [LINE_BITS-1:0] data;
+  logic [APB_DATA_W-1:0] status;
+  longint unsigned hold_start;
+  longint admitted;
+  longint answer_at;
+  longint first_answer;
+  longint beat_at;
+  rsp_in_flit_t answer;
+  int htid;
+  holders = '{9, 11};
+  requesters = '{10, 12};
+  foreach (holders[index]) set_partition(holders[index], 1);
+  foreach (requesters[index]) set_partition(requesters[index], 1);
+  reg_write(REG_WAY_MASK0 + 12'h4, 32'h0000_0001);
+
+  // Way 0 of every set holds a holder's line, one set more than the partition has victim entries
+  for (int index = 0; index <= STASH_FULL_SETS; index++) begin
+    fork
+      automatic int number = index;
+      begin
+        logic [LINE_BITS-1:0] value;
+        ca_read(holders[number % 2], addr_of(line_in_set(STASH_FULL_FIRST_SET + number, 0), 0), value);
+      end
+    join_none
+  end
+  wait fork;
+  repeat (50) @(posedge clk);
+
+  // Hold the holders' answers, then miss in every set but the last
+  stash_clear_logs();
+  hold_start = u_fabric.cycle;
+  foreach (holders[index]) begin
+    u_fabric.rsp_in_last[holders[index]] = hold_start + STASH_FULL_HOLD;
+    u_fabric.dat_in_last[holders[index]] = hold_start + STASH_FULL_HOLD;
+  end
+  for (int index = 0; index < STASH_FULL_SETS; index++) begin
+    fork
+      automatic int number = index;
+      begin
+        logic [LINE_BITS-1:0] value;
+        ca_read(requesters[number % 2], addr_of(line_in_set(STASH_FULL_FIRST_SET + number, 1), 0), value);
+      end
+    join_none
+  end
+  repeat (100) @(posedge clk);
+  reg_read(REG_STATUS, status);
+  $display("INFO stash_victim full: VIC_FREE %0d with %0d victims held", status[20:16], STASH_FULL_SETS);
+  if (status[20:16] != 5'(NUM_PARTS - 1)) begin
+    test_error($sformatf("setup: VIC_FREE reads %0d, expected %0d left for the other partitions", status[20:16],
+                         NUM_PARTS - 1));
+  end
+
+  // The stash of the last set must wait for a victim entry
+  line = line_in_set(STASH_FULL_FIRST_SET + STASH_FULL_SETS, 1);
+  held = line_in_set(STASH_FULL_FIRST_SET + STASH_FULL_SETS, 0);
+  stash_snapshot_counts();
+  stash_write_case("stash_victim full", NUM_CA, line, TARGET, 1'b0, 64'h5920_0000, OUTCOME_TAKE);
+  wait fork;
+  htid = stash_write_htid(NUM_CA, line, admitted);
+  answer_at = stash_answer_cycle(TARGET, htid, RSPI_STASH_TAKE, RSPI_STASH_DECLINE, admitted, answer);
+  first_answer = -1;
+  foreach (stash_answers[index]) begin
+    if ((stash_answers[index].flit.src == AGENT_W'(holders[0]) || stash_answers[index].flit.src == AGENT_W'(holders[1]))
+        && first_answer < 0) first_answer = longint'(stash_answers[index].cycle);
+  end
+  beat_at = stash_first_beat_cycle(TARGET, answer_at);
+  if (first_answer < 0 || beat_at < first_answer) begin
+    test_error($sformatf("stash_victim full: stash beats at %0d before the first victim answer at %0d", beat_at,
+                         first_answer));
+  end
+  if (stash_victim_count(held, 0, cycle) != 1) test_error("stash_victim full: the install made no victim of way 0");
+  stash_expect_counts("stash_victim full", 1, 0, 0, 0);
+  for (int index = 0; index <= STASH_FULL_SETS; index++) begin
+    drop_list.push_back(line_in_set(STASH_FULL_FIRST_SET + index, 0));
+    drop_list.push_back(line_in_set(STASH_FULL_FIRST_SET + index, 1));
+  end
+  drop_lines();
+  reg_write(REG_WAY_MASK0 + 12'h4, 32'h0000_FFFF);
+  review_finish(20000);
 endtask
 
 // A partition at its pool limit while a stash is in flight: the install takes no vector and leaves
