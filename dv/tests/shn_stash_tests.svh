@@ -1071,8 +1071,8 @@ task automatic test_stash_review_s4();
     stash_check_outcome($sformatf("stash_review_s4 writer %0d", NUM_CA + index), NUM_CA + index, lines[index],
                         TARGET, OUTCOME_TAKE, expected[index], memory_before[index], 1'b0);
     htid = stash_write_htid(NUM_CA + index, lines[index], admitted);
-    void'(stash_answer_cycle(TARGET, htid, RSPI_STASH_TAKE, RSPI_STASH_DECLINE, admitted, answer));
-    if (answer.txn == writer_txn[index]) begin
+    if (stash_answer_cycle(TARGET, htid, RSPI_STASH_TAKE, RSPI_STASH_DECLINE, admitted, answer) >= 0 &&
+        answer.txn == writer_txn[index]) begin
       test_error($sformatf("setup: the target's take txn %0d equals the writer's", answer.txn));
     end
   end
@@ -2099,7 +2099,7 @@ task automatic test_stash_reset();
   rst_n <= 1'b1;
   released = longint'(cycle) + 1;
   #1 reset_ending = 1'b0;
-  @(posedge clk);
+  repeat (2) @(posedge clk);
   if (stash_request_cycle(NUM_CA + 1, REQ_WR_FULL, line, 0) != released) begin
     test_error($sformatf("setup: the write reached the home at %0d, not in the first cycle after reset (%0d)",
                          stash_request_cycle(NUM_CA + 1, REQ_WR_FULL, line, 0), released));
