@@ -751,6 +751,80 @@ checker reads in every test. A ``rand_sharing`` run of 3,000 transactions
 build of the current tree (with coverage) as on the build of the tree before
 the change (without coverage), and 16.7 against 13.1 CPU seconds.
 
+Stash tests
+~~~~~~~~~~~
+
+The ``stash_`` tests check cache stashing of I/O writes as the
+specification states it (Stashing writes, and Errors and Registers for the
+refused stash field and the counts). They reach the home only through its
+ports, registers and the testbench access to the filter RAM, and they take
+every expected value from the specification. Each test records the port
+messages of every stashing write and checks them against the steps of a
+stash: one ``SNP_STASH`` with the write's ``htid`` after its
+``RSPO_ORDER_ACK``, the target's answer, for a take two beats with the
+take's ``txn`` and state M carrying the merged line and no memory write,
+for a cancel two beats with state I and one memory write, for a decline or
+a drop one memory write after the answer and no beats, and
+``RSPO_WRITE_COMP`` after the target's ``RSPI_COMP_ACK`` and the write
+response. It then reads the four stash counts and the target's cache. The
+CA models take or decline as each test forces them, and the reference
+model checks every stash on its own.
+
+``stash_review_s1`` gives partition 1 (the target ca3 and the writer) four
+ways and slows the memory fill of the stream's first write, a partial
+write of line A, by 700 cycles. Full writes of lines B to E of the same set
+follow in stream order and are installed into the four ways, where they wait
+for A. A's install must then be cancelled (four taken, one cancelled), and
+the writes complete in stream order. The test checks that B to E were
+installed before A was offered, so the case really arose.
+
+``stash_review_s2`` chains a read of ca5 and an atomic behind a partial
+stashing write. After a take the successor's ``SNP_FWD_SHARED`` or
+``SNP_INV_HOME`` to the target must come after the target's
+acknowledgment and the write's completion, and the read must be forwarded
+by the target (ca3 in O, ca5 in S). After a decline, with every AXI write
+response held back, the successor must get its data after the decline and
+while the write's memory write still waits for its response, without a
+memory read.
+
+``stash_review_s3`` makes the target a sharer of the line and holds another
+sharer's answers in the fabric for 300 cycles. ``SNP_STASH`` must follow
+every invalidation answer, for a full and for a partial write.
+
+``stash_review_s4`` keeps three reads of the target (``txn`` 0 to 2)
+waiting 700 cycles for memory, while two writers with ``txn`` 0 and 1
+stash to it. Each stash's beats must carry the ``txn`` of its take answer,
+and each read must get exactly its own two beats.
+
+``stash_review_s5`` sends a stash field on a read once, an atomic, a CA's
+read and writes naming agent 18 or 31, and a target without the stash bit.
+Each refused field must log code 11 with ``STASH`` set, source 1, the
+requester and its line, add one to ``ERR_COUNT6`` and ``STASH_DROPPED``,
+and the request must run without a stash. The target without the stash bit
+must log nothing.
+
+``stash_outcomes`` goes through a take, a decline, the four causes of a
+drop (partition disabled, target in another partition, a lost tag word in
+the write's row, an owner that answers its ``SNP_INV_HOME`` without data)
+and the two causes of a cancel (the only way of the mask busy with a slow
+read, a tag word lost between the offer and the install), and checks each
+outcome and the growth of the four counts.
+
+``stash_dirty_partial``, ``stash_target_wb``, ``stash_victim``,
+``stash_pool_empty``, ``stash_stream_mix``, ``stash_install_dbe``,
+``stash_many`` and ``stash_reset`` check the cases of the table of a stash
+and other operations and of Reset. ``stash_victim`` predicts the victim way
+from the replacement rule, and its second part fills the 13 victim entries
+partition 1 may take with held victims, so that the install must wait for
+one to end and is then taken. ``stash_pool_empty`` reaches the partition's
+pool limit (one vector) while the take answer is held, and tests the
+pool limit rather than an empty pool of 1,024 vectors. ``stash_reset``
+arms the write for the first cycle after reset by turning the read once
+that the IO model arms into a write. ``perf_stash_latency`` prints the
+cycles from the write's admission (its ``RSPO_DBUF_GRANT``) to the first
+stash beat, with the home idle and no fabric latency. The specification
+gives no target for it.
+
 Unit tests
 ----------
 
@@ -1138,6 +1212,61 @@ before its data has arrived.
    * - ``cov_mem_r_held``
      - an R beat waits for the fill path
      - ``dir_dat_in_stall``, ``retry_storm``, ``rand_sharing`` and 4 more
+
+.. list-table:: Cache stashing
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Cover point
+     - Case
+     - Tests that reach it
+   * - ``cov_sf_stash_go``
+     - a stashing write's lookup lets its stash go ahead
+     - STASH_TESTS_GO
+   * - ``cov_sf_stash_refused``
+     - a stashing write's lookup drops its stash
+     - STASH_TESTS_REFUSED
+   * - ``cov_sf_install``
+     - an install lookup allocates the line for the target
+     - STASH_TESTS_INSTALL
+   * - ``cov_sf_install_victim``
+     - an install lookup evicts a valid way of the target's partition
+     - STASH_TESTS_INSTALL_VICTIM
+   * - ``cov_sf_install_no_victim``
+     - an install lookup that needs a victim finds no victim entry and is
+       replayed
+     - STASH_TESTS_NO_VICTIM
+   * - ``cov_sf_cancel_busy``
+     - an install lookup finds every way of the mask busy or reserved and
+       is cancelled
+     - STASH_TESTS_CANCEL_BUSY
+   * - ``cov_sf_cancel_error``
+     - an install lookup finds a filter error or a poisoned way and is
+       cancelled
+     - STASH_TESTS_CANCEL_ERROR
+   * - ``cov_trk_stash_offer``
+     - a tracker offers its line to the target
+     - STASH_TESTS_OFFER
+   * - ``cov_trk_stash_decline``
+     - a target declines an offer
+     - STASH_TESTS_DECLINE
+   * - ``cov_trk_stash_install``
+     - a tracker takes an install outcome
+     - STASH_TESTS_TRK_INSTALL
+   * - ``cov_trk_stash_cancel``
+     - a tracker takes a cancel outcome
+     - STASH_TESTS_TRK_CANCEL
+   * - ``cov_trk_stash_flagged_drop``
+     - a stash is dropped because its merged line is flagged
+     - STASH_TESTS_FLAGGED
+   * - ``cov_snp_stash_three_way``
+     - a stash offer waits together with the forwarding lane and the
+       multicast queues
+     - STASH_TESTS_THREE_WAY
+   * - ``cov_snp_stash_last_credit``
+     - a stash offer waits on the last SNP credit, which is kept for the
+       forwarding lane
+     - STASH_TESTS_LAST_CREDIT
 
 Results
 -------

@@ -652,7 +652,9 @@ task automatic stash_check_outcome(input string what, input int io, input logic 
       test_error($sformatf("%s: memory of taken line %h changed", what, line));
     end
   end else begin
-    end_at = stash_memory_cycle(stash_write_ends, line, admitted);
+    // A successor's memory write follows this write's response, so only writes up to that response count
+    end_at = stash_memory_cycle(stash_write_ends, line, stash_memory_cycle(stash_writes, line, admitted));
+    writes = stash_memory_count(stash_writes, line, admitted, end_at < 0 ? comp_at : end_at);
     if (writes != 1) test_error($sformatf("%s: line %h written to memory %0d times, expected once", what, line, writes));
     if (end_at < 0 || end_at >= comp_at) begin
       test_error($sformatf("%s: completion at %0d before the memory write's response at %0d", what, comp_at, end_at));
@@ -763,6 +765,7 @@ task automatic test_stash_review_s1();
   for (int index = 0; index < 5; index++) drop_list.push_back(lines[index]);
   drop_lines();
   review_finish(20000);
+  stash_check_counts();
   check_occupancy("stash_review_s1");
 endtask
 
@@ -891,6 +894,7 @@ task automatic test_stash_review_s2();
   stash_s2_round("stash_review_s2 decline, read", 1'b0, 1'b0, line_in_set(STASH_S2_SET + 2, 0));
   stash_s2_round("stash_review_s2 decline, atomic", 1'b0, 1'b1, line_in_set(STASH_S2_SET + 3, 0));
   review_finish(20000);
+  stash_check_counts();
   check_occupancy("stash_review_s2");
 endtask
 
@@ -971,6 +975,7 @@ task automatic test_stash_review_s3();
   stash_s3_round("stash_review_s3 full write", 1'b0, line_in_set(STASH_S3_SET, 0));
   stash_s3_round("stash_review_s3 partial write", 1'b1, line_in_set(STASH_S3_SET + 1, 0));
   review_finish(20000);
+  stash_check_counts();
   check_occupancy("stash_review_s3");
 endtask
 
@@ -1092,6 +1097,7 @@ task automatic test_stash_review_s4();
   foreach (lines[index]) drop_list.push_back(lines[index]);
   drop_lines();
   review_finish(20000);
+  stash_check_counts();
   check_occupancy("stash_review_s4");
 endtask
 
@@ -1169,6 +1175,7 @@ task automatic test_stash_review_s5();
                 1'b0, 1'b0);
   clear_error_state();
   review_finish(20000);
+  stash_check_counts();
   check_occupancy("stash_review_s5");
 endtask
 
@@ -1320,6 +1327,26 @@ task automatic test_stash_outcomes();
   stash_expect_filter_log("stash_outcomes cancel, filter error", ERR_CODE_TAG_REBUILT, STASH_OUTCOME_SET + 7);
   clear_error_state();
 
+  // ERR_CTRL.CLEAR_COUNTS keeps the stash counts, STASH_CTRL.CLEAR_COUNTS clears them and reads 0
+  begin
+    logic [APB_DATA_W-1:0] value;
+    stash_snapshot_counts();
+    reg_write(REG_ERR_CTRL, ERR_CTRL_CLEAR_COUNTS);
+    stash_expect_counts("stash_outcomes error count clear", 0, 0, 0, 0);
+    reg_write(REG_STASH_CTRL, (APB_DATA_W'(1) << STASH_CLEAR_BIT) | APB_DATA_W'(stash_enable_shadow));
+    repeat (STASH_COUNT_SETTLE) @(posedge clk);
+    reg_read(REG_STASH_CTRL, value);
+    if (value != APB_DATA_W'(stash_enable_shadow)) begin
+      test_error($sformatf("stash_outcomes: STASH_CTRL reads %h after a count clear, expected %h", value,
+                           stash_enable_shadow));
+    end
+    for (int index = 0; index < STASH_COUNTS; index++) begin
+      reg_read(REG_STASH_TAKEN + APB_ADDR_W'(4 * index), value);
+      if (value != 0) test_error($sformatf("stash_outcomes: %s reads %0d after STASH_CTRL.CLEAR_COUNTS",
+                                           stash_count_name(index), value));
+    end
+  end
+
   // Later requests find the lines as the outcomes left them
   for (int index = 0; index < 8; index++) begin
     ca_read(12, addr_of(line_in_set(STASH_OUTCOME_SET + index, 0), 0), data);
@@ -1328,6 +1355,7 @@ task automatic test_stash_outcomes();
   drop_list.push_back(line_in_set(STASH_OUTCOME_SET + 6, 1));
   drop_lines();
   review_finish(20000);
+  stash_check_counts();
   check_occupancy("stash_outcomes");
 endtask
 
@@ -1379,6 +1407,7 @@ task automatic test_stash_dirty_partial();
     drop_lines();
   end
   review_finish(20000);
+  stash_check_counts();
   check_occupancy("stash_dirty_partial");
 endtask
 
@@ -1471,6 +1500,7 @@ task automatic test_stash_target_wb();
   drop_list.push_back(line);
   drop_lines();
   review_finish(20000);
+  stash_check_counts();
   check_occupancy("stash_target_wb");
 endtask
 
@@ -1705,6 +1735,7 @@ task automatic test_stash_pool_empty();
   drop_lines();
   set_pool_limit(1, FMP_VECTORS);
   review_finish(20000);
+  stash_check_counts();
   check_occupancy("stash_pool_empty");
 endtask
 
@@ -1823,6 +1854,7 @@ task automatic test_stash_stream_mix();
   foreach (lines[index]) drop_list.push_back(lines[index]);
   drop_lines();
   review_finish(20000);
+  stash_check_counts();
   check_occupancy("stash_stream_mix");
 endtask
 
@@ -2021,6 +2053,7 @@ task automatic test_stash_many();
   end
   drop_lines();
   review_finish(20000);
+  stash_check_counts();
   check_occupancy("stash_many");
 endtask
 
@@ -2115,6 +2148,7 @@ task automatic test_stash_reset();
   drop_list.push_back(line);
   drop_lines();
   review_finish(20000);
+  stash_check_counts();
   check_occupancy("stash_reset");
 endtask
 
