@@ -233,9 +233,9 @@ Stash model
 
 ``model/shn_stash.m`` models cache stashing of I/O writes (see Stashing writes
 in the specification) at the level of flits, with the message names of the
-specification. It is a model of its own, smaller than the message model, so
-that its runs finish within five minutes. With two writes and two CA requests
-in flight and every feature at once it explored more than 1.6 million states
+specification. It is a model of its own, with two CAs and one IO writer. An
+earlier form of it, with two writes and two CA requests in flight and every
+feature at once, explored more than 1.6 million states in five minutes
 without finishing, so its features are checked in separate runs.
 
 .. list-table:: Sizes
@@ -279,8 +279,8 @@ request, eviction or stash of the line outstanding. The install lookup takes
 the free way, or evicts the other line when it is idle and the victim entry is
 free (it waits for a victim to end), and is cancelled when the other line's
 way is busy. With errors on, an install may also find a row error and be
-cancelled. The memory write is issued by the head of the chain after a
-decline or cancel, and ``RSPO_WRITE_COMP`` follows stream order, after the
+cancelled. The memory write is issued by the head of the chain, for a write
+without a stash or after a decline or cancel, and ``RSPO_WRITE_COMP`` follows stream order, after the
 memory write response or the target's ``RSPI_COMP_ACK``. A partial write hands
 its final line to the next request of the chain, which takes a copy and ends
 after it, never while its stash is offered or taken.
@@ -332,8 +332,8 @@ reaches a target whose earlier stash beats are still on their way.
    * - ``stash_stream``
      - 2 writes in flight, always stashing, 1 CA request, shared reads only
        (no read unique, write-back, Evict or silent store), errors on
-     - two stashing writes of one stream on one or two lines, an install
-       cancelled because a younger write of the stream holds the way, an
+     - two stashing writes of one stream on one or two lines, a taken stash
+       waiting for the older write, an install cancelled on a busy way, an
        offer behind a cancelled stash, row errors at the install
      - a second CA request, writes without a stash, CA writes
    * - ``stash_errors``
@@ -455,10 +455,10 @@ testbench as well.
 Results
 -------
 
-The figures below were produced by one ``make model`` run of all fifteen runs,
-one after another, with rumur v2025.02.02 (Debian package 2025.02.02-1) and
-gcc 12.4.0, on the specification of this release. The machine has 8 cores and
-was also running testbench builds, a synthesis and layouts, at a load average
+The figures below were produced by one ``make model`` run of the fifteen
+message and pipeline runs, one after another, with rumur v2025.02.02 (Debian
+package 2025.02.02-1) and gcc 12.4.0, on the specification of this release.
+The machine has 8 cores and was also running testbench builds, a synthesis and layouts, at a load average
 between 6 and 15. Every run gave its expected verdict within its five-minute
 limit, and the target printed ``model: PASS``. The time is the checker's own,
 without the translation and the C compile. The whole target took 28 minutes,
@@ -541,6 +541,55 @@ admits a request whenever a tracker is free and has one tracker in
      - under 1 s
      - counterexample, as expected
 
+The eight runs of the stash model were measured later, in one run of
+``model/run.sh`` (the script behind ``make model``) given their names, with
+the same rumur and gcc, on the specification with the fixes of design review
+rows S6 to S8. The machine was running other builds and tests at a load
+average between 12 and 29. Every run gave its expected verdict within its
+five-minute limit, and the script printed ``model: PASS``. Times and states
+are counted as above, and the translation and C compile took about 90 seconds
+per run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - States
+     - Time
+     - Verdict
+   * - ``stash_target``
+     - 827,711
+     - 75 s
+     - pass
+   * - ``stash_stream``
+     - 221,803
+     - 15 s
+     - pass
+   * - ``stash_errors``
+     - 876,563
+     - 94 s
+     - pass
+   * - ``stash_wake_behind_taken``
+     - 2,266
+     - under 1 s
+     - counterexample, as expected
+   * - ``stash_offer_before_order_ack``
+     - 642
+     - under 1 s
+     - counterexample, as expected
+   * - ``stash_install_waits``
+     - 1,634
+     - under 1 s
+     - counterexample (deadlock), as expected
+   * - ``stash_wake_before_answers``
+     - 42,422
+     - 5 s
+     - counterexample, as expected
+   * - ``stash_offer_in_transient``
+     - 3,306
+     - 1 s
+     - counterexample, as expected
+
 Counterexamples
 ---------------
 
@@ -611,6 +660,43 @@ reproduce them at the top level are listed by name.
        it.
      - eviction buffer data
      - ``evict_buffer_sweep`` and ``evict_buffer_sweep_written_back``
+   * - ``STASH_HOLDS_WAKE=false`` (stash model)
+     - A stashing partial write of a line has a CA's shared read chained
+       behind it. The fill arrives, the write is ordered and offers, and
+       its line is final, so the early wake of release 1.0 wakes the read,
+       which misses and is granted E. The target then takes, and its
+       install finds the line in the filter.
+     - no early wake while a stash is offered or taken (design review row
+       S2)
+     - stash_review_s2 (not yet written)
+   * - ``OFFER_AFTER_ORDER_ACK=false`` (stash model)
+     - A stashing write offers once its line is merged, while a CA that it
+       invalidated has not yet answered and still holds the old line.
+     - offer after ``RSPO_ORDER_ACK`` (row S3)
+     - stash_review_s3 (not yet written)
+   * - ``INSTALL_CANCELS_ON_BUSY=false`` (stash model)
+     - Two stashing full writes of one stream, to both lines, are offered
+       and taken by one CA. The younger one's install takes the only way,
+       and the write then waits for the older one in stream order. The
+       older one's install finds that way busy and waits for it: deadlock.
+     - the install is cancelled on busy ways (row S1)
+     - stash_review_s1 (not yet written)
+   * - ``FINAL_AFTER_ANSWERS=false`` (stash model)
+     - CA 1 holds a line in O and CA 0 in S. A partial write without a
+       stash sends ``SNP_INV_HOME`` to CA 1 and ``SNP_INV`` to CA 0. CA 1
+       answers with its line and sends a shared read, which is chained
+       behind the write. The line is merged, so the read is woken early,
+       misses and gets E while CA 0 has not yet taken its ``SNP_INV``.
+     - final line (row S6)
+     - stash_review_s6 (not yet written)
+   * - ``TRANSIENT_DECLINES=false`` (stash model)
+     - Two stashing writes of one stream to one line, both with target
+       CA 0, the first a partial write. CA 0 takes the first, whose install
+       finds a row error and is cancelled. Its state I beats are still on
+       their way when it wakes the second write early, which is ordered at
+       once and offers to CA 0.
+     - stash offer in the transient state (row S7)
+     - stash_review_s7 (not yet written)
 
 The eviction buffer case is reproduced at the ports by two directed tests.
 ``evict_buffer_sweep`` follows the trace above, with the Evict's
