@@ -551,7 +551,8 @@ are counted as above, and the translation and C compile took about 90 seconds
 per run.
 
 Two copies of the model outside the repository, with the ``stash_target``
-settings, were each run once to show that the properties that no
+settings but writes without a stash and silent stores allowed, were each run
+once to show that the properties that no
 counterexample run breaks can fail. A copy whose partial write merges over
 memory even when the line has an owner failed "memory holds the newest write
 when no CA owns the line" after 14,569 states. A copy whose install does not
