@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Draw mutant lines for one unit and append them to the table
 # usage: draw.sh UNIT CONTROL_COUNT DATA_COUNT SEED TEST
+# Set DRAW_LINES to a file of FILE:LINE entries to draw only from those lines
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 unit=$1
@@ -9,6 +10,10 @@ data_count=$3
 seed=$4
 test_name=$5
 table=dv/mutants/mutants.tsv
+if [ -n "${DRAW_LINES:-}" ] && [ ! -r "$DRAW_LINES" ]; then
+  echo "draw: cannot read DRAW_LINES file $DRAW_LINES" >&2
+  exit 1
+fi
 
 # Operators in fixed order, old and new text separated by '#'
 control_ops=(' == # != ' ' != # == ' ' && # || ' ' || # && ' ' < # <= ' ' > # >= ' ' >= # > ' "1'b1#1'b0" "1'b0#1'b1" '(!#(')
@@ -48,6 +53,15 @@ candidates() {
   done
 }
 
+# Keep the candidates named in DRAW_LINES, when it is set
+restrict() {
+  if [ -n "${DRAW_LINES:-}" ]; then
+    grep -F -x -f <(grep -v '^#' "$DRAW_LINES") || true
+  else
+    cat
+  fi
+}
+
 [ -f "$table" ] || printf 'id\tunit\tclass\tfile\tline\told\tnew\ttest\n' >"$table"
 
 # Append one class of rows
@@ -58,7 +72,7 @@ draw() {
     return 0
   fi
   next=$(($(grep -o -E '\bm[0-9]+' "$table" | tr -d m | sort -n | tail -n 1) + 1))
-  candidates "$list" | shuf -n "$count" --random-source=<(yes "$seed-$class") | sort -t: -k1,1 -k2,2n |
+  candidates "$list" | restrict | shuf -n "$count" --random-source=<(yes "$seed-$class") | sort -t: -k1,1 -k2,2n |
     while IFS=: read -r file number; do
       text=$(sed -n "${number}p" "$file")
       op=$(fault_of "$text" "$list")
@@ -68,6 +82,6 @@ draw() {
     done >>"$table"
 }
 
-echo "draw: $unit control=$control_count data=$data_count seed=$seed"
+echo "draw: $unit control=$control_count data=$data_count seed=$seed${DRAW_LINES:+ lines=$DRAW_LINES}"
 draw control "$control_count" control_ops
 draw data "$data_count" data_ops
