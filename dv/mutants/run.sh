@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Run the mutants of the table, each applied to a copy of the tree, against the test that should catch it
 # usage: run.sh BUILD_DIR [UNIT ...]   (no unit: the units listed in ci_units.txt)
+# Set MUTANT_IDS to a list of row ids (m38 m39) to run only those rows of the units
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${1:?usage: run.sh BUILD_DIR [UNIT ...]}
@@ -18,6 +19,9 @@ jobs=${MUTANT_JOBS:-$(nproc)}
 rows=$build/rows.tsv
 : >"$rows"
 grep -v -e "^#" -e "^id" "$table" | while IFS=$'\t' read -r id unit class file line old new test; do
+  if [ -n "${MUTANT_IDS:-}" ] && ! grep -qw -- "$id" <<<"$MUTANT_IDS"; then
+    continue
+  fi
   for wanted in "${units[@]}"; do
     if [ "$unit" = "$wanted" ]; then
       printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$test" >>"$rows"
@@ -34,7 +38,7 @@ count=$(wc -l <"$rows")
 top_jobs=${MUTANT_TOP_JOBS:-2}
 build_jobs=$((jobs / top_jobs))
 [ "$build_jobs" -ge 1 ] || build_jobs=1
-echo "mutants: $count rows of ${units[*]} with $jobs jobs (deliberate test bugs, applied to copies)"
+echo "mutants: $count rows of ${units[*]}${MUTANT_IDS:+ (only $MUTANT_IDS)} with $jobs jobs (deliberate test bugs, applied to copies)"
 
 # Run the rows in parallel
 # A top-level build takes about 3 GB in Verilator, so at most top_jobs of them run at once, beside
