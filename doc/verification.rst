@@ -752,6 +752,103 @@ fails this check, so every register mutant would count as killed. Run in a
 copy of ``rtl/`` and ``dv/`` alone, the equivalent mutant m18 was reported as
 killed by ``unit:csr``, and in the full copy it survives as it should.
 
+Mutants
+-------
+
+``make mutants`` plants each one-line fault of ``dv/mutants/mutants.tsv`` in
+its own copy of the tree and runs the test that the row names against that
+copy. A row is killed when the test fails by its own check, an assertion or
+its cycle watchdog. A build error or a wall-clock time-out is not a kill. A
+row that survives must be proved equivalent in ``dv/mutants/equivalent.txt``
+or waived with its reason in ``dv/mutants/waivers.txt``, which holds at most
+two rows. The units whose rows run in CI are listed in
+``dv/mutants/ci_units.txt``.
+
+``dv/mutants/draw.sh`` draws the lines of a unit with ``shuf`` on a fixed seed
+and takes each line's fault from a fixed list of control and data operators.
+New rows are appended and the table is committed before they run. To draw
+only among certain lines, you set ``DRAW_LINES`` to a file of ``FILE:LINE``
+entries. To run only some rows, you name them in ``MUTANT_IDS``::
+
+    MUTANT_JOBS=2 MUTANT_IDS="m38 m39" bash dv/mutants/run.sh build/mutants sf
+
+The rows m38 to m45 were drawn with seed 2027 from the lines that cache
+stashing added to the filter, register and tracker units, which
+``dv/mutants/stash_lines.txt`` lists together with the command that wrote
+it. The filter's added lines hold no data operator of the list, so its two
+rows are control faults. The tracker rows name the ``ioamo`` unit test,
+because only that test sends stashing writes through the tracker. The rows
+ran alone with ``MUTANT_JOBS=2 MUTANT_IDS="m38 m39 m40 m41 m42 m43 m44 m45"
+bash dv/mutants/run.sh build/mutants sf csr trk``, which gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 8 10 44 12 18
+
+   * - Row
+     - Unit
+     - Class
+     - Fault
+     - Test
+     - Result
+   * - m38
+     - sf
+     - control
+     - the install cancel flag defaults to 1
+     - ``sf``
+     - killed (checker assertion)
+   * - m39
+     - sf
+     - control
+     - the set reservation ends in every cycle whose HP4 stage holds no
+       install
+     - ``sf``
+     - killed (reservation checks)
+   * - m40
+     - csr
+     - control
+     - a refused stash field is logged without its stash mark
+     - ``csr``
+     - killed (stash mark check)
+   * - m41
+     - csr
+     - data
+     - the stash count addresses step down from ``STASH_TAKEN``
+     - ``csr``
+     - killed (register reads)
+   * - m42
+     - csr
+     - data
+     - the stash counts subtract their events
+     - ``csr``
+     - killed (checker assertion)
+   * - m43
+     - trk
+     - control
+     - the taken count counts every tracker action but an install
+     - ``ioamo``
+     - killed (outcome without a stash)
+   * - m44
+     - trk
+     - data
+     - the dropped count subtracts an offer dropped from its slot
+     - ``ioamo``
+     - killed (count check)
+   * - m45
+     - trk
+     - data
+     - the dropped count subtracts a write refused its stash by the filter
+     - ``ioamo``
+     - killed (count check)
+
+All eight were killed, so none needed a new test, a proof or a waiver. The
+three unit tests passed on the design itself. For m38 and m42 a
+bound checker assertion stopped the simulation before the test's own checks
+were reached. In one-off builds without the checker, run on copies outside
+the repository, ``sf`` failed m38 on its expected actions and ``csr`` failed
+m42 on its count reads. The other 30 rows of the table were not part of this
+run.
+
 Gate-level tests
 ----------------
 

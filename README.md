@@ -297,7 +297,7 @@ hang or deadlock is known. The release has these open points:
   half-hour aim for the six targets. The top-level testbench build needs
   about 1,300 CPU-seconds, so on two cores it would take more than ten
   minutes.
-- Mutants: 30 rows in `dv/mutants/mutants.tsv`, the rows of every unit run
+- Mutants: 38 rows in `dv/mutants/mutants.tsv`, the rows of every unit run
   in CI, and the table's header names the rows that left it and why (m8 and
   m31 do not build, the lines of m9, m13, m25, m29 and m30 are gone). m35 and
   m36 were drawn for the data buffer in place of m29 and m30, and m37 for the
@@ -306,3 +306,10 @@ hang or deadlock is known. The release has these open points:
   is proved equivalent by eqy. For m23, m24, m28 and m37 a bound assertion
   stops the simulation before the test's own checks are reached. In one-off
   builds without the bound checkers those tests still failed.
+  The eight rows m38 to m45 were drawn over the lines that cache stashing
+  added to the filter, register and tracker units (four control and four
+  data faults), and run alone they were all killed by the `sf`, `csr` and
+  `ioamo` unit tests, so none needed a new test, a proof or a waiver. For
+  m38 and m42 a bound assertion fired first, and in one-off builds without
+  the checkers the tests still failed. That run did not include the other
+  30 rows (`doc/verification.rst`, Mutants).
