@@ -65,6 +65,7 @@ module shn_sf
   logic                                          hp4_resv_seen;
   logic       [       WAY_W-1:0]                 hp4_reserve_way;
   logic                                          hp4_row_error;
+  logic                                          hp3_row_lost;
   logic                                          hp4_stash_allowed;
 
   // Set reservation
@@ -423,6 +424,7 @@ module shn_sf
   // Carry the correction to a scrub
   always_ff @(posedge clk) begin
     hp3_corrected <= !hp2_bypass && decode_corrected;
+    hp3_row_lost  <= !hp2_bypass && (decode_state_lost || decode_tag_rebuilt || decode_tag_poisoned);
   end
 
   // Take the HP4 update of the same set
@@ -557,7 +559,8 @@ module shn_sf
     hp4_reserve_valid <= match_reserve_valid;
     hp4_resv_seen    <= resv_valid;
     hp4_reserve_way  <= match_reserve_way;
-    hp4_row_error    <= match_lost != '0;
+    // Count a word rebuilt or lost in an invalid way too, which the match leaves out
+    hp4_row_error    <= match_lost != '0 || hp3_row_lost;
     hp4_stash_allowed <= stash_allowed;
     record_prev_set  <= hp4.set;
     record_prev_way  <= hp4_target_way;
