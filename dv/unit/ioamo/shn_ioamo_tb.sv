@@ -179,8 +179,13 @@ module shn_ioamo_tb;
   end
 
   // Credits come back the cycle after each flit
+  // A test may return response credits only one every rsp_credit_gap cycles.
+  int rsp_credit_gap;
+  int rsp_credit_owed;
   always @(posedge clk) begin
-    rsp_out_crd_rtn <= rsp_out_valid;
+    rsp_credit_owed = rsp_credit_owed + int'(rsp_out_valid);
+    rsp_out_crd_rtn <= rsp_credit_owed != 0 && (rsp_credit_gap == 0 || cycle % rsp_credit_gap == 0);
+    if (rsp_credit_owed != 0 && (rsp_credit_gap == 0 || cycle % rsp_credit_gap == 0)) rsp_credit_owed--;
     dat_out_crd_rtn <= dat_out_valid;
   end
 
@@ -1145,6 +1150,53 @@ module shn_ioamo_tb;
     if (refused_reported != refused_sent) fail($sformatf("%0d refused stash fields, %0d reported", refused_sent, refused_reported));
   endtask
 
+  // Stashing writes whose ordering acknowledgments wait for response credits
+  // The lines are final long before the acknowledgments can be sent, and no offer may go first.
+  task automatic test_stash_credit();
+    localparam int unsigned WRITES = 12;
+    logic [LINE_BITS-1:0] data[WRITES];
+    $display("test: stashing writes with response credits returned slowly");
+    rsp_credit_gap = 40;
+    for (int index = 0; index < WRITES; index++) begin
+      fork
+        automatic int number = index;
+        begin
+          int key;
+          logic [LINE_W-1:0] line;
+          line = LINE_W'(32'ha000 + number);
+          data[number] = random_line();
+          if (number % 3 == 0) begin
+            stash_plan_t entry;
+            entry = '{default: 0};
+            entry.legal = 1'b1;
+            entry.go = 1'b1;
+            entry.take = number % 6 == 0;
+            entry.target = number % 16;
+            plan[line] = entry;
+          end
+          repeat (number) @(posedge clk);
+          stash_next = number % 3 == 0;
+          stash_target_next = number % 16;
+          io_write(16 + number % 4, line, data[number], '1, 24 + number % 4, key);
+          wait_comp(key);
+        end
+      join_none
+    end
+    wait fork;
+    rsp_credit_gap = 0;
+    wait_idle();
+    for (int index = 0; index < WRITES; index++) begin
+      logic [LINE_W-1:0] line;
+      line = LINE_W'(32'ha000 + index);
+      if (index % 6 == 0) begin
+        if (!stash_data.exists(line) || stash_data[line] != data[index]) fail($sformatf("credit write %0d: target got the wrong line", index));
+        owner_line.delete(line);
+      end else if (memory[line] != data[index]) begin
+        fail($sformatf("credit write %0d lost", index));
+      end
+    end
+  endtask
+
   // A partial stashing write with an atomic chained behind it sees the write's data
   task automatic test_stash_chain();
     $display("test: atomics behind stashing partial writes");
@@ -1216,6 +1268,7 @@ module shn_ioamo_tb;
     test_stray_beats();
     test_stash();
     test_stash_chain();
+    test_stash_credit();
     $display("%0d stash offers, %0d install lookups, counts taken %0d declined %0d dropped %0d cancelled %0d",
              offers_seen, install_lookups, stash_counts[STASH_TAKEN], stash_counts[STASH_DECLINED],
              stash_counts[STASH_DROPPED], stash_counts[STASH_CANCELLED]);
