@@ -103,11 +103,16 @@ Proofs
        reported in the next cycle, also when that agent's grant of the class
        is taken in the same cycle. While the aging limit is unchanged, an
        agent leaves a FIFO, with a grant offer, within 3 × (``aging_limit``
-       + 4) cycles of joining it. Inductive form: an aged head's cycles aged
-       plus its distance from the aged arbiter's pointer stay below 4, and an
-       agent's cycles in its FIFO, plus ``aging_limit`` + 4 for each agent
-       ahead of it, plus the most cycles the head can still wait, stay within
-       that bound.
+       + 4) cycles of joining it, and an agent with retries pending in a
+       class is offered a grant of that class within 3 × (``aging_limit`` +
+       4) + 1 cycles of the retry that made its count nonzero, of its last
+       refused offer, or of its last taken grant that left retries pending.
+       Inductive form: an aged head's cycles aged plus its distance from the
+       aged arbiter's pointer stay below 4, an agent's cycles in its FIFO,
+       plus ``aging_limit`` + 4 for each agent ahead of it, plus the most
+       cycles the head can still wait, stay within the first bound, and the
+       grant wait equals the stay while the agent is in a FIFO and is
+       nonzero in the offer.
      - ``aging_limit`` is at most 31. It may change in any cycle.
      - 6
    * - ``shn_sf_decide_table``
@@ -200,13 +205,31 @@ size (144 entries) the checker compares one entry against all others per
 cycle, so in simulation a second tail or head, or an order fault, that lasts
 fewer than 144 cycles can pass unseen.
 
+The grant wait bound is the engine's share of the bound in Grant wait in the
+specification. It is stated at the engine's ports. A wait starts in the cycle
+after a retry that finds the agent's count of its class at zero, and again
+after an offer to the agent that is refused (``grant_ready`` low) or taken
+while retries stay pending. ``a_grant_wait_bound`` in
+``shn_rty_queue_checker`` asserts that the offer ending each wait comes within
+``AGENTS`` × (``aging_limit`` + 4) + 1 cycles of the start, unless the limit
+changed during the wait. The proof leaves ``grant_ready`` free, so a wait
+that its own refused offers restart is bounded anew each time, and an offer
+taken is the grant. At full size the same checker asserts the bound of 20 ×
+(``QOS_CTRL.AGING_LIMIT`` + 4) + 1 cycles in every top-level test. On a copy
+of the tree whose engine never ages a FIFO head, with the three stay
+assertions taken out of its checker, a bounded run of the same harness
+(ABC ``bmc3``, depth 30) found ``a_grant_wait_bound`` failing in frame 18.
+
 Not proved
 ----------
 
-The retry engine's wait from retry to grant has no proof of a bound, only
-each stay in a FIFO. An agent whose offer is refused, because no tracker can
-be reserved for it, joins the round-robin FIFO again, for as long as no
-tracker ends. The stay bound itself is proved only for aging limits up to 31.
+The retry engine's grant wait is proved only at the engine's ports and for
+aging limits up to 31. When trackers end, and so how long offers are
+refused, depends on the tracker and the agents, which the proof leaves free.
+The 32 cycles that the specification's bound adds at the ports (a tracker's
+end, an offer already refused, and the flits ahead of the grant on RSP_OUT)
+are checked only in simulation, by ``qos_grant_wait``, ``qos_weights`` and
+``retry_aging_zero``.
 
 The weighted arbiter's proof gives no bound on the cycles of a wait, only on
 the grants, and no bound on a class's share. The fair-sharing figures are
@@ -215,12 +238,10 @@ measured by the top-level tests instead.
 Results
 -------
 
-The last run of ``make formal`` took 41 seconds in all. An earlier run of the
-same proofs without ``shn_wrr_arb_n5``, on a machine loaded with other builds,
-took 207 seconds, of which the CAM proof took 109. ``shn_rty_agents3`` was
-proved again on its own (``sby -f shn_rty.sby`` in ``formal/``) after the
-wait bound was added, and took 28 seconds. The other tasks were not run
-again for that change.
+The last run of ``make formal`` took 124 seconds in all, with
+``FORMAL_JOBS=1`` on a machine loaded with other builds. ``shn_rty_agents3``
+includes the grant wait bound, and took 26 seconds when it was run on its own
+(``sby -f shn_rty.sby`` in ``formal/``) on a less loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -230,34 +251,34 @@ again for that change.
      - Time
    * - ``shn_fifo_depth1``
      - proved
-     - 1 s
+     - 3 s
    * - ``shn_fifo_depth3``
      - proved
-     - 1 s
+     - 4 s
    * - ``shn_fifo_depth4``
      - proved
-     - 2 s
+     - 5 s
    * - ``shn_rr_arb_n4``
      - proved
-     - 1 s
+     - 2 s
    * - ``shn_rr_arb_n5``
      - proved
-     - 2 s
+     - 3 s
    * - ``shn_wrr_arb_n4``
      - proved
-     - 2 s
+     - 7 s
    * - ``shn_wrr_arb_n5``
      - proved
-     - 5 s
+     - 13 s
    * - ``shn_rty_agents3``
      - proved
-     - 28 s
+     - 60 s
    * - ``shn_fmp_vectors4``
      - proved
-     - 2 s
+     - 3 s
    * - ``shn_trk_cam_trackers4``
      - proved
-     - 17 s
+     - 27 s
    * - ``shn_sf_decide_table``
      - proved
-     - 1 s
+     - 2 s

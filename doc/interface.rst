@@ -107,7 +107,11 @@ round-robin among agents. While the limit is unchanged, at most
 ``AGING_LIMIT`` + 19 requests of other agents are therefore picked from the
 cycle in which a request becomes its agent's head until it is picked, and at
 most 1,042 in any case, because the age stops at 1,023. A request becomes the
-head in the cycle after its agent's previous request is picked, and the CRD
+head in the cycle after its agent's previous request is picked. A request that
+arrives while its agent has no request waiting becomes the head in the cycle
+after its arrival, and one that arrives in the cycle in which its agent's last
+waiting request is picked becomes the head in the next cycle, by either rule.
+A request is therefore never picked in the cycle in which it arrives. The CRD
 pulse of a picked request follows one cycle after the pick.
 
 The home returns an RSP_IN credit after it has taken the flit, and RSP_IN is

@@ -259,6 +259,16 @@ Top-level tests
    * - ``retry_aging_zero``
      - 139
      - a class 1 grant at ``AGING_LIMIT`` 0 while class 0 retries wait
+   * - ``qos_grant_wait``
+     - 140
+     - ten class 1 agents wait for grants behind a class 0 backlog, at an
+       aging limit of 1 with weights of 15 and 1, against the grant wait
+       bound
+   * - ``qos_head_start``
+     - 141
+     - class 1 requests that find their agent's request buffer empty, under
+       a class 0 stream with weights of 15 and 1, against the ingress aging
+       bound
    * - ``err_owner_ack_slot``
      - 129
      - as ``err_owner_ack``, with the tracker's data-buffer slot holding
@@ -501,8 +511,8 @@ specification), at most
 its agent's head, and at most 1,042 in any case. A pick is seen as its CRD
 pulse one cycle later. A request becomes the head in the cycle of its agent's
 previous CRD pulse, and a request that finds no other request of its agent
-waiting becomes the head in the cycle after it arrives, which the
-specification does not state. The bound under the limit is checked for
+waiting becomes the head in the cycle after it arrives, as the specification
+states. The bound under the limit is checked for
 every request that becomes the head after the last ``QOS_CTRL`` write, in the
 ingress windows (limits of 1,023, and of 64 with weights of 15 and 1) and in
 the grant bursts (limits of 1,023, and of 4 with weights of 15 and 1). The
@@ -578,6 +588,40 @@ the grant came 7 cycles after the acknowledgment, with 214 class 0 retries
 waiting. On a copy of the tree whose retry engine picks aged heads in the
 fixed order of its FIFOs, the test failed, because no grant came within 1,111
 cycles of the acknowledgment.
+
+``qos_grant_wait`` checks the grant wait bound where it holds only because
+FIFO heads age. ``QOS_CTRL`` holds weights of 15 and 1 and an aging limit of
+1, so the bound is 20 × (1 + 4) + 32 = 132 cycles, and the fabric returns
+RSP_OUT credits in the next cycle. Each CA first takes in M the lines that
+the others will read, so every read is forwarded. CAs 0 to 9 are class 1 and
+read two lines each, and CAs 10 to 15 are class 0 and read 24 each, while
+partition 3 is owed every tracker beyond the agents' first and the fabric
+holds back the CAs' RSP_IN flits for 400 cycles. Each CA keeps its first
+tracker, and every other read is retried, so ten class 1 agents wait with one
+retry each behind 138 class 0 retries. The test then returns the minimum to
+zero and checks every grant against the bound as ``qos_weights`` does, from
+the fifth cycle after that write completes. An engine that served class 1 by
+weight alone would give it one offer in 16, so the last waiter would wait for
+about 148 grants, and the test requires that figure to exceed the bound by
+at least 8 before it releases the trackers. The bound's conditions are
+checked at the ports. No RSP_OUT flit other than a grant and no fresh request
+may appear, and in every cycle the trackers held or reserved, counted per
+agent from the ports and raised by 4 for the counts' lag, must leave F - 1 at
+least what is owed under the admission rule, where every agent seen holding
+nothing counts as owed.
+
+``qos_head_start`` checks the ingress aging bound for requests that find
+their agent's request buffer empty, which become the head in the cycle after
+they arrive (Channels and credits in the specification). CAs 0 to 11 run the
+forwarded reads and evicts of ``qos_weights`` in class 0, twelve threads each,
+which keeps their buffers full. Under weights of 15 and 1 and an aging limit
+of 4, CAs 12 to 15 are class 1 and each send one read of a line of its own,
+all four together, in 40 rounds. Without aging, the last of the four would
+wait for about 16 picks for each probe ahead of it. Every request is held to
+at most 4 + 19 = 23 other picks from the cycle in which it becomes the head,
+as in ``qos_weights``. At least 100 probe requests must have found their
+buffer empty, and at least 20 of them must have seen more than 4 other picks,
+so that the stream is known to have contended.
 
 ``err_retry_count_full`` passes since the home drops such a request without
 an answer and logs its line. ``cc_pool_empty``, ``qos_weights`` and

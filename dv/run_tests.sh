@@ -89,6 +89,8 @@ tests=(
   "qos_weights 130"
   "err_retry_count_full 131"
   "retry_aging_zero 139"
+  "qos_grant_wait 140"
+  "qos_head_start 141"
   "maint_wait_full 132"
   "err_owner_ack_slot 129"
   "review_trk_held_min_lowered 130"

@@ -1,4 +1,4 @@
-// Pool exhaustion, class weight, retry count and grant wait tests
+// Pool exhaustion, class weight, aging, retry count and grant wait tests
 
 localparam int unsigned POOL_GROUPS = 4;
 localparam int unsigned POOL_GROUP_LINES = 360;
@@ -95,6 +95,12 @@ int unsigned aging_worst_others;
 longint unsigned press_head_cycle[NUM_AGENTS][$];
 int unsigned press_head_mark[NUM_AGENTS][$];
 
+// Checks of requests that arrived while their agent had no request waiting
+logic press_head_fresh[NUM_AGENTS][$];
+int unsigned aging_fresh_checked[NUM_AGENTS];
+int unsigned aging_fresh_waited[NUM_AGENTS];
+int unsigned aging_fresh_worst[NUM_AGENTS];
+
 // Grant records while both classes have retries pending
 logic grant_on;
 int unsigned grant_class_events[NUM_QOS];
@@ -187,6 +193,7 @@ always @(posedge clk) begin
       press_arrivals[agent].delete();
       press_head_cycle[agent].delete();
       press_head_mark[agent].delete();
+      press_head_fresh[agent].delete();
       foreach (grant_agent_pending[agent][qos]) grant_agent_pending[agent][qos] = 0;
     end
   end else begin
@@ -210,9 +217,11 @@ always @(posedge clk) begin
         longint unsigned arrival;
         longint unsigned head_cycle;
         int unsigned others;
+        logic fresh;
         arrival = press_arrivals[crd_agent].pop_front();
         head_cycle = press_head_cycle[crd_agent].pop_front();
         others = press_picks - press_head_mark[crd_agent].pop_front();
+        fresh = press_head_fresh[crd_agent].pop_front();
         if (ingress_on && crd_agent < NUM_CA) begin
           int qos;
           qos = class_of(int'(crd_agent));
@@ -232,6 +241,11 @@ always @(posedge clk) begin
           if (aging_limit_valid && head_cycle >= aging_from) begin
             aging_checked++;
             if (others > aging_worst_others) aging_worst_others = others;
+            if (fresh) begin
+              aging_fresh_checked[crd_agent]++;
+              if (others > aging_limit) aging_fresh_waited[crd_agent]++;
+              if (others > aging_fresh_worst[crd_agent]) aging_fresh_worst[crd_agent] = others;
+            end
             if (others > aging_limit + INGRESS_AGED_OTHERS)
               test_error($sformatf(
                          "agent %0d: %0d other requests picked while its request was the head from cycle %0d, aging limit %0d, bound %0d",
@@ -255,9 +269,11 @@ always @(posedge clk) begin
       if (press_arrivals[req_flit.src].size() == 0) begin
         press_head_cycle[req_flit.src].push_back(cycle + 1);
         press_head_mark[req_flit.src].push_back(press_picks);
+        press_head_fresh[req_flit.src].push_back(1'b1);
       end else begin
         press_head_cycle[req_flit.src].push_back(0);
         press_head_mark[req_flit.src].push_back(0);
+        press_head_fresh[req_flit.src].push_back(1'b0);
       end
       press_req_of[req_flit.src]++;
       press_arrivals[req_flit.src].push_back(cycle);
@@ -743,10 +759,10 @@ task automatic grant_bursts(input int unsigned weight0, input int unsigned weigh
 endtask
 
 // Check the ingress aging bound over the checks since the last call
-task automatic aging_report(input string what);
+task automatic aging_report(input string test, input string what);
   $display(
-      "INFO qos_weights: %s, aging limit %0d, %0d requests checked, at most %0d other picks while at the head, bound %0d",
-      what, aging_limit, aging_checked, aging_worst_others, aging_limit + INGRESS_AGED_OTHERS);
+      "INFO %s: %s, aging limit %0d, %0d requests checked, at most %0d other picks while at the head, bound %0d",
+      test, what, aging_limit, aging_checked, aging_worst_others, aging_limit + INGRESS_AGED_OTHERS);
   if (aging_checked == 0) test_error($sformatf("%s: no request was checked against the aging bound", what));
   aging_checked = 0;
   aging_worst_others = 0;
@@ -766,10 +782,10 @@ task automatic test_qos_weights();
   retries_before = press_retries[0] + press_retries[1];
   ingress_window(3, 1, 1023);
   expect_share("ingress picks", ingress_class_picks, ingress_both_picks, 3, 1, 1000);
-  aging_report("ingress weights 3 and 1");
+  aging_report("qos_weights", "ingress weights 3 and 1");
   ingress_window(1, 4, 1023);
   expect_share("ingress picks", ingress_class_picks, ingress_both_picks, 1, 4, 1000);
-  aging_report("ingress weights 1 and 4");
+  aging_report("qos_weights", "ingress weights 1 and 4");
   if (press_retries[0] + press_retries[1] != retries_before)
     test_error($sformatf(
                "%0d requests retried during the ingress windows", press_retries[0] + press_retries[1] - retries_before
@@ -777,21 +793,21 @@ task automatic test_qos_weights();
 
   // Ingress aging under heavy weights
   ingress_window(15, 1, INGRESS_AGING_LIMIT);
-  aging_report("ingress weights 15 and 1");
+  aging_report("qos_weights", "ingress weights 15 and 1");
   $display("INFO qos_weights: worst waits in the request buffers %0d and %0d cycles", ingress_worst_wait[0],
            ingress_worst_wait[1]);
 
   // Grants while both classes have retries pending
   grant_bursts(3, 1, 1023);
   expect_share("grants", grant_class_events, grant_both_events, 3, 1, GRANT_MIN_EVENTS);
-  aging_report("grant bursts, weights 3 and 1");
+  aging_report("qos_weights", "grant bursts, weights 3 and 1");
   grant_bursts(1, 4, 1023);
   expect_share("grants", grant_class_events, grant_both_events, 1, 4, GRANT_MIN_EVENTS);
-  aging_report("grant bursts, weights 1 and 4");
+  aging_report("qos_weights", "grant bursts, weights 1 and 4");
 
   // Grant aging under heavy weights
   grant_bursts(15, 1, GRANT_AGING_LIMIT);
-  aging_report("grant bursts, weights 15 and 1");
+  aging_report("qos_weights", "grant bursts, weights 15 and 1");
 
   // Drain
   set_qos(1, 1, 128);
@@ -1183,6 +1199,331 @@ task automatic test_retry_aging_zero();
   check_grants_settled();
 endtask
 
+// ---------------------------------------------------------------------------
+// Grant wait behind a backlog of the other class
+
+localparam int unsigned WAIT_AGING_LIMIT = 1;
+localparam int unsigned WAIT_WEIGHT_HEAVY = 15;
+localparam int unsigned WAIT_WAITERS = 10;
+localparam int unsigned WAIT_WAITER_READS = 2;
+localparam int unsigned WAIT_BACKLOG_READS = 24;
+localparam int unsigned WAIT_FIRST_SET = 1200;
+localparam int unsigned WAIT_ENTRY_LIMIT = 64;
+localparam int unsigned WAIT_HOLD_CYCLES = 400;
+localparam int unsigned WAIT_QUIET_CYCLES = 32;
+localparam int unsigned WAIT_SETUP_CYCLES = 3000;
+localparam int unsigned WAIT_BURST_CYCLES = 2000;
+localparam int unsigned WAIT_MARGIN_CYCLES = 8;
+
+// Cycles by which the port counts of trackers held or reserved may lag the home: a grant reserves its tracker
+// up to three cycles before it is seen on RSP_OUT, and an ended tracker counts for one cycle more
+localparam int unsigned WAIT_LAG_TRACKERS = 4;
+
+int unsigned wait_reads_done;
+int wait_held_peak;
+int wait_slack_low;
+
+// The j-th line that a reader reads, which another CA holds in M
+function automatic logic [LINE_W-1:0] wait_line(input int reader, input int unsigned index, output int owner);
+  owner = (reader + 1 + int'(index % (NUM_CA - 1))) % NUM_CA;
+  return line_in_set(WAIT_FIRST_SET + owner * NUM_CA + reader, index / (NUM_CA - 1));
+endfunction
+
+// Reads of each CA: two for a waiter, whose first takes its first tracker, and a backlog for the others
+function automatic int unsigned wait_reads_of(input int reader);
+  return reader < WAIT_WAITERS ? WAIT_WAITER_READS : WAIT_BACKLOG_READS;
+endfunction
+
+// Port estimate of the trackers an agent holds or has reserved: requests that left its buffer and were not
+// retried, less those ended, plus grants not yet resent and requests in its buffer
+function automatic int wait_held_of(input int agent);
+  return int'(fair_credits_of[agent]) - int'(fair_retries[agent][0] + fair_retries[agent][1]) -
+      int'(u_ref.finished_by_agent[agent]) + int'(fair_grants[agent][0] + fair_grants[agent][1]) -
+      int'(fair_resends[agent][0] + fair_resends[agent][1]) + int'(press_req_of[agent] - press_crd_of[agent]);
+endfunction
+
+// Trackers left beyond what a grant needs under the admission rule, F - 1 less what is owed, with no minimum
+// set. An agent seen with nothing held is counted as owed, which the lag can only overstate.
+function automatic int wait_slack(output int held);
+  int owed;
+  held = 0;
+  owed = 0;
+  for (int agent = 0; agent < NUM_AGENTS; agent++) begin
+    int mine;
+    mine = wait_held_of(agent);
+    held += mine;
+    if (mine <= 0) owed++;
+  end
+  return int'(NUM_TRK) - held - int'(WAIT_LAG_TRACKERS) - 1 - owed;
+endfunction
+
+// Waiters (CAs 0 to 9, class 1) each have one read retried, and CAs 10 to 15 (class 0) a backlog of 23 each,
+// while partition 3 is owed every tracker beyond the agents' first. Releasing the trackers then gives up to one
+// grant a cycle. Under weights of 15 and 1 an engine that does not age would grant the last waiter only after
+// about 16 grants per waiter, or after the whole backlog, later than the bound at an aging limit of 1.
+task automatic test_qos_grant_wait();
+  int unsigned waited;
+  int unsigned expected_done;
+  int unsigned waiters;
+  int unsigned backlog;
+  int unsigned reads;
+  int unsigned without_aging;
+  longint unsigned hold_until;
+  int held;
+  int slack;
+  review_settle();
+
+  // The bound assumes RSP_OUT credits returned at once
+  u_fabric.credit_delay_max = 0;
+  for (int agent = 0; agent < NUM_CA; agent++) begin
+    ca_entry_limit[agent] = WAIT_ENTRY_LIMIT;
+    ca_slot_limit[agent]  = AGENT_SLOTS;
+    ca_class_select[agent] = agent < WAIT_WAITERS ? 2'b11 : 2'b10;
+  end
+  set_qos(WAIT_WEIGHT_HEAVY, 1, WAIT_AGING_LIMIT);
+  grant_clear();
+  grant_bound = grant_wait_bound(WAIT_AGING_LIMIT);
+  $display("INFO qos_grant_wait: weights %0d and 1, aging limit %0d, grant wait bound %0d cycles", WAIT_WEIGHT_HEAVY,
+           WAIT_AGING_LIMIT, grant_bound);
+
+  // Owners take the lines in M
+  reads = 0;
+  for (int reader = 0; reader < NUM_CA; reader++) begin
+    for (int unsigned index = 0; index < wait_reads_of(reader); index++) begin
+      fork
+        automatic int target = reader;
+        automatic int unsigned step = index;
+        begin
+          int owner;
+          logic [LINE_W-1:0] line;
+          line = wait_line(target, step, owner);
+          ca_write(owner, addr_of(line, 0), {16'h6a17, 8'(owner), 8'(target), 32'(step)});
+        end
+      join_none
+      reads++;
+    end
+  end
+  wait fork;
+
+  // Owe partition 3 every tracker beyond the agents' first, then send every read
+  // The fabric holds back every CA's RSP_IN flits for a while, so each CA keeps its first tracker and its
+  // other reads are retried, whatever order they reach the home in.
+  reg_write(REG_TRK_MIN0 + 12'hC, GRANT_TRIGGER_RESERVE);
+  repeat (GRANT_PAUSE_CYCLES + 2) @(posedge clk);
+  hold_until = u_fabric.cycle + WAIT_HOLD_CYCLES;
+  for (int agent = 0; agent < NUM_CA; agent++) u_fabric.rsp_in_last[agent] = hold_until;
+  wait_reads_done = 0;
+  for (int reader = 0; reader < NUM_CA; reader++) begin
+    for (int unsigned index = 0; index < wait_reads_of(reader); index++) begin
+      fork
+        automatic int target = reader;
+        automatic int unsigned step = index;
+        begin
+          int owner;
+          logic [LINE_BITS-1:0] data;
+          ca_read(target, addr_of(wait_line(target, step, owner), 0), data);
+          wait_reads_done++;
+        end
+      join_none
+    end
+  end
+
+  // Wait until the first reads are done and no request or retry has come for a while
+  expected_done = NUM_CA;
+  for (waited = 0; waited < WAIT_SETUP_CYCLES; waited++) begin
+    int unsigned buffered;
+    buffered = 0;
+    for (int agent = 0; agent < NUM_AGENTS; agent++) buffered += press_req_of[agent] - press_crd_of[agent];
+    if (buffered == 0 && u_fabric.cycle > hold_until && wait_reads_done >= expected_done &&
+        cycle - press_last_fresh > WAIT_QUIET_CYCLES && cycle - grant_last_retry > WAIT_QUIET_CYCLES)
+      break;
+    @(posedge clk);
+  end
+  waiters = 0;
+  backlog = 0;
+  for (int agent = 0; agent < NUM_AGENTS; agent++) begin
+    if (grant_agent_pending[agent][1] != 0) waiters++;
+    backlog += grant_agent_pending[agent][0];
+  end
+  $display("INFO qos_grant_wait: %0d reads, %0d done, %0d agents wait in class 1, %0d retries of class 0 pending",
+           reads, wait_reads_done, waiters, backlog);
+
+  // The backlog must outlast the bound for an engine that serves class 1 only by weight
+  if (waited == WAIT_SETUP_CYCLES)
+    test_error($sformatf("the retries did not settle in %0d cycles", WAIT_SETUP_CYCLES));
+  if (wait_reads_done != expected_done)
+    test_error($sformatf("%0d reads done before the release, %0d expected", wait_reads_done, expected_done));
+  without_aging = (WAIT_WEIGHT_HEAVY + 1) * waiters;
+  if (backlog + waiters < without_aging) without_aging = backlog + waiters;
+  $display("INFO qos_grant_wait: without aging the last waiter would wait about %0d grants", without_aging);
+  if (waiters < WAIT_WAITERS || without_aging < grant_bound + WAIT_MARGIN_CYCLES)
+    test_error($sformatf("%0d waiters and %0d retries of class 0 cannot outlast the bound of %0d", waiters, backlog,
+                         grant_bound));
+
+  // Release the trackers; the bound holds from the end of the pause
+  grant_other_flits = 0;
+  grant_fresh_requests = 0;
+  wait_held_peak = 0;
+  wait_slack_low = NUM_TRK;
+  reg_write(REG_TRK_MIN0 + 12'hC, 0);
+  @(posedge clk);
+  if (cycle > trk_min3_written + 2)
+    test_error($sformatf("the release write was not seen (last TRK_MIN3 write in cycle %0d)", trk_min3_written));
+  grant_bound_from = trk_min3_written + GRANT_PAUSE_CYCLES + 1;
+  grant_bound_on = 1'b1;
+  grant_on = 1'b1;
+  for (waited = 0; waited < WAIT_BURST_CYCLES; waited++) begin
+    if (press_retries[0] == press_grants[0] && press_retries[1] == press_grants[1]) break;
+    @(posedge clk);
+    slack = wait_slack(held);
+    if (held > wait_held_peak) wait_held_peak = held;
+    if (slack < wait_slack_low) wait_slack_low = slack;
+  end
+  grant_on = 1'b0;
+  grant_bound_on = 1'b0;
+
+  // Nothing may have broken the bound's conditions, and no retry may be left
+  for (int agent = 0; agent < NUM_AGENTS; agent++) begin
+    for (int qos = 0; qos < NUM_QOS; qos++) begin
+      if (grant_agent_pending[agent][qos] != 0)
+        test_error($sformatf("agent %0d class %0d still waits %0d cycles after the bound's start", agent, qos,
+                             cycle - grant_bound_from));
+    end
+  end
+  if (grant_other_flits != 0 || grant_fresh_requests != 0)
+    test_error($sformatf("%0d RSP_OUT flits other than grants and %0d fresh requests while the bound was checked",
+                         grant_other_flits, grant_fresh_requests));
+  if (wait_slack_low < 0)
+    test_error($sformatf("trackers fell %0d short of what a grant needs, so a grant could be refused",
+                         -wait_slack_low));
+  $display(
+      "INFO qos_grant_wait: %0d grants in %0d cycles from cycle %0d, longest waits %0d (class 0) and %0d (class 1), at most %0d trackers held or reserved, slack at least %0d",
+      grant_bound_checked, waited, grant_bound_from, grant_worst_wait[0], grant_worst_wait[1], wait_held_peak,
+      wait_slack_low);
+  if (grant_bound_checked < waiters + backlog)
+    test_error($sformatf("%0d grants checked, %0d retries were pending", grant_bound_checked, waiters + backlog));
+  report_figure("grant_wait_worst_cycles", real'(grant_worst_wait[1]), real'(grant_bound), 1'b0);
+
+  // Let the reads finish
+  for (waited = 0; waited < WAIT_BURST_CYCLES && wait_reads_done < reads; waited++) @(posedge clk);
+  if (wait_reads_done != reads) test_error($sformatf("%0d of %0d reads done", wait_reads_done, reads));
+  wait fork;
+  set_qos(1, 1, 128);
+  for (int agent = 0; agent < NUM_CA; agent++) ca_class_select[agent] = 2'b00;
+  review_finish(20000);
+  check_grants_settled();
+endtask
+
+// ---------------------------------------------------------------------------
+// Ingress aging of a request that finds its agent's buffer empty
+
+localparam int unsigned HEAD_AGING_LIMIT = 4;
+localparam int unsigned HEAD_FIRST_PROBE = 12;
+localparam int unsigned HEAD_ROUNDS = 40;
+localparam int unsigned HEAD_MIN_CHECKED = 100;
+localparam int unsigned HEAD_MIN_WAITED = 20;
+
+int unsigned head_probe_done;
+
+// Class 0 streams forwarded reads and evicts from CAs 0 to 11 and keeps their buffers full. CAs 12 to 15
+// send single class 1 reads together, each into an empty buffer, so that without aging the last of them would
+// wait for about 16 picks per probe ahead of it.
+task automatic test_qos_head_start();
+  int unsigned checked;
+  int unsigned waited;
+  int unsigned worst;
+  review_settle();
+  for (int agent = 0; agent < NUM_CA; agent++) begin
+    ca_entry_limit[agent] = CA_ENTRIES;
+    ca_slot_limit[agent]  = AGENT_SLOTS;
+    ca_class_select[agent] = agent < HEAD_FIRST_PROBE ? 2'b10 : 2'b11;
+  end
+  for (int agent = HEAD_FIRST_PROBE; agent < NUM_CA; agent++) ca_entry_limit[agent] = WAIT_ENTRY_LIMIT;
+
+  // Start the stream
+  for (int owner = 0; owner < NUM_CA; owner++) begin
+    for (int index = 0; index < SLOT_OWNED_LINES; index++) begin
+      fork
+        automatic int writer = owner;
+        automatic int unsigned line_index = index;
+        ca_write(writer, addr_of(slot_line(writer, line_index), 0), {16'h5107, 16'(writer), 32'(line_index)});
+      join_none
+    end
+  end
+  wait fork;
+  slot_stop = 1'b0;
+  slot_done = 0;
+  for (int agent = 0; agent < HEAD_FIRST_PROBE; agent++) begin
+    for (int thread = 0; thread < 2 * SLOT_THREADS; thread++) begin
+      fork
+        automatic int worker = agent;
+        slot_worker(worker);
+      join_none
+    end
+  end
+  repeat (SLOT_WARMUP_CYCLES) @(posedge clk);
+
+  // Count from here under weights 15 and 1
+  set_qos(15, 1, HEAD_AGING_LIMIT);
+  for (int agent = 0; agent < NUM_AGENTS; agent++) begin
+    aging_fresh_checked[agent] = 0;
+    aging_fresh_waited[agent] = 0;
+    aging_fresh_worst[agent] = 0;
+  end
+  aging_checked = 0;
+  aging_worst_others = 0;
+  aging_on = 1'b1;
+
+  // Send the probes in rounds
+  for (int round = 0; round < HEAD_ROUNDS; round++) begin
+    head_probe_done = 0;
+    for (int agent = HEAD_FIRST_PROBE; agent < NUM_CA; agent++) begin
+      fork
+        automatic int prober = agent;
+        automatic int unsigned step = round;
+        begin
+          logic [LINE_BITS-1:0] data;
+          ca_read(prober, addr_of(LINE_W'({8'd13, 8'(prober), 4'd0, 18'(step)}), 0), data);
+          head_probe_done++;
+        end
+      join_none
+    end
+    while (head_probe_done < NUM_CA - HEAD_FIRST_PROBE) @(posedge clk);
+    repeat ($urandom_range(60, 20)) @(posedge clk);
+    if (round % 10 == 9)
+      $display("INFO qos_head_start: cycle %0d, %0d rounds, %0d stream pairs done", cycle, round + 1, slot_done);
+  end
+
+  // Probes checked from the cycle after their arrival
+  checked = 0;
+  waited = 0;
+  worst = 0;
+  for (int agent = HEAD_FIRST_PROBE; agent < NUM_CA; agent++) begin
+    checked += aging_fresh_checked[agent];
+    waited += aging_fresh_waited[agent];
+    if (aging_fresh_worst[agent] > worst) worst = aging_fresh_worst[agent];
+  end
+  $display(
+      "INFO qos_head_start: %0d probe requests found their buffer empty, %0d saw more than %0d other picks, at most %0d, bound %0d",
+      checked, waited, HEAD_AGING_LIMIT, worst, HEAD_AGING_LIMIT + INGRESS_AGED_OTHERS);
+  aging_report("qos_head_start", "probes and stream, weights 15 and 1");
+  if (checked < HEAD_MIN_CHECKED)
+    test_error($sformatf("only %0d probe requests checked from an empty buffer, %0d expected", checked,
+                         HEAD_MIN_CHECKED));
+  if (waited < HEAD_MIN_WAITED)
+    test_error($sformatf("only %0d probe requests waited past the aging limit, so the stream did not contend", waited));
+  report_figure("fresh_head_other_picks", real'(worst), real'(HEAD_AGING_LIMIT + INGRESS_AGED_OTHERS), 1'b0);
+
+  // Drain
+  set_qos(1, 1, 128);
+  slot_stop = 1'b1;
+  wait fork;
+  aging_on = 1'b0;
+  for (int agent = 0; agent < NUM_CA; agent++) ca_class_select[agent] = 2'b00;
+  review_finish(20000);
+  check_grants_settled();
+endtask
+
 task automatic run_pressure_test(input string name);
   case (name)
     "cc_pool_empty": begin
@@ -1207,6 +1548,18 @@ task automatic run_pressure_test(input string name);
       watchdog_cycles = 100000;
       fork
         test_retry_aging_zero();
+      join
+    end
+    "qos_grant_wait": begin
+      watchdog_cycles = 60000;
+      fork
+        test_qos_grant_wait();
+      join
+    end
+    "qos_head_start": begin
+      watchdog_cycles = 60000;
+      fork
+        test_qos_head_start();
       join
     end
     default: test_error($sformatf("unknown test %s", name));

@@ -881,7 +881,8 @@ task automatic run_test(input string name);
     "snp_credit_kept", "victim_buffer_full", "retry_aged_head", "set_reserve_second": fork
       run_cov_test(name);
     join
-    "cc_pool_empty", "qos_weights", "err_retry_count_full", "retry_aging_zero": fork
+    "cc_pool_empty", "qos_weights", "err_retry_count_full", "retry_aging_zero", "qos_grant_wait",
+        "qos_head_start": fork
       run_pressure_test(name);
     join
     "review_trk_held_min_lowered", "review_trk_held_first_tracker", "review_order_after_retry",

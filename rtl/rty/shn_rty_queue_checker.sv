@@ -15,9 +15,13 @@ module shn_rty_queue_checker
 ) (
     input logic clk,
     input logic rst_n,
+    input logic retry,
+    input logic [AGENT_W-1:0] retry_agent,
+    input logic retry_qos,
     input logic grant,
     input logic [AGENT_W-1:0] grant_agent,
     input logic grant_qos,
+    input logic grant_ready,
     input logic [AGENTS-1:0][NUM_QOS-1:0][PENDING_W-1:0] pending,
     input logic [AGENTS-1:0][NUM_QOS-1:0] queued,
     input logic [AGENT_W-1:0] queue_entries[QUEUES][AGENTS],
@@ -224,6 +228,98 @@ module shn_rty_queue_checker
     end
   end
 
+  logic [AGENTS-1:0][NUM_QOS-1:0][WAIT_W-1:0] grant_wait;
+  logic [AGENTS-1:0][NUM_QOS-1:0]             grant_limit_moved;
+  logic [AGENTS-1:0][NUM_QOS-1:0]             offered;
+  logic [AGENTS-1:0][NUM_QOS-1:0]             restart;
+  logic                                       grant_waits_placed;
+  logic                                       grant_waits_bounded;
+
+  // Find the grant waits that start again
+  // A wait starts with the retry that makes a pending count nonzero, and again after an offer
+  // that is refused or that is taken with retries still pending. Only the engine's ports are read.
+  always_comb begin
+    logic [PENDING_W-1:0] left;
+    for (int unsigned agent = 0; agent < AGENTS; agent++) begin
+      for (int unsigned qos = 0; qos < NUM_QOS; qos++) begin
+        offered[agent][qos] = grant && 32'(grant_agent) == agent && grant_qos == 1'(qos);
+        left = pending[agent][qos] - 1'b1
+             + PENDING_W'(retry && 32'(retry_agent) == agent && retry_qos == 1'(qos)
+                          && pending[agent][qos] != '1);
+        restart[agent][qos] = (retry && 32'(retry_agent) == agent && retry_qos == 1'(qos)
+                               && pending[agent][qos] == '0)
+                              || (offered[agent][qos] && (!grant_ready || left != '0));
+      end
+    end
+  end
+
+  // Time each wait from its start to the offer that ends it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grant_wait        <= '0;
+      grant_limit_moved <= '0;
+    end else begin
+      for (int unsigned agent = 0; agent < AGENTS; agent++) begin
+        for (int unsigned qos = 0; qos < NUM_QOS; qos++) begin
+          if (restart[agent][qos]) begin
+            grant_wait[agent][qos]        <= WAIT_W'(1);
+            grant_limit_moved[agent][qos] <= limit_changed;
+          end else if (!offered[agent][qos] && pending[agent][qos] != '0) begin
+            if (grant_wait[agent][qos] != '1) begin
+              grant_wait[agent][qos] <= grant_wait[agent][qos] + 1'b1;
+            end
+            grant_limit_moved[agent][qos] <= grant_limit_moved[agent][qos] || limit_changed;
+          end else begin
+            grant_wait[agent][qos]        <= '0;
+            grant_limit_moved[agent][qos] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Bound the grant waits
+  // A wait runs with the agent's stay in its FIFO and lasts one cycle more, for the offer.
+  always_comb begin
+    logic [BUDGET_W-1:0] step;
+    logic [BUDGET_W-1:0] bound;
+    step  = BUDGET_W'(aging_limit) + BUDGET_W'(QUEUES);
+    bound = BUDGET_W'(1);
+    for (int unsigned agent = 0; agent < AGENTS; agent++) begin
+      bound = bound + step;
+    end
+    grant_waits_placed  = 1'b1;
+    grant_waits_bounded = 1'b1;
+    for (int unsigned agent = 0; agent < AGENTS; agent++) begin
+      for (int unsigned qos = 0; qos < NUM_QOS; qos++) begin
+        if (in_fifo[agent][qos] && (grant_wait[agent][qos] != waited[agent][qos]
+                                    || grant_limit_moved[agent][qos] != limit_moved[agent][qos])) begin
+          grant_waits_placed = 1'b0;
+        end
+        if (!in_fifo[agent][qos] && !offered[agent][qos] && grant_wait[agent][qos] != '0) begin
+          grant_waits_placed = 1'b0;
+        end
+        if (offered[agent][qos] && grant_wait[agent][qos] == '0) begin
+          grant_waits_placed = 1'b0;
+        end
+        if (!grant_limit_moved[agent][qos] && !limit_changed
+            && BUDGET_W'(grant_wait[agent][qos]) > bound) begin
+          grant_waits_bounded = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Offer a grant within AGENTS times the aging limit plus QUEUES cycles, plus one, of the
+  // retry, of a refused offer or of a taken grant that leaves retries pending
+  a_grant_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_waits_bounded)
+  else $error("shn_rty agent waited for a grant offer past the aging bound");
+
+  a_grant_wait_placed :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_waits_placed)
+  else $error("shn_rty grant wait out of step with the agent's place");
+
   // Offer every agent within AGENTS times the aging limit plus QUEUES cycles of joining a FIFO
   a_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n) waits_bounded)
@@ -248,9 +344,13 @@ bind shn_rty shn_rty_queue_checker #(
 ) u_shn_rty_queue_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .retry(rty.retry),
+    .retry_agent(rty.retry_agent),
+    .retry_qos(rty.retry_qos),
     .grant(rty.grant),
     .grant_agent(rty.grant_agent),
     .grant_qos(rty.grant_qos),
+    .grant_ready(rty.grant_ready),
     .pending(pending),
     .queued(queued),
     .queue_entries(

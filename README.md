@@ -122,7 +122,9 @@ marked `make scale`, `make synth` and `make pnr` by those targets
 layout sizes the block keeps most of its cells, far more than routes on
 these machines, so `make pnr` lays it out unit by unit from one
 configuration and one constraint file. Each unit's layout ran on the commit
-named in `doc/implementation.rst`, Unit layout results.
+named in `doc/implementation.rst`, Unit layout results. The rows of
+`qos_head_start` and `qos_grant_wait` come from runs of those tests with
+`dv/run_tests.sh` on a later tree, which were not part of the rehearsal.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -145,6 +147,8 @@ named in `doc/implementation.rst`, Unit layout results.
 | Class 0 share of ingress picks, weights 3 to 1 and 1 to 4 | 75% and 20%, within 5 points | 75.0% and 20.0% | qos_weights |
 | Class 0 share of credit grants, weights 3 to 1 and 1 to 4 | 75% and 20%, within 5 points | 77.3% and 19.7% | qos_weights |
 | Other picks while a request heads its agent's buffer, aging limit 64 | at most 83 | 55 | qos_weights |
+| Other picks while a request that found its agent's buffer empty heads it, aging limit 4 | at most 23 | 17 | qos_head_start |
+| Longest grant wait of ten class 1 agents behind 138 class 0 retries, aging limit 1 | at most 132 cycles | 21 cycles | qos_grant_wait |
 | Back-invalidations of partition A's lines while B streams four times its ways | 0 | 0 | uc_isolation |
 | Partition A's fewest trackers (held, reserved or held for A) while A waits | at least its minimum (48) | 56 | uc_isolation |
 | RTL line points covered by the top-level tests | at least 90% | 95.6% | `make coverage` |
@@ -259,14 +263,9 @@ hang or deadlock is known. The release has these open points:
   `RSPO_ORDER_ACK` reaches its agent, so two IO agents' partial writes to one
   line at about the same time can be recorded in the wrong order
   (`dir_dat_in_stall` gives each IO agent lines of its own).
-- `qos_weights` checks the class shares of the ingress arbiter and of the
-  credit grants against the weights, and the ingress aging bound and the
-  grant wait bound of the specification, and passes. A copy with the weights
-  ignored and a copy whose ingress arbiter does not age both fail it, but a
-  copy whose retry engine never ages a head passes, because its grant bursts
-  are too short to exceed the bound (`qos_grant_wait_weak`). The
-  specification does not say when a request that finds its agent's buffer
-  empty becomes the head (`qos_aging_head_start`).
+- `qos_weights` checks the grant wait bound only in bursts too short to
+  exceed it, so a copy whose retry engine never ages a FIFO head passes it.
+  `qos_grant_wait` catches that copy (mutant m38).
 - Only one set reservation is held in the home at a time, and a lookup already
   in HP3 when it is taken can still take the reserved way. With two lost
   state words in one row, a full-map entry's pool vector stays allocated
@@ -282,12 +281,14 @@ hang or deadlock is known. The release has these open points:
   is merged, and memory reads a write's line at least two cycles after its
   last merge (`doc/verification.rst`, Cover points).
 - `make formal` proves the FIFO, the round-robin arbiter, the weighted
-  arbiter's bound in grants, the retry engine's queues and its FIFO stay
-  bound with 3 agents and aging limits up to 31, the pool free list, the
-  hazard CAM's line chains at reduced sizes, and the filter's transition
-  table. The retry engine's wait from retry to grant has no proved bound, and
-  the CAM proof runs with the set reservation off and assumes the tracker's
-  rules for entering and ending entries (`doc/formal.rst`).
+  arbiter's bound in grants, the retry engine's queues, its FIFO stay bound
+  and its grant wait bound with 3 agents and aging limits up to 31, the pool
+  free list, the hazard CAM's line chains at reduced sizes, and the filter's
+  transition table. The retry engine's grant wait is proved only at its own
+  ports, from a retry, a refused offer or a taken grant to the next offer, so
+  the 32 cycles that the specification adds at the fabric port are checked
+  only in simulation. The CAM proof runs with the set reservation off and assumes
+  the tracker's rules for entering and ending entries (`doc/formal.rst`).
 - The message model leaves out some combinations (retry with victims or
   errors, races between requests with pool exhaustion), checks no liveness,
   and does not hold the admission rules of design review rows 19 to 22.
@@ -297,8 +298,8 @@ hang or deadlock is known. The release has these open points:
   half-hour aim for the six targets. The top-level testbench build needs
   about 1,300 CPU-seconds, so on two cores it would take more than ten
   minutes.
-- Mutants: 30 rows in `dv/mutants/mutants.tsv`, the rows of every unit run
-  in CI, and the table's header names the rows that left it and why (m8 and
+- Mutants: 31 rows in `dv/mutants/mutants.tsv`, and the table's header names
+  the rows that left it and why (m8 and
   m31 do not build, the lines of m9, m13, m25, m29 and m30 are gone). m35 and
   m36 were drawn for the data buffer in place of m29 and m30, and m37 for the
   tracker in place of m9. One tracker survivor (m11) is waived as a
