@@ -219,6 +219,8 @@ taken is the grant. At full size the same checker asserts the bound of 20 ×
 of the tree whose engine never ages a FIFO head, with the three stay
 assertions taken out of its checker, a bounded run of the same harness
 (ABC ``bmc3``, depth 30) found ``a_grant_wait_bound`` failing in frame 18.
+With that assertion also taken out, the same run found no failure in 22
+frames.
 
 Not proved
 ----------

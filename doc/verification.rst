@@ -623,6 +623,46 @@ as in ``qos_weights``. At least 100 probe requests must have found their
 buffer empty, and at least 20 of them must have seen more than 4 other picks,
 so that the stream is known to have contended.
 
+Both tests ran on a build of this tree, and each once on a build of a copy of
+the tree with one fault. Each copy was built without the bound checker that
+asserts the same bound in simulation (``shn_rty_queue_checker`` and
+``shn_wrr_arb_checker``), so that the test's own checks decide. The copy for
+``qos_grant_wait`` is mutant m38, run by ``dv/mutants/run.sh`` with
+``CHECKERS_FILELIST`` naming the checkers without the queue checker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Test
+     - This tree
+     - Copy with a fault
+   * - ``qos_grant_wait``
+     - passed. Ten class 1 agents waited behind 138 class 0 retries. The 148
+       grants came in 154 cycles, and the longest waits were 21 cycles in
+       class 1 and 12 in class 0, against 132. At most 105 trackers were
+       held or reserved, which left at least 4 beyond what a grant needs.
+     - the retry engine never ages a FIFO head (m38). The test failed on
+       its grant wait check: the first waiter past the bound was granted 137
+       cycles after the bound's start, against 132, and the run stopped at
+       that first error (``+stop_on_error``, as the mutant runner runs it).
+       The mutant runner reported m38 killed by ``qos_grant_wait``.
+   * - ``qos_head_start``
+     - passed. 160 probe requests found their buffer empty, and 139 of them
+       saw more than 4 other picks. At most 17 other requests were picked
+       while a probe was the head, and at most 17 while any request was,
+       against 23.
+     - the ingress arbiter never ages a request that found its agent's
+       buffer empty. The test failed, but not on its aging check. The four
+       probe reads of the first round did not complete, the testbench
+       reported them outstanding for more than 2,000 cycles, and the
+       watchdog ended the test at 60,000 cycles. No aging check fired,
+       because the check judges a request only when it is picked
+       (``qos_head_start_at_pick`` in ``dv/known_issues.txt``).
+
+``qos_weights`` ran again on the same build of this tree and passed with the
+figures of Measured results in the README.
+
 ``err_retry_count_full`` passes since the home drops such a request without
 an answer and logs its line. ``cc_pool_empty``, ``qos_weights`` and
 ``err_retry_count_full`` ran once on a build of a copy of the tree that
@@ -687,7 +727,7 @@ whose retry engine never ages a head under a third. The runs gave:
        never ageing a FIFO head, the test passed. Its worst grant wait was
        158 cycles against 192, with up to 18 class 0 grants in a row
        against 5 on the design, so the bursts are too short for the grant
-       wait check to catch that fault (listed in ``dv/known_issues.txt``).
+       wait check to catch that fault. ``qos_grant_wait`` catches it.
    * - ``err_retry_count_full``
      - passed on a build of this tree. CA 15 had 255 retries by cycle 2,014
        and no grant while the trackers were full, the next fresh request
@@ -795,6 +835,13 @@ Each mutant of ``make mutants`` runs in a copy of ``rtl/``, ``dv/``,
 fails this check, so every register mutant would count as killed. Run in a
 copy of ``rtl/`` and ``dv/`` alone, the equivalent mutant m18 was reported as
 killed by ``unit:csr``, and in the full copy it survives as it should.
+
+The top-level mutant runs pass ``+stop_on_error``, whose watcher in the
+testbench starts counting errors at the first clock edge. It used to start at
+time 0, where it could read error counts that other processes had not yet
+set, and end the run at once with a ``FAIL`` line that names no test, which
+the runner counted as a kill. This was seen once, in a run of m38, and the
+other top-level rows have not been run again since the change.
 
 Gate-level tests
 ----------------

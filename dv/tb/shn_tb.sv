@@ -736,8 +736,10 @@ module shn_tb
 
   // End at the first error when asked (+stop_on_error), so that a hung design fails at the
   // 2,000-cycle completion check instead of running on to the watchdog
+  // Start counting at the first clock edge, because other processes set the error counts at time 0
   initial begin
     if ($test$plusargs("stop_on_error")) begin
+      @(posedge clk);
       while (total_errors() == 0) @(posedge clk);
       finish_test("");
     end

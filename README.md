@@ -265,7 +265,10 @@ hang or deadlock is known. The release has these open points:
   (`dir_dat_in_stall` gives each IO agent lines of its own).
 - `qos_weights` checks the grant wait bound only in bursts too short to
   exceed it, so a copy whose retry engine never ages a FIFO head passes it.
-  `qos_grant_wait` catches that copy (mutant m38).
+  `qos_grant_wait` catches that copy (mutant m38). The ingress aging check of
+  `qos_weights` and `qos_head_start` judges a request only when it is picked,
+  so a head that is never picked is caught only by the 2,000-cycle
+  completion check and the watchdog (`qos_head_start_at_pick`).
 - Only one set reservation is held in the home at a time, and a lookup already
   in HP3 when it is taken can still take the reserved way. With two lost
   state words in one row, a full-map entry's pool vector stays allocated
@@ -306,4 +309,14 @@ hang or deadlock is known. The release has these open points:
   reset-value fault that cannot be observed, and one register survivor (m18)
   is proved equivalent by eqy. For m23, m24, m28 and m37 a bound assertion
   stops the simulation before the test's own checks are reached. In one-off
-  builds without the bound checkers those tests still failed.
+  builds without the bound checkers those tests still failed. m38, the retry
+  engine that never ages a FIFO head, was written by hand, not drawn. It is
+  killed by `qos_grant_wait` (`bash dv/mutants/run.sh build/mutants rty`, run
+  once without the retry queue checker so that the test's own check
+  decided), but the retry engine is not in `dv/mutants/ci_units.txt`, so CI
+  does not run it, because each top-level row rebuilds the testbench (about
+  1,300 CPU-seconds) and CI is close to its half-hour aim. The testbench's
+  `+stop_on_error` watcher could end a run at time 0 on error counts not yet
+  set, which the runner took for a kill (seen once, on m38). It now starts at
+  the first clock edge. The other top-level rows have not been run again
+  since that change.
