@@ -646,7 +646,10 @@ asserts the same bound in simulation (``shn_rty_queue_checker`` and
        its grant wait check: the first waiter past the bound was granted 137
        cycles after the bound's start, against 132, and the run stopped at
        that first error (``+stop_on_error``, as the mutant runner runs it).
-       The mutant runner reported m38 killed by ``qos_grant_wait``.
+       The mutant runner reported m38 killed by ``qos_grant_wait``. Run
+       again by the runner with every bound checker, the copy was stopped
+       first, in cycle 2,165, by ``a_wait_placed`` in
+       ``shn_rty_queue_checker``.
    * - ``qos_head_start``
      - passed. 160 probe requests found their buffer empty, and 139 of them
        saw more than 4 other picks. At most 17 other requests were picked

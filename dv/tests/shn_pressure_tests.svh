@@ -1360,7 +1360,7 @@ task automatic test_qos_grant_wait();
     test_error($sformatf("%0d waiters and %0d retries of class 0 cannot outlast the bound of %0d", waiters, backlog,
                          grant_bound));
 
-  // Release the trackers; the bound holds from the end of the pause
+  // Release the trackers and check the bound from the end of the pause
   grant_other_flits = 0;
   grant_fresh_requests = 0;
   wait_held_peak = 0;

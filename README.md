@@ -311,11 +311,13 @@ hang or deadlock is known. The release has these open points:
   stops the simulation before the test's own checks are reached. In one-off
   builds without the bound checkers those tests still failed. m38, the retry
   engine that never ages a FIFO head, was written by hand, not drawn. It is
-  killed by `qos_grant_wait` (`bash dv/mutants/run.sh build/mutants rty`, run
-  once without the retry queue checker so that the test's own check
-  decided), but the retry engine is not in `dv/mutants/ci_units.txt`, so CI
-  does not run it, because each top-level row rebuilds the testbench (about
-  1,300 CPU-seconds) and CI is close to its half-hour aim. The testbench's
+  killed by `qos_grant_wait` (`bash dv/mutants/run.sh build/mutants rty`).
+  With every bound checker the queue checker's assertion `a_wait_placed`
+  stopped the run first, and without the queue checker the test's own grant
+  wait check failed it. The retry engine is not in
+  `dv/mutants/ci_units.txt`, so CI does not run m38, because each top-level
+  row rebuilds the testbench (about 1,300 CPU-seconds) and CI is close to its
+  half-hour aim. The testbench's
   `+stop_on_error` watcher could end a run at time 0 on error counts not yet
   set, which the runner took for a kill (seen once, on m38). It now starts at
   the first clock edge. The other top-level rows have not been run again
