@@ -126,9 +126,15 @@ Proofs
        owner, and every other listed CA is snooped away. The written owner is
        the requester granted E or M, or the old owner that keeps its copy. The
        owner is never also listed as a sharer, and a map entry always has its
-       vector written.
+       vector written. An install lookup of a taken stash gives
+       ``ACT_INSTALL`` and M without a snoop, memory read or vector, and
+       writes a pointer entry of its partition that lists only the target,
+       as owner. No other lookup gives ``ACT_INSTALL`` or ``ACT_CANCEL``.
      - The opcode is one that ingress accepts from the requester's kind of
-       agent, and a hit is never on a poisoned way.
+       agent, a hit is never on a poisoned way, and an install is a read
+       unique that misses. The install's cancel causes (busy or reserved
+       ways, a lost word, a poisoned way) are decided outside the table and
+       are checked by the bound assertions and the ``sf`` unit test only.
      - 3
    * - ``shn_trk_cam_trackers4``
      - ``shn_trk_cam``, 4 trackers, 2 victim entries, lines 0 and 1
