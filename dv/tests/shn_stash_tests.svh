@@ -643,7 +643,9 @@ task automatic stash_check_outcome(input string what, input int io, input logic 
   end
 
   // Memory: untouched by a take, written once before the completion otherwise
-  writes = stash_memory_count(stash_writes, line, admitted, comp_at);
+  // A take's window opens at the order ack, because an older write-back of the line may write memory after
+  // the write's admission
+  writes = stash_memory_count(stash_writes, line, outcome == OUTCOME_TAKE ? order_at : admitted, comp_at);
   // Memory content is compared only while no later request has written the line
   later_writes = stash_memory_count(stash_writes, line, admitted, cycle);
   if (outcome == OUTCOME_TAKE) begin
@@ -1012,14 +1014,8 @@ task automatic test_stash_review_s4();
     // The target's reads wait long for memory
     for (int index = 0; index < READS; index++) begin
       fork
-        automatic int number = index;
-        begin
-          logic [LINE_BITS-1:0] data;
-          fork
-            stash_slow_read(read_lines[number], STASH_SLOW_FILL);
-          join_none
-          ca_read(TARGET, addr_of(read_lines[number], 0), data);
-        end
+        automatic logic [LINE_W-1:0] read_line = read_lines[index];
+        stash_slow_ca_read(TARGET, read_line);
       join_none
     end
 
@@ -1099,6 +1095,15 @@ task automatic test_stash_review_s4();
   review_finish(20000);
   stash_check_counts();
   check_occupancy("stash_review_s4");
+endtask
+
+// A CA read whose memory fill is slow
+task automatic stash_slow_ca_read(input int agent, input logic [LINE_W-1:0] line);
+  logic [LINE_BITS-1:0] data;
+  fork
+    stash_slow_read(line, STASH_SLOW_FILL);
+  join_none
+  ca_read(agent, addr_of(line, 0), data);
 endtask
 
 // A stash field where the port rules forbid one: logged as code 11 with STASH, counted as dropped,
@@ -1277,27 +1282,6 @@ task automatic test_stash_outcomes();
   stash_expect_counts("stash_outcomes drop, filter error", 0, 0, 1, 0);
   stash_expect_filter_log("stash_outcomes drop, filter error", ERR_CODE_TAG_REBUILT, STASH_OUTCOME_SET + 4);
 
-  // Drop: the owner's line is lost, so the merged line is flagged
-  line = line_in_set(STASH_OUTCOME_SET + 5, 0);
-  owner_ack_setup(OWNER, line, 64'h5600_0500);
-  stash_snapshot_counts();
-  stash_clear_logs();
-  io_before = io_errors(WRITER);
-  u_ref.ref_expect_buffer_error(line);
-  memory_before = u_mem.read_line(line);
-  fork
-    stash_io_write(WRITER, line, 64'h5600_0510, STASH_WORD3_MASK, 9, 1'b1, TARGET);
-    turn_owner_snoop(OWNER, line, htid);
-  join
-  repeat (50) @(posedge clk);
-  stash_check_outcome("stash_outcomes drop, flagged line", WRITER, line, TARGET, OUTCOME_DROP, '0, memory_before,
-                      1'b1);
-  excuse_io_fault(WRITER, io_before, "stash_outcomes flagged line");
-  stash_expect_counts("stash_outcomes drop, flagged line", 0, 0, 1, 0);
-  expect_state(TARGET, line, 3'd0);
-  shn_sb_pkg::sb_set_line(line, u_mem.read_line(line));
-  clear_error_state();
-
   // Cancel: the only way of the partition's mask is busy with a slow read
   reg_write(REG_WAY_MASK0 + 12'h4, 32'h0000_0001);
   stash_snapshot_counts();
@@ -1346,6 +1330,28 @@ task automatic test_stash_outcomes();
                                            stash_count_name(index), value));
     end
   end
+
+  // Drop: the owner's line is lost, so the merged line is flagged (last, because a design assertion may
+  // stop the run here)
+  line = line_in_set(STASH_OUTCOME_SET + 5, 0);
+  owner_ack_setup(OWNER, line, 64'h5600_0500);
+  stash_snapshot_counts();
+  stash_clear_logs();
+  io_before = io_errors(WRITER);
+  u_ref.ref_expect_buffer_error(line);
+  memory_before = u_mem.read_line(line);
+  fork
+    stash_io_write(WRITER, line, 64'h5600_0510, STASH_WORD3_MASK, 9, 1'b1, TARGET);
+    turn_owner_snoop(OWNER, line, htid);
+  join
+  repeat (50) @(posedge clk);
+  stash_check_outcome("stash_outcomes drop, flagged line", WRITER, line, TARGET, OUTCOME_DROP, '0, memory_before,
+                      1'b1);
+  excuse_io_fault(WRITER, io_before, "stash_outcomes flagged line");
+  stash_expect_counts("stash_outcomes drop, flagged line", 0, 0, 1, 0);
+  expect_state(TARGET, line, 3'd0);
+  shn_sb_pkg::sb_set_line(line, u_mem.read_line(line));
+  clear_error_state();
 
   // Later requests find the lines as the outcomes left them
   for (int index = 0; index < 8; index++) begin
@@ -1947,6 +1953,26 @@ endtask
 // and completed on its own txn, and the target ends with every taken line.
 localparam int unsigned STASH_MANY_PER_WRITER = 6;
 
+function automatic logic [LINE_W-1:0] stash_many_line(input int io, input int index);
+  return line_in_set(STASH_MANY_SET + io * 8 + index, 0);
+endfunction
+
+function automatic logic [63:0] stash_many_value(input int io, input int index);
+  return 64'h5d00_0000 + 64'(io << 12) + 64'(index << 8);
+endfunction
+
+// One writer's stream of stashing writes
+task automatic stash_many_writer(input int io, input int target);
+  for (int index = 0; index < STASH_MANY_PER_WRITER; index++) begin
+    fork
+      automatic int number = index;
+      stash_io_write(NUM_CA + io, stash_many_line(io, number), stash_many_value(io, number), '1, 20 + io, 1'b0, target);
+    join_none
+    stash_wait_responses(RSPO_ORDER_ACK, NUM_CA + io, index + 1);
+  end
+  wait fork;
+endtask
+
 task automatic test_stash_many();
   localparam int TARGET = 3;
   logic [LINE_W-1:0] lines[NUM_IO][STASH_MANY_PER_WRITER];
@@ -1964,9 +1990,9 @@ task automatic test_stash_many();
   stash_snapshot_counts();
   for (int io = 0; io < NUM_IO; io++) begin
     for (int index = 0; index < STASH_MANY_PER_WRITER; index++) begin
-      lines[io][index] = line_in_set(STASH_MANY_SET + io * 8 + index, 0);
+      lines[io][index] = stash_many_line(io, index);
       memory_before[io][index] = u_mem.read_line(lines[io][index]);
-      expected[io][index] = stash_io_line(64'h5d00_0000 + 64'(io << 12) + 64'(index << 8));
+      expected[io][index] = stash_io_line(stash_many_value(io, index));
     end
   end
   stash_clear_logs();
@@ -1975,17 +2001,7 @@ task automatic test_stash_many();
   for (int io = 0; io < NUM_IO; io++) begin
     fork
       automatic int writer = io;
-      begin
-        for (int index = 0; index < STASH_MANY_PER_WRITER; index++) begin
-          fork
-            automatic int number = index;
-            stash_io_write(NUM_CA + writer, lines[writer][number],
-                           64'h5d00_0000 + 64'(writer << 12) + 64'(number << 8), '1, 20 + writer, 1'b0, TARGET);
-          join_none
-          stash_wait_responses(RSPO_ORDER_ACK, NUM_CA + writer, index + 1);
-        end
-        wait fork;
-      end
+      stash_many_writer(writer, TARGET);
     join_none
   end
   wait fork;
