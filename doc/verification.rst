@@ -825,6 +825,21 @@ cycles from the write's admission (its ``RSPO_DBUF_GRANT``) to the first
 stash beat, with the home idle and no fabric latency. The specification
 gives no target for it.
 
+Each stash test was first run on a copy of the tree whose RTL has no
+stashing, the tree of the specification's change. Every one failed:
+``STASH_CTRL`` and the counts answered PSLVERR, no ``SNP_STASH`` was sent,
+so every take, decline and cancel check failed and no target held a
+stashed line, ``stash_review_s2``'s read was answered by the home with E
+instead of a forward, ``stash_victim`` saw no victim, ``stash_many`` saw no
+stash answer, and ``stash_review_s5`` found no code 11 log with ``STASH``.
+That run used the tests as they stood before the last changes listed in
+Results of the stash tests below, which add checks.
+
+Results of the stash tests
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+RESULTS_PLACEHOLDER
+
 Unit tests
 ----------
 
@@ -1222,51 +1237,51 @@ before its data has arrived.
      - Tests that reach it
    * - ``cov_sf_stash_go``
      - a stashing write's lookup lets its stash go ahead
-     - STASH_TESTS_GO
+     - not measured (no coverage run of the stash tests yet)
    * - ``cov_sf_stash_refused``
      - a stashing write's lookup drops its stash
-     - STASH_TESTS_REFUSED
+     - not measured (no coverage run of the stash tests yet)
    * - ``cov_sf_install``
      - an install lookup allocates the line for the target
-     - STASH_TESTS_INSTALL
+     - not measured (no coverage run of the stash tests yet)
    * - ``cov_sf_install_victim``
      - an install lookup evicts a valid way of the target's partition
-     - STASH_TESTS_INSTALL_VICTIM
+     - not measured (no coverage run of the stash tests yet)
    * - ``cov_sf_install_no_victim``
      - an install lookup that needs a victim finds no victim entry and is
        replayed
-     - STASH_TESTS_NO_VICTIM
+     - not measured (no coverage run of the stash tests yet)
    * - ``cov_sf_cancel_busy``
      - an install lookup finds every way of the mask busy or reserved and
        is cancelled
-     - STASH_TESTS_CANCEL_BUSY
+     - not measured (no coverage run of the stash tests yet)
    * - ``cov_sf_cancel_error``
      - an install lookup finds a filter error or a poisoned way and is
        cancelled
-     - STASH_TESTS_CANCEL_ERROR
+     - not measured (no coverage run of the stash tests yet)
    * - ``cov_trk_stash_offer``
      - a tracker offers its line to the target
-     - STASH_TESTS_OFFER
+     - not measured (no coverage run of the stash tests yet)
    * - ``cov_trk_stash_decline``
      - a target declines an offer
-     - STASH_TESTS_DECLINE
+     - not measured (no coverage run of the stash tests yet)
    * - ``cov_trk_stash_install``
      - a tracker takes an install outcome
-     - STASH_TESTS_TRK_INSTALL
+     - not measured (no coverage run of the stash tests yet)
    * - ``cov_trk_stash_cancel``
      - a tracker takes a cancel outcome
-     - STASH_TESTS_TRK_CANCEL
+     - not measured (no coverage run of the stash tests yet)
    * - ``cov_trk_stash_flagged_drop``
      - a stash is dropped because its merged line is flagged
-     - STASH_TESTS_FLAGGED
+     - not measured (no coverage run of the stash tests yet)
    * - ``cov_snp_stash_three_way``
      - a stash offer waits together with the forwarding lane and the
        multicast queues
-     - STASH_TESTS_THREE_WAY
+     - not measured (no coverage run of the stash tests yet)
    * - ``cov_snp_stash_last_credit``
      - a stash offer waits on the last SNP credit, which is kept for the
        forwarding lane
-     - STASH_TESTS_LAST_CREDIT
+     - not measured (no coverage run of the stash tests yet)
 
 Results
 -------
