@@ -838,19 +838,12 @@ Results of the stash tests below, which add checks.
 Results of the stash tests
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-On the stash RTL of this tree, with ``JOBS=2 bash dv/run_tests.sh`` and
-the tests of the previous change, ten of the fifteen tests passed:
-``stash_review_s1``, ``stash_review_s2``, ``stash_review_s3``,
-``stash_review_s5``, ``stash_dirty_partial``, ``stash_victim``,
-``stash_pool_empty``, ``stash_stream_mix``, ``stash_install_dbe`` and
-``perf_stash_latency``. ``perf_stash_latency`` printed 29 cycles from
-admission to the first stash beat (14 to the offer, 10 from the take answer
-to the first beat). Four failures were faults of the tests, fixed since:
-two tests lost a loop index in a nested process (``stash_review_s4``,
-``stash_many``), ``stash_target_wb`` counted an older write-back's memory
-write against a take, and ``stash_reset`` read its port record one cycle
-too early. ``stash_outcomes`` fails on the design, as ``dv/known_issues.txt``
-states.
+On the stash RTL of this tree (branch stash at 574d9c2), with
+``JOBS=2 bash dv/run_tests.sh``, 13 of the 15 tests passed.
+``perf_stash_latency`` printed 29 cycles from admission to the first stash
+beat (14 to the offer, 10 from the take answer to the first beat).
+``stash_outcomes`` fails on the design and ``stash_many`` on a fault of the
+test, as ``dv/known_issues.txt`` states.
 
 Unit tests
 ----------
