@@ -100,6 +100,13 @@ module shn_filter_monitor
   function automatic void check_dut_filter();
     int listed;
     hold_key_t settled[$];
+
+    // Forget suspects whose holding was given up between two reads, since the line may be held again since
+    foreach (dropped_holds[key]) begin
+      if (suspects.exists(key)) suspects.delete(key);
+      if (reported.exists(key)) reported.delete(key);
+    end
+    dropped_holds.delete();
     foreach (ca_holds[key]) begin
       if (key.agent >= NUM_CA) continue;
       listed = dut_lists(int'(key.agent), key.line);

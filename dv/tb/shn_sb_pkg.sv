@@ -33,6 +33,9 @@ package shn_sb_pkg;
   // Caching-agent holdings and the reference directory cover
   bit ca_holds[hold_key_t];
   bit ca_owns[hold_key_t];
+
+  // Holdings given up since the filter monitor last read the design's filter
+  bit dropped_holds[hold_key_t];
   ca_mask_t dir_cover[line_t];
   ca_mask_t dir_may_own[line_t];
   hold_key_t changed[$];
@@ -168,6 +171,7 @@ package shn_sb_pkg;
     key.line  = line;
     if (valid) ca_holds[key] = 1'b1;
     else if (ca_holds.exists(key)) ca_holds.delete(key);
+    if (!valid) dropped_holds[key] = 1'b1;
     if (valid && owned) ca_owns[key] = 1'b1;
     else if (ca_owns.exists(key)) ca_owns.delete(key);
     changed.push_back(key);
