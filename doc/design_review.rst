@@ -344,7 +344,7 @@ cycles after a change of ``TRK_MIN`` or ``PART_MAP``.
        row has an uncorrectable error or a poisoned way, the install is
        cancelled. The target gets both beats with state I, the line is
        written to memory, and the write completes as after a decline.
-     - stash_review_s1 (not yet written), ``make model`` (run
+     - stash_review_s1 (passes), ``make model`` (run
        ``stash_stream``, and ``stash_install_waits``, which waits instead
        of cancelling and ends in a deadlock)
    * - S2
@@ -357,7 +357,7 @@ cycles after a change of ``TRK_MIN`` or ``PART_MAP``.
      - No successor is woken early while the stash is offered or taken. The
        early wake applies only after a decline, drop or cancel, and a
        successor behind a taken stash is woken when the write ends.
-     - stash_review_s2 (not yet written), ``make model`` (run
+     - stash_review_s2 (passes), ``make model`` (run
        ``stash_target``, and ``stash_wake_behind_taken``, which wakes as
        in release 1.0 and fails)
    * - S3
@@ -368,7 +368,7 @@ cycles after a change of ``TRK_MIN`` or ``PART_MAP``.
      - high
      - The offer waits until the write has sent ``RSPO_ORDER_ACK``, that
        is until every CA that the write invalidated has answered.
-     - stash_review_s3 (not yet written), ``make model`` (run
+     - stash_review_s3 (passes), ``make model`` (run
        ``stash_target``, and ``stash_offer_before_order_ack``, which
        offers once the line is merged and fails)
    * - S4
@@ -379,7 +379,7 @@ cycles after a change of ``TRK_MIN`` or ``PART_MAP``.
      - The take answer names a ``txn`` that the target keeps for the stash.
        RSP_IN carries it in a new ``txn`` field, and the stash beats carry
        it.
-     - stash_review_s4 (not yet written). The model leaves out ``txn``
+     - stash_review_s4 (passes). The model leaves out ``txn``
        values.
    * - S5
      - A stash field on a read once must be logged, but every value of the
@@ -389,7 +389,7 @@ cycles after a change of ``TRK_MIN`` or ``PART_MAP``.
      - No release 1.0 field moves. The case is logged as code 11 with the
        new ``ERR_LOG_INFO.STASH`` bit set, counted in ``ERR_COUNT6`` and
        ``STASH_DROPPED``, and the request runs without the stash.
-     - stash_review_s5 (not yet written), the register header check of the
+     - stash_review_s5 (passes), the register header check of the
        CSR unit test
    * - S6
      - Found while modelling the stash. CA 0 holds line A in O and CA 1 in

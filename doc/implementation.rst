@@ -235,72 +235,88 @@ Liberty files, macros included. ``shn_mem`` is too small to be kept, so its
 own logic is counted with the top level and its kept modules under
 ``shn_top.u_mem``.
 
-The first table was printed by ``make synth`` on the RTL of this release,
-at the package sizes.
+The first table was printed by ``make synth`` at the package sizes, on the
+RTL of release 1.0 and on commit e014adc, which adds cache stashing. Most of
+the growth is in the trackers' stash state and offer stage.
 
 .. list-table:: Cells by unit at full size (``make synth``)
    :header-rows: 1
 
    * - Unit
-     - Cells
+     - Cells, release 1.0
+     - Cells, with stashing
      - Macros
-     - Area (um2)
+     - Area with stashing (um2)
    * - ``shn_trk``
      - 274,517
+     - 317,012
      - 1
-     - 32,635
+     - 37,232
    * - ``shn_sf``
      - 206,090
+     - 207,856
      - 40
-     - 134,458
+     - 134,578
    * - ``shn_snp``
      - 85,006
+     - 85,420
      - 4
-     - 11,357
+     - 11,384
    * - ``shn_mem`` (kept modules)
      - 75,078
+     - 75,078
      - 7
-     - 10,733
+     - 10,721
    * - ``shn_dbuf``
      - 48,125
+     - 48,133
      - 10
-     - 8,249
+     - 8,258
    * - ``shn_rx``
      - 44,167
+     - 46,961
      - 7
-     - 6,502
+     - 6,883
    * - ``shn_amo``
+     - 20,339
      - 20,339
      - 3
      - 3,217
    * - ``shn_io``
      - 18,714
+     - 18,714
      - 0
-     - 2,473
+     - 2,468
    * - ``shn_rty``
      - 9,717
+     - 9,699
      - 0
-     - 1,108
+     - 1,106
    * - ``shn_csr``
      - 9,085
+     - 10,304
      - 0
-     - 1,088
+     - 1,232
    * - ``shn_err_collect``
      - 4,139
+     - 4,365
      - 0
-     - 414
+     - 436
    * - ``shn_fmp``
+     - 2,463
      - 2,463
      - 16
      - 4,691
    * - ``shn_top``, own logic
      - 79
+     - 79
      - 0
      - 10
    * - Total
      - 797,519
+     - 846,423
      - 88
-     - 216,934
+     - 222,215
 
 The area in this table sums the Liberty areas of the cells. The result line of
 ``make synth`` (219,035 um2) takes each instance's placement footprint, so
@@ -384,8 +400,10 @@ gives it more cells than at full size (20,339).
 Results
 =======
 
-The full-size figures below were printed by ``make synth`` on the RTL of
-this release, and the gate-test figures by ``make pnr_netlist`` (see
+The full-size figures below were printed by ``make synth`` on commit
+e014adc, which adds cache stashing to release 1.0 (release 1.0 itself gave
+797,519 cells, 219,035 um2 and 74.0 ps of setup slack), and the gate-test
+figures by ``make pnr_netlist`` (see
 Gate-level tests). The layout figures are in Unit layout results.
 
 .. list-table:: Results
@@ -398,15 +416,15 @@ Gate-level tests). The layout figures are in Unit layout results.
    * - Cells, full size, macros included
      - ``make synth``
      - none
-     - 797,519
+     - 846,423
    * - Area, full size, macros included
      - ``make synth``
      - none
-     - 219,035 um2
+     - 224,316 um2
    * - Worst setup slack at WC, full size
      - ``make synth``
      - 0 ps or more
-     - 74.0 ps
+     - 124.8 ps
    * - Worst hold slack at BC, full size
      - ``make synth``
      - 0 ps or more

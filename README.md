@@ -7,14 +7,15 @@ cache-to-cache transfer, far atomics, ordered I/O writes and per-partition
 sharing of trackers, snoop bandwidth and filter ways. It is written in
 SystemVerilog for one 360 MHz clock on ASAP7.
 
-This is release 1.0. Every feature of the specification is built and tested
-at the top level. The full-size netlist meets 360 MHz before placement, and
-five of the eleven units have been laid out and meet every routed check. The
-other units are not laid out, which Measured results and Known issues below
-explain. Not in this release, and not specified: cache stashing of I/O
-writes into a named agent's L2, a second-socket port, broadcast
-TLB-maintenance messages, a home-side victim data array, and a
-persistent-memory flush.
+This is release 1.0 with cache stashing of I/O writes added. Every feature
+of release 1.0 is built and tested at the top level. Stashing is built in
+every unit that the specification names and runs in the top-level tests,
+but it is not yet complete as a release, because some of its tests and
+runs are still open (see Known issues). The full-size netlist, stashing
+included, meets 360 MHz before placement. Not every unit has been laid out,
+which Measured results and Known issues below explain. Not built, and not
+specified: a second-socket port, broadcast TLB-maintenance messages, a
+home-side victim data array, and a persistent-memory flush.
 
 ```
             REQ  RSP in  DAT in                        APB
@@ -65,6 +66,7 @@ is `include/shn_regs.h`.
 | APB4 registers with registered read data and one wait state, error log with source, agent, line, set and way, error counts, interrupt (`shn_csr`) | built |
 | Status and per-partition occupancy registers | built |
 | Flush by range, scrub and poisoned-way clear through a maintenance walker (`shn_sf`) | built |
+| Cache stashing of I/O writes into a named CA: stash field on REQ, offer snoop and take or decline answer, install lookup with cancel, stash beats, outcome counts, refused stash fields logged (`shn_trk`, `shn_sf`, `shn_snp`, `shn_rx`, `shn_csr`) | built, open points in Known issues |
 
 ## Using it
 
@@ -154,10 +156,10 @@ named in `doc/implementation.rst`, Unit layout results. The rows of
 | RTL line points covered by the top-level tests | at least 90% | 95.6% | `make coverage` |
 | RTL branch points covered by the top-level tests | at least 90% | 96.0% | `make coverage` |
 | Cover points of the test plan reached | all 53 | 51 (two unreachable, see below) | `make coverage` |
-| Cells at full size, macros included | none | 797,519 | `make synth` |
-| Area at full size, macros included | none | 219,035 um2 | `make synth` |
-| Worst setup slack at WC, 360 MHz, before placement | 0 ps or more | 74.0 ps | `make synth` |
-| Worst hold slack at BC, before placement | 0 ps or more | -2.0 ps (missed) | `make synth` |
+| Cells at full size, macros included, stashing included (commit e014adc) | none | 846,423 | `make synth` |
+| Area at full size, macros included, same run | none | 224,316 um2 | `make synth` |
+| Worst setup slack at WC, 360 MHz, before placement, same run | 0 ps or more | 124.8 ps | `make synth` |
+| Worst hold slack at BC, before placement, same run | 0 ps or more | -2.0 ps (missed) | `make synth` |
 | Units laid out with every net routed and no router violation | every unit | `shn_csr`, `shn_io`, `shn_rty`, `shn_fmp`, `shn_amo` (5 of 11) | `make pnr` |
 | Worst setup slack at WC and BC of the laid-out units | 0 ps or more | 318.2 / 995.5 ps (`shn_csr`), 623.7 / 1,333.7 ps (`shn_io`), 687.9 / 1,310.9 ps (`shn_rty`), 477.4 / 833.0 ps (`shn_fmp`), 242.3 / 655.5 ps (`shn_amo`) | `make pnr` |
 | Worst hold slack at WC and BC of the laid-out units | 0 ps or more | 49.2 / 46.2 ps (`shn_csr`), 34.4 / 51.6 ps (`shn_io`), 86.3 / 51.5 ps (`shn_rty`), 21.9 / 49.6 ps (`shn_fmp`), 46.9 / 9.6 ps (`shn_amo`) | `make pnr` |
@@ -218,12 +220,49 @@ hang or deadlock is known. The release has these open points:
   constraint file's unit budget for minimum input delay is the open
   question behind the hold failures (`doc/implementation.rst`, Unit layout
   results).
-- Setup is met at full size before placement with 74.0 ps of slack
-  (`make synth`). Hold misses by 2.0 ps at BC before placement, at the snoop
+- Setup is met at full size before placement with 124.8 ps of slack
+  (`make synth` on commit e014adc, stashing included). One later change adds
+  a flop in the filter's HP3 stage and one OR term at an HP4 flop
+  (commit 2697f83), and it has not been synthesized. Release 1.0 met setup
+  with 74.0 ps. Hold misses by 2.0 ps at BC before placement, at the snoop
   queue's target RAM, whose write data comes straight from a flop. The
   layout flow's hold repair is left to pad it, which has been seen to work
   only in the units laid out. The margin for wires has been checked only in
   those units.
+- Stashing is built, but these parts of it are open:
+  - `stash_outcomes` fails. On a partial stashing write whose owner answers
+    `SNP_INV_HOME` with `RSPI_SNP_ACK` (a flagged line, which must drop the
+    stash), the tracker's bound assertion `stash_no_memory_write_held` stops
+    the run. Its cause has not been found, so the port outcome of that case
+    is not known. The test's two filter-error cases failed first as well (a
+    word lost in an invalid way of the row did not stop the stash or cancel
+    the install), and the filter was fixed for them in commit 2697f83.
+  - `stash_many` fails on a fault of the test, whose port records miss five
+    of the 24 writes. The reference model saw all 24 end, with no error.
+  - The review rows S6 to S8 (`doc/design_review.rst`) have no directed
+    test yet. S6 and S7 are covered by the stash model's runs, and S8 was
+    worked by hand only.
+  - `make scale` has no passing stash run. Two runs of 200,000 transactions
+    with stashing writes mixed in (seeds 103 and 104) had no data mismatch
+    and exact stash counts, but each stopped on two filter-monitor reports,
+    which a trace showed to be a fault of the monitor. The monitor's fix is
+    committed but was not run again.
+  - The random stash runs never cancel a stash, because the random pool never
+    fills a set, so cancels are reached only by directed tests. Which tests
+    reach the stash cover points has not been measured
+    (`stash_cover_points_not_measured`). The new checks of the reference
+    model and the CA model have been shown to fail only on the tree without
+    stashing, not on planted faults.
+  - The specification does not say what the home does when a CA answers
+    `SNP_STASH` with another response than a take or a decline. Such an
+    answer is logged as unexpected (code 13), and the write then waits for
+    its stash answer.
+  - Further open points are listed in `dv/known_issues.txt`
+    (`trk_stash_fill_window`, `trk_stash_beat_err_unit`,
+    `stash_pool_empty_limit_only`, `stash_review_s5_retry_not_run`).
+- A double-bit error in a filter row's tag XOR word alone is not logged as
+  code 3, although the Errors table of the specification gives it that code
+  (`sf_xor_word_not_logged`, found while adding stashing).
 - The gate-level reset check and line test pass on the netlist at the
   gate-test sizes (568,111 cells). They have not run on the netlist at the
   layout or full sizes, because Icarus needs about 10 kB per cell.
@@ -265,7 +304,7 @@ hang or deadlock is known. The release has these open points:
   (`dir_dat_in_stall` gives each IO agent lines of its own).
 - `qos_weights` checks the grant wait bound only in bursts too short to
   exceed it, so a copy whose retry engine never ages a FIFO head passes it.
-  `qos_grant_wait` catches that copy (mutant m38). The ingress aging check of
+  `qos_grant_wait` catches that copy (mutant m46). The ingress aging check of
   `qos_weights` and `qos_head_start` judges a request only when it is picked,
   so a head that is never picked is caught only by the 2,000-cycle
   completion check and the watchdog (`qos_head_start_at_pick`).
