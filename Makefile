@@ -107,16 +107,31 @@ PNR_DESIGN = $(if $(wildcard syn/$(PNR_UNIT)_flat.sv),$(PNR_UNIT)_flat,$(PNR_UNI
 PNR_PARAMS_shn_amo ?= TRACKERS 128
 PNR_PARAMS_shn_snp ?= $(GATE_PARAMS)
 PNR_UNIT_PARAMS = $(or $(PNR_PARAMS_$(PNR_UNIT)),$(PNR_PARAMS))
-PNR_UNIT_FLOW = $(SYN_FLOW) FLOW_VARIANT=$(PNR_UNIT) DESIGN_NAME=$(PNR_DESIGN) \
-	DESIGN_NICKNAME=shn_top VERILOG_TOP_PARAMS="$(PNR_UNIT_PARAMS)"
+
+# Clock tree insertion delay of each unit in ps
+# The port delays count from a virtual clock with this latency. Each value is at most the
+# earliest register's clock latency at BC in the unit's own tree, measured by make pnr_latency.
+PNR_LATENCY_shn_mem ?= 180
+PNR_LATENCY_shn_dbuf ?= 180
+PNR_UNIT_LATENCY = $(or $(PNR_LATENCY_$(PNR_UNIT)),0)
+
+PNR_UNIT_DESIGN = DESIGN_NAME=$(PNR_DESIGN) DESIGN_NICKNAME=shn_top \
+	VERILOG_TOP_PARAMS="$(PNR_UNIT_PARAMS)"
+PNR_UNIT_FLOW = $(SYN_FLOW) FLOW_VARIANT=$(PNR_UNIT) $(PNR_UNIT_DESIGN) \
+	SHN_CLOCK_LATENCY=$(PNR_UNIT_LATENCY)
 PNR_UNIT_LOGS = $(SYN_LOGS)/$(PNR_UNIT)
+
+# Clock tree of a unit without hold repair, for its latency
+PNR_LATENCY_FLOW = $(SYN_FLOW) FLOW_VARIANT=$(PNR_UNIT)_latency $(PNR_UNIT_DESIGN) \
+	SHN_CLOCK_LATENCY=0 SKIP_CTS_REPAIR_TIMING=1
+PNR_LATENCY_LOGS = $(SYN_LOGS)/$(PNR_UNIT)_latency
 
 # Gate-level tests with the project's RAM macro models
 GATE_TESTS = shn_gate_reset_tb shn_gate_line_tb
 GATE_MODELS = syn/shn_gate_rams.sv $(wildcard $(ASAP7_VERILOG)/stdcell/*RVT*.v) \
 	$(ASAP7_VERILOG)/stdcell/empty.v
 
-.PHONY: synth pnr pnr_unit pnr_netlist
+.PHONY: synth pnr pnr_unit pnr_latency pnr_netlist
 
 # Synthesize the full-size design and time it at both corners
 synth:
@@ -163,6 +178,21 @@ pnr_unit:
 		/^pnr result: (setup|hold) .* -[0-9.]+ ps$$/ { failed++ } \
 		END { if (lines != 7 || failed) { print "pnr: $(PNR_UNIT) FAIL, " lines + 0 " of 7 result lines, " failed + 0 " failed"; exit 1 } }' \
 		$(PNR_UNIT_LOGS)/pnr_check.log
+
+# Measure the clock tree insertion delay of one unit
+# The unit is placed and its clock tree built with no port latency and no hold repair, in a flow
+# variant of its own.
+pnr_latency:
+	@test -n "$(PNR_UNIT)" || { echo "pnr: no PNR_UNIT given"; exit 1; }
+	@echo "pnr: $(PNR_DESIGN) at $(PNR_UNIT_PARAMS), flow to the clock tree in $(SYN_BUILD)"
+	$(PNR_LATENCY_FLOW) cts
+	@echo "pnr: $(PNR_UNIT) clock tree latency at WC and BC"
+	@rm -f $(PNR_LATENCY_LOGS)/clock_latency.log
+	$(PNR_LATENCY_FLOW) RUN_SCRIPT=$(abspath syn/clock_latency.tcl) RUN_LOG_NAME_STEM=clock_latency \
+		run > /dev/null
+	@awk '/^pnr latency:/ { print "$(PNR_UNIT) " $$0; lines++ } \
+		END { if (lines != 2) { print "pnr: $(PNR_UNIT) FAIL, " lines + 0 " of 2 latency lines"; exit 1 } }' \
+		$(PNR_LATENCY_LOGS)/clock_latency.log
 
 # Synthesize the block at the gate-test sizes and run the gate-level tests in Icarus
 # Each test compiles and runs under a memory limit, and the time and peak memory of each step

@@ -1,6 +1,7 @@
 # Sign-off checks of the routed design
 
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [info script]] clock_tree.tcl]
 load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
 set_propagated_clock [all_clocks]
@@ -33,6 +34,19 @@ if {![file exists $drc_file]} {
 set handle [open $drc_file r]
 set violations [regexp -all -line {^\s*violation type:} [read $handle]]
 close $handle
+
+# Check the port clock against the routed tree
+# The port clock may be no later than the earliest register of the tree at either corner.
+set port_latency [shn_port_latency $::env(RESULTS_DIR)/6_final.sdc]
+foreach corner {WC BC} {
+  lassign [shn_clock_latency $corner] minimum maximum
+  puts [format "pnr check: clock latency at %s min %.1f ps, max %.1f ps, port clock %.1f ps" \
+    $corner $minimum $maximum $port_latency]
+  if {$port_latency > $minimum} {
+    puts "pnr check: port clock latency exceeds the clock tree at $corner"
+    exit 1
+  }
+}
 
 # Print the summary
 puts [format "pnr result: cells %d" [llength [[ord::get_db_block] getInsts]]]
