@@ -51,6 +51,11 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 
+# Place a unit's macros from its own script where it has one
+# The script is syn/UNIT_macros.tcl, after the unit's name without the wrapper suffix. The macro
+# placer then finds every macro fixed and skips them.
+export MACRO_PLACEMENT_TCL = $(wildcard $(SHN_ROOT)/syn/$(patsubst %_flat,%,$(DESIGN_NAME))_macros.tcl)
+
 # Repair the worst 5% of failing endpoints for total slack
 # Repairing every failing endpoint ran for hundreds of iterations without moving the worst slack.
 # The worst path is always repaired.
