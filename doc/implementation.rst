@@ -60,7 +60,11 @@ its memory limit. You can lay out one unit alone, or run the gate-level tests
 alone, for example::
 
    make pnr PNR_UNIT=shn_sf BUILD=/tmp/shn
+   make pnr_unit PNR_UNIT=shn_sf BUILD=/tmp/shn
    make pnr_netlist BUILD=/tmp/shn
+
+``make pnr PNR_UNIT=...`` also runs the gate-level tests, and
+``make pnr_unit`` lays out the unit alone.
 
 The flow keeps a unit's netlist in its variant folder and does not see a
 change of sizes, so give a unit a new ``BUILD`` when you change its sizes.
@@ -77,6 +81,9 @@ change of sizes, so give a unit a new ``BUILD`` when you change its sizes.
    * - ``PNR_PARAMS_``\ *unit*
      - set for ``shn_amo`` and ``shn_snp``
      - parameters of one unit's layout, in place of ``PNR_PARAMS``
+   * - ``PNR_LATENCY_``\ *unit*
+     - see Port clock latency
+     - latency of the port clock in ps for one unit's layout, 0 when unset
    * - ``GATE_PARAMS``
      - see the sizes table
      - top-level parameters of the gate-level tests' netlist
@@ -134,17 +141,58 @@ corners.
      - Value
    * - Clock ``clk``
      - 2,778 ps (360 MHz)
+   * - Port clock ``clk_ports``, virtual
+     - 2,778 ps, source latency ``SHN_CLOCK_LATENCY``
+   * - Ideal latency of ``clk`` before its clock tree
+     - ``SHN_CLOCK_LATENCY``
    * - Input delay, maximum
-     - 833 ps (30% of the period), every input but ``clk``
+     - 833 ps (30% of the period) from ``clk_ports``, every input but ``clk``
    * - Input delay, minimum
-     - 139 ps (5% of the period)
+     - 139 ps (5% of the period) from ``clk_ports``
    * - Output delay, maximum
-     - 833 ps (30% of the period), every output
+     - 833 ps (30% of the period) to ``clk_ports``, every output
    * - Output delay, minimum
-     - 139 ps (5% of the period)
+     - 139 ps (5% of the period) to ``clk_ports``
 
 There is no timing exception. The reset ``rst_n`` is timed as an ordinary
 synchronous input.
+
+Port clock latency
+------------------
+
+Every port delay counts from the virtual clock ``clk_ports``, whose source
+latency is the clock tree insertion delay of the design being laid out.
+Inside the block an input of a unit is launched by a register of another
+unit on the same clock tree, and an output is captured by one. The port
+clock puts the launch and capture edges of a port path where such a
+register's edges are, so a port path is timed like a path between two
+registers on one tree. The 30% and 5% budgets of the logic outside are
+unchanged.
+
+The latency is not an easing. It moves the port clock's edges later, which
+gives an input's hold check and an output's setup check the latency, and
+takes it from an input's setup check and an output's hold check. With no
+latency, an input's data started at the clock port's edge while its
+register's clock came through four or five buffer levels, as if the
+register that launched it had no clock tree at all.
+
+Before the clock tree is built, ``clk`` carries the same latency as ideal
+latency, so placement and the timing of ``make synth`` see every path as
+they would with no latency. The ideal latency is dropped once the clock is
+propagated after clock tree synthesis.
+
+The latency must not exceed the clock latency of the earliest register or
+macro of the unit's own tree, at the corner being checked. One value serves
+both corners, so it is bounded by the earliest register at BC, where the
+tree is fastest. Each unit's value is set in the Makefile as
+``PNR_LATENCY_``\ *unit* and reaches the constraint file as
+``SHN_CLOCK_LATENCY``. A unit without a value, and ``make synth``, run with
+no latency. ``make pnr_latency PNR_UNIT=...`` measures the tree. It places
+the unit, builds its clock tree with no latency and no hold repair in a flow
+variant of its own (*unit*\ ``_latency``), and prints the earliest and
+latest register's clock latency at WC and BC. The routed check of
+``make pnr`` measures the routed tree again and fails the unit when the port
+clock's latency exceeds the earliest register at either corner.
 
 Unit layouts
 ============
@@ -161,6 +209,11 @@ laid out as it is. The wrappers take the top-level parameter names, so
 ``PNR_PARAMS`` sets every unit, and a unit ignores the names it does not
 have. ``PNR_PARAMS_``\ *unit* gives one unit other sizes (see Sizes). The
 data buffer has one line per tracker, in the wrapper and in the block.
+
+The flow's macro placer places the RAM macros of a unit, unless the unit has
+a placement script ``syn/``\ *unit*\ ``_macros.tcl``, which the
+configuration passes to the flow as ``MACRO_PLACEMENT_TCL``. Only
+``shn_rx`` has one (see Unit layout results).
 
 The constraint file gives a unit's ports the same budgets as the block's
 ports, 30% of the period outside the unit on each side. Paths inside a unit
@@ -632,16 +685,19 @@ a layout. Timing the netlist took about 3 minutes more.
 Unit layout results
 ===================
 
-The figures below were printed by ``make pnr PNR_UNIT=...`` on a shared
-8-core machine at the layout sizes, unless the table says otherwise, each
-with ``SYN_CORES=2`` beside another layout, except ``shn_fmp``, which ran
-alone with ``SYN_CORES=3``. The RTL column gives the commit that each layout
-ran on. ``shn_csr`` and ``shn_io`` ran on 280e395, whose RTL is that of this
-release, and the ``shn_fmp``, ``shn_rty`` and ``shn_amo`` RTL of the other
-two commits is also that of this release. ``shn_amo`` ran at
-``PNR_PARAMS_shn_amo`` (see Sizes), and its netlist had 20,338 cells before
-placement. The cells are the placed instances, with buffers, tap cells and
-fillers. The flow time is the sum of the flow's step times.
+The five units below were laid out before the port clock was added, on the
+constraint file of release 1.0, whose port delays count from the clock port
+with no latency. Their figures have not been taken again on the present
+constraint file. They were printed by ``make pnr PNR_UNIT=...`` on a shared
+8-core machine at the layout sizes, each with ``SYN_CORES=2`` beside another
+layout, except ``shn_fmp``, which ran alone with ``SYN_CORES=3``. The RTL
+column gives the commit that each layout ran on. ``shn_csr`` and ``shn_io``
+ran on 280e395, whose RTL is that of release 1.0, and the ``shn_fmp``,
+``shn_rty`` and ``shn_amo`` RTL of the other two commits is also that of
+release 1.0. ``shn_amo`` ran at ``PNR_PARAMS_shn_amo`` (see Sizes), and its
+netlist had 20,338 cells before placement. The cells are the placed
+instances, with buffers, tap cells and fillers. The flow time is the sum of
+the flow's step times.
 
 .. list-table:: Unit layouts (``make pnr``)
    :header-rows: 1
@@ -705,45 +761,163 @@ Each of these meets every check. A first layout of ``shn_csr``, before
 its read data and error were registered, missed setup at WC by 274.6 ps on
 ``apb_paddr`` through the register decode to ``apb_pslverr`` in one cycle.
 
-``shn_mem`` failed in clock tree synthesis on commit 19e7fe4 and printed no
-result line. After the clock tree was built, 3,926 endpoints missed hold,
-by 214.2 ps at worst. They are the write-back buffer's macro pins
-(``wdata_in`` of its six ``fakeregfile_32x46`` tiles) and flops, fed from
-input ports with little logic between. The hold repair inserted 7,227
-buffers, reached the flow's buffer limit with 30.7 ps still missing, and
-stopped the flow with ``RSZ-0060``. The clock reaches the flops through four
-or five buffer levels, while an input port's minimum delay of 139 ps counts
-from the edge at the clock port, so a port's data arrives ahead of the clock
-at the register it feeds. In the clock tree of ``shn_amo``, for example, the
-clock reaches a flop through five buffers 169.8 ps after the clock port at
-WC, and the timer starts an input's data at 138.9 ps with no clock delay. Inside the block, such a port is driven by a flop of
-another unit on the same clock tree, so the failure shows the unit budget of
-the constraint file more than the unit. The top-level ports have the same
-budget, and ``dat_in_flit`` feeds the ingress beat RAM directly.
+Port clock and hold
+-------------------
 
-``shn_rx`` (44,331 cells before placement) was laid out on commit 19e7fe4
-and stopped in detailed routing after 110 minutes, to free memory for a run
-of the test suite. It had met hold after its clock tree with 4,664 hold
-buffers. The detailed router's first pass left 8,718 violations, its second
-pass was down to 4,284 at 60% when it was stopped, and the router held
-13.6 GB. It printed no result line.
-``shn_snp`` (at ``PNR_PARAMS_shn_snp``) was started beside it on the same
-commit and was stopped after 14 minutes, in clock tree synthesis. At that
-time the ``shn_rx`` router held 10.5 GB, the machine had less than 2 GB
-left, and the two routers would not have fitted together. Its clock tree had left 2,563
-endpoints short of hold, by 167.2 ps at worst, and the hold repair had
-brought that to 78.5 ps with 1,073 buffers when it was stopped.
+On the constraint file of release 1.0, ``shn_mem`` failed in clock tree
+synthesis (commit 19e7fe4). After the clock tree was built, 3,926 endpoints
+fed from input ports missed hold by up to 214.2 ps, and the hold repair
+reached the flow's buffer limit after 7,227 buffers and stopped the flow.
+An input's 139 ps minimum delay counted from the clock port, while the
+unit's tree delays the clock at its registers by 194 ps to 248 ps at BC.
+The port clock (see Port clock latency) removes that mismatch.
 
-``shn_trk``, ``shn_sf`` and ``shn_dbuf`` have not been laid out. At the
-gate-test sizes their synthesized netlists have 108,906, 219,878 and 36,067
-cells (``make pnr``, ``pnr_netlist``, on commit 518d6e4). An earlier layout
-of about 60,000 cells took 18 GB in the router, and these machines have about
-20 GB for two layouts and every other job, so ``shn_trk`` and ``shn_sf`` do
-not fit at any size that elaborates. Most of their logic does not scale with
-the parameters (the filter's ways and bank write queues, the tracker's
-per-entry logic at the 32-tracker minimum). ``shn_dbuf`` would fit in
-memory, but it is the last unit of the queue and was not reached in the time
-available.
+``make pnr_latency`` measured the trees below with the constraint file of
+commit da879c0. The latency of each unit is set below the earliest register
+at BC.
+
+.. list-table:: Clock tree latency (``make pnr_latency``)
+   :header-rows: 1
+
+   * - Unit
+     - Earliest / latest register, WC (ps)
+     - Earliest / latest register, BC (ps)
+     - ``PNR_LATENCY_``\ *unit* (ps)
+   * - ``shn_mem``
+     - 286.5 / 359.0
+     - 194.1 / 248.4
+     - 180
+   * - ``shn_dbuf``
+     - 280.8 / 363.3
+     - 194.3 / 260.7
+     - 180
+
+The earliest clock pins are the RAM macros' clock pins, the latest are
+flops. The flow's own clock tree of each unit in ``make pnr_unit`` came out
+with the same earliest latency at WC as in the measurement (286.5 ps for
+``shn_mem``, 281.4 ps for ``shn_dbuf``, in the flow's ``4_cts_final``
+report).
+
+With the port clock, the hold repair of ``shn_mem`` after its clock tree
+found 214 endpoints short of hold and fixed them with 238 buffers, at the
+flow's own buffer limit. ``shn_dbuf`` had no endpoint short of hold after
+its clock tree.
+
+New layouts
+-----------
+
+The layouts below ran with ``SYN_CORES=2`` on the shared 8-core machine,
+while other jobs used up to 15 GB of its 23 GB. ``shn_mem`` and
+``shn_dbuf`` ran on commit da879c0, and ``shn_rx`` on 898c7d7, which
+changes only the ingress unit's macro placement. The slacks after global
+routing are the worst over both corners, with the parasitics that the
+global router estimates, from the flow's ``5_global_route`` report.
+
+.. list-table:: New layouts, state after global routing (``make pnr_unit``)
+   :header-rows: 1
+
+   * - Unit
+     - Commit
+     - Port latency
+     - Hold endpoints and buffers after the clock tree
+     - Instances
+     - Global route overflow
+     - Setup / hold after global routing (ps)
+     - Flow time and peak memory to global routing
+   * - ``shn_mem``
+     - da879c0
+     - 180 ps
+     - 214, 238 buffers
+     - 36,358
+     - 0
+     - 553.6 / 39.9
+     - 38 min, 1.2 GB
+   * - ``shn_dbuf``
+     - da879c0
+     - 180 ps
+     - none
+     - 38,189
+     - 0
+     - 70.4 / 44.6
+     - 41 min, 1.1 GB
+   * - ``shn_rx``
+     - 898c7d7
+     - none
+     - 4,387, 4,489 buffers
+     - 50,739
+     - 0
+     - 470.7 / 0.2
+     - 49 min, 1.3 GB
+
+None of the three has a routed result yet, so none printed the seven
+``pnr result`` lines, and none is counted as meeting the routed checks. The
+detailed router grew to more than 8 GB in its first pass in every unit,
+while the other jobs on the machine used up to 15 GB, and the kernel's
+out-of-memory handler stopped it three times.
+
+- ``shn_dbuf``: stopped at 20% of the first pass, 21 minutes in, at
+  8.2 GB, with no violation so far. It was not started again, so that
+  ``shn_mem`` could route alone.
+- ``shn_mem``: stopped at 60% of the first pass after 36 minutes at
+  9.1 GB, with 1,885 violations so far, and again at 40% after 37 minutes
+  at 8.2 GB. It was started a third time from its global route.
+- ``shn_rx``: run to its global route only, with no port latency, because
+  no second router fitted in memory. Its hold repair after the clock tree
+  inserted 4,489 buffers, as on commit 19e7fe4. A port latency measured on
+  its own tree would remove most of them.
+
+The worst setup path of ``shn_dbuf`` runs from the input ``datin_flit``
+to the output ``out_rd_ready`` through logic alone, so it uses the two port
+budgets and the port latency has no effect on it.
+
+Ingress unit floorplan
+----------------------
+
+``shn_rx`` was laid out on commit 19e7fe4 and stopped in detailed routing
+after 110 minutes, with 4,284 violations left in the router's second pass
+and 13.6 GB in the router. Its floorplan shows the cause that was found.
+
+- The die is 132.9 um square. It is set by the 40% utilization of
+  6,660 um2 of cells, of which the seven beat RAM tiles
+  (``fakeregfile_32x46``, 6.1 um by 16.8 um) take 715 um2. The macros do not
+  set the die size, and the cells fill 39% of the core outside the macros
+  and their halos.
+- Each tile has all its 153 pins on M4 along one 16.8 um edge and blocks
+  M1 to M4 over its whole outline. The macro placer, with its 2 um halo, put
+  tiles 0 and 4 with their pin edges facing each other 4 um apart, so 306
+  nets had to leave a gap of 4 um by 16.8 um, where M4 ends at the other
+  tile and M5 has 83 tracks. The pin edge of tile 5 faced the back of tile 3,
+  also 4 um away. In ``shn_mem`` (six tiles) and ``shn_dbuf`` (fourteen) no
+  two pin edges face each other.
+- The utilization, the placement density of 0.55, the two router threads
+  and the platform's layer adjustment of 0.25 are those of the units that
+  routed, so they were left as they are.
+
+The router's memory grows through its first pass in every unit run here,
+so the 13.6 GB is not due to the violations alone (see New layouts). The
+report of the old run was not kept, so where its violations lay was not
+checked against the gaps above.
+
+``syn/shn_rx_macros.tcl`` places the tiles in a row along the bottom edge
+of the core, unmirrored, 18.4 um apart, so that each pin edge faces a
+channel of 12.3 um with no tile behind it. The macro placer then finds every
+macro fixed and skips them.
+
+Units not laid out
+------------------
+
+``shn_snp`` was not laid out again. Its latency run and layout did not fit
+in the time left after the three layouts above.
+
+``shn_trk`` and ``shn_sf`` have not been laid out, whole or by sub-module.
+At the gate-test sizes their synthesized netlists have 108,906 and 219,878
+cells (``make pnr``, ``pnr_netlist``, on commit 518d6e4). The router held
+more than 8 GB in the first pass on units of 40,000 to 45,000 cells here, so
+neither unit fits whole beside the other jobs of these machines. Their kept
+sub-modules (``shn_trk_cam``, ``shn_trk_seq``, ``shn_trk_admit``,
+``shn_trk_out``, ``shn_trk_occ``, ``shn_sf_bank``, ``shn_sf_row_dec``,
+``shn_sf_maint_pick``, ``shn_sf_match`` and the rest) were not reached in
+the time available.
 
 Gate-level tests
 ================
