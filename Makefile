@@ -113,6 +113,7 @@ PNR_UNIT_PARAMS = $(or $(PNR_PARAMS_$(PNR_UNIT)),$(PNR_PARAMS))
 # earliest register's clock latency at BC in the unit's own tree, measured by make pnr_latency.
 PNR_LATENCY_shn_mem ?= 180
 PNR_LATENCY_shn_dbuf ?= 180
+PNR_LATENCY_shn_snp ?= 200
 PNR_UNIT_LATENCY = $(or $(PNR_LATENCY_$(PNR_UNIT)),0)
 
 PNR_UNIT_DESIGN = DESIGN_NAME=$(PNR_DESIGN) DESIGN_NICKNAME=shn_top \
