@@ -773,7 +773,8 @@ unit's tree delays the clock at its registers by 194 ps to 248 ps at BC.
 The port clock (see Port clock latency) removes that mismatch.
 
 ``make pnr_latency`` measured the trees below with the constraint file of
-commit da879c0. The latency of each unit is set below the earliest register
+commit da879c0 (``shn_snp`` on 7632c9c, whose constraint file is the same).
+The latency of each unit is set at least 10 ps below the earliest register
 at BC.
 
 .. list-table:: Clock tree latency (``make pnr_latency``)
@@ -791,6 +792,10 @@ at BC.
      - 280.8 / 363.3
      - 194.3 / 260.7
      - 180
+   * - ``shn_snp``, at ``PNR_PARAMS_shn_snp``
+     - 312.3 / 363.1
+     - 211.0 / 250.8
+     - 200
 
 The earliest clock pins are the RAM macros' clock pins, the latest are
 flops. The flow's own clock tree of each unit in ``make pnr_unit`` came out
@@ -799,17 +804,19 @@ with the same earliest latency at WC as in the measurement (286.5 ps for
 report).
 
 With the port clock, the hold repair of ``shn_mem`` after its clock tree
-found 214 endpoints short of hold and fixed them with 238 buffers, at the
-flow's own buffer limit. ``shn_dbuf`` had no endpoint short of hold after
-its clock tree.
+found 214 endpoints short of hold and fixed them with 238 buffers, within
+the flow's own buffer limit. ``shn_dbuf`` and ``shn_snp`` had no endpoint
+short of hold after their clock trees. On the constraint file of release
+1.0, ``shn_snp`` had left 2,563 endpoints short of hold after its tree.
 
 New layouts
 -----------
 
 The layouts below ran with ``SYN_CORES=2`` on the shared 8-core machine,
 while other jobs used up to 15 GB of its 23 GB. ``shn_mem`` and
-``shn_dbuf`` ran on commit da879c0, and ``shn_rx`` on 898c7d7, which
-changes only the ingress unit's macro placement. The slacks after global
+``shn_dbuf`` ran on commit da879c0, ``shn_rx`` on 898c7d7, which changes
+only the ingress unit's macro placement, and ``shn_snp`` on 7bda63a, which
+sets only its port latency. The slacks after global
 routing are the worst over both corners, with the parasitics that the
 global router estimates, from the flow's ``5_global_route`` report.
 
@@ -848,8 +855,16 @@ global router estimates, from the flow's ``5_global_route`` report.
      - 0
      - 470.7 / 0.2
      - 49 min, 1.3 GB
+   * - ``shn_snp``
+     - 7bda63a
+     - 200 ps
+     - none
+     - 51,655
+     - 0
+     - 1.1 / 51.4
+     - 26 min, 1.5 GB
 
-None of the three has a routed result yet, so none printed the seven
+None of these units has a routed result yet, so none printed the seven
 ``pnr result`` lines, and none is counted as meeting the routed checks. The
 detailed router grew to more than 8 GB in its first pass in every unit,
 while the other jobs on the machine used up to 15 GB, and the kernel's
@@ -860,15 +875,20 @@ out-of-memory handler stopped it three times.
   ``shn_mem`` could route alone.
 - ``shn_mem``: stopped at 60% of the first pass after 36 minutes at
   9.1 GB, with 1,885 violations so far, and again at 40% after 37 minutes
-  at 8.2 GB. It was started a third time from its global route.
+  at 8.2 GB. It was started a third time from its global route. That run
+  ended its first pass with 5,042 violations after 19 minutes at a peak of
+  10.2 GB, and was still in its second pass when these figures were
+  written.
 - ``shn_rx``: run to its global route only, with no port latency, because
   no second router fitted in memory. Its hold repair after the clock tree
   inserted 4,489 buffers, as on commit 19e7fe4. A port latency measured on
   its own tree would remove most of them.
 
-The worst setup path of ``shn_dbuf`` runs from the input ``datin_flit``
-to the output ``out_rd_ready`` through logic alone, so it uses the two port
-budgets and the port latency has no effect on it.
+The worst setup paths of ``shn_dbuf`` (``datin_flit`` to
+``out_rd_ready``) and ``shn_snp`` (``rspin_flit`` to ``datin_discard``)
+run from an input to an output through logic alone, so they use both port
+budgets and the port latency has no effect on them. The 1.1 ps of
+``shn_snp`` leaves no margin for the routed wires.
 
 Ingress unit floorplan
 ----------------------
@@ -906,8 +926,10 @@ macro fixed and skips them.
 Units not laid out
 ------------------
 
-``shn_snp`` was not laid out again. Its latency run and layout did not fit
-in the time left after the three layouts above.
+``shn_snp`` (51,050 cells before placement, at ``PNR_PARAMS_shn_snp``)
+was laid out to its global route only, on commit 7bda63a. Its clock tree
+left no endpoint short of hold, and no second router fitted in memory
+beside ``shn_mem``.
 
 ``shn_trk`` and ``shn_sf`` have not been laid out, whole or by sub-module.
 At the gate-test sizes their synthesized netlists have 108,906 and 219,878

@@ -157,7 +157,7 @@ named in `doc/implementation.rst`, Unit layout results.
 | Units laid out with every net routed and no router violation | every unit | `shn_csr`, `shn_io`, `shn_rty`, `shn_fmp`, `shn_amo` (5 of 11), on the constraint file of release 1.0 | `make pnr` |
 | Worst setup slack at WC and BC of the laid-out units | 0 ps or more | 318.2 / 995.5 ps (`shn_csr`), 623.7 / 1,333.7 ps (`shn_io`), 687.9 / 1,310.9 ps (`shn_rty`), 477.4 / 833.0 ps (`shn_fmp`), 242.3 / 655.5 ps (`shn_amo`) | `make pnr` |
 | Worst hold slack at WC and BC of the laid-out units | 0 ps or more | 49.2 / 46.2 ps (`shn_csr`), 34.4 / 51.6 ps (`shn_io`), 86.3 / 51.5 ps (`shn_rty`), 21.9 / 49.6 ps (`shn_fmp`), 46.9 / 9.6 ps (`shn_amo`) | `make pnr` |
-| Worst setup / hold slack after global routing, not yet routed in detail | 0 ps or more when routed | 553.6 / 39.9 ps (`shn_mem`), 70.4 / 44.6 ps (`shn_dbuf`), 470.7 / 0.2 ps (`shn_rx`) | `make pnr_unit`, global route report |
+| Worst setup / hold slack after global routing, not yet routed in detail | 0 ps or more when routed | 553.6 / 39.9 ps (`shn_mem`), 70.4 / 44.6 ps (`shn_dbuf`), 470.7 / 0.2 ps (`shn_rx`), 1.1 / 51.4 ps (`shn_snp`) | `make pnr_unit`, global route report |
 | Control outputs known after reset, netlist at the gate-test sizes (568,111 cells) | all | all, in each of 64 cycles | `make pnr` (`pnr_netlist`) |
 | Line test on the netlist at the gate-test sizes | pass | pass | `make pnr` (`pnr_netlist`) |
 
@@ -208,14 +208,14 @@ hang or deadlock is known. The release has these open points:
   on one commit. Port delays now count from a virtual clock with the unit's
   clock tree latency, and with it `shn_mem` passes its clock tree and meets
   hold after global routing (39.9 ps at BC) with 238 hold buffers. `shn_mem`,
-  `shn_dbuf` and `shn_rx` reach global routing with no overflow and every
-  slack met, but none has been routed in detail: the detailed router grows
+  `shn_dbuf`, `shn_rx` and `shn_snp` reach global routing with no overflow,
+  but none has been routed in detail: the detailed router grows
   past 8 GB in its first pass and was stopped three times by the machine's
   out-of-memory handler beside other jobs. `shn_rx` now places its beat RAM
   tiles from its own script, because the macro placer had put two tiles pin
   edge to pin edge 4 um apart. Whether that removes its router violations
-  is not yet shown. `shn_snp` was not laid out again, and `shn_trk` and
-  `shn_sf` have not been laid out whole or by sub-module
+  is not yet shown. `shn_trk` and `shn_sf` have not been laid out whole or
+  by sub-module
   (`doc/implementation.rst`, Unit layout results).
 - Setup is met at full size before placement with 74.0 ps of slack
   (`make synth`). Hold misses by 2.0 ps at BC before placement, at the snoop
