@@ -877,8 +877,8 @@ out-of-memory handler stopped it three times.
   9.1 GB, with 1,885 violations so far, and again at 40% after 37 minutes
   at 8.2 GB. It was started a third time from its global route. That run
   ended its first pass with 5,042 violations after 19 minutes at a peak of
-  10.2 GB, and was still in its second pass when these figures were
-  written.
+  10.2 GB and its second pass with 291 violations at a peak of 10.5 GB, and
+  was still routing when these figures were written.
 - ``shn_rx``: run to its global route only, with no port latency, because
   no second router fitted in memory. Its hold repair after the clock tree
   inserted 4,489 buffers, as on commit 19e7fe4. A port latency measured on
