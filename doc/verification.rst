@@ -925,12 +925,14 @@ Results of the stash tests below, which add checks.
 Results of the stash tests
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-On the stash RTL of this tree (branch stash at 574d9c2), with
-``JOBS=2 bash dv/run_tests.sh``, 13 of the 15 tests passed.
-``perf_stash_latency`` printed 29 cycles from admission to the first stash
-beat (14 to the offer, 10 from the take answer to the first beat).
-``stash_outcomes`` fails on the design and ``stash_many`` on a fault of the
-test, as ``dv/known_issues.txt`` states.
+On the stash RTL of commit 574d9c2, with ``JOBS=2 bash dv/run_tests.sh``,
+13 of the 15 tests passed, and ``stash_outcomes`` and ``stash_many`` failed.
+After the filter fix of commit 2697f83, the rehearsal of ``.ci/run`` on
+commit 274b56a ran all 15: ``stash_outcomes`` passed, ``stash_many`` failed
+on the fault of its port records, and ``stash_review_s4`` failed, as
+``dv/known_issues.txt`` states. The other 12 passed. ``perf_stash_latency``
+printed 29 cycles from admission to the first stash beat (14 to the offer,
+10 from the take answer to the first beat).
 
 Unit tests
 ----------
@@ -1429,62 +1431,63 @@ before its data has arrived.
 
    * - Cover point
      - Case
-     - Tests that reach it
+     - Hits over all top-level tests
    * - ``cov_sf_stash_go``
      - a stashing write's lookup lets its stash go ahead
-     - not measured (no coverage run of the stash tests yet)
+     - 652
    * - ``cov_sf_stash_refused``
      - a stashing write's lookup drops its stash
-     - not measured (no coverage run of the stash tests yet)
+     - 3
    * - ``cov_sf_install``
      - an install lookup allocates the line for the target
-     - not measured (no coverage run of the stash tests yet)
+     - 322
    * - ``cov_sf_install_victim``
      - an install lookup evicts a valid way of the target's partition
-     - not measured (no coverage run of the stash tests yet)
+     - 156
    * - ``cov_sf_install_no_victim``
      - an install lookup that needs a victim finds no victim entry and is
        replayed
-     - not measured (no coverage run of the stash tests yet)
+     - 1
    * - ``cov_sf_cancel_busy``
      - an install lookup finds every way of the mask busy or reserved and
        is cancelled
-     - not measured (no coverage run of the stash tests yet)
+     - 2
    * - ``cov_sf_cancel_error``
      - an install lookup finds a filter error or a poisoned way and is
        cancelled
-     - not measured (no coverage run of the stash tests yet)
+     - 4
    * - ``cov_trk_stash_offer``
      - a tracker offers its line to the target
-     - not measured (no coverage run of the stash tests yet)
+     - 651
    * - ``cov_trk_stash_decline``
      - a target declines an offer
-     - not measured (no coverage run of the stash tests yet)
+     - 322
    * - ``cov_trk_stash_install``
      - a tracker takes an install outcome
-     - not measured (no coverage run of the stash tests yet)
+     - 322
    * - ``cov_trk_stash_cancel``
      - a tracker takes a cancel outcome
-     - not measured (no coverage run of the stash tests yet)
+     - 6
    * - ``cov_trk_stash_flagged_drop``
      - a stash is dropped because its merged line is flagged
-     - not measured (no coverage run of the stash tests yet)
-   * - ``cov_snp_stash_three_way``
-     - a stash offer waits together with the forwarding lane and the
-       multicast queues
-     - not measured (no coverage run of the stash tests yet)
-   * - ``cov_snp_stash_last_credit``
-     - a stash offer waits on the last SNP credit, which is kept for the
-       forwarding lane
-     - not measured (no coverage run of the stash tests yet)
+     - 1
+
+The hits were counted by ``make coverage`` on the build of the rehearsal of
+``.ci/run`` on commit 274b56a. The snoop unit's stash offer has no cover
+point of its own.
 
 Results
 -------
 
-The figures below were printed by ``make coverage`` in a rehearsal of
-``.ci/run`` on this release, on a clean clone with an empty HOME, on an
-8-core machine that was also running two unit layouts. All 89 top-level tests
-left their data, and ``make test`` ended with 94 passed and 0 failed.
+The figures below were printed by ``make coverage`` on the build of a
+rehearsal of ``.ci/run`` on commit 274b56a, which adds cache stashing, on a
+clean clone with an empty HOME, on an 8-core machine that was also running a
+unit layout. All 108 top-level tests left their data. ``make test`` ended
+with 111 passed and 1 failed (``stash_review_s4``, which was then listed in
+``dv/known_issues.txt``), so ``make coverage`` was run after it by hand on
+the same build, with that list and with the stash cover points as this plan
+now gives them. Release 1.0 measured 95.6% of lines, 96.0% of branches and
+51 of 53 cover points.
 
 .. list-table::
    :header-rows: 1
@@ -1496,15 +1499,15 @@ left their data, and ``make test`` ended with 94 passed and 0 failed.
      - Make target
    * - RTL line points covered
      - 90%
-     - 95.6% (885 of 926)
+     - 95.5% (918 of 961)
      - ``make coverage``
    * - RTL branch points covered
      - 90%
-     - 96.0% (1,131 of 1,178)
+     - 96.2% (1,175 of 1,222)
      - ``make coverage``
    * - Cover points reached
-     - all 53
-     - 51 of 53
+     - all 65
+     - 63 of 65
      - ``make coverage``
 
 The two cover points that no test reaches cannot be reached by a legal

@@ -116,17 +116,17 @@ that takes many minutes to compile.
 
 ## Measured results
 
-The figures below come from runs on the RTL of this release. The rows
-without a make target were printed by `make test` (fixed seeds) and
-`make coverage` in a rehearsal of `.ci/run` on a clean clone, and the rows
+The rows without a make target were printed by `make test` (fixed seeds)
+in a rehearsal of `.ci/run` on a clean clone of commit 274b56a, which has
+stashing, and the `make coverage` rows by that target on the same build
+(see Known issues for how that rehearsal ran). The rows
 marked `make scale`, `make synth` and `make pnr` by those targets
 (`doc/verification.rst`, Results, and `doc/implementation.rst`). At the
 layout sizes the block keeps most of its cells, far more than routes on
 these machines, so `make pnr` lays it out unit by unit from one
 configuration and one constraint file. Each unit's layout ran on the commit
-named in `doc/implementation.rst`, Unit layout results. The rows of
-`qos_head_start` and `qos_grant_wait` come from runs of those tests with
-`dv/run_tests.sh` on a later tree, which were not part of the rehearsal.
+named in `doc/implementation.rst`, Unit layout results. The `make scale`
+rows were taken on the RTL of release 1.0 and have not been run again.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -135,27 +135,34 @@ named in `doc/implementation.rst`, Unit layout results. The rows of
 | Filter-hit lookups spread over the banks, per cycle | 1 | 1.00 | unit sf |
 | Forwarding snoop after acceptance, idle | at most 8 cycles | 6 cycles | perf_fwd_latency |
 | Forwarding snoop after acceptance, under snoop load | at most 8 cycles | 8 cycles | perf_fwd_latency |
-| Random memory reads returned per cycle | at least 0.45 lines | 0.458 lines | perf_mem_rate |
-| Worst same-line atomic chain latency | at most 2,000 cycles | 405 cycles | dir_amo_chain_latency |
-| Worst miss in a set whose four masked ways are held by hot lines | at most 2,000 cycles | 294 cycles | dir_busy_way_starve |
-| Data mismatches in random sharing, seeds 11 and 12 of 30,000 transactions each | 0 over 200,000 transactions | 0 in 48,211 checked loads | rand_sharing |
-| Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,275 cycles | rand_sharing |
+| Random memory reads returned per cycle | at least 0.45 lines | 0.464 lines | perf_mem_rate |
+| Worst same-line atomic chain latency | at most 2,000 cycles | 410 cycles | dir_amo_chain_latency |
+| Worst miss in a set whose four masked ways are held by hot lines | at most 2,000 cycles | 383 cycles | dir_busy_way_starve |
+| Data mismatches in random sharing, seeds 11 and 12 of 30,000 transactions each | 0 over 200,000 transactions | 0 in 48,208 checked loads | rand_sharing |
+| Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,248 cycles | rand_sharing |
 | Data mismatches in random sharing, seeds 101 and 102 of 200,000 transactions each | 0 over 200,000 transactions | 0 in 320,748 checked loads | rand_sharing (`make scale`) |
 | Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,255 cycles | rand_sharing (`make scale`) |
 | Data mismatches with the 1,024 pool vectors running empty three times, all 20 agents | 0 | 0 | cc_pool_empty |
-| Victim p99 wait from retry to grant, 15 agents saturating one class | at most 256 cycles | 11 cycles | perf_retry_fairness |
+| Victim p99 wait from retry to grant, 15 agents saturating one class | at most 256 cycles | 12 cycles | perf_retry_fairness |
 | Largest deviation of a streaming agent's share from one sixteenth, 100,000 cycles | at most 10% | 0.7% | perf_stream_share (`make scale`) |
-| Largest deviation of a streaming agent's share from one sixteenth, 40,000 cycles | at most 10% | 1.1% | perf_stream_share |
+| Largest deviation of a streaming agent's share from one sixteenth, 40,000 cycles | at most 10% | 1.0% | perf_stream_share |
 | Class 0 share of ingress picks, weights 3 to 1 and 1 to 4 | 75% and 20%, within 5 points | 75.0% and 20.0% | qos_weights |
-| Class 0 share of credit grants, weights 3 to 1 and 1 to 4 | 75% and 20%, within 5 points | 77.3% and 19.7% | qos_weights |
-| Other picks while a request heads its agent's buffer, aging limit 64 | at most 83 | 55 | qos_weights |
-| Other picks while a request that found its agent's buffer empty heads it, aging limit 4 | at most 23 | 17 | qos_head_start |
-| Longest grant wait of ten class 1 agents behind 138 class 0 retries, aging limit 1 | at most 132 cycles | 21 cycles | qos_grant_wait |
+| Class 0 share of credit grants, weights 3 to 1 and 1 to 4 | 75% and 20%, within 5 points | 77.5% and 19.2% | qos_weights |
+| Other picks while a request heads its agent's buffer, aging limit 64 | at most 83 | 53 | qos_weights |
+| Other picks while a request that found its agent's buffer empty heads it, aging limit 4 | at most 23 | 16 | qos_head_start |
+| Longest grant wait of ten class 1 agents behind 138 class 0 retries, aging limit 1 | at most 132 cycles | 20 cycles | qos_grant_wait |
 | Back-invalidations of partition A's lines while B streams four times its ways | 0 | 0 | uc_isolation |
 | Partition A's fewest trackers (held, reserved or held for A) while A waits | at least its minimum (48) | 56 | uc_isolation |
-| RTL line points covered by the top-level tests | at least 90% | 95.6% | `make coverage` |
-| RTL branch points covered by the top-level tests | at least 90% | 96.0% | `make coverage` |
-| Cover points of the test plan reached | all 53 | 51 (two unreachable, see below) | `make coverage` |
+| Data mismatches in random sharing with IO agents mixed in and half their writes stashing, seed 13, 10,035 transactions | 0 | 0 in 7,739 checked loads | rand_sharing_stash |
+| Worst request latency in the same run | at most 2,000 cycles | 1,308 cycles | rand_sharing_stash |
+| Stashes taken, declined, dropped and cancelled in the same run (256 stashing writes) | none given | 46.5%, 53.5%, 0%, 0% | rand_sharing_stash |
+| Back-invalidations of partition A's lines while B streams four times its ways and B's IO agents stash into B's CAs | 0 | 0 | uc_isolation_stash |
+| Partition A's fewest trackers while A waits, same run | at least its minimum (48) | 56 | uc_isolation_stash |
+| Stashes taken, declined, dropped and cancelled in the same run (334 stashing writes) | none given | 49.7%, 50.3%, 0%, 0% | uc_isolation_stash |
+| Cycles from a stashing write's admission to the first stash beat, idle | none given | 29 (14 to the offer, 10 from the take to the first beat) | perf_stash_latency |
+| RTL line points covered by the top-level tests | at least 90% | 95.5% | `make coverage` |
+| RTL branch points covered by the top-level tests | at least 90% | 96.2% | `make coverage` |
+| Cover points of the test plan reached | all 65 | 63 (two unreachable, see below) | `make coverage` |
 | Cells at full size, macros included, stashing included (commit e014adc) | none | 846,423 | `make synth` |
 | Area at full size, macros included, same run | none | 224,316 um2 | `make synth` |
 | Worst setup slack at WC, 360 MHz, before placement, same run | 0 ps or more | 124.8 ps | `make synth` |
@@ -190,8 +197,11 @@ model's default of withholding R on 20% of cycles an earlier design measured
 The random sharing runs pass with no data mismatch, no single-writer
 violation, no filter-superset violation and no reference-model report. They
 make no back-invalidation, because the random pool fits the filter. All five
-unit tests pass. In the rehearsal `make test` ended with 94 passed and 0
-failed, of which 89 are top-level tests, and no listed known issue failed.
+unit tests pass. In the rehearsal `make test` ended with 111 passed and 1
+failed, of which 107 are top-level tests. The failing test,
+`stash_review_s4`, had passed on an earlier commit and is now listed in
+`dv/known_issues.txt`, `stash_many` failed as listed, and `stash_outcomes`,
+listed at the time, passed.
 
 `make model` was run once on this release's specification with rumur
 v2025.02.02, and all fifteen runs gave their expected verdicts, each within
@@ -233,13 +243,19 @@ hang or deadlock is known. The release has these open points:
   only in the units laid out. The margin for wires has been checked only in
   those units.
 - Stashing is built, but these parts of it are open:
-  - `stash_outcomes` fails. On a partial stashing write whose owner answers
-    `SNP_INV_HOME` with `RSPI_SNP_ACK` (a flagged line, which must drop the
-    stash), the tracker's bound assertion `stash_no_memory_write_held` stops
-    the run. Its cause has not been found, so the port outcome of that case
-    is not known. The test's two filter-error cases failed first as well (a
+  - `stash_outcomes` failed on commit 574d9c2 in two filter-error cases (a
     word lost in an invalid way of the row did not stop the stash or cancel
-    the install), and the filter was fixed for them in commit 2697f83.
+    the install), and in its last case, a flagged line, the tracker's bound
+    assertion `stash_no_memory_write_held` stopped the run. The filter was
+    fixed for the first two in commit 2697f83, and the whole test passes in
+    the rehearsal. Why the assertion fired before has not been traced, and
+    no change was made for it.
+  - `stash_review_s4` fails in the rehearsal, although it passed on commit
+    574d9c2. The target evicted its read lines to make room for the stashes,
+    which the agent rules allow, and the test's record shows no beat for one
+    of its reads while the reference model saw every read complete. It looks
+    like a fault of the test, as in `stash_many`, but that has not been
+    traced.
   - `stash_many` fails on a fault of the test, whose port records miss five
     of the 24 writes. The reference model saw all 24 end, with no error.
   - The review rows S6 to S8 (`doc/design_review.rst`) have no directed
@@ -251,9 +267,8 @@ hang or deadlock is known. The release has these open points:
     which a trace showed to be a fault of the monitor. The monitor's fix is
     committed but was not run again.
   - The random stash runs never cancel a stash, because the random pool never
-    fills a set, so cancels are reached only by directed tests. Which tests
-    reach the stash cover points has not been measured
-    (`stash_cover_points_not_measured`). The new checks of the reference
+    fills a set, so cancels are reached only by directed tests. Every stash
+    cover point is reached, but the snoop unit's stash offer has none. The new checks of the reference
     model and the CA model have been shown to fail only on the tree without
     stashing, not on planted faults.
   - The specification does not say what the home does when a CA answers
@@ -338,10 +353,14 @@ hang or deadlock is known. The release has these open points:
   errors, races between requests with pool exhaustion), checks no liveness,
   and does not hold the admission rules of design review rows 19 to 22.
 - CI has not been timed on two cores here. The rehearsal of `.ci/run` on a
-  clean clone of this release with an empty HOME passed in 1,510 s on an
-  8-core machine that was also running two unit layouts, within the
-  half-hour aim for the six targets. The top-level testbench build needs
-  about 1,300 CPU-seconds, so on two cores it would take more than ten
+  clean clone of commit 274b56a with an empty HOME ran lint, elab and test
+  in 25.6 minutes on an 8-core machine that was also running a unit layout,
+  of which the testbench build took 1,187 s. Its `make test` failed on
+  `stash_review_s4`, which was then listed as a known issue, and `make
+  coverage`, `make mutants` and `make formal` were run after it on the same
+  clone and build with the new list (results in `doc/verification.rst`).
+  `.ci/run` as a whole has therefore not passed in one run on the final
+  commit. On two cores the testbench build alone would take well over ten
   minutes.
 - Mutants: 39 rows in `dv/mutants/mutants.tsv`, and the table's header names
   the rows that left it and why (m8 and
