@@ -703,6 +703,17 @@ a layout. Timing the netlist took about 3 minutes more.
 Unit layout results
 ===================
 
+``make pnr_unit PNR_UNIT=shn_mem`` on commit da879c0 routed ``shn_mem`` in
+detail on its third attempt, with no router violation, in 51.8 minutes and
+10.8 GB for the detailed router. Setup and hold are met at both corners
+(setup 574.4 ps at WC, hold 84.5 ps at WC and 30.9 ps at BC), but
+``syn/pnr_check.tcl`` fails the unit: the routed tree reaches its earliest
+register after 210.5 ps at WC and 123.0 ps at BC, and the 180 ps port clock,
+set from ``make pnr_latency`` (194.1 ps at BC before hold repair), is later
+than 123.0 ps. The BC hold figure therefore rests on more latency than the
+unit's own tree has, and it does not count. The port clock of ``shn_mem``
+must be measured on the routed tree and the unit laid out again.
+
 The five units below were laid out before the port clock was added, on the
 constraint file of release 1.0, whose port delays count from the clock port
 with no latency. Their figures have not been taken again on the present

@@ -225,9 +225,13 @@ hang or deadlock is known. The release has these open points:
   clock tree latency, and with it `shn_mem` passes its clock tree and meets
   hold after global routing (39.9 ps at BC) with 238 hold buffers. `shn_mem`,
   `shn_dbuf`, `shn_rx` and `shn_snp` reach global routing with no overflow,
-  but none has been routed in detail: the detailed router grows
+  and only `shn_mem` has been routed in detail: the detailed router grows
   past 8 GB in its first pass and was stopped three times by the machine's
-  out-of-memory handler beside other jobs. `shn_rx` now places its beat RAM
+  out-of-memory handler beside other jobs. A third run of `shn_mem` routed it
+  with no router violation and met setup and hold at WC and BC, but its
+  check fails, because the routed clock tree reaches its earliest register
+  at BC after 123.0 ps, less than the 180 ps port clock set from the
+  earlier latency measurement (`pnr_mem_hold`). `shn_rx` now places its beat RAM
   tiles from its own script, because the macro placer had put two tiles pin
   edge to pin edge 4 um apart. Whether that removes its router violations
   is not yet shown. `shn_trk` and `shn_sf` have not been laid out whole or
