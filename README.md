@@ -272,13 +272,13 @@ hang or deadlock is known. The release has these open points:
     committed but was not run again.
   - The random stash runs never cancel a stash, because the random pool never
     fills a set, so cancels are reached only by directed tests. Every stash
-    cover point is reached, but the snoop unit's stash offer has none. The new checks of the reference
-    model and the CA model have been shown to fail only on the tree without
-    stashing, not on planted faults.
+    cover point is reached, but the snoop unit's stash offer has none. The
+    new checks of the reference model and the CA model have been shown to
+    fail only on the tree without stashing, not on planted faults.
   - The specification does not say what the home does when a CA answers
-    `SNP_STASH` with another response than a take or a decline. Such an
-    answer is logged as unexpected (code 13), and the write then waits for
-    its stash answer.
+    `SNP_STASH` with another response than a take or a decline, and no test
+    sends one. By reading the RTL, the write would then wait for its stash
+    answer.
   - Further open points are listed in `dv/known_issues.txt`
     (`trk_stash_fill_window`, `trk_stash_beat_err_unit`,
     `stash_pool_empty_limit_only`, `stash_review_s5_retry_not_run`).
