@@ -1095,6 +1095,13 @@ set, and end the run at once with a ``FAIL`` line that names no test, which
 the runner counted as a kill. This was seen once, in a run of m46, and the
 other top-level rows have not been run again since the change.
 
+``make mutants`` was run on the clone of a rehearsal of ``.ci/run`` on
+commit 274b56a, with m4 moved to line 233 of ``shn_sf_decide.sv``, where an
+added input had shifted it. The 31 rows that a unit test catches gave 29
+killed, m11 (waived) and m18 (equivalent). The seven rows that a top-level
+test catches were still building when the run was stopped at the end of the
+working time, so the full run of the table has not finished on this tree.
+
 Gate-level tests
 ----------------
 

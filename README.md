@@ -380,8 +380,12 @@ hang or deadlock is known. The release has these open points:
   data faults), and run alone they were all killed by the `sf`, `csr` and
   `ioamo` unit tests, so none needed a new test, a proof or a waiver. For
   m38 and m42 a bound assertion fired first, and in one-off builds without
-  the checkers the tests still failed. That run did not include the other
-  30 rows (`doc/verification.rst`, Mutants).
+  the checkers the tests still failed. `make mutants` was then run on the
+  clone of the `.ci/run` rehearsal (commit 274b56a, with m4 moved to its
+  line, which an added input had shifted by one). Its 31 rows that a unit
+  test catches gave 29 killed, m11 (waived) and m18 (equivalent), as in
+  release 1.0. Its seven top-level rows were still building when the run had
+  to stop, so `make mutants` has not finished on this tree.
   m46, the retry
   engine that never ages a FIFO head, was written by hand, not drawn. It is
   killed by `qos_grant_wait` (`bash dv/mutants/run.sh build/mutants rty`).
