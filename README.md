@@ -360,11 +360,12 @@ hang or deadlock is known. The release has these open points:
   clean clone of commit 274b56a with an empty HOME ran lint, elab and test
   in 25.6 minutes on an 8-core machine that was also running a unit layout,
   of which the testbench build took 1,187 s. Its `make test` failed on
-  `stash_review_s4`, which was then listed as a known issue, and `make
-  coverage`, `make mutants` and `make formal` were run after it on the same
-  clone and build with the new list (results in `doc/verification.rst`).
-  `.ci/run` as a whole has therefore not passed in one run on the final
-  commit. On two cores the testbench build alone would take well over ten
+  `stash_review_s4`, which was then listed as a known issue. `make
+  coverage` then passed on the same clone and build with the new list, and
+  `make mutants` ran there but did not finish its seven top-level rows in
+  the time left (`doc/verification.rst`, Mutants). `make formal` passed all
+  eleven proofs on the final tree. `.ci/run` as a whole has therefore not
+  passed in one run on the final commit. On two cores the testbench build alone would take well over ten
   minutes.
 - Mutants: 39 rows in `dv/mutants/mutants.tsv`, and the table's header names
   the rows that left it and why (m8 and
