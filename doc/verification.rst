@@ -1098,9 +1098,11 @@ other top-level rows have not been run again since the change.
 ``make mutants`` was run on the clone of a rehearsal of ``.ci/run`` on
 commit 274b56a, with m4 moved to line 233 of ``shn_sf_decide.sv``, where an
 added input had shifted it. The 31 rows that a unit test catches gave 29
-killed, m11 (waived) and m18 (equivalent). The seven rows that a top-level
-test catches were still building when the run was stopped at the end of the
-working time, so the full run of the table has not finished on this tree.
+killed, m11 (waived) and m18 (equivalent). Of the seven rows that a
+top-level test catches, m23, m24, m26 and m27 were killed by
+``err_req_no_credit``, ``dir_dat_in_stall``, ``dir_victim_kept_entry`` and
+``rand_sharing``, and m28, m35 and m36 had not run when the working time
+ended, so the full run of the table has not finished on this tree.
 
 Gate-level tests
 ----------------

@@ -362,8 +362,8 @@ hang or deadlock is known. The release has these open points:
   of which the testbench build took 1,187 s. Its `make test` failed on
   `stash_review_s4`, which was then listed as a known issue. `make
   coverage` then passed on the same clone and build with the new list, and
-  `make mutants` ran there but did not finish its seven top-level rows in
-  the time left (`doc/verification.rst`, Mutants). `make formal` passed all
+  `make mutants` ran there but did not reach three of its seven top-level
+  rows in the time left (`doc/verification.rst`, Mutants). `make formal` passed all
   eleven proofs on the final tree. `.ci/run` as a whole has therefore not
   passed in one run on the final commit. On two cores the testbench build alone would take well over ten
   minutes.
@@ -385,8 +385,9 @@ hang or deadlock is known. The release has these open points:
   clone of the `.ci/run` rehearsal (commit 274b56a, with m4 moved to its
   line, which an added input had shifted by one). Its 31 rows that a unit
   test catches gave 29 killed, m11 (waived) and m18 (equivalent), as in
-  release 1.0. Its seven top-level rows were still building when the run had
-  to stop, so `make mutants` has not finished on this tree.
+  release 1.0. Of its seven top-level rows, m23, m24, m26 and m27 were
+  killed by their tests, and m28, m35 and m36 had not run when the working
+  time ended, so `make mutants` has not finished on this tree.
   m46, the retry
   engine that never ages a FIFO head, was written by hand, not drawn. It is
   killed by `qos_grant_wait` (`bash dv/mutants/run.sh build/mutants rty`).
