@@ -142,6 +142,7 @@ module shn_trk
   logic                                         stash_write;
   logic                                         stash_legal;
   logic                                         stash_refused;
+  logic                                         stash_kept;
   logic                                         fresh_valid;
   logic                                         fresh_admit;
   logic                                         resv_valid;
@@ -216,6 +217,7 @@ module shn_trk
     stash_write   = (req.flit.opcode == REQ_WR_FULL) || (req.flit.opcode == REQ_WR_PARTIAL);
     stash_legal   = stash_write && (req.flit.stash_target < AGENT_W'(NUM_CA));
     stash_refused = admitted && req.flit.stash && !stash_legal;
+    stash_kept    = req.flit.stash && stash_legal;
   end
 
   // Select the pipeline input
@@ -356,7 +358,7 @@ module shn_trk
       trk_txn[alloc_trk]    <= req.flit.txn;
       trk_part[alloc_trk]   <= cfg.agent_part[req.flit.src];
       trk_opcode[alloc_trk] <= req.flit.opcode;
-      trk_stash[alloc_trk]  <= req.flit.stash && stash_legal;
+      trk_stash[alloc_trk]  <= stash_kept;
       trk_target[alloc_trk] <= req.flit.stash_target[CA_W-1:0];
     end
   end
@@ -407,7 +409,7 @@ module shn_trk
       look.look.agent  = req.flit.src;
       look.look.txn    = req.flit.txn;
       look.look.part   = cfg.agent_part[req.flit.src];
-      look.look.stash  = req.flit.stash && stash_legal;
+      look.look.stash  = stash_kept;
       look.look.stash_target = req.flit.stash_target[CA_W-1:0];
     end
   end
@@ -565,7 +567,7 @@ module shn_trk
       .alloc_trk       (alloc_trk),
       .alloc_chained   (chained),
       .alloc_opcode    (req.flit.opcode),
-      .alloc_stash     (req.flit.stash && stash_legal),
+      .alloc_stash     (stash_kept),
       .reenter         (take_old),
       .wake            (wake),
       .early_wake      (early_wake),
