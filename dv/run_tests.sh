@@ -157,6 +157,7 @@ fi
 # C++ for every other module, and a compiler cache shared between builds reuses those objects.
 # Verilator's gate optimization is off (-fno-gate), because on the test tasks, which it inlines into
 # one process, it took 778 of the 853 s of verilation, and the tests run no slower without it.
+# Code that runs once at start-up is compiled without optimization (OPT_SLOW=-O0).
 mkdir -p "$build"
 build="$(cd "$build" && pwd)"
 echo "Building testbench in $build"
@@ -186,7 +187,7 @@ build_start=$(date +%s)
 if [ "${REUSE_BUILD:-0}" = 1 ] && [ -x "$build/obj/shn_tb" ]; then
   echo "Reusing $build/obj/shn_tb"
 elif ! verilator --binary --timing --assert -j "${JOBS:-$(nproc)}" -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique -MAKEFLAGS "OPT_FAST=-O1" "${objcache[@]}" --unroll-count 1 \
+    --x-assign unique --x-initial unique -MAKEFLAGS "OPT_FAST=-O1" -MAKEFLAGS "OPT_SLOW=-O0" "${objcache[@]}" --unroll-count 1 \
     -fno-inline -fno-gate --output-split 20000 --output-split-cfuncs 2000 --output-groups 24 \
     -f "${TOP_FILELIST:-rtl/shn_top.f}" "${checkers[@]}" "${coverage[@]}" \
     dv/tb/shn_sb_pkg.sv \
