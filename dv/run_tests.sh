@@ -119,6 +119,9 @@ tests=(
   "stash_many 153"
   "stash_reset 154"
   "perf_stash_latency 155 +fab_lat=0"
+  "stash_review_s6 156"
+  "stash_review_s7 157"
+  "stash_review_s8 158"
 )
 if [ $# -gt 0 ]; then
   selected=()

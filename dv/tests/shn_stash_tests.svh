@@ -20,6 +20,9 @@ localparam int unsigned STASH_S2_SET = 1910;
 localparam int unsigned STASH_S3_SET = 1920;
 localparam int unsigned STASH_S4_SET = 1930;
 localparam int unsigned STASH_S5_SET = 1940;
+localparam int unsigned STASH_S6_SET = 1870;
+localparam int unsigned STASH_S7_SET = 1880;
+localparam int unsigned STASH_S8_SET = 1890;
 localparam int unsigned STASH_OUTCOME_SET = 1950;
 localparam int unsigned STASH_CASE_SET = 1970;
 localparam int unsigned STASH_MANY_SET = 1600;
@@ -987,6 +990,7 @@ task automatic test_stash_review_s4();
   localparam int TARGET = 3;
   localparam int READS = 3;
   logic [LINE_W-1:0] read_lines[READS];
+  logic [LINE_BITS-1:0] read_data[READS];
   logic [LINE_W-1:0] lines[2];
   logic [LINE_W-1:0] slow_line;
   logic [LINE_BITS-1:0] expected[2];
@@ -999,6 +1003,9 @@ task automatic test_stash_review_s4();
   rsp_in_flit_t answer;
   int htid;
   review_settle();
+
+  // Give the target room for both stashes beside its reads, so it never evicts a read line to take one
+  ca_entry_limit[TARGET] = CA_ENTRIES;
   stash_enable(4'b0001);
   stash_policy(TARGET, STASH_FORCE_TAKE);
   stash_snapshot_counts();
@@ -1012,12 +1019,14 @@ task automatic test_stash_review_s4();
   stash_clear_logs();
   fork
     // The target's reads wait long for memory
-    for (int index = 0; index < READS; index++) begin
-      fork
-        automatic logic [LINE_W-1:0] read_line = read_lines[index];
-        stash_slow_ca_read(TARGET, read_line);
-      join_none
-    end
+    // Each read is a branch of this fork, so the join waits for it. A read forked with join_none from a
+    // branch is not a child of the test, and the test then checked it before its slow fill had returned.
+    stash_slow_read(read_lines[0], STASH_SLOW_FILL);
+    stash_slow_read(read_lines[1], STASH_SLOW_FILL);
+    stash_slow_read(read_lines[2], STASH_SLOW_FILL);
+    ca_read(TARGET, addr_of(read_lines[0], 0), read_data[0]);
+    ca_read(TARGET, addr_of(read_lines[1], 0), read_data[1]);
+    ca_read(TARGET, addr_of(read_lines[2], 0), read_data[2]);
 
     // The second writer has a slow read once open, so its write takes the next txn
     begin
@@ -1086,6 +1095,27 @@ task automatic test_stash_review_s4();
     end
     expect_state(TARGET, read_lines[index], 3'd2);
   end
+
+  // The case holds only if each stash's beats came while a read with its writer's txn was open
+  for (int index = 0; index < 2; index++) begin
+    longint last_stash_beat;
+    longint first_read_beat;
+    htid = stash_write_htid(NUM_CA + index, lines[index], admitted);
+    last_stash_beat = -1;
+    first_read_beat = -1;
+    foreach (stash_beats[beat]) begin
+      if (stash_beats[beat].flit.dst != AGENT_W'(TARGET)) continue;
+      if (int'(stash_beats[beat].flit.htid) == htid) last_stash_beat = longint'(stash_beats[beat].cycle);
+      if (stash_beats[beat].flit.txn == writer_txn[index] && int'(stash_beats[beat].flit.htid) != htid &&
+          first_read_beat < 0) begin
+        first_read_beat = longint'(stash_beats[beat].cycle);
+      end
+    end
+    if (last_stash_beat < 0 || first_read_beat < 0 || last_stash_beat >= first_read_beat) begin
+      test_error($sformatf("setup: stash of writer %0d beats at %0d, the read with txn %0d got its first beat at %0d",
+                           NUM_CA + index, last_stash_beat, writer_txn[index], first_read_beat));
+    end
+  end
   stash_expect_counts("stash_review_s4", 2, 0, 0, 0);
   for (int index = 0; index < 2; index++) stash_expect_line("stash_review_s4", TARGET, lines[index], 3'd3,
                                                             expected[index]);
@@ -1095,15 +1125,6 @@ task automatic test_stash_review_s4();
   review_finish(20000);
   stash_check_counts();
   check_occupancy("stash_review_s4");
-endtask
-
-// A CA read whose memory fill is slow
-task automatic stash_slow_ca_read(input int agent, input logic [LINE_W-1:0] line);
-  logic [LINE_BITS-1:0] data;
-  fork
-    stash_slow_read(line, STASH_SLOW_FILL);
-  join_none
-  ca_read(agent, addr_of(line, 0), data);
 endtask
 
 // A stash field where the port rules forbid one: logged as code 11 with STASH, counted as dropped,
@@ -1165,6 +1186,92 @@ task automatic stash_s5_case(input string what, input int agent, input req_op_e 
   drop_lines();
 endtask
 
+// A read once with a stash field that is retried first: nothing is logged at the retry, and the
+// resend is logged and counted once. Partition 3 is owed every spare tracker, so the writer's second
+// request is retried while its first, a slow read once, holds its own tracker.
+task automatic stash_s5_retried_case(input string what, input int agent, input int target,
+                                     input logic [LINE_W-1:0] hold_line, input logic [LINE_W-1:0] line);
+  logic [LINE_BITS-1:0] data;
+  logic [APB_DATA_W-1:0] info;
+  logic [APB_DATA_W-1:0] counts[STASH_COUNTS];
+  logic ok;
+  longint retry_at;
+  int sends;
+  int resends;
+  clear_error_state();
+  snapshot_err_counts();
+  stash_snapshot_counts();
+  stash_clear_logs();
+  reg_write(REG_TRK_MIN0 + 12'hC, TRK_MIN_TOTAL_LIMIT);
+  fork
+    // The agent's first tracker
+    stash_slow_read(hold_line, STASH_SLOW_FILL);
+    io_read(agent, addr_of(hold_line, 0), data);
+
+    // The refused request once the first has been admitted
+    begin
+      while (stash_request_cycle(agent, REQ_RD_ONCE, hold_line, 0) < 0) @(posedge clk);
+      repeat (20) @(posedge clk);
+      requests_run_stash(agent, CMD_IO_READ, addr_of(line, 0), '0, '0, '0, target, ok, data);
+      if (!ok) test_error($sformatf("%s: the request did not complete", what));
+    end
+
+    // Nothing is logged while the request waits to be resent, then the minimum is lowered
+    begin
+      retry_at = -1;
+      for (int unsigned waited = 0; waited < STASH_WAIT_LIMIT && retry_at < 0; waited++) begin
+        foreach (stash_responses[index]) begin
+          if (stash_responses[index].flit.opcode == RSPO_RETRY && stash_responses[index].flit.dst == AGENT_W'(agent)) begin
+            retry_at = longint'(stash_responses[index].cycle);
+          end
+        end
+        @(posedge clk);
+      end
+      if (retry_at < 0) test_error($sformatf("setup: %s: the request was not retried", what));
+      repeat (50) @(posedge clk);
+      reg_read(REG_ERR_LOG_INFO, info);
+      if (info[ERR_LOG_VALID_BIT]) test_error($sformatf("%s: an error was logged at the retry (%h)", what, info));
+      expect_count_growth(ERR_CLASS_PROTOCOL, 0, 0, {what, " at the retry"});
+      for (int index = 0; index < STASH_COUNTS; index++) begin
+        reg_read(REG_STASH_TAKEN + APB_ADDR_W'(4 * index), counts[index]);
+        if (counts[index] != stash_counts_before[index]) begin
+          test_error($sformatf("%s: %s changed at the retry", what, stash_count_name(index)));
+        end
+      end
+      reg_write(REG_TRK_MIN0 + 12'hC, 32'h0);
+    end
+  join
+  repeat (100) @(posedge clk);
+
+  // The request was sent once fresh and once resent, both with the stash field
+  sends = 0;
+  resends = 0;
+  foreach (stash_requests[index]) begin
+    if (stash_requests[index].flit.src == AGENT_W'(agent) && stash_requests[index].flit.opcode == REQ_RD_ONCE &&
+        stash_requests[index].flit.addr[PA_W-1:LINE_OFFSET_W] == line && stash_requests[index].flit.stash &&
+        stash_requests[index].flit.stash_target == AGENT_W'(target)) begin
+      if (stash_requests[index].flit.allow_retry) sends++;
+      else resends++;
+    end
+  end
+  if (sends != 1 || resends != 1) begin
+    test_error($sformatf("setup: %s: %0d fresh sends and %0d resends with the stash field, expected one each", what,
+                         sends, resends));
+  end
+
+  // Logged and counted once, at the resend
+  expect_error_log(what, ERR_CODE_BAD_REQUEST, agent, -1, -1, 1'b1, line);
+  reg_read(REG_ERR_LOG_INFO, info);
+  if (!info[ERR_LOG_STASH_BIT]) test_error($sformatf("%s: ERR_LOG_INFO.STASH is clear (%h)", what, info));
+  if (info[ERR_LOG_SOURCE_LSB+:3] != 3'(ERR_SOURCE_TRACKER)) begin
+    test_error($sformatf("%s: error source %0d, expected %0d", what, info[ERR_LOG_SOURCE_LSB+:3], ERR_SOURCE_TRACKER));
+  end
+  expect_count_growth(ERR_CLASS_PROTOCOL, 1, 1, what);
+  expect_irq(what, IRQ_PROTOCOL_BIT, 1'b1);
+  stash_expect_counts(what, 0, 0, 1, 0);
+  if (stash_offer_count(line, 0, cycle) != 0) test_error($sformatf("%s: line %h was offered", what, line));
+endtask
+
 task automatic test_stash_review_s5();
   review_settle();
   stash_enable(4'b0001);
@@ -1178,10 +1285,376 @@ task automatic test_stash_review_s5();
   stash_s5_case("stash_review_s5 atomic", NUM_CA + 3, REQ_ATOMIC, 3, line_in_set(STASH_S5_SET + 4, 0), 1'b1, 1'b1);
   stash_s5_case("stash_review_s5 target without stash", NUM_CA, REQ_WR_FULL, 3, line_in_set(STASH_S5_SET + 5, 0),
                 1'b0, 1'b0);
+  stash_s5_retried_case("stash_review_s5 read once retried first", NUM_CA, 3, line_in_set(STASH_S5_SET + 6, 0),
+                        line_in_set(STASH_S5_SET + 7, 0));
   clear_error_state();
   review_finish(20000);
   stash_check_counts();
   check_occupancy("stash_review_s5");
+endtask
+
+// An owner and a sharer of a line, and a partial write of the line without a stash or with its stash
+// dropped at the lookup. The owner answers its SNP_INV_HOME at once and the sharer late, and the
+// owner's read unique waits behind the write. The line is final only once the sharer has answered,
+// so neither the write's order ack nor the early wake of the read comes before that answer.
+task automatic stash_s6_round(input string what, input logic stash, input logic [LINE_W-1:0] line);
+  localparam int OWNER = 0;
+  localparam int SHARER = 1;
+  localparam int TARGET = 3;
+  localparam int WRITER = NUM_CA;
+  logic [LINE_BITS-1:0] data;
+  logic [LINE_BITS-1:0] expected;
+  logic [63:0] value;
+  longint admitted;
+  longint owner_answer_at;
+  longint sharer_answer_at;
+  longint read_at;
+  longint read_beat_at;
+  longint order_at;
+  logic [TXN_W-1:0] read_txn;
+  rsp_in_flit_t answer;
+  int htid;
+
+  // The owner holds the line in O and the sharer in S
+  ca_write(OWNER, addr_of(line, 1), 64'h5600_0000 | 64'(set_of(line)));
+  ca_read(SHARER, addr_of(line, 0), data);
+  expect_state(OWNER, line, 3'd4);
+  expect_state(SHARER, line, 3'd1);
+  value = 64'h5610_0000 | 64'(set_of(line));
+  expected = stash_after_write(line, value, STASH_WORD3_MASK);
+  expected[2*64+:64] = value + 64'h100;
+  stash_snapshot_counts();
+  stash_clear_logs();
+
+  // Send the write with the sharer slow, then the owner's read unique once the owner has answered
+  ca_snoop_answer_delay[SHARER] = STASH_SLOW_ANSWER;
+  fork
+    if (stash) stash_io_write(WRITER, line, value, STASH_WORD3_MASK, 10, 1'b1, TARGET);
+    else io_write(WRITER, addr_of(line, 0), value, STASH_WORD3_MASK, 10, 1'b1);
+    begin
+      stash_wait_admitted(WRITER, line, htid);
+      for (int unsigned waited = 0; waited < STASH_WAIT_LIMIT; waited++) begin
+        if (stash_answer_cycle(OWNER, htid, RSPI_SNP_DATA, RSPI_SNP_ACK, 0, answer) >= 0) break;
+        @(posedge clk);
+      end
+      ca_write(OWNER, addr_of(line, 2), value + 64'h100);
+    end
+  join
+  ca_snoop_answer_delay[SHARER] = 0;
+  repeat (50) @(posedge clk);
+
+  // Find the write's snoop answers and the read's first beat
+  htid = stash_write_htid(WRITER, line, admitted);
+  owner_answer_at = stash_answer_cycle(OWNER, htid, RSPI_SNP_DATA, RSPI_SNP_ACK, admitted, answer);
+  sharer_answer_at = stash_answer_cycle(SHARER, htid, RSPI_SNP_ACK, RSPI_SNP_DATA, admitted, answer);
+  order_at = stash_response_cycle(RSPO_ORDER_ACK, WRITER, htid, admitted);
+  read_at = stash_request_cycle(OWNER, REQ_RD_UNIQUE, line, admitted);
+  read_txn = '0;
+  foreach (stash_requests[index]) begin
+    if (longint'(stash_requests[index].cycle) == read_at && stash_requests[index].flit.src == AGENT_W'(OWNER)) begin
+      read_txn = stash_requests[index].flit.txn;
+    end
+  end
+  read_beat_at = -1;
+  foreach (stash_beats[index]) begin
+    if (read_beat_at < 0 && read_at >= 0 && longint'(stash_beats[index].cycle) > read_at &&
+        stash_beats[index].flit.dst == AGENT_W'(OWNER) && stash_beats[index].flit.txn == read_txn) begin
+      read_beat_at = longint'(stash_beats[index].cycle);
+    end
+  end
+  $display("INFO %s: write htid %0d admitted %0d, owner answer %0d, sharer answer %0d, order ack %0d, read at %0d, read beat %0d",
+           what, htid, admitted, owner_answer_at, sharer_answer_at, order_at, read_at, read_beat_at);
+
+  // The case holds only if the read waited behind the write while the sharer's answer was out
+  if (stash_snoop_count(SNP_INV_HOME, OWNER, line, admitted, cycle) != 1 ||
+      stash_snoop_count(SNP_INV, SHARER, line, admitted, cycle) != 1) begin
+    test_error($sformatf("setup: %s: the write did not send SNP_INV_HOME to ca%0d and SNP_INV to ca%0d", what, OWNER,
+                         SHARER));
+  end
+  if (owner_answer_at < 0 || sharer_answer_at < 0 || read_at < 0 || read_at >= sharer_answer_at ||
+      owner_answer_at >= sharer_answer_at) begin
+    test_error($sformatf("setup: %s: owner answer %0d and read %0d not both ahead of the sharer's answer %0d", what,
+                         owner_answer_at, read_at, sharer_answer_at));
+  end
+
+  // Neither the order ack nor the read's data before the sharer's answer
+  if (order_at < 0 || order_at <= sharer_answer_at) begin
+    test_error($sformatf("%s: RSPO_ORDER_ACK at %0d, not after the sharer's answer at %0d", what, order_at,
+                         sharer_answer_at));
+  end
+  if (read_beat_at < 0 || read_beat_at <= sharer_answer_at) begin
+    test_error($sformatf("%s: the owner's read unique got data at %0d, not after the sharer's answer at %0d", what,
+                         read_beat_at, sharer_answer_at));
+  end
+  if (stash_offer_count(line, admitted, cycle) != 0) test_error($sformatf("%s: line %h was offered", what, line));
+
+  // The owner ends with the line in M, with the write's bytes and its own
+  expect_state(SHARER, line, 3'd0);
+  stash_expect_line(what, OWNER, line, 3'd3, expected);
+  stash_expect_counts(what, 0, 0, stash ? 1 : 0, 0);
+  drop_list.push_back(line);
+  drop_lines();
+endtask
+
+task automatic test_stash_review_s6();
+  review_settle();
+  stash_enable(4'b0000);
+  stash_s6_round("stash_review_s6 no stash", 1'b0, line_in_set(STASH_S6_SET, 0));
+  stash_s6_round("stash_review_s6 stash dropped", 1'b1, line_in_set(STASH_S6_SET + 1, 0));
+  review_finish(20000);
+  stash_check_counts();
+  check_occupancy("stash_review_s6");
+endtask
+
+// A partial stashing write W1 of line A is taken by the target and its install is cancelled, because
+// the only way of the partition's mask is busy. W1's state I beats are held in the fabric. The cancel
+// wakes W2, a full stashing write of A in the same stream to the same target, whose offer then
+// reaches the target while it still waits for W1's beats. The target must decline it.
+localparam int unsigned STASH_S7_BEAT_DELAY = 300;
+
+// Find the port record of an agent's stashing write of a line, or -1
+function automatic int stash_record_of(input int io, input logic [LINE_W-1:0] line);
+  foreach (stash_records[index]) begin
+    if (stash_records[index].io_agent == io && stash_records[index].line == line) return index;
+  end
+  return -1;
+endfunction
+
+task automatic test_stash_review_s7();
+  localparam int TARGET = 3;
+  localparam int BUSY_READER = 9;
+  localparam int FIRST = NUM_CA;
+  localparam int SECOND = NUM_CA + 1;
+  localparam int STREAM = 11;
+  logic [LINE_W-1:0] line;
+  logic [LINE_W-1:0] busy_line;
+  logic [LINE_BITS-1:0] data;
+  logic [LINE_BITS-1:0] second_line;
+  logic [63:0] first_value;
+  logic [63:0] second_value;
+  longint offer_at;
+  longint first_write;
+  longint first_end;
+  longint second_write;
+  int first;
+  int second;
+  review_settle();
+
+  // Partition 1 holds the target, the busy reader and both writers, and may allocate way 0 only
+  set_partition(TARGET, 1);
+  set_partition(BUSY_READER, 1);
+  set_partition(FIRST, 1);
+  set_partition(SECOND, 1);
+  reg_write(REG_WAY_MASK0 + 12'h4, 32'h0000_0001);
+  stash_enable(4'b0010);
+  stash_policy(TARGET, STASH_FORCE_TAKE);
+  line = line_in_set(STASH_S7_SET, 0);
+  busy_line = line_in_set(STASH_S7_SET, 1);
+  first_value = 64'h5700_0000;
+  second_value = 64'h5700_0100;
+  second_line = stash_io_line(second_value);
+  stash_snapshot_counts();
+  stash_clear_logs();
+  fork
+    // A slow read of another line of the set keeps way 0 busy
+    stash_slow_read(busy_line, STASH_SLOW_FILL);
+    ca_read(BUSY_READER, addr_of(busy_line, 0), data);
+    begin
+      repeat (60) @(posedge clk);
+      fork
+        stash_io_write(FIRST, line, first_value, STASH_WORD3_MASK, STREAM, 1'b1, TARGET);
+
+        // Hold every DAT_OUT beat to the target from W1's offer on
+        begin
+          stash_wait_offer(line, offer_at);
+          u_fabric.dat_out_last[TARGET] = u_fabric.cycle + STASH_S7_BEAT_DELAY;
+          $display("INFO stash_review_s7: DAT_OUT to ca%0d held through fabric cycle %0d", TARGET,
+                   u_fabric.dat_out_last[TARGET]);
+        end
+
+        // Send W2 from another agent once W1 has its order ack
+        begin
+          stash_wait_responses(RSPO_ORDER_ACK, FIRST, 1);
+          stash_io_write(SECOND, line, second_value, '1, STREAM, 1'b0, TARGET);
+        end
+      join
+    end
+  join
+  repeat (100) @(posedge clk);
+
+  // Port records of both writes
+  first = stash_record_of(FIRST, line);
+  second = stash_record_of(SECOND, line);
+  if (first < 0 || second < 0) begin
+    test_error($sformatf("stash_review_s7: port records of W1 %0d and W2 %0d", first, second));
+    return;
+  end
+  $display("INFO stash_review_s7: W1 htid %0d %s, offer %0d, answer %0d, beats %0d/%0d, ack %0d, completion %0d",
+           stash_records[first].htid, stash_records[first].outcome.name(), stash_records[first].offer_cycle,
+           stash_records[first].answer_cycle, stash_records[first].beat_cycle[0], stash_records[first].beat_cycle[1],
+           stash_records[first].comp_ack_cycle, stash_records[first].write_comp_cycle);
+  $display("INFO stash_review_s7: W2 htid %0d %s, admitted %0d, offer %0d, answer %0d, completion %0d",
+           stash_records[second].htid, stash_records[second].outcome.name(), stash_records[second].grant_cycle,
+           stash_records[second].offer_cycle, stash_records[second].answer_cycle,
+           stash_records[second].write_comp_cycle);
+
+  // W1 is taken and its install cancelled, because the only way of the mask is busy
+  if (stash_records[first].stash_txn < 0 || stash_records[first].outcome != STASH_SEEN_CANCELLED) begin
+    test_error($sformatf("stash_review_s7: W1 ended %s with take txn %0d, expected a take and a cancel",
+                         stash_records[first].outcome.name(), stash_records[first].stash_txn));
+  end
+
+  // The case holds only if W2 was admitted behind W1 and offered while the target waited for W1's beats
+  if (stash_records[second].grant_cycle == 0 || stash_records[second].grant_cycle >= stash_records[first].offer_cycle) begin
+    test_error($sformatf("setup: W2 admitted at %0d, not ahead of W1's offer at %0d", stash_records[second].grant_cycle,
+                         stash_records[first].offer_cycle));
+  end
+  if (stash_records[second].offer_cycle == 0 || stash_records[second].offer_cycle >= stash_records[first].comp_ack_cycle) begin
+    test_error($sformatf("setup: W2 offered at %0d, not while the target waited for W1's beats (acknowledged at %0d)",
+                         stash_records[second].offer_cycle, stash_records[first].comp_ack_cycle));
+  end
+
+  // The target declines W2, which is written to memory after W1's memory write has its response
+  if (stash_records[second].outcome != STASH_SEEN_DECLINED) begin
+    test_error($sformatf("stash_review_s7: W2 ended %s, expected a decline from the target in its transient state",
+                         stash_records[second].outcome.name()));
+  end
+  first_write = stash_memory_cycle(stash_writes, line, 0);
+  first_end = stash_memory_cycle(stash_write_ends, line, 0);
+  second_write = stash_memory_cycle(stash_writes, line, first_write + 1);
+  if (stash_memory_count(stash_writes, line, 0, cycle) != 2 || first_end < 0 || second_write <= first_end) begin
+    test_error($sformatf("stash_review_s7: %0d memory writes of line %h, first at %0d answered at %0d, second at %0d",
+                         stash_memory_count(stash_writes, line, 0, cycle), line, first_write, first_end, second_write));
+  end
+  if (u_mem.read_line(line) != second_line) begin
+    test_error($sformatf("stash_review_s7: memory of line %h reads %h, expected W2's %h", line, u_mem.read_line(line),
+                         second_line));
+  end
+
+  // Completions in stream order, W1's after the target's acknowledgment
+  if (stash_records[first].write_comp_cycle == 0 || stash_records[second].write_comp_cycle == 0 ||
+      stash_records[second].write_comp_cycle <= stash_records[first].write_comp_cycle) begin
+    test_error($sformatf("stash_review_s7: completions of W1 at %0d and W2 at %0d, expected W1 first",
+                         stash_records[first].write_comp_cycle, stash_records[second].write_comp_cycle));
+  end
+  if (stash_records[first].write_comp_cycle <= stash_records[first].comp_ack_cycle) begin
+    test_error($sformatf("stash_review_s7: W1 completed at %0d, not after the target's acknowledgment at %0d",
+                         stash_records[first].write_comp_cycle, stash_records[first].comp_ack_cycle));
+  end
+
+  // The target is left without the line, and a later read finds W2's data
+  if (ca_line_state(TARGET, line) != 3'd0) begin
+    test_error($sformatf("stash_review_s7: ca%0d holds line %h in state %0d, expected I", TARGET, line,
+                         ca_line_state(TARGET, line)));
+  end
+  stash_expect_counts("stash_review_s7", 0, 1, 0, 1);
+  ca_read(12, addr_of(line, 0), data);
+  if (data != second_line) test_error($sformatf("stash_review_s7: line %h read %h, expected %h", line, data, second_line));
+  reg_write(REG_WAY_MASK0 + 12'h4, 32'h0000_FFFF);
+  drop_list.push_back(line);
+  drop_list.push_back(busy_line);
+  drop_lines();
+  review_finish(20000);
+  stash_check_counts();
+  check_occupancy("stash_review_s7");
+endtask
+
+// The target moves from partition 0 (ways 0 to 7) to partition 1 (ways 8 to 15) after a stashing
+// write's lookup and before its install. The install uses the partition that the write's tracker
+// recorded, so it evicts a line of ways 0 to 7 and never one of partition 1.
+localparam int unsigned STASH_S8_HELD = 16;
+
+task automatic test_stash_review_s8();
+  localparam int TARGET = 3;
+  localparam int WRITER = NUM_CA;
+  localparam int unsigned SET = STASH_S8_SET;
+  int holders[4];
+  logic [LINE_W-1:0] line;
+  logic [LINE_W-1:0] held[STASH_S8_HELD];
+  logic [LINE_BITS-1:0] data;
+  logic [LINE_BITS-1:0] expected;
+  logic [LINE_BITS-1:0] memory_before;
+  longint offer_at;
+  longint moved_at;
+  longint admitted;
+  longint answer_at;
+  rsp_in_flit_t answer;
+  int htid;
+  int way;
+  int victims_own;
+  int victims_other;
+  review_settle();
+
+  // CAs 0 and 1 fill ways 0 to 7 for partition 0, CAs 8 and 9 fill ways 8 to 15 for partition 1
+  holders = '{0, 1, 8, 9};
+  set_partition(8, 1);
+  set_partition(9, 1);
+  reg_write(REG_WAY_MASK0, 32'h0000_00FF);
+  reg_write(REG_WAY_MASK0 + 12'h4, 32'h0000_FF00);
+  line = line_in_set(SET, 0);
+  for (int index = 0; index < STASH_S8_HELD; index++) begin
+    held[index] = line_in_set(SET, 1 + index);
+    ca_read(holders[index / 4], addr_of(held[index], 0), data);
+  end
+  for (int index = 0; index < STASH_S8_HELD; index++) begin
+    way = sf_way_of(held[index]);
+    if (way < 0 || (index < 8) != (way < 8)) begin
+      test_error($sformatf("setup: line %0d of ca%0d sits in way %0d", index, holders[index / 4], way));
+    end
+  end
+
+  // Move the target once the offer shows that the lookup is done, while its take answer is held back
+  stash_enable(4'b0011);
+  stash_policy(TARGET, STASH_FORCE_TAKE);
+  ca_stash_answer_delay[TARGET] = STASH_SLOW_ANSWER;
+  memory_before = u_mem.read_line(line);
+  expected = stash_io_line(64'h5800_0000);
+  stash_snapshot_counts();
+  stash_clear_logs();
+  fork
+    stash_io_write(WRITER, line, 64'h5800_0000, '1, 12, 1'b0, TARGET);
+    begin
+      stash_wait_offer(line, offer_at);
+      set_partition(TARGET, 1);
+      moved_at = longint'(cycle);
+    end
+  join
+  ca_stash_answer_delay[TARGET] = 0;
+  repeat (200) @(posedge clk);
+  htid = stash_write_htid(WRITER, line, admitted);
+  answer_at = stash_answer_cycle(TARGET, htid, RSPI_STASH_TAKE, RSPI_STASH_DECLINE, admitted, answer);
+  $display("INFO stash_review_s8: admitted %0d, offer %0d, target moved by %0d, answer %0d", admitted, offer_at,
+           moved_at, answer_at);
+
+  // The case holds only if the move landed between the write's lookup and the take answer
+  if (offer_at < 0 || answer_at < 0 || moved_at >= answer_at) begin
+    test_error($sformatf("setup: target moved by %0d, offer at %0d, answer at %0d", moved_at, offer_at, answer_at));
+  end
+  stash_check_outcome("stash_review_s8", WRITER, line, TARGET, OUTCOME_TAKE, expected, memory_before, 1'b0);
+
+  // One victim, from partition 0's ways, and the stashed line in those ways
+  victims_own = 0;
+  victims_other = 0;
+  for (int index = 0; index < STASH_S8_HELD; index++) begin
+    if (index < 8) victims_own += stash_victim_count(held[index], admitted, cycle) != 0;
+    else victims_other += stash_victim_count(held[index], admitted, cycle) != 0;
+  end
+  way = sf_way_of(line);
+  $display("INFO stash_review_s8: victims in ways 0 to 7 %0d, in ways 8 to 15 %0d, stashed line in way %0d",
+           victims_own, victims_other, way);
+  if (victims_own != 1 || victims_other != 0) begin
+    test_error($sformatf("stash_review_s8: %0d victims of partition 0 and %0d of partition 1, expected one of partition 0",
+                         victims_own, victims_other));
+  end
+  if (way < 0 || way >= 8) test_error($sformatf("stash_review_s8: the stashed line sits in way %0d, expected 0 to 7", way));
+  stash_expect_counts("stash_review_s8", 1, 0, 0, 0);
+  stash_expect_line("stash_review_s8", TARGET, line, 3'd3, expected);
+  drop_list.push_back(line);
+  foreach (held[index]) drop_list.push_back(held[index]);
+  drop_lines();
+  review_finish(20000);
+  stash_check_counts();
+  check_occupancy("stash_review_s8");
 endtask
 
 // ---------------------------------------------------------------------------
@@ -1962,15 +2435,26 @@ function automatic logic [63:0] stash_many_value(input int io, input int index);
 endfunction
 
 // One writer's stream of stashing writes
+// Post the writes without a fork, because Verilator shares the variables of a task that forks between
+// concurrent calls of it, which sent every writer's later writes with the last writer's number.
 task automatic stash_many_writer(input int io, input int target);
+  int unsigned tags[STASH_MANY_PER_WRITER];
+  logic ok;
+  logic [LINE_BITS-1:0] data;
+
+  // Send each write after the order ack of the one before
   for (int index = 0; index < STASH_MANY_PER_WRITER; index++) begin
-    fork
-      automatic int number = index;
-      stash_io_write(NUM_CA + io, stash_many_line(io, number), stash_many_value(io, number), '1, 20 + io, 1'b0, target);
-    join_none
+    tags[index] = requests.post(NUM_CA + io, CMD_IO_WRITE_FULL, addr_of(stash_many_line(io, index), 0),
+                                stash_many_value(io, index), '1, 8'(20 + io), {1'b1, 5'(target)});
     stash_wait_responses(RSPO_ORDER_ACK, NUM_CA + io, index + 1);
   end
-  wait fork;
+
+  // Wait for every completion
+  for (int index = 0; index < STASH_MANY_PER_WRITER; index++) begin
+    while (!requests.done(tags[index])) @(posedge clk);
+    requests.take(tags[index], ok, data);
+    if (!ok) test_error($sformatf("stash_many: write %0d of agent %0d did not complete", index, NUM_CA + io));
+  end
 endtask
 
 task automatic test_stash_many();
@@ -2248,6 +2732,24 @@ task automatic run_stash_test(input string name);
       watchdog_cycles = 60000;
       fork
         test_stash_review_s5();
+      join
+    end
+    "stash_review_s6": begin
+      watchdog_cycles = 60000;
+      fork
+        test_stash_review_s6();
+      join
+    end
+    "stash_review_s7": begin
+      watchdog_cycles = 60000;
+      fork
+        test_stash_review_s7();
+      join
+    end
+    "stash_review_s8": begin
+      watchdog_cycles = 60000;
+      fork
+        test_stash_review_s8();
       join
     end
     "stash_outcomes": begin

@@ -955,7 +955,8 @@ task automatic run_test(input string name);
     join
     "stash_review_s1", "stash_review_s2", "stash_review_s3", "stash_review_s4", "stash_review_s5", "stash_outcomes",
         "stash_dirty_partial", "stash_target_wb", "stash_victim", "stash_pool_empty", "stash_stream_mix",
-        "stash_install_dbe", "stash_many", "stash_reset", "perf_stash_latency": fork
+        "stash_install_dbe", "stash_many", "stash_reset", "perf_stash_latency", "stash_review_s6", "stash_review_s7",
+        "stash_review_s8": fork
       run_stash_test(name);
     join
     default: run_err_test(name);
