@@ -404,7 +404,7 @@ cycles after a change of ``TRK_MIN`` or ``PART_MAP``.
        invalidated has answered. The early wake and the stash offer both
        wait for that. The RTL already waits for every snoop answer before it
        hands the line on, so only the specification changed.
-     - stash_review_s6 (not yet written), ``make model`` (run
+     - stash_review_s6 (known issue), ``make model`` (run
        ``stash_wake_before_answers``, which wakes once the line is merged
        and fails)
    * - S7
@@ -420,7 +420,7 @@ cycles after a change of ``TRK_MIN`` or ``PART_MAP``.
      - A target must decline while it has taken a stash of the line whose
        beats have not both arrived, and the agent rules name that offer as
        the one snoop that can reach the transient state. No RTL change.
-     - stash_review_s7 (not yet written), ``make model`` (run
+     - stash_review_s7 (known issue), ``make model`` (run
        ``stash_stream``, and ``stash_offer_in_transient``, in which the
        target may take and which fails)
    * - S8
@@ -434,4 +434,4 @@ cycles after a change of ``TRK_MIN`` or ``PART_MAP``.
      - The install uses the partition that the write's tracker recorded,
        which the stash checks found to be the target's at the write's
        lookup.
-     - stash_review_s8 (not yet written)
+     - stash_review_s8 (known issue)

@@ -367,6 +367,18 @@ Top-level tests
      - 155
      - cycles from a stashing write's admission to its first stash beat,
        with the home idle
+   * - ``stash_review_s6``
+     - 156
+     - a partial write, plain or with its stash dropped, whose sharer
+       answers late while the owner's read unique waits behind it
+   * - ``stash_review_s7``
+     - 157
+     - a second stashing write of a line offered to the target while it
+       waits for the cancel beats of the first
+   * - ``stash_review_s8``
+     - 158
+     - the target moved to another partition between a stashing write's
+       lookup and its install
 
 ``make scale`` runs ``rand_sharing`` at 200,000 transactions and
 ``perf_stream_share`` over 100,000 cycles, outside CI. For this release it
@@ -896,6 +908,33 @@ the write's row, an owner that answers its ``SNP_INV_HOME`` without data)
 and the two causes of a cancel (the only way of the mask busy with a slow
 read, a tag word lost between the offer and the install), and checks each
 outcome and the growth of the four counts.
+
+``stash_review_s5`` also sends a read once with a stash field while
+partition 3 is owed every spare tracker, so that it is retried. Nothing may
+be logged or counted at the retry, and the resend must be logged and counted
+once.
+
+``stash_review_s6`` makes ca0 the owner (O) and ca1 a sharer (S) of a line,
+delays ca1's snoop answers by 300 cycles and sends a partial write of the
+line, once without a stash and once with a stash that is dropped because
+stashing is off. ca0's read unique is sent once ca0 has answered its
+``SNP_INV_HOME``. The write's ``RSPO_ORDER_ACK`` and the first beat of the
+read must both come after ca1's answer.
+
+``stash_review_s7`` gives partition 1 one way, which a slow read keeps busy.
+A partial stashing write W1 to ca3 is taken and its install cancelled,
+and every DAT_OUT beat to ca3 is held in the fabric for 300 cycles from
+W1's offer. W2, a full stashing write of the same line in the same stream
+from another IO agent, must then be offered while ca3 waits for W1's beats,
+and declined. The test checks that W2's memory write follows the response
+of W1's, that memory ends with W2's line and that the completions keep
+stream order.
+
+``stash_review_s8`` fills ways 0 to 7 with partition 0 lines and ways 8 to
+15 with partition 1 lines, and moves the target ca3 from partition 0 to
+partition 1 after the offer while its take answer is held back. The install
+must make exactly one victim, a partition 0 line, and place the stashed
+line in ways 0 to 7.
 
 ``stash_dirty_partial``, ``stash_target_wb``, ``stash_victim``,
 ``stash_pool_empty``, ``stash_stream_mix``, ``stash_install_dbe``,

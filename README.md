@@ -254,17 +254,16 @@ hang or deadlock is known. The release has these open points:
     fixed for the first two in commit 2697f83, and the whole test passes in
     the rehearsal. Why the assertion fired before has not been traced, and
     no change was made for it.
-  - `stash_review_s4` fails in the rehearsal, although it passed on commit
-    574d9c2. The target evicted its read lines to make room for the stashes,
-    which the agent rules allow, and the test's record shows no beat for one
-    of its reads while the reference model saw every read complete. It looks
-    like a fault of the test, as in `stash_many`, but that has not been
-    traced.
-  - `stash_many` fails on a fault of the test, whose port records miss five
-    of the 24 writes. The reference model saw all 24 end, with no error.
-  - The review rows S6 to S8 (`doc/design_review.rst`) have no directed
-    test yet. S6 and S7 are covered by the stash model's runs, and S8 was
-    worked by hand only.
+  - `stash_review_s4` and `stash_many` failed on faults of the tests, which
+    are fixed but not yet run. `stash_many`'s writer task forked, and
+    Verilator 5.052 shares such a task's variables between concurrent
+    calls, so most writes went out under another writer's number.
+    `stash_review_s4` did not wait for its target's slow reads, so it passed
+    or failed by timing.
+  - The review rows S6 to S8 (`doc/design_review.rst`) have directed tests,
+    `stash_review_s6` to `stash_review_s8`, and `stash_review_s5` now also
+    sends a refused stash field that is retried first. None of these has run
+    yet.
   - `make scale` has no passing stash run. Two runs of 200,000 transactions
     with stashing writes mixed in (seeds 103 and 104) had no data mismatch
     and exact stash counts, but each stopped on two filter-monitor reports,
