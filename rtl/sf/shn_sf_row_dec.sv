@@ -172,9 +172,11 @@ module shn_sf_row_dec
   assign error_way = lowest_way(tag_single | tag_double | state_single | state_double);
 
   // Report
+  // A lost tag XOR word alone is reported with the rebuilt tags, and the next row write
+  // recomputes it.
   assign corrected    = (tag_single != '0) || (state_single != '0) || xor_single || state_xor_single;
   assign state_lost   = state_double != '0;
-  assign tag_rebuilt  = (tag_double != '0) && can_rebuild;
+  assign tag_rebuilt  = ((tag_double != '0) && can_rebuild) || (xor_double && (tag_double == '0));
   assign tag_poisoned = (tag_double != '0) && !can_rebuild;
 
 endmodule

@@ -24,6 +24,7 @@ module tb_sf;
   localparam int STATE_CODE_W = 25;
   localparam int WAY_CODE_W = TAG_CODE_W + STATE_CODE_W;
   localparam int ROW_CODE_W = SF_WAYS * WAY_CODE_W + PLRU_W + TAG_CODE_W + STATE_CODE_W;
+  localparam int XOR_LSB = SF_WAYS * WAY_CODE_W + PLRU_W;
 
   int unsigned seed;
   int trace_line;
@@ -99,6 +100,7 @@ module tb_sf;
   bit vcorrupt[LINES];
   bit state_lost[LINES];
   bit tag_lost[LINES];
+  bit xor_lost[SETS];
   int way_line[SETS][SF_WAYS];
 
   // Age bits of every set, as the filter replacement rules give them
@@ -177,6 +179,7 @@ module tb_sf;
   int forced[$];
   int event_error_victims;
   int event_corrected;
+  int event_tag_rebuilt;
   int event_pool_errors;
   int pool_errors;
   int injected_single;
@@ -521,6 +524,7 @@ module tb_sf;
     if (!lk.stash || lk.install || !(lk.opcode inside {REQ_WR_FULL, REQ_WR_PARTIAL})) return 1'b0;
     if (!cfg.stash_enable[lk.part]) reason = 0;
     else if (cfg.agent_part[lk.stash_target] != lk.part) reason = 1;
+    else if (xor_lost[set]) reason = 2;
     for (int way = 0; way < SF_WAYS && reason < 0; way++) begin
       int other;
       other = way_line[set][way];
@@ -561,7 +565,7 @@ module tb_sf;
 
     // Find errors and free ways in the set
     poison_set = 1'b0;
-    row_error  = 1'b0;
+    row_error  = xor_lost[set];
     open_ways  = '0;
     for (int way = 0; way < SF_WAYS; way++) begin
       int other;
@@ -1210,6 +1214,7 @@ module tb_sf;
   task automatic observe();
     if (sf_events[shn_sf_pkg::SF_EVENT_ERROR_VICTIM]) event_error_victims++;
     if (sf_events[shn_sf_pkg::SF_EVENT_CORRECTED]) event_corrected++;
+    if (sf_events[shn_sf_pkg::SF_EVENT_TAG_REBUILT]) event_tag_rebuilt++;
     if (sf_events[shn_sf_pkg::SF_EVENT_POOL_ERROR]) event_pool_errors++;
     // Accept the presented lookup
     if (look.valid && look.ready) begin
@@ -1312,6 +1317,7 @@ module tb_sf;
       end_at[line] = FOREVER;
     end
     for (int set = 0; set < SETS; set++) begin
+      xor_lost[set] = 1'b0;
       for (int way = 0; way < SF_WAYS; way++) way_line[set][way] = NO_LINE;
       for (int node = 0; node < PLRU_W; node++) age[set][node] = 1'b0;
     end
@@ -1537,6 +1543,7 @@ module tb_sf;
     int install_line;
     int reserving;
     int count_before;
+    int events_before;
     $display("cycle %0d: stash corner cases", cycle);
     avail_steady = 1'b1;
     avail_hold = 0;
@@ -1610,6 +1617,40 @@ module tb_sf;
     count_before = stash_refused[3];
     lookup_once(held, NUM_CA, REQ_WR_FULL, 1'b0, 2);
     if (stash_refused[3] != count_before + 1) fail("stash of a write behind its error victim went ahead");
+    drain();
+
+    // Drop the stash and cancel the install beside a lost tag XOR word
+    // The write and the cancel each write the row, which recomputes the XOR word.
+    set = clean_set(-1);
+    absent_line(set, NO_LINE, NO_LINE, install_line);
+    $display("cycle %0d: set %0d, tag XOR word lost, install line %0d", cycle, set, install_line);
+    drain();
+    repeat (12) @(negedge clk);
+    flip_row_bits(set, XOR_LSB + 3, XOR_LSB + 9);
+    xor_lost[set] = 1'b1;
+    count_before = stash_refused[2];
+    events_before = event_tag_rebuilt;
+    lookup_once(install_line, NUM_CA, REQ_WR_FULL, 1'b0, 2);
+    xor_lost[set] = 1'b0;
+    if (stash_refused[2] != count_before + 1) fail("stash went ahead beside a lost tag XOR word");
+    if (event_tag_rebuilt != events_before + 1) fail("lost tag XOR word of the write not reported");
+    wait_line(install_line);
+    repeat (12) @(negedge clk);
+    flip_row_bits(set, XOR_LSB + 4, XOR_LSB + 11);
+    xor_lost[set] = 1'b1;
+    count_before = cancel_error;
+    events_before = event_tag_rebuilt;
+    lookup_once(install_line, 2, REQ_RD_UNIQUE, 1'b1, 2);
+    xor_lost[set] = 1'b0;
+    if (cancel_error != count_before + 1) fail("install beside a lost tag XOR word was not cancelled");
+    if (event_tag_rebuilt != events_before + 1) fail("lost tag XOR word of the install not reported");
+    wait_line(install_line);
+    repeat (12) @(negedge clk);
+
+    // Read the row again, which now holds a clean XOR word
+    events_before = event_tag_rebuilt;
+    lookup_once(install_line, NUM_CA, REQ_RD_ONCE, 1'b0, -1);
+    if (event_tag_rebuilt != events_before) fail("tag XOR word still lost after the row was written");
     drain();
 
     // Cancel an install in a poisoned set

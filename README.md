@@ -282,9 +282,10 @@ hang or deadlock is known. The release has these open points:
   - Further open points are listed in `dv/known_issues.txt`
     (`trk_stash_fill_window`, `trk_stash_beat_err_unit`,
     `stash_pool_empty_limit_only`, `stash_review_s5_retry_not_run`).
-- A double-bit error in a filter row's tag XOR word alone is not logged as
-  code 3, although the Errors table of the specification gives it that code
-  (`sf_xor_word_not_logged`, found while adding stashing).
+- A double-bit error in a row's tag XOR word alone is logged as code 3 with
+  way 0 in the log, because no way of the row has an error. A scrub leaves
+  the word lost until the row is next written, so each scrub pass logs it
+  again (`sf_xor_word_scrub`).
 - The gate-level reset check and line test pass on the netlist at the
   gate-test sizes (568,111 cells). They have not run on the netlist at the
   layout or full sizes, because Icarus needs about 10 kB per cell.
