@@ -279,8 +279,10 @@ module shn_trk_entry
                         || (early && grant_sent && (state != TS_FREE) && !beats_now[write_index]
                             && !(single_beat && (|beats_now)));
   assign write_open = write_window;
-  assign fill_window = !fill_done
-                       && ((state == TS_PIPE) || (active && ((kind == ACT_READ_MEM) || merge_needed)));
+  // Close the fill window once an owner's line or a take has made the line final
+  assign fill_window = !fill_done && !stash_taken
+                       && ((state == TS_PIPE)
+                           || (active && !snoop_data_seen && ((kind == ACT_READ_MEM) || merge_needed)));
   assign snoop_window = active && need_snoop && !snoop_seen;
   assign mwr_window = active && ((kind == ACT_WRITE_BACK) || (kind == ACT_WRITE) || (kind == ACT_ATOMIC)
                                  || (kind == ACT_CANCEL))

@@ -190,10 +190,12 @@ module shn_ioamo_tb;
   end
 
   // Home pipeline model: one action per lookup, three cycles later
+  // A fill job with a delay of 0 waits a random time
   typedef struct {
     logic [TRK_W-1:0] trk;
     logic [LINE_W-1:0] line;
     bit owner;
+    int delay;
   } job_t;
   job_t snoop_jobs[$];
   job_t fill_jobs[$];
@@ -246,6 +248,7 @@ module shn_ioamo_tb;
         act_record <= record;
         job.trk = hp4.trk;
         job.line = hp4.line;
+        job.delay = 0;
         job.owner = owner_line.exists(hp4.line) && hp4.opcode != REQ_WR_FULL;
         if (job.owner) owner_snapshot[hp4.trk] = owner_line[hp4.line];
         if (record.snooped && !hp4.install) begin
@@ -337,7 +340,7 @@ module shn_ioamo_tb;
     int first;
     while (fill_jobs.size() == 0) @(posedge clk);
     job = fill_jobs.pop_front();
-    repeat ($urandom_range(1, 40)) @(posedge clk);
+    repeat ((job.delay > 0) ? job.delay : $urandom_range(1, 40)) @(posedge clk);
     data = memory_of(job.line);
     first = $urandom_range(0, 1);
     for (int index = 0; index < 2; index++) begin
@@ -353,7 +356,7 @@ module shn_ioamo_tb;
     fill_valid = 1'b0;
     mrd_done = 1'b1;
     mrd_done_trk = job.trk;
-    mrd_done_err = plan.exists(job.line) && plan[job.line].fill_err;
+    mrd_done_err = plan.exists(job.line) && (plan[job.line].fill_err || plan[job.line].late_fill);
     @(negedge clk);
     mrd_done = 1'b0;
     mrd_done_err = 1'b0;
@@ -482,6 +485,7 @@ module shn_ioamo_tb;
           answers[key].htid = rsp_out_flit.htid;
         end
         RSPO_ORDER_ACK: begin
+          if (late_fill_lines.exists(key)) late_fill(rsp_out_flit.htid[TRK_W-1:0], late_fill_lines[key], 1);
           if (snoop_pending[rsp_out_flit.htid]) fail("ordering acknowledgment before every snoop answer");
           if (!answers[key].grant || answers[key].order) fail("ordering acknowledgment out of place");
           answers[key].order = 1'b1;
@@ -519,20 +523,30 @@ module shn_ioamo_tb;
     end
   end
 
-  // Error events fire only for the stray beats that a test sends
+  // Error events fire only for the stray beats, late fills and data-buffer errors that a test sends
   localparam int unsigned ERR_WRITE_DATA = 3;
+  localparam int unsigned ERR_EVENT = 4;
   localparam int unsigned ERR_STASH_FIELD = 6;
   int unsigned refused_sent;
   int unsigned refused_reported;
   int unsigned stray_sent;
   int unsigned stray_reported;
+  int unsigned late_fills_sent;
+  int unsigned late_fills_reported;
+  int unsigned beat_errors_sent;
+  int unsigned beat_errors_reported;
+  logic [LINE_W-1:0] late_fill_lines[int];
   int unsigned buffered_lookups;
   always @(posedge clk) begin
     if (rst_n && trk_err_events[ERR_STASH_FIELD]) refused_reported++;
     if (rst_n && trk_err_events[ERR_WRITE_DATA]) stray_reported++;
+    if (rst_n && trk_err_events[ERR_EVENT]) late_fills_reported++;
+    if (rst_n && dbuf_err_events[1]) beat_errors_reported++;
     if (rst_n && (trk_err_events[ERR_WRITE_DATA] && stray_sent == 0)) fail("write data error without a stray beat");
-    if (rst_n && ((trk_err_events & ~7'((1 << ERR_WRITE_DATA) | (1 << ERR_STASH_FIELD))) != '0 || io_err_events != '0 || amo_err_events != '0
-                  || dbuf_err_events[1] || dbuf_err_events[2])) begin
+    if (rst_n && (trk_err_events[ERR_EVENT] && late_fills_sent == 0)) fail("event error without a late fill");
+    if (rst_n && (dbuf_err_events[1] && beat_errors_sent == 0)) fail("data buffer error without a flipped word");
+    if (rst_n && ((trk_err_events & ~7'((1 << ERR_WRITE_DATA) | (1 << ERR_EVENT) | (1 << ERR_STASH_FIELD))) != '0
+                  || io_err_events != '0 || amo_err_events != '0 || dbuf_err_events[2])) begin
       fail($sformatf("error event trk %b io %b amo %b dbuf %b", trk_err_events, io_err_events,
                      amo_err_events, dbuf_err_events));
     end
@@ -968,6 +982,9 @@ module shn_ioamo_tb;
     bit cancel;
     bit fill_err;
     int target;
+    bit late_fill;
+    int fill_delay;
+    bit beat_err;
   } stash_plan_t;
   stash_plan_t plan[logic [LINE_W-1:0]];
 
@@ -1027,6 +1044,18 @@ module shn_ioamo_tb;
     if (!plan.exists(offer.line) || !plan[offer.line].go) fail($sformatf("offer of line %h without a stash", offer.line));
     if (32'(offer.target) != plan[offer.line].target) fail("offer to the wrong target");
     if (plan[offer.line].fill_err) fail("offer of a flagged line");
+
+    // Send a fill that comes too late, here or after the take
+    if (plan[offer.line].late_fill && plan[offer.line].fill_delay == 0) begin
+      late_fill(offer.trk, offer.line, 1);
+      repeat (12) @(posedge clk);
+    end
+
+    // Break two bits of the first beat's lowest codeword
+    if (plan[offer.line].beat_err) begin
+      u_dbuf.g_bank[0].u_ram.g_flops.memory[offer.trk][1:0] ^= 2'b11;
+      beat_errors_sent++;
+    end
     repeat ($urandom_range(1, 30)) @(posedge clk);
     flit = '0;
     flit.src = AGENT_W'(offer.target);
@@ -1046,7 +1075,21 @@ module shn_ioamo_tb;
       flit.opcode = RSPI_STASH_DECLINE;
     end
     rspin_queue.push_back(flit);
+    if (plan[offer.line].late_fill && plan[offer.line].fill_delay > 0) begin
+      late_fill(offer.trk, offer.line, plan[offer.line].fill_delay);
+    end
   end
+
+  // Queue a flagged memory fill for a tracker whose line is final
+  task automatic late_fill(input logic [TRK_W-1:0] trk, input logic [LINE_W-1:0] line, input int delay);
+    job_t job;
+    job.trk = trk;
+    job.line = line;
+    job.owner = 1'b0;
+    job.delay = delay;
+    fill_jobs.push_back(job);
+    late_fills_sent++;
+  endtask
 
   // Collect stash beats and acknowledge both
   task automatic stash_beat_seen(input int key, input dat_out_flit_t flit);
@@ -1054,7 +1097,9 @@ module shn_ioamo_tb;
     entry = stash_beats[key];
     if (flit.htid != HTID_W'(entry.trk)) fail("stash beat with the wrong htid");
     if (flit.state != (plan[entry.line].cancel ? ST_I : ST_M)) fail("stash beat in the wrong state");
-    if (flit.err) fail("stash beat flagged");
+    if (flit.err != (plan[entry.line].beat_err && flit.beat == 1'b0)) begin
+      fail($sformatf("stash beat %0d with err %0d", flit.beat, flit.err));
+    end
     entry.data[flit.beat*BEAT_W+:BEAT_W] = flit.data;
     entry.beats++;
     stash_beats[key] = entry;
@@ -1243,6 +1288,74 @@ module shn_ioamo_tb;
     end
   endtask
 
+  // Taken stashes of lines that their owners supplied, with a late fill or an uncorrectable beat
+  // A late fill comes at the offer or up to 11 cycles after the take answer, while the install
+  // lookup and the stash beats run. Its beats still reach the data buffer, which writes them over
+  // the owner's bytes, so the line of a late fill is not compared. Four unstashed partial writes
+  // get a late fill after their ordering acknowledgment.
+  task automatic test_stash_errors();
+    int want_taken;
+    $display("test: late fills of final lines and data-buffer errors of taken stashes");
+    want_taken = int'(stash_counts[STASH_TAKEN]);
+    for (int round = 0; round < 20; round++) begin
+      logic [LINE_W-1:0] line;
+      logic [LINE_BITS-1:0] data;
+      logic [LINE_BITS-1:0] expected;
+      logic [LINE_BITS-1:0] old_line;
+      logic [LINE_BYTES-1:0] be;
+      stash_plan_t entry;
+      int key;
+      int events_before;
+      line = LINE_W'(32'hb000 + round);
+      data = random_line();
+      be = {$urandom(), $urandom()};
+      be[0] = 1'b0;
+      entry = '{default: 0};
+      entry.legal = round < 16;
+      entry.go = round < 16;
+      entry.take = round < 16;
+      entry.target = round % 16;
+      entry.late_fill = round < 12 || round >= 16;
+      entry.fill_delay = round;
+      entry.beat_err = round >= 12 && round < 16;
+      plan[line] = entry;
+      old_line = memory_of(line);
+      owner_line[line] = random_line();
+      expected = merge(owner_line[line], data, be);
+      stash_next = entry.go;
+      stash_target_next = entry.target;
+      key = key_of(AGENT_W'(16 + round % 4), next_txn[16 + round % 4]);
+      if (entry.beat_err) flagged_writes[key] = 1;
+      if (!entry.go) late_fill_lines[key] = line;
+      events_before = int'(late_fills_reported);
+      io_write(16 + round % 4, line, data, be, round % 32, key);
+      wait_comp(key);
+      wait_idle();
+      if (entry.take) want_taken++;
+
+      // Check the outcome
+      if (entry.late_fill && int'(late_fills_reported) != events_before + 1) begin
+        fail($sformatf("stash error round %0d: %0d events outside a window, expected 1", round,
+                       int'(late_fills_reported) - events_before));
+      end
+      if (entry.take && memory[line] != old_line) fail($sformatf("stash error round %0d: taken stash wrote memory", round));
+      if (entry.take && !stash_data.exists(line)) begin
+        fail($sformatf("stash error round %0d: target got no line", round));
+      end else if (entry.beat_err && stash_data[line][BEAT_W+:BEAT_W] != expected[BEAT_W+:BEAT_W]) begin
+        fail($sformatf("stash error round %0d: target got the wrong line", round));
+      end
+      if (int'(stash_counts[STASH_TAKEN]) != want_taken) fail($sformatf("stash error round %0d: taken count", round));
+      owner_line.delete(line);
+      memory[line] = expected;
+    end
+    if (late_fills_reported != late_fills_sent) begin
+      fail($sformatf("%0d late fills sent, %0d reported", late_fills_sent, late_fills_reported));
+    end
+    if (beat_errors_reported != beat_errors_sent) begin
+      fail($sformatf("%0d stash beat errors sent, %0d reported", beat_errors_sent, beat_errors_reported));
+    end
+  endtask
+
   // Watchdog
   initial begin
     repeat (($test$plusargs("short")) ? 3000 : 400000) @(posedge clk);
@@ -1269,6 +1382,7 @@ module shn_ioamo_tb;
     test_stash();
     test_stash_chain();
     test_stash_credit();
+    test_stash_errors();
     $display("%0d stash offers, %0d install lookups, counts taken %0d declined %0d dropped %0d cancelled %0d",
              offers_seen, install_lookups, stash_counts[STASH_TAKEN], stash_counts[STASH_DECLINED],
              stash_counts[STASH_DROPPED], stash_counts[STASH_CANCELLED]);

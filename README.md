@@ -280,8 +280,8 @@ hang or deadlock is known. The release has these open points:
     sends one. By reading the RTL, the write would then wait for its stash
     answer.
   - Further open points are listed in `dv/known_issues.txt`
-    (`trk_stash_fill_window`, `trk_stash_beat_err_unit`,
-    `stash_pool_empty_limit_only`, `stash_review_s5_retry_not_run`).
+    (`trk_late_fill_data`, `stash_pool_empty_limit_only`,
+    `stash_review_s5_retry_not_run`).
 - A double-bit error in a row's tag XOR word alone is logged as code 3 with
   way 0 in the log, because no way of the row has an error. A scrub leaves
   the word lost until the row is next written, so each scrub pass logs it
