@@ -950,14 +950,16 @@ Unit tests
      - register access, refused writes, the error log and the interrupt,
        after the register header check below
    * - ``sf``
-     - the filter pipeline and the full-map pool, with the pseudo-LRU order
-       and filter-hit lookups spread over the banks
+     - the filter pipeline and the full-map pool, with the pseudo-LRU order,
+       filter-hit lookups spread over the banks, and the stash checks beside
+       lost words and a lost tag XOR word
    * - ``trk``
      - the tracker and the retry engine with a model of the home pipeline
        (admission, retry and grant, line chains)
    * - ``ioamo``
      - the tracker with the I/O stream unit, the atomic unit and the data
-       buffer (stream order, atomics, byte-enable merge)
+       buffer (stream order, atomics, byte-enable merge, stashing writes,
+       fills that come after the line is final, an uncorrectable stash beat)
 
 Before it builds, the ``csr`` unit test runs ``dv/unit/csr/check_regs.py``,
 which reads the register map, the ``STATUS`` fields, the interrupt bits and
