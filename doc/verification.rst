@@ -1482,10 +1482,21 @@ before its data has arrived.
    * - ``cov_trk_stash_flagged_drop``
      - a stash is dropped because its merged line is flagged
      - 1
+   * - ``cov_snp_stash_sent``
+     - the snoop unit sends ``SNP_STASH``
+     - 651
+   * - ``cov_snp_stash_credit_wait``
+     - a stash offer waits while at most the SNP credit kept for forwarding
+       snoops is left
+     - none (known issue)
 
 The hits were counted by ``make coverage`` on the build of the rehearsal of
-``.ci/run`` on commit 274b56a. The snoop unit's stash offer has no cover
-point of its own.
+``.ci/run`` on commit 274b56a, except those of the two snoop unit points,
+which were added later. Their hits were read from the coverage data of one
+``COVERAGE=1`` build of ``dv/run_tests.sh`` that ran the 15 stash tests,
+``rand_sharing_stash``, ``uc_isolation_stash`` and six other tests. An offer
+waits for a pool credit only while the fabric holds back 15 SNP credits, and
+every stash test returns credits within a few cycles.
 
 Results
 -------

@@ -367,6 +367,12 @@ module shn_snp_checker
   cov_snp_lane_backlog :
   cover property (@(posedge clk) disable iff (!rst_n) lane_backlog_valid);
 
+  // Send a stash offer, and hold one for a pool credit
+  cov_snp_stash_sent :
+  cover property (@(posedge clk) disable iff (!rst_n) stash_take);
+  cov_snp_stash_credit_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) stash_held && credits <= CREDIT_W'(1));
+
   // Fill the victim buffer and hold a victim write
   cov_snp_victims_full :
   cover property (@(posedge clk) disable iff (!rst_n) free_count == '0);

@@ -272,9 +272,11 @@ hang or deadlock is known. The release has these open points:
     committed but was not run again.
   - The random stash runs never cancel a stash, because the random pool never
     fills a set, so cancels are reached only by directed tests. Every stash
-    cover point is reached, but the snoop unit's stash offer has none. The
-    new checks of the reference model and the CA model have been shown to
-    fail only on the tree without stashing, not on planted faults.
+    cover point but one is reached. A stash offer held while the SNP credits
+    run out is not, because no stash test holds back SNP credits
+    (`cov_snp_stash_credit_wait`). The new checks of the reference model and
+    the CA model have been shown to fail only on the tree without stashing,
+    not on planted faults.
   - The specification does not say what the home does when a CA answers
     `SNP_STASH` with another response than a take or a decline, and no test
     sends one. By reading the RTL, the write would then wait for its stash
