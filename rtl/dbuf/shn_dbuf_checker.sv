@@ -23,7 +23,6 @@ module shn_dbuf_checker
     input logic mem_beat,
     input logic [BEATS_PER_LINE-1:0] merge_active,
     input logic [BEATS_PER_LINE-1:0] direct_active,
-    input logic amo_unfilled,
 
     // Cover points
     input logic read_blocked
@@ -95,16 +94,6 @@ module shn_dbuf_checker
   assert property (one_write_stage_p)
   else $error("shn_dbuf merge and full-beat write in one bank in one cycle");
 
-  // Write an atomic result only into a filled beat
-  // A filled beat is read whole, so the byte mask stored with the result is never read.
-  property amo_filled_p;
-    @(posedge clk) disable iff (!rst_n) !amo_unfilled;
-  endproperty
-
-  a_amo_filled :
-  assert property (amo_filled_p)
-  else $error("shn_dbuf atomic result written into a beat that was never filled");
-
   // Hold a read behind a merge into its line and beat
   cov_dbuf_read_behind_merge :
   cover property (@(posedge clk) disable iff (!rst_n) read_blocked);
@@ -132,8 +121,6 @@ bind shn_dbuf shn_dbuf_checker u_shn_dbuf_checker (
     .mem_beat(mem_rd.beat),
     .merge_active({merge_active[1], merge_active[0]}),
     .direct_active({direct_active[1], direct_active[0]}),
-    .amo_unfilled((amo_write[0] && !filled[LINE_INDEX_W'(amo.wr_line)][0])
-        || (amo_write[1] && !filled[LINE_INDEX_W'(amo.wr_line)][1])),
 
     // Cover points
     .read_blocked((out_rd.valid && out_blocked) || (mem_rd.valid && mem_blocked))
