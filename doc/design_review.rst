@@ -404,7 +404,7 @@ cycles after a change of ``TRK_MIN`` or ``PART_MAP``.
        invalidated has answered. The early wake and the stash offer both
        wait for that. The RTL already waits for every snoop answer before it
        hands the line on, so only the specification changed.
-     - stash_review_s6 (known issue), ``make model`` (run
+     - stash_review_s6 (passes), ``make model`` (run
        ``stash_wake_before_answers``, which wakes once the line is merged
        and fails)
    * - S7
@@ -434,4 +434,4 @@ cycles after a change of ``TRK_MIN`` or ``PART_MAP``.
      - The install uses the partition that the write's tracker recorded,
        which the stash checks found to be the target's at the write's
        lookup.
-     - stash_review_s8 (known issue)
+     - stash_review_s8 (passes)

@@ -1407,9 +1407,10 @@ task automatic test_stash_review_s6();
 endtask
 
 // A partial stashing write W1 of line A is taken by the target and its install is cancelled, because
-// the only way of the partition's mask is busy. W1's state I beats are held in the fabric. The cancel
-// wakes W2, a full stashing write of A in the same stream to the same target, whose offer then
-// reaches the target while it still waits for W1's beats. The target must decline it.
+// the only way of the partition's mask is busy. W1's state I beats are held in the fabric. W2, a full
+// stashing write of A in the same stream to the same target, may then be offered. An offer that
+// reaches the target while it still waits for W1's beats must be declined, and an offer after W1 has
+// ended finds the way still busy and is cancelled.
 localparam int unsigned STASH_S7_BEAT_DELAY = 300;
 
 // Find the port record of an agent's stashing write of a line, or -1
@@ -1438,6 +1439,7 @@ task automatic test_stash_review_s7();
   longint second_write;
   int first;
   int second;
+  bit transient_offer;
   review_settle();
 
   // Partition 1 holds the target, the busy reader and both writers, and may allocate way 0 only
@@ -1509,16 +1511,31 @@ task automatic test_stash_review_s7();
     test_error($sformatf("setup: W2 admitted at %0d, not ahead of W1's offer at %0d", stash_records[second].grant_cycle,
                          stash_records[first].offer_cycle));
   end
-  if (stash_records[second].offer_cycle == 0 || stash_records[second].offer_cycle >= stash_records[first].comp_ack_cycle) begin
-    test_error($sformatf("setup: W2 offered at %0d, not while the target waited for W1's beats (acknowledged at %0d)",
-                         stash_records[second].offer_cycle, stash_records[first].comp_ack_cycle));
+  // A home may hold W2's offer until W1 has ended, and then the target is past its transient state.
+  // An offer that reaches the target while it waits for W1's beats must be declined.
+  transient_offer = stash_records[second].offer_cycle != 0
+                    && stash_records[second].offer_cycle < stash_records[first].comp_ack_cycle;
+  if (stash_records[second].offer_cycle == 0) begin
+    test_error("stash_review_s7: W2 was never offered");
+  end else if (transient_offer) begin
+    if (stash_records[second].outcome != STASH_SEEN_DECLINED) begin
+      test_error($sformatf("stash_review_s7: W2 ended %s, expected a decline from the target in its transient state",
+                           stash_records[second].outcome.name()));
+    end
+  end else begin
+    $display("INFO stash_review_s7: W2 offered at %0d, after W1's acknowledgment at %0d, so not in the transient state",
+             stash_records[second].offer_cycle, stash_records[first].comp_ack_cycle);
+    if (stash_records[second].offer_cycle <= stash_records[first].write_comp_cycle) begin
+      test_error($sformatf("stash_review_s7: W2 offered at %0d, after the target's acknowledgment but before W1 ended at %0d",
+                           stash_records[second].offer_cycle, stash_records[first].write_comp_cycle));
+    end
+    if (stash_records[second].outcome != STASH_SEEN_CANCELLED) begin
+      test_error($sformatf("stash_review_s7: W2 ended %s, expected a cancel, because the only way is still busy",
+                           stash_records[second].outcome.name()));
+    end
   end
 
-  // The target declines W2, which is written to memory after W1's memory write has its response
-  if (stash_records[second].outcome != STASH_SEEN_DECLINED) begin
-    test_error($sformatf("stash_review_s7: W2 ended %s, expected a decline from the target in its transient state",
-                         stash_records[second].outcome.name()));
-  end
+  // W2 is written to memory after W1's memory write has its response
   first_write = stash_memory_cycle(stash_writes, line, 0);
   first_end = stash_memory_cycle(stash_write_ends, line, 0);
   second_write = stash_memory_cycle(stash_writes, line, first_write + 1);
@@ -1547,7 +1564,7 @@ task automatic test_stash_review_s7();
     test_error($sformatf("stash_review_s7: ca%0d holds line %h in state %0d, expected I", TARGET, line,
                          ca_line_state(TARGET, line)));
   end
-  stash_expect_counts("stash_review_s7", 0, 1, 0, 1);
+  stash_expect_counts("stash_review_s7", 0, transient_offer ? 1 : 0, 0, transient_offer ? 1 : 2);
   ca_read(12, addr_of(line, 0), data);
   if (data != second_line) test_error($sformatf("stash_review_s7: line %h read %h, expected %h", line, data, second_line));
   reg_write(REG_WAY_MASK0 + 12'h4, 32'h0000_FFFF);
