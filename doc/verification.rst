@@ -368,13 +368,53 @@ Top-level tests
      - cycles from a stashing write's admission to its first stash beat,
        with the home idle
 
-``make scale`` runs ``rand_sharing`` at 200,000 transactions and
-``perf_stream_share`` over 100,000 cycles, outside CI. For this release it
-ran on the RTL of the release, with the testbench of commit c96cfa0. Both
-``rand_sharing`` seeds (101 and 102) passed with no mismatch in 320,748
-checked loads, no superset error and a worst request latency of 1,255
+``make scale`` runs ``rand_sharing`` and ``rand_sharing_stash`` at 200,000
+transactions and ``perf_stream_share`` over 100,000 cycles, outside CI. For
+release 1.0 it ran on the RTL of the release, with the testbench of commit
+c96cfa0. Both ``rand_sharing`` seeds (101 and 102) passed with no mismatch in
+320,748 checked loads, no superset error and a worst request latency of 1,255
 cycles, and ``perf_stream_share`` passed with a largest share deviation of
-0.7% and a worst request latency of 1,719 cycles.
+0.7% and a worst request latency of 1,719 cycles. Those three rows have not
+been run since.
+
+The two ``rand_sharing_stash`` rows of ``make scale`` (seeds 103 and 104,
+``+filter_backdoor``) ran on commit e7f40ff, as ``make scale`` runs them but
+with only those two rows in the test list. Both passed.
+
+.. list-table:: Stash rows of ``make scale`` on commit e7f40ff
+   :header-rows: 1
+   :widths: 28 18 18
+
+   * - Figure
+     - Seed 103
+     - Seed 104
+   * - Transactions
+     - 200,035
+     - 200,035
+   * - Cycles run
+     - 452,860
+     - 454,903
+   * - Loads checked, mismatches
+     - 155,860, 0
+     - 155,819, 0
+   * - Worst request latency
+     - 1,205 cycles
+     - 1,229 cycles
+   * - Superset errors, design filter reads
+     - 0 of 265,486
+     - 0 of 264,337
+   * - Stashing writes
+     - 5,442
+     - 5,429
+   * - Taken, declined, dropped, cancelled
+     - 2,524, 2,918, 0, 0
+     - 2,539, 2,890, 0, 0
+   * - Stash counts against the reference model
+     - exact
+     - exact
+   * - Wall-clock time
+     - 379 s
+     - 378 s
 
 Admission review tests
 ~~~~~~~~~~~~~~~~~~~~~~

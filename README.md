@@ -87,7 +87,7 @@ make lint elab test coverage mutants formal
 | `make test` | the unit tests (common cells, registers, filter, tracker, I/O and atomics) and the top-level tests, ending with `N passed, N failed` |
 | `make coverage` | merges the coverage that `make test` wrote in its top-level testbench, prints the RTL's line and branch coverage against 90% and checks the cover points of `doc/verification.rst` (see that document) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` for the units in `dv/mutants/ci_units.txt`, each applied to a copy of the tree |
-| `make scale` | `rand_sharing` at 200,000 transactions on two fixed seeds, and `perf_stream_share` over 100,000 cycles (outside CI) |
+| `make scale` | `rand_sharing` and `rand_sharing_stash` at 200,000 transactions on two fixed seeds each, and `perf_stream_share` over 100,000 cycles (outside CI) |
 | `make model` | the Murphi models in `model/` with rumur (outside CI) |
 | `make formal` | SymbiYosys k-induction proofs of the FIFO, the round-robin and weighted arbiters, the retry engine, the pool free list, the hazard CAM's line chains at reduced sizes, and the filter's transition table (see `doc/formal.rst`) |
 | `make synth` | the OpenROAD flow on ASAP7, synthesis of the full-size design and its cells by unit (outside CI, see `doc/implementation.rst`) |
@@ -126,7 +126,10 @@ layout sizes the block keeps most of its cells, far more than routes on
 these machines, so `make pnr` lays it out unit by unit from one
 configuration and one constraint file. Each unit's layout ran on the commit
 named in `doc/implementation.rst`, Unit layout results. The `make scale`
-rows were taken on the RTL of release 1.0 and have not been run again.
+rows of `rand_sharing` and `perf_stream_share` were taken on the RTL of
+release 1.0 and have not been run again. The `make scale` rows of
+`rand_sharing_stash` were taken on commit e7f40ff, with only those two rows
+of `dv/scale_tests.txt` in the list.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -156,6 +159,9 @@ rows were taken on the RTL of release 1.0 and have not been run again.
 | Data mismatches in random sharing with IO agents mixed in and half their writes stashing, seed 13, 10,035 transactions | 0 | 0 in 7,739 checked loads | rand_sharing_stash |
 | Worst request latency in the same run | at most 2,000 cycles | 1,308 cycles | rand_sharing_stash |
 | Stashes taken, declined, dropped and cancelled in the same run (256 stashing writes) | none given | 46.5%, 53.5%, 0%, 0% | rand_sharing_stash |
+| Data mismatches in random sharing with half the IO writes stashing, seeds 103 and 104 of 200,000 transactions each | 0 over 200,000 transactions | 0 in 311,679 checked loads | rand_sharing_stash (`make scale`) |
+| Worst request latency in the same runs | at most 2,000 cycles | 1,229 cycles | rand_sharing_stash (`make scale`) |
+| Stashes taken, declined, dropped and cancelled in the same runs (10,871 stashing writes) | none given | 46.6%, 53.4%, 0%, 0% | rand_sharing_stash (`make scale`) |
 | Back-invalidations of partition A's lines while B streams four times its ways and B's IO agents stash into B's CAs | 0 | 0 | uc_isolation_stash |
 | Partition A's fewest trackers while A waits, same run | at least its minimum (48) | 56 | uc_isolation_stash |
 | Stashes taken, declined, dropped and cancelled in the same run (334 stashing writes) | none given | 49.7%, 50.3%, 0%, 0% | uc_isolation_stash |
@@ -265,11 +271,6 @@ hang or deadlock is known. The release has these open points:
   - The review rows S6 to S8 (`doc/design_review.rst`) have no directed
     test yet. S6 and S7 are covered by the stash model's runs, and S8 was
     worked by hand only.
-  - `make scale` has no passing stash run. Two runs of 200,000 transactions
-    with stashing writes mixed in (seeds 103 and 104) had no data mismatch
-    and exact stash counts, but each stopped on two filter-monitor reports,
-    which a trace showed to be a fault of the monitor. The monitor's fix is
-    committed but was not run again.
   - The random stash runs never cancel a stash, because the random pool never
     fills a set, so cancels are reached only by directed tests. Every stash
     cover point is reached, but the snoop unit's stash offer has none. The
