@@ -329,6 +329,20 @@ module shn_ref_model
   int unsigned stash_writes;
   txn_c stash_keys[int unsigned];
 
+  // Filter errors a test placed in a set, each open from its cycle until its row reads clean again
+  typedef struct {
+    logic [SET_W-1:0] set;
+    longint unsigned  start;
+    longint unsigned  finish;
+    bit               open;
+  } error_window_t;
+  error_window_t error_windows[$];
+
+  // Cancels by the cause that allows them, and drops that only a filter error allows
+  int unsigned stash_busy_cancels;
+  int unsigned stash_error_cancels;
+  int unsigned stash_error_drops;
+
   // Directory and pool
   entry_t directory[line_t];
   entry_t ghost[line_t];
@@ -423,6 +437,45 @@ module shn_ref_model
     stash_errors_allowed = allow;
   endfunction
 
+  // Open a filter error window on a set, where a drop or a cancel is allowed
+  function automatic void ref_filter_error_open(logic [SET_W-1:0] set);
+    error_windows.push_back('{set: set, start: cycle, finish: 0, open: 1'b1});
+  endfunction
+
+  // Close the open filter error windows of a set once its row is clean
+  function automatic void ref_filter_error_close(logic [SET_W-1:0] set);
+    foreach (error_windows[index]) begin
+      if (error_windows[index].open && error_windows[index].set == set) begin
+        error_windows[index].open = 1'b0;
+        error_windows[index].finish = cycle;
+      end
+    end
+  endfunction
+
+  // Tell whether a filter error was in the write's set at some time since it arrived
+  function automatic bit filter_error_met(txn_c txn);
+    foreach (error_windows[index]) begin
+      if (error_windows[index].set == set_of(txn.line) &&
+          (error_windows[index].open || error_windows[index].finish >= txn.arrival)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Describe the latest filter error window of the write's set
+  function automatic string last_error_window(txn_c txn);
+    string text;
+    text = "no filter error placed in its set";
+    foreach (error_windows[index]) begin
+      if (error_windows[index].set == set_of(txn.line)) begin
+        text = $sformatf("last filter error in its set from cycle %0d to %0d", error_windows[index].start,
+                         error_windows[index].finish);
+      end
+    end
+    return text;
+  endfunction
+
   // Count one stash outcome and check that a write has only one
   function automatic void stash_settle(txn_c txn, stash_outcome_e outcome);
     if (txn.stash_outcome != SO_NONE) begin
@@ -443,8 +496,12 @@ module shn_ref_model
   // Settle a stash as dropped where the home may have dropped it
   function automatic bit stash_take_drop(txn_c txn, string seen);
     if (!txn.stash_must_drop && !txn.stash_may_drop) begin
-      fail(txn.line, $sformatf("a stash offer to ca%0d for %s", txn.stash_target, name_of(txn)), seen);
-      return 1'b0;
+      if (!filter_error_met(txn)) begin
+        fail(txn.line, $sformatf("a stash offer to ca%0d for %s", txn.stash_target, name_of(txn)),
+             $sformatf("%s (arrival at cycle %0d, %s)", seen, txn.arrival, last_error_window(txn)));
+        return 1'b0;
+      end
+      stash_error_drops++;
     end
     stash_settle(txn, SO_DROPPED);
     return 1'b1;
@@ -491,6 +548,7 @@ module shn_ref_model
   endfunction
 
   // Tell whether an install could have found every way of its mask busy
+  // A filter error placed by the test in the set since the write arrived allows a cancel as well.
   function automatic bit cancel_possible(txn_c txn, output string detail);
     logic [SET_W-1:0] set;
     bit lines[line_t];
@@ -510,7 +568,15 @@ module shn_ref_model
     // One more way may be held by a set reservation
     detail = $sformatf("%0d other lines of set %0d in flight, %0d ways in ca%0d's mask", lines.num(), set, ways,
                        txn.stash_target);
-    return stash_errors_allowed || sweep_victims || lines.num() + 1 >= ways;
+    if (lines.num() + 1 >= ways) begin
+      stash_busy_cancels++;
+      return 1'b1;
+    end
+    if (filter_error_met(txn)) begin
+      stash_error_cancels++;
+      return 1'b1;
+    end
+    return stash_errors_allowed || sweep_victims;
   endfunction
 
   // Return the expected counts
@@ -1075,8 +1141,9 @@ module shn_ref_model
 
       // A successor woken early behind a partial stashing write shows that the home dropped the stash
       if (!previous.victim && previous.stash_req && previous.stash_outcome == SO_NONE && !previous.stash_offered &&
-          previous.stash_may_drop && previous.req.opcode == REQ_WR_PARTIAL && previous.snoops_done() &&
-          previous.in_beats == 2'b11 && previous.order_ack_seen) begin
+          (previous.stash_may_drop || filter_error_met(previous)) && previous.req.opcode == REQ_WR_PARTIAL &&
+          previous.snoops_done() && previous.in_beats == 2'b11 && previous.order_ack_seen) begin
+        if (!previous.stash_may_drop) stash_error_drops++;
         stash_settle(previous, SO_DROPPED);
         release_line(previous);
         line_owner[txn.line] = txn;
@@ -2047,6 +2114,8 @@ module shn_ref_model
     $display("REF stashing writes %0d: taken %0d declined %0d dropped %0d cancelled %0d", stash_writes,
              stash_counts[STASH_TAKEN], stash_counts[STASH_DECLINED], stash_counts[STASH_DROPPED],
              stash_counts[STASH_CANCELLED]);
+    $display("REF stash cancels with every way possibly busy %0d, with only a filter error %0d, drops with only a filter error %0d",
+             stash_busy_cancels, stash_error_cancels, stash_error_drops);
     foreach (case_count[kind]) begin
       case_e named;
       named = case_e'(kind);
@@ -2090,6 +2159,7 @@ module shn_ref_model
     foreach (stash_counts[index]) stash_counts[index] = 0;
     stash_uncertain_drops = 0;
     stash_keys.delete();
+    error_windows.delete();
     foreach (req_held[agent]) req_held[agent] = 0;
     foreach (retried[agent, qos]) retried[agent][qos] = 0;
     full_count_drops = 0;
@@ -2105,6 +2175,9 @@ module shn_ref_model
     sweep_victims = 1'b0;
     stash_errors_allowed = 1'b0;
     stash_writes = 0;
+    stash_busy_cancels = 0;
+    stash_error_cancels = 0;
+    stash_error_drops = 0;
     announced_agent_faults = 0;
     reset_cycles = 0;
     trace = $test$plusargs("ref_trace");

@@ -2216,6 +2216,109 @@ task automatic test_perf_stash_latency();
 endtask
 
 // ---------------------------------------------------------------------------
+// Cancels in the random stash runs
+
+// Narrow partition 0's way mask, so that the lines of one set can hold every way busy
+task automatic rand_stash_narrow_ways(input int unsigned ways);
+  reg_write(REG_WAY_MASK0, APB_DATA_W'((32'(1) << ways) - 1));
+  $display("INFO rand_sharing: partition 0 allocates ways 0 to %0d", ways - 1);
+endtask
+
+// Tell whether every codeword of a filter row is clean
+function automatic logic sf_row_clean(input int unsigned set);
+  sf_row_t row;
+  row = sf_row_read(set);
+  for (int way = 0; way < SF_WAYS; way++) begin
+    if (!code_clean(row_code(row, tag_lsb(way), SF_TAG_CODE_W), SF_TAG_CODE_W) ||
+        !code_clean(row_code(row, state_lsb(way), SF_STATE_CODE_W), SF_STATE_CODE_W)) begin
+      return 1'b0;
+    end
+  end
+  return code_clean(row_code(row, SF_XOR_LSB, SF_TAG_CODE_W), SF_TAG_CODE_W);
+endfunction
+
+// Lose the tag word of an unused way in the set of a taken stash, so that its install lookup can find the error
+// Only ways outside partition 0's mask are damaged. They stay invalid, so the error makes no victim and no
+// line that a CA holds goes unlisted. The reference model allows a drop or a cancel in the set from the damage
+// until the row reads clean again.
+task automatic rand_stash_filter_errors(input int unsigned ways, input int unsigned percent);
+  int unsigned injected;
+  injected = 0;
+  if (ways >= SF_WAYS) begin
+    test_error("rand_sharing: +stash_errors needs +stash_ways below 16, to leave ways that stay invalid");
+    return;
+  end
+  while (!random_stop && random_done < random_target) begin
+    logic [LINE_W-1:0] line;
+    int unsigned set;
+    int unsigned way;
+    sf_tag_t tag;
+    @(posedge clk);
+    if (!rsp_in_valid || rsp_in_flit.opcode != RSPI_STASH_TAKE || !stash_open_by_htid.exists(int'(rsp_in_flit.htid)))
+      continue;
+    if ($urandom_range(99, 0) >= percent) continue;
+    line = stash_records[stash_open_by_htid[int'(rsp_in_flit.htid)]].line;
+    set  = set_of(line);
+    way  = $urandom_range(SF_WAYS - 1, ways);
+    tag  = way_tag(sf_row_read(set), way);
+    if (tag.valid || !sf_row_clean(set)) continue;
+
+    // Damage the row and wait until a lookup has written it clean
+    u_ref.ref_filter_error_open(SET_W'(set));
+    stash_lose_tag(set, way);
+    injected++;
+    while (!sf_row_clean(set) && !random_stop && random_done < random_target) @(posedge clk);
+    if (sf_row_clean(set)) begin
+      u_ref.ref_filter_error_close(SET_W'(set));
+      $display("INFO rand_sharing: filter set %0d clean again at cycle %0d", set, cycle);
+    end
+  end
+  $display("INFO rand_sharing: %0d tag words lost at stash takes", injected);
+endtask
+
+// Outcomes and causes reached by the random stash runs, as the reference model settles them
+logic rand_stash_on;
+logic [4:0] rand_stash_event;
+int unsigned rand_stash_last[5];
+
+initial begin
+  rand_stash_on = 1'b0;
+  rand_stash_event = '0;
+  foreach (rand_stash_last[index]) rand_stash_last[index] = 0;
+end
+
+always @(posedge clk) begin
+  int unsigned counts[5];
+  counts = '{u_ref.stash_counts[STASH_TAKEN], u_ref.stash_counts[STASH_DECLINED], u_ref.stash_error_drops,
+             u_ref.stash_busy_cancels, u_ref.stash_error_cancels};
+  foreach (counts[index]) begin
+    rand_stash_event[index] <= rand_stash_on && counts[index] > rand_stash_last[index];
+    rand_stash_last[index] <= counts[index];
+  end
+end
+
+// Count the outcomes from now on
+task automatic rand_stash_count_outcomes();
+  rand_stash_on = 1'b1;
+endtask
+
+cov_rand_stash_taken: cover property (@(posedge clk) rand_stash_event[0]);
+cov_rand_stash_declined: cover property (@(posedge clk) rand_stash_event[1]);
+cov_rand_stash_drop_error: cover property (@(posedge clk) rand_stash_event[2]);
+cov_rand_stash_cancel_busy: cover property (@(posedge clk) rand_stash_event[3]);
+cov_rand_stash_cancel_error: cover property (@(posedge clk) rand_stash_event[4]);
+
+// Check that the run reached cancels, and by a filter error where errors were placed
+task automatic rand_stash_check_cancels(input logic errors_on);
+  $display("INFO rand_sharing: cancels allowed by busy ways %0d, by a filter error only %0d, drops by a filter error %0d",
+           u_ref.stash_busy_cancels, u_ref.stash_error_cancels, u_ref.stash_error_drops);
+  if (stash_seen(STASH_SEEN_CANCELLED) == 0) test_error("rand_sharing: no install was cancelled");
+  if (errors_on && u_ref.stash_error_cancels == 0) begin
+    test_error("rand_sharing: no cancel that only a filter error explains");
+  end
+endtask
+
+// ---------------------------------------------------------------------------
 // Entry points with their cycle limits
 
 task automatic run_stash_test(input string name);

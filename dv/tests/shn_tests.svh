@@ -447,18 +447,29 @@ task automatic random_io_worker(input int agent, input int unsigned stash_percen
   end
 endtask
 
+// A narrower way mask and filter errors at stash takes let installs be cancelled (+stash_ways, +stash_errors)
 task automatic test_rand_sharing();
   int unsigned target;
   int unsigned stash_percent;
+  int unsigned pool_sets;
+  int unsigned pool_lines;
+  int unsigned stash_ways;
+  int unsigned error_percent;
   logic stash_on;
   if (!$value$plusargs("txns=%d", target)) target = 20000;
-  stash_on = test_name == "rand_sharing_stash";
+  stash_on = test_name == "rand_sharing_stash" || test_name == "rand_stash_cancel";
   if (!$value$plusargs("stash_percent=%d", stash_percent)) stash_percent = 50;
+  if (!$value$plusargs("pool_sets=%d", pool_sets)) pool_sets = 4;
+  if (!$value$plusargs("pool_lines=%d", pool_lines)) pool_lines = 6;
+  if (!$value$plusargs("stash_ways=%d", stash_ways)) stash_ways = SF_WAYS;
+  if (!$value$plusargs("stash_errors=%d", error_percent)) error_percent = 0;
   settle();
-  build_pool(4, 6);
+  build_pool(pool_sets, pool_lines);
 
   // Stashing writes come from the IO agents, with stashing on in every partition
   if (stash_on) begin
+    rand_stash_count_outcomes();
+    if (stash_ways < SF_WAYS) rand_stash_narrow_ways(stash_ways);
     reg_write(REG_STASH_CTRL, 32'hF);
     $display("INFO rand_sharing: IO agents mixed in, %0d%% of their writes stash", stash_percent);
   end
@@ -468,6 +479,11 @@ task automatic test_rand_sharing();
       fork
         automatic int worker = agent;
         random_io_worker(worker, stash_percent);
+      join_none
+    end
+    if (error_percent != 0) begin
+      fork
+        rand_stash_filter_errors(stash_ways, error_percent);
       join_none
     end
   end
@@ -480,6 +496,7 @@ task automatic test_rand_sharing();
     if (stash_records.size() == 0) test_error("no stashing write was sent");
     if (stash_seen(STASH_SEEN_TAKEN) == 0 || stash_seen(STASH_SEEN_DECLINED) == 0)
       test_error("the random run took or declined no stash");
+    if (stash_ways < SF_WAYS || error_percent != 0) rand_stash_check_cancels(error_percent != 0);
   end
 endtask
 
@@ -766,7 +783,7 @@ task automatic run_test(input string name);
     "retry_storm": fork
       run_retry_storm();
     join
-    "rand_sharing", "rand_sharing_stash": begin
+    "rand_sharing", "rand_sharing_stash", "rand_stash_cancel": begin
       watchdog_cycles = 3000000;
       fork
         test_rand_sharing();
