@@ -63,6 +63,15 @@ Top-level tests
      - 11, 12
      - random traffic of all 20 agents on a small colliding line pool, 30,000
        transactions per seed
+   * - ``rand_sharing_stash``
+     - 13
+     - ``rand_sharing`` with the four IO agents mixed in and half their
+       writes stashing into a random CA, 10,000 transactions
+   * - ``rand_stash_cancel``
+     - 205
+     - ``rand_sharing_stash`` on four ways of partition 0, with every IO
+       write stashing and tag words of unused ways lost at stash takes, so
+       that installs are cancelled, 4,000 transactions
    * - ``reset_mid_traffic``
      - 21
      - reset in mid-traffic, then a request, AXI responses and an APB access
@@ -974,6 +983,148 @@ on the fault of its port records, and ``stash_review_s4`` failed, as
 printed 29 cycles from admission to the first stash beat (14 to the offer,
 10 from the take answer to the first beat).
 
+Cancels in the random stash runs
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``rand_sharing_stash`` never cancels an install, because its pool of six
+lines in each of four sets never holds all 16 ways of a set busy. Four
+plusargs of the random test let installs meet both causes of a cancel that
+Stashing writes gives. Without them the run is unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Plusarg
+     - Effect
+   * - ``+stash_ways=N``
+     - ``WAY_MASK0`` is written to ways 0 to N-1 before traffic starts, so
+       the lines of one set can hold every way of partition 0 busy
+   * - ``+pool_sets=S``, ``+pool_lines=L``
+     - the random pool has L lines in each of S sets (4 and 6 by default)
+   * - ``+stash_errors=P``
+     - at P% of the take answers the test loses the tag word of an unused
+       way in the stash's set (two data bits flipped in the filter RAM),
+       unless the row already holds an error
+
+Only ways outside the mask are damaged. They stay invalid, so the error
+makes no victim and leaves every held line listed, and the reference model's
+victim checks and the filter monitor's read of the filter RAM stay as they
+are. The reference model keeps its exact stash checks. It accepts a cancel
+only while at least as many other lines of the set are in flight as the
+target's partition has ways, less one for a set reservation, or when the test
+placed a filter error in the set at some time since the write arrived. An
+error counts from the flip until the test reads the row clean again. A drop
+is accepted for the same filter errors, beyond the drops that the model
+predicts. The model counts each cancel by the cause that allows it, busy
+ways first, so a cancel that both causes allow counts as busy.
+
+The run fails when ``+stash_ways`` is below 16 and no install was
+cancelled, and when ``+stash_errors`` is set and no cancel is explained by a
+filter error alone. Each check was seen to fail once on this testbench:
+with ``+stash_ways=15`` the six lines of a set cannot fill the mask, and seed
+301 saw no cancel, and with two sets and three ways (seed 201) every cancel
+was also allowed by busy ways.
+
+The runs below used ``JOBS=2 COVERAGE=0`` and ``dv/run_tests.sh`` with a test
+list, with ``+txns=4000 +stash_percent=100 +filter_backdoor`` for every
+``rand_stash_cancel`` run. The ``rand_stash_cancel`` runs ran on a build of
+this branch taken before its last change, which lets the reference model
+accept an early wake behind a partial write whose stash a placed filter error
+may have dropped. Seed 205 is the entry of ``make test``, the others were
+probes.
+
+.. list-table:: Outcomes of the random stash runs
+   :header-rows: 1
+   :widths: 26 14 10 10 10 10 10 10
+
+   * - Run
+     - Sets, lines, ways, errors
+     - Stashing writes
+     - Taken
+     - Declined
+     - Dropped
+     - Cancelled
+     - Result
+   * - ``rand_sharing_stash`` 13, commit e7f40ff
+     - 4, 6, 16, none
+     - 257
+     - 50.2%
+     - 49.8%
+     - 0%
+     - 0%
+     - pass
+   * - ``rand_sharing_stash`` 13, this branch
+     - 4, 6, 16, none
+     - 257
+     - 50.2%
+     - 49.8%
+     - 0%
+     - 0%
+     - pass
+   * - ``rand_stash_cancel`` 205
+     - 4, 6, 4, 30%
+     - 273
+     - 20.5%
+     - 57.1%
+     - 0.4%
+     - 22.0%
+     - fail
+   * - ``rand_stash_cancel`` 206
+     - 4, 6, 4, 30%
+     - 268
+     - 24.3%
+     - 54.5%
+     - 0.4%
+     - 20.9%
+     - fail
+   * - ``rand_stash_cancel`` 207
+     - 4, 6, 4, 30%
+     - 266
+     - 24.4%
+     - 54.5%
+     - 0.8%
+     - 20.3%
+     - fail
+   * - ``rand_stash_cancel`` 208
+     - 4, 6, 4, none
+     - 282
+     - 37.2%
+     - 48.6%
+     - 0.4%
+     - 13.8%
+     - fail
+   * - ``rand_stash_cancel`` 202
+     - 2, 6, 3, none
+     - 315
+     - 3.2%
+     - 58.4%
+     - 0%
+     - 38.4%
+     - pass
+
+Seed 13 ran 24,468 cycles with a worst request latency of 1,291 cycles, the
+same on commit e7f40ff and on this branch, so the new plusargs leave it as it
+was. Its shares differ from the 46.5% and 53.5% of 256 stashing writes in the
+rehearsal on commit 274b56a, which was built with coverage. That difference
+was there before this branch and has not been traced. Seed 205 ran 17,525
+cycles (worst request latency 1,417 cycles) and 16 s, and its cancels were
+56 allowed by busy ways and 4 by a filter error alone, from 35 lost tag
+words. Seeds 206 and 207 had 53 and 48 busy cancels and 3 and 6 filter
+error cancels. Seed 202 ran 31,610 cycles.
+
+Every run on four masked ways failed on one or two drops that the
+specification does not allow, with no other error of the scoreboard, the
+filter monitor or the checker. In each, a stashing write was replayed behind
+an ordinary victim of its own line, then ran as a miss and wrote memory with
+no ``SNP_STASH``. Seed 208 placed no filter error. Stashing writes drops a
+stash behind an error or sweep victim of its own line only, so this is
+listed as a design fault in ``dv/known_issues.txt`` under
+``rand_stash_cancel``. Two probes with more crowded sets, two masked ways on
+two sets of five lines (seed 204) and four masked ways on one set of eight
+lines (seed 203), also held requests longer than the checker's 2,000-cycle
+bound (worst 2,205 and 2,233 cycles). They are not in ``make test``.
+
 Unit tests
 ----------
 
@@ -1524,6 +1675,46 @@ before its data has arrived.
 The hits were counted by ``make coverage`` on the build of the rehearsal of
 ``.ci/run`` on commit 274b56a. The snoop unit's stash offer has no cover
 point of its own.
+
+The points below are in the testbench (``dv/tests/shn_stash_tests.svh``).
+Each one counts the cycles in which the reference model settles a stash of a
+random stash run (``rand_sharing_stash`` or ``rand_stash_cancel``) with that
+outcome, and a cancel or drop by the cause that the model found for it (see
+Cancels in the random stash runs). They show that the random runs reach each
+outcome and cause, which the design's points above cannot tell apart from the
+directed tests.
+
+.. list-table:: Stash outcomes of the random runs
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Cover point
+     - Case
+     - Settled in ``rand_sharing_stash`` seed 13 and ``rand_stash_cancel``
+       seed 205
+   * - ``cov_rand_stash_taken``
+     - a stash is taken
+     - 185
+   * - ``cov_rand_stash_declined``
+     - a stash is declined
+     - 284
+   * - ``cov_rand_stash_cancel_busy``
+     - a cancel while every way of the mask can be busy
+     - 56
+   * - ``cov_rand_stash_cancel_error``
+     - a cancel that only a filter error placed by the test explains
+     - 4
+   * - ``cov_rand_stash_drop_error``
+     - a drop that only a filter error placed by the test explains
+     - 0
+
+The last column gives the outcomes that the reference model counted in the
+logs of those two runs on a build of commit a1c9111 without coverage, so a
+point's hits can be fewer where two stashes settle in one cycle. ``make
+coverage`` has not been run with these points. ``cov_rand_stash_drop_error``
+is not reached by the runs of ``make test`` and is listed in
+``dv/known_issues.txt``. It was reached once each in runs on two sets of two
+and three masked ways (seeds 201 and 204), which are not in ``make test``.
 
 Results
 -------

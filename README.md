@@ -129,7 +129,9 @@ named in `doc/implementation.rst`, Unit layout results. The `make scale`
 rows of `rand_sharing` and `perf_stream_share` were taken on the RTL of
 release 1.0 and have not been run again. The `make scale` rows of
 `rand_sharing_stash` were taken on commit e7f40ff, with only those two rows
-of `dv/scale_tests.txt` in the list.
+of `dv/scale_tests.txt` in the list. The `rand_stash_cancel` rows come from
+its `make test` entry, run alone with `dv/run_tests.sh` on a build without
+coverage.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -159,6 +161,8 @@ of `dv/scale_tests.txt` in the list.
 | Data mismatches in random sharing with IO agents mixed in and half their writes stashing, seed 13, 10,035 transactions | 0 | 0 in 7,739 checked loads | rand_sharing_stash |
 | Worst request latency in the same run | at most 2,000 cycles | 1,308 cycles | rand_sharing_stash |
 | Stashes taken, declined, dropped and cancelled in the same run (256 stashing writes) | none given | 46.5%, 53.5%, 0%, 0% | rand_sharing_stash |
+| Stashes taken, declined, dropped and cancelled on four masked ways with lost tag words, seed 205, 4,000 transactions (273 stashing writes), a failing test | none given | 20.5%, 57.1%, 0.4%, 22.0% | rand_stash_cancel (see below) |
+| Cancels of the same run allowed by busy ways, and by a filter error alone | none given | 56 and 4 | rand_stash_cancel (see below) |
 | Data mismatches in random sharing with half the IO writes stashing, seeds 103 and 104 of 200,000 transactions each | 0 over 200,000 transactions | 0 in 311,679 checked loads | rand_sharing_stash (`make scale`) |
 | Worst request latency in the same runs | at most 2,000 cycles | 1,229 cycles | rand_sharing_stash (`make scale`) |
 | Stashes taken, declined, dropped and cancelled in the same runs (10,871 stashing writes) | none given | 46.6%, 53.4%, 0%, 0% | rand_sharing_stash (`make scale`) |
@@ -271,11 +275,17 @@ hang or deadlock is known. The release has these open points:
   - The review rows S6 to S8 (`doc/design_review.rst`) have no directed
     test yet. S6 and S7 are covered by the stash model's runs, and S8 was
     worked by hand only.
-  - The random stash runs never cancel a stash, because the random pool never
-    fills a set, so cancels are reached only by directed tests. Every stash
-    cover point is reached, but the snoop unit's stash offer has none. The
-    new checks of the reference model and the CA model have been shown to
-    fail only on the tree without stashing, not on planted faults.
+  - `rand_sharing_stash` never cancels a stash, because its pool never fills
+    a set. `rand_stash_cancel` runs the same traffic on four ways of
+    partition 0 with lost tag words at stash takes, and reaches cancels by
+    busy ways and by filter errors (`doc/verification.rst`, Cancels in the
+    random stash runs). It fails, and is listed in `dv/known_issues.txt`,
+    because the home drops the stash of a partial write that is replayed
+    behind an ordinary victim of its own line, which the specification does
+    not allow. Every stash cover point is reached, but the snoop unit's stash
+    offer has none. The new checks of the reference model and the CA model
+    have been shown to fail only on the tree without stashing, not on planted
+    faults.
   - The specification does not say what the home does when a CA answers
     `SNP_STASH` with another response than a take or a decline, and no test
     sends one. By reading the RTL, the write would then wait for its stash
