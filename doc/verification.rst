@@ -1028,10 +1028,10 @@ was also allowed by busy ways.
 
 The runs below used ``JOBS=2 COVERAGE=0`` and ``dv/run_tests.sh`` with a test
 list, with ``+txns=4000 +stash_percent=100 +filter_backdoor`` for every
-``rand_stash_cancel`` run. The ``rand_stash_cancel`` runs ran on a build of
-this branch taken before its last change, which lets the reference model
-accept an early wake behind a partial write whose stash a placed filter error
-may have dropped. Seed 205 is the entry of ``make test``, the others were
+``rand_stash_cancel`` run. Except for the first row, they ran on a build of
+commit a1c9111 without the last change of that commit, which lets the
+reference model accept an early wake behind a partial write whose stash a
+placed filter error may have dropped. Seed 205 is the entry of ``make test``, the others were
 probes.
 
 .. list-table:: Outcomes of the random stash runs
@@ -1054,7 +1054,7 @@ probes.
      - 0%
      - 0%
      - pass
-   * - ``rand_sharing_stash`` 13, this branch
+   * - ``rand_sharing_stash`` 13, commit a1c9111
      - 4, 6, 16, none
      - 257
      - 50.2%
@@ -1104,10 +1104,10 @@ probes.
      - pass
 
 Seed 13 ran 24,468 cycles with a worst request latency of 1,291 cycles, the
-same on commit e7f40ff and on this branch, so the new plusargs leave it as it
+same on commit e7f40ff and with the new plusargs, so they leave it as it
 was. Its shares differ from the 46.5% and 53.5% of 256 stashing writes in the
 rehearsal on commit 274b56a, which was built with coverage. That difference
-was there before this branch and has not been traced. Seed 205 ran 17,525
+was there on commit e7f40ff and has not been traced. Seed 205 ran 17,525
 cycles (worst request latency 1,417 cycles) and 16 s, and its cancels were
 56 allowed by busy ways and 4 by a filter error alone, from 35 lost tag
 words. Seeds 206 and 207 had 53 and 48 busy cancels and 3 and 6 filter
