@@ -1029,10 +1029,9 @@ was also allowed by busy ways.
 The runs below used ``JOBS=2 COVERAGE=0`` and ``dv/run_tests.sh`` with a test
 list, with ``+txns=4000 +stash_percent=100 +filter_backdoor`` for every
 ``rand_stash_cancel`` run. Except for the first row, they ran on a build of
-commit a1c9111 without the last change of that commit, which lets the
-reference model accept an early wake behind a partial write whose stash a
-placed filter error may have dropped. Seed 205 is the entry of ``make test``, the others were
-probes.
+commit a1c9111. An earlier build without the last reference model change of
+that commit gave the same counts. Seed 205 is the entry of ``make test``, the
+others were probes.
 
 .. list-table:: Outcomes of the random stash runs
    :header-rows: 1
@@ -1115,7 +1114,10 @@ error cancels. Seed 202 ran 31,610 cycles.
 
 Every run on four masked ways failed on one or two drops that the
 specification does not allow, with no other error of the scoreboard, the
-filter monitor or the checker. In each, a stashing write was replayed behind
+filter monitor or the checker. The reference model names the latest filter
+error of the write's set in each report, and none was in the set after the
+write arrived (in seed 205 the row was clean again at cycle 6081 and the
+write arrived at cycle 6086). In each, a stashing write was replayed behind
 an ordinary victim of its own line, then ran as a miss and wrote memory with
 no ``SNP_STASH``. Seed 208 placed no filter error. Stashing writes drops a
 stash behind an error or sweep victim of its own line only, so this is
