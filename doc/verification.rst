@@ -1184,10 +1184,12 @@ Unit tests
    * - ``sf``
      - the filter pipeline and the full-map pool, with the pseudo-LRU order,
        filter-hit lookups spread over the banks, and the stash checks beside
-       lost words and a lost tag XOR word
+       lost words and a lost tag XOR word and behind an ordinary or an error
+       victim of the write's line
    * - ``trk``
      - the tracker and the retry engine with a model of the home pipeline
-       (admission, retry and grant, line chains)
+       (admission, retry and grant, line chains, the stash refused after a
+       replay behind an error or sweep victim)
    * - ``ioamo``
      - the tracker with the I/O stream unit, the atomic unit and the data
        buffer (stream order, atomics, byte-enable merge, stashing writes,

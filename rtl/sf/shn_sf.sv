@@ -119,6 +119,7 @@ module shn_sf
   logic                                          in_valid;
   look_t                                         in_look;
   logic                                          in_ahead;
+  logic                                          in_ahead_sweep;
   logic       [       VIC_W-1:0]                 in_ahead_vic;
   logic                                          hold_next;
   logic       [    SF_BANKS-1:0]                 bank_full_next;
@@ -233,6 +234,7 @@ module shn_sf
   logic                                          mark_hp1;
   logic                                          mark_hp2;
   logic                                          mark_hp3;
+  logic                                          mark_sweep;
 
   // Speculative read opcodes
   function automatic logic speculates(input req_op_e opcode);
@@ -294,9 +296,10 @@ module shn_sf
   end
 
   always_ff @(posedge clk) begin
-    in_look      <= look.look;
-    in_ahead     <= mark_in;
-    in_ahead_vic <= vic.next_vic;
+    in_look        <= look.look;
+    in_ahead       <= mark_in;
+    in_ahead_sweep <= mark_in && mark_sweep;
+    in_ahead_vic   <= vic.next_vic;
   end
 
   // Select the HP1 operation
@@ -313,16 +316,18 @@ module shn_sf
   assign hp1_tag = SF_TAG_MAX_W'(in_look.line >> SET_BITS);
 
   always_comb begin
-    hp1           = '0;
-    hp1.look      = in_look;
-    hp1.set       = hp1_set;
-    hp1.tag       = hp1_tag;
-    hp1.ahead     = in_ahead || mark_hp1;
-    hp1.ahead_vic = in_ahead ? in_ahead_vic : vic.next_vic;
+    hp1             = '0;
+    hp1.look        = in_look;
+    hp1.set         = hp1_set;
+    hp1.tag         = hp1_tag;
+    hp1.ahead       = in_ahead || mark_hp1;
+    hp1.ahead_sweep = in_ahead_sweep || (mark_hp1 && mark_sweep);
+    hp1.ahead_vic   = in_ahead ? in_ahead_vic : vic.next_vic;
     if (maint_take) begin
-      hp1.maint = maint_kind_e'(walk_kind);
-      hp1.look  = '0;
-      hp1.ahead = 1'b0;
+      hp1.maint       = maint_kind_e'(walk_kind);
+      hp1.look        = '0;
+      hp1.ahead       = 1'b0;
+      hp1.ahead_sweep = 1'b0;
     end
   end
 
@@ -412,10 +417,11 @@ module shn_sf
   end
 
   always_ff @(posedge clk) begin
-    hp3          <= hp2;
-    hp3.ahead    <= hp2.ahead || mark_hp2;
-    hp3_row_reg  <= hp2_row;
-    hp3_trk_busy <= busy.busy;
+    hp3             <= hp2;
+    hp3.ahead       <= hp2.ahead || mark_hp2;
+    hp3.ahead_sweep <= hp2.ahead_sweep || (mark_hp2 && mark_sweep);
+    hp3_row_reg     <= hp2_row;
+    hp3_trk_busy    <= busy.busy;
     if (!hp2.ahead) begin
       hp3.ahead_vic <= vic.next_vic;
     end
@@ -522,7 +528,7 @@ module shn_sf
 
   // Check the stash of a write against the registers
   // The row and set checks come from the way classes in HP4, which keeps this off the compare.
-  assign stash_allowed = hp3.look.stash && !hp3.look.swept && !hp3.look.install
+  assign stash_allowed = hp3.look.stash && !hp3.look.stash_blocked && !hp3.look.install
                       && (hp3.look.opcode == REQ_WR_FULL || hp3.look.opcode == REQ_WR_PARTIAL)
                       && cfg.stash_enable[hp3.look.part]
                       && cfg.agent_part[hp3.look.stash_target] == hp3.look.part;
@@ -541,6 +547,7 @@ module shn_sf
   always_ff @(posedge clk) begin
     hp4              <= hp3;
     hp4.ahead        <= hp3.ahead || mark_hp3;
+    hp4.ahead_sweep  <= hp3.ahead_sweep || (mark_hp3 && mark_sweep);
     hp4_row          <= hp3_row;
     hp4_hit          <= match_hit;
     hp4_hit_way      <= match_hit_way;
@@ -787,6 +794,9 @@ module shn_sf
             && hp2.look.line == victim.line;
     mark_hp3 = victim_alloc && hp4_valid && hp3_valid && !hp3_maint && hp3.look.line == victim.line;
     victim.behind_lookup = victim_own || mark_in || mark_hp1 || mark_hp2 || mark_hp3;
+
+    // Mark error and sweep victims, which refuse the stash of a lookup behind them
+    mark_sweep = victim_own || error_victim;
   end
 
   // Apply the way updates
@@ -869,6 +879,7 @@ module shn_sf
     act.act.kind         = replay ? ACT_REPLAY : cancel ? ACT_CANCEL : decide_kind;
     act.act.replay       = replay_cause;
     act.act.replay_vic   = replay_vic;
+    act.act.replay_sweep = hp4.ahead ? hp4.ahead_sweep : victim_own;
     act.act.grant        = (replay || cancel) ? ST_I : decide_grant;
     act.act.snooped      = proceed && decide_snooped;
     act.act.fwd_unique   = proceed && decide_fwd_unique;

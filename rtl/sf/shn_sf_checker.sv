@@ -70,7 +70,7 @@ module shn_sf_checker
     input logic    [  AGENT_W-1:0] hp4_agent,
     input logic    [   PART_W-1:0] hp4_part,
     input logic                    hp4_stash,
-    input logic                    hp4_swept,
+    input logic                    hp4_blocked,
     input logic                    stash_enabled,
     input logic                    target_in_part,
     input logic                    write_row,
@@ -242,7 +242,7 @@ module shn_sf_checker
 
   a_stash_go_checks :
   assert property (@(posedge clk) disable iff (!rst_n)
-    act_valid && act_stash_go |-> !hp4_swept && !row_error && !any_poison)
+    act_valid && act_stash_go |-> !hp4_blocked && !row_error && !any_poison)
   else $error("shn_sf let a stash go past a filter error");
 
   // Take the registers as they stood in HP3, one cycle earlier
@@ -380,7 +380,7 @@ bind shn_sf shn_sf_checker u_checker (
     .hp4_agent     (hp4.look.agent),
     .hp4_part      (hp4.look.part),
     .hp4_stash     (hp4.look.stash),
-    .hp4_swept     (hp4.look.swept),
+    .hp4_blocked   (hp4.look.stash_blocked),
     .stash_enabled (cfg.stash_enable[hp3.look.part]),
     .target_in_part(cfg.agent_part[hp3.look.stash_target] == hp3.look.part),
     .write_row     (write_row),

@@ -44,12 +44,14 @@ package shn_sf_pkg;
   } maint_kind_e;
 
   // Lookup carried down the pipeline
+  // A lookup marked behind an error or sweep victim of its line also sets ahead_sweep.
   typedef struct packed {
     maint_kind_e             maint;
     look_t                   look;
     logic [SET_W-1:0]        set;
     logic [SF_TAG_MAX_W-1:0] tag;
     logic                    ahead;
+    logic                    ahead_sweep;
     logic [VIC_W-1:0]        ahead_vic;
   } sf_lookup_t;
 

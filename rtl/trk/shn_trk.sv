@@ -101,6 +101,7 @@ module shn_trk
   logic                                         handoff_writer;
   logic          [   TRACKERS-1:0]              copy_reading;
   logic          [   TRACKERS-1:0]              swept;
+  logic          [   TRACKERS-1:0]              stash_blocked;
   logic                                         end_valid;
   logic          [TRK_INDEX_W-1:0]              end_trk;
   logic                                         release_valid;
@@ -391,6 +392,7 @@ module shn_trk
       look.look.txn    = trk_txn[ready_trk];
       look.look.part   = trk_part[ready_trk];
       look.look.swept  = swept[ready_trk];
+      look.look.stash_blocked = stash_blocked[ready_trk];
       look.look.buffered = buffered[ready_trk];
       look.look.stash  = trk_stash[ready_trk];
       look.look.stash_target = trk_target[ready_trk];
@@ -644,6 +646,7 @@ module shn_trk
       .dat_single      (dat_single),
       .mwr_request     (mwr_request),
       .swept           (swept),
+      .stash_blocked   (stash_blocked),
       .end_valid       (end_valid),
       .end_trk         (end_trk),
       .ack_error       (ack_error),

@@ -87,6 +87,7 @@ module shn_trk_entry
     output logic        ready,
     output logic        done,
     output logic        swept,
+    output logic        stash_blocked,
     output logic        rsp_request,
     output rsp_out_op_e rsp_opcode,
     output grant_e      rsp_state,
@@ -138,6 +139,7 @@ module shn_trk_entry
   logic                              mwr_loaded;
   logic                              mwr_finished;
   logic                              swept_flag;
+  logic                              stash_barred;
   logic                              early;
   logic                              merge_needed;
   logic                              single_beat;
@@ -319,6 +321,7 @@ module shn_trk_entry
   // and the end of a predecessor until the copy has read its line
   assign done = (state == TS_DONE) && !behind && !copy_window && !copy_reading;
   assign swept = swept_flag;
+  assign stash_blocked = stash_barred;
   assign rsp_request = early_grant_due || (active && need_rsp && rsp_gate && !rsp_finished);
   assign rsp_err = !early_grant_due && (((kind == ACT_WRITE) && rsp_sent
                                           && (mwr_err_flag || fill_error_flag))
@@ -388,6 +391,7 @@ module shn_trk_entry
       mwr_loaded      <= 1'b0;
       mwr_finished    <= 1'b0;
       swept_flag      <= 1'b0;
+      stash_barred    <= 1'b0;
       early           <= 1'b0;
       merge_needed    <= 1'b0;
       single_beat     <= 1'b0;
@@ -501,6 +505,7 @@ module shn_trk_entry
           if (alloc) begin
             state <= alloc_chained ? TS_CHAIN : TS_PIPE;
             swept_flag <= 1'b0;
+            stash_barred <= 1'b0;
             fill_done <= 1'b0;
             fill_error_flag <= 1'b0;
             beats_seen <= '0;
@@ -579,6 +584,11 @@ module shn_trk_entry
                   swept_flag <= 1'b1;
                   wait_vic   <= act.replay_vic;
                   state      <= replay_vic_live ? TS_WAIT_VIC : TS_READY;
+
+                  // Refuse a later stash only behind an error or sweep victim
+                  if (act.replay_sweep) begin
+                    stash_barred <= 1'b1;
+                  end
                 end
               endcase
             end

@@ -105,6 +105,7 @@ module shn_trk_seq
     output logic        [TRACKERS-1:0] dat_single,
     output logic        [TRACKERS-1:0] mwr_request,
     output logic        [TRACKERS-1:0] swept,
+    output logic        [TRACKERS-1:0] stash_blocked,
 
     // Tracker end
     output logic                   end_valid,
@@ -321,6 +322,7 @@ module shn_trk_seq
         .ready           (ready[trk]),
         .done            (done[trk]),
         .swept           (swept[trk]),
+        .stash_blocked   (stash_blocked[trk]),
         .rsp_request     (rsp_request[trk]),
         .rsp_opcode      (rsp_opcode[trk]),
         .rsp_state       (rsp_state[trk]),

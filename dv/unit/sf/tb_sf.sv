@@ -133,6 +133,7 @@ module tb_sf;
     look_t look;
     int    accepted;
     bit    ahead;
+    bit    ahead_sweep;
     int    ahead_vic;
   } flight_t;
   flight_t flight[$];
@@ -192,6 +193,8 @@ module tb_sf;
   // Stash checks and install outcomes
   int stash_go_count;
   int stash_refused[4];
+  int stash_behind_ordinary;
+  int stash_behind_error;
   int installs;
   int install_victims;
   int install_no_victim;
@@ -385,6 +388,7 @@ module tb_sf;
       foreach (flight[index]) begin
         if (flight[index].look.line == line_addr[line] && flight[index].accepted >= cycle - 3) begin
           flight[index].ahead = 1'b1;
+          flight[index].ahead_sweep |= error_kind;
           flight[index].ahead_vic = vic_index;
           behind = 1'b1;
         end
@@ -430,13 +434,19 @@ module tb_sf;
   endtask
 
   // Replay bookkeeping
+  // A replay behind an error or sweep victim of the line bars the stash at every later lookup.
   task automatic take_replay(input int line, input look_t look_value, input int delay,
-                             input int wait_vic);
+                             input int wait_vic, input bit behind_sweep = 1'b0);
     if (act.act.stash_go) fail($sformatf("line %0d: stash_go on a replay", line));
+    if (act.act.replay_sweep != behind_sweep) begin
+      fail($sformatf("line %0d: replay_sweep %0d expected %0d", line, act.act.replay_sweep,
+                     behind_sweep));
+    end
     wait_replay[line] = 1'b1;
     replay_at[line] = cycle + delay;
     replay_vic_of[line] = wait_vic;
     replay_look[line] = look_value;
+    replay_look[line].stash_blocked = look_value.stash_blocked || behind_sweep;
     active[line] = 1'b0;
     replays++;
   endtask
@@ -518,7 +528,8 @@ module tb_sf;
 
   // Expected stash check of a write, with the reason for a refusal
   // The reasons are 0 disabled, 1 target in another partition, 2 row error or poisoned way,
-  // 3 replayed behind a victim of its own line, each counted only when no earlier one applies.
+  // 3 replayed behind an error or sweep victim of its own line, each counted only when no
+  // earlier one applies.
   function automatic bit stash_expected(input look_t lk, input int set, output int reason);
     reason = -1;
     if (!lk.stash || lk.install || !(lk.opcode inside {REQ_WR_FULL, REQ_WR_PARTIAL})) return 1'b0;
@@ -530,7 +541,7 @@ module tb_sf;
       other = way_line[set][way];
       if (other == POISONED || (other >= 0 && (state_lost[other] || tag_lost[other]))) reason = 2;
     end
-    if (reason < 0 && lk.swept) reason = 3;
+    if (reason < 0 && lk.stash_blocked) reason = 3;
     return reason < 0;
   endfunction
 
@@ -688,7 +699,9 @@ module tb_sf;
       if (vic.alloc || snpjob.valid) fail("replayed lookup made a victim or snoop");
       if (speculates(lk.opcode) && !mrd.cancel) fail("replay did not cancel the read");
       lk.swept = 1'b1;
-      take_replay(line, lk, 1, entry.ahead_vic);
+      if (lk.stash && !entry.ahead_sweep) stash_behind_ordinary++;
+      if (lk.stash && entry.ahead_sweep) stash_behind_error++;
+      take_replay(line, lk, 1, entry.ahead_vic, entry.ahead_sweep);
       return;
     end
 
@@ -727,7 +740,7 @@ module tb_sf;
         ref_remove(line, 1'b1);
         error_victims++;
         lk.swept = 1'b1;
-        take_replay(line, lk, 1, int'(vic.victim.vic));
+        take_replay(line, lk, 1, int'(vic.victim.vic), 1'b1);
       end else begin
         if (act.act.kind != ACT_REPLAY || act.act.replay != RPL_NO_VICTIM)
           fail("own-line error replay");
@@ -751,7 +764,7 @@ module tb_sf;
           sweeps++;
         end
         lk.swept = 1'b1;
-        take_replay(line, lk, 1, int'(vic.victim.vic));
+        take_replay(line, lk, 1, int'(vic.victim.vic), 1'b1);
       end else begin
         if (act.act.kind != ACT_REPLAY || act.act.replay != RPL_NO_VICTIM) fail("sweep replay");
         take_replay(line, lk, 3, -1);
@@ -1224,6 +1237,7 @@ module tb_sf;
       entry.look = look.look;
       entry.accepted = cycle;
       entry.ahead = 1'b0;
+      entry.ahead_sweep = 1'b0;
       entry.ahead_vic = 0;
       flight.push_back(entry);
       if (only_hits) begin
@@ -1450,10 +1464,9 @@ module tb_sf;
     fail("the pipeline did not drain");
   endtask
 
-  // Present one lookup and wait for its first action
-  task automatic lookup_once(input int line, input int agent, input req_op_e opcode,
-                             input bit install, input int target, input bit settle = 1'b1);
-    int acts_before;
+  // Build a directed lookup
+  function automatic look_t directed_look(input int line, input int agent, input req_op_e opcode,
+                                          input bit install, input int target);
     look_t lk;
     lk = '0;
     lk.trk = TRK_W'(line);
@@ -1468,7 +1481,14 @@ module tb_sf;
       lk.stash = 1'b1;
       lk.stash_target = CA_W'(target);
     end
-    directed.push_back(lk);
+    return lk;
+  endfunction
+
+  // Present one lookup and wait for its first action
+  task automatic lookup_once(input int line, input int agent, input req_op_e opcode,
+                             input bit install, input int target, input bit settle = 1'b1);
+    int acts_before;
+    directed.push_back(directed_look(line, agent, opcode, install, target));
     acts_before = acts;
     for (int wait_cycles = 0; wait_cycles < 400 && acts == acts_before; wait_cycles++) begin
       @(negedge clk);
@@ -1484,6 +1504,23 @@ module tb_sf;
       repeat (6) @(negedge clk);
       if (wait_replay[line] || flight.size() > 0) fail($sformatf("line %0d still replays", line));
     end
+  endtask
+
+  // Send a lookup and a stashing write of another line three cycles behind it
+  // The write then enters HP1 while the first lookup is in HP4. Any closer, it would
+  // still be in HP1 or HP2 when the first lookup's HP3 looks for an idle way, which makes
+  // the write's way busy.
+  task automatic lookup_then_write(input int first, input int agent, input req_op_e opcode,
+                                   input int line, input int target);
+    int accept_before;
+    accept_before = last_accept[first];
+    directed.push_back(directed_look(first, agent, opcode, 1'b0, -1));
+    for (int wait_cycles = 0; wait_cycles < 400; wait_cycles++) begin
+      @(negedge clk);
+      #2;
+      if (last_accept[first] != accept_before && cycle >= last_accept[first] + 2) break;
+    end
+    directed.push_back(directed_look(line, NUM_CA, REQ_WR_FULL, 1'b0, target));
   endtask
 
   // Pick a line of a set that the filter does not hold
@@ -1543,6 +1580,7 @@ module tb_sf;
     int install_line;
     int reserving;
     int count_before;
+    int behind_before;
     int events_before;
     $display("cycle %0d: stash corner cases", cycle);
     avail_steady = 1'b1;
@@ -1618,6 +1656,49 @@ module tb_sf;
     lookup_once(held, NUM_CA, REQ_WR_FULL, 1'b0, 2);
     if (stash_refused[3] != count_before + 1) fail("stash of a write behind its error victim went ahead");
     drain();
+
+    // Let the stash of a write replayed behind an ordinary victim of its line go ahead
+    // The miss of another line in partition 2 evicts the held line from way 12 while the write
+    // follows it down the pipeline.
+    set = clean_set(-1);
+    absent_line(set, NO_LINE, NO_LINE, held);
+    absent_line(set, held, NO_LINE, install_line);
+    $display("cycle %0d: set %0d, write of line %0d behind its ordinary victim", cycle, set, held);
+    lookup_once(held, 12, REQ_RD_SHARED, 1'b0, 0);
+    if (!in_f[held] || way_of[held] != 12) fail("held line not in way 12");
+    wait_line(held);
+    repeat (12) @(negedge clk);
+    count_before = stash_go_count;
+    behind_before = stash_behind_ordinary;
+    lookup_then_write(install_line, 12, REQ_RD_SHARED, held, 2);
+    drain();
+    if (stash_behind_ordinary != behind_before + 1) begin
+      fail("write was not replayed behind the ordinary victim of its line");
+    end
+    if (stash_go_count != count_before + 1) begin
+      fail("stash of a write behind an ordinary victim of its line was dropped");
+    end
+
+    // Refuse the stash of a write replayed behind an error victim that another lookup made
+    set = clean_set(-1);
+    absent_line(set, NO_LINE, NO_LINE, held);
+    absent_line(set, held, NO_LINE, install_line);
+    $display("cycle %0d: set %0d, write of line %0d behind its error victim", cycle, set, held);
+    lookup_once(held, 1, REQ_RD_SHARED, 1'b0, 0);
+    wait_line(held);
+    repeat (12) @(negedge clk);
+    flip_row_bits(set, way_of[held] * WAY_CODE_W + 3, way_of[held] * WAY_CODE_W + 4);
+    state_lost[held] = 1'b1;
+    count_before = stash_refused[3];
+    behind_before = stash_behind_error;
+    lookup_then_write(install_line, NUM_CA, REQ_RD_ONCE, held, 2);
+    drain();
+    if (stash_behind_error != behind_before + 1) begin
+      fail("write was not replayed behind the error victim of its line");
+    end
+    if (stash_refused[3] != count_before + 1) begin
+      fail("stash of a write behind an error victim of its line went ahead");
+    end
 
     // Drop the stash and cancel the install beside a lost tag XOR word
     // The write and the cancel each write the row, which recomputes the XOR word.
@@ -1848,8 +1929,10 @@ module tb_sf;
     stash_corners();
 
     // Stash checks and install outcomes
-    $display("stash checks: %0d go, refused %0d disabled, %0d other partition, %0d filter error, %0d swept",
+    $display("stash checks: %0d go, refused %0d disabled, %0d other partition, %0d filter error, %0d behind an error or sweep victim",
              stash_go_count, stash_refused[0], stash_refused[1], stash_refused[2], stash_refused[3]);
+    $display("stashing writes replayed behind another lookup's victim: %0d ordinary, %0d error",
+             stash_behind_ordinary, stash_behind_error);
     $display("installs: %0d installed (%0d with a victim), %0d no-victim replays, cancelled %0d busy, %0d reserved, %0d row error, %0d poisoned set",
              installs, install_victims, install_no_victim, cancel_busy, cancel_reserved,
              cancel_error, cancel_poison);

@@ -44,6 +44,8 @@ module shn_trk_tb;
     bit          chained;
     int unsigned sent;
     int          part;
+    bit          swept;
+    bit          stash_blocked;
   } txn_t;
 
   logic clk;
@@ -232,6 +234,7 @@ module shn_trk_tb;
   int unsigned              stat_completed;
   int unsigned              stat_replays;
   int unsigned              stat_victims;
+  int unsigned              stat_stash_barred;
   int unsigned              stat_chained;
 
   function automatic txn_t blank_txn();
@@ -255,6 +258,8 @@ module shn_trk_tb;
     txn.chained = 1'b0;
     txn.sent = 0;
     txn.part = -1;
+    txn.swept = 1'b0;
+    txn.stash_blocked = 1'b0;
     return txn;
   endfunction
 
@@ -954,6 +959,17 @@ module shn_trk_tb;
       if (!txns.exists(key)) begin
         fail($sformatf("lookup for unknown transaction %0h", key));
       end else begin
+        // A replay behind a victim sets swept, and only one behind an error or sweep victim
+        // bars the stash
+        if (look.look.swept != txns[key].swept) begin
+          fail($sformatf("lookup of %0h swept %0d expected %0d", key, look.look.swept,
+                         txns[key].swept));
+        end
+        if (look.look.stash_blocked != txns[key].stash_blocked) begin
+          fail($sformatf("lookup of %0h stash_blocked %0d expected %0d", key,
+                         look.look.stash_blocked, txns[key].stash_blocked));
+        end
+        if (look.look.stash_blocked) stat_stash_barred++;
         if (line_active[line] == key) begin
           if ((txns[key].trk != int'(look.look.trk)) || (txns[key].progress != T_LOOKED)) begin
             fail($sformatf("re-entry of %0h on tracker %0d", key, look.look.trk));
@@ -1273,6 +1289,9 @@ module shn_trk_tb;
         act.act.kind = ACT_REPLAY;
         act.act.replay = RPL_VICTIM_AHEAD;
         act.act.replay_vic = VIC_W'(victim);
+        act.act.replay_sweep = random_range(0, 1) == 0;
+        txns[key].swept = 1'b1;
+        txns[key].stash_blocked |= act.act.replay_sweep;
         vic.alloc = 1'b1;
         vic.victim.vic = VIC_W'(victim);
         vic.victim.line = txns[key].flit.addr[PA_W-1:LINE_OFFSET_W];
@@ -1773,6 +1792,9 @@ module shn_trk_tb;
         "[%0d] admitted %0d retried %0d granted %0d completed %0d chained %0d replays %0d victims %0d",
         cyc, stat_admitted, stat_retried, stat_granted, stat_completed, stat_chained, stat_replays,
         stat_victims);
+    $display("lookups with the stash barred behind an error or sweep victim: %0d",
+             stat_stash_barred);
+    if (stat_stash_barred == 0) fail("no lookup re-entered with its stash barred");
     if (txns.size() != 0) begin
       fail($sformatf("%0d transactions never completed", txns.size()));
       foreach (txns[key]) begin
