@@ -1894,6 +1894,14 @@ module shn_ref_model
       end
     end
     if (txn == null) begin
+      // Flag a write of a line that a taken stash still holds
+      // Its tracker has stopped expecting a write at the beats, so the write would otherwise wait as an
+      // orphan and be charged to the line's next writer.
+      if (line_owner.exists(line) && !line_owner[line].victim && line_owner[line].stash_req &&
+          line_owner[line].stash_outcome == SO_TAKEN) begin
+        fail(line, $sformatf("no memory write for the taken stash of %s", name_of(line_owner[line])),
+             "an AXI write after the stash beats");
+      end
       txn = new();
       txn.unknown = 1'b1;
       txn.line = line;
