@@ -934,6 +934,118 @@ on the fault of its port records, and ``stash_review_s4`` failed, as
 printed 29 cycles from admission to the first stash beat (14 to the offer,
 10 from the take answer to the first beat).
 
+Faults planted at the ports
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+To show that the stash checks of the reference model, the scoreboard, the
+filter monitor and the CA models can fail, faults were planted at the home's
+ports in a copy of the tree at commit e7f40ff, outside the repository. In
+that copy a testbench module sat between the home's ports and the fabric,
+the memory and the APB master, and rewrote, held, dropped or forged port
+traffic. Each run planted one fault, named by a plusarg of the copy, on the
+fourth event that the fault applies to (for example the fourth take
+answer). With no fault, ``rand_sharing_stash`` and four directed stash tests
+passed on the copy. The copy was built through the build lock and removed
+after its runs.
+
+Unless the table says otherwise, the test run was ``rand_sharing_stash``
+seed 13 with ``+txns=3000 +filter_backdoor``. The last column gives the first
+check that fired, and others where they add to it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 14 38
+
+   * - Fault
+     - Planted at
+     - Test run
+     - Check that fired
+   * - both beats of a taken stash sent in E
+     - DAT_OUT state
+     - random
+     - reference model, stash beats in M or I, and the CA model's beat
+       state check
+   * - both beats of a taken stash sent in I
+     - DAT_OUT state
+     - random
+     - reference model, a cancel while the target's mask had free ways
+   * - a cancel's beats sent in M
+     - DAT_OUT state
+     - ``stash_review_s1`` and ``stash_outcomes``
+     - reference model, a memory write by a taken stash, then the test's
+       outcome check and the filter monitor (target holds a line the
+       design's filter does not list)
+   * - one data bit of a stash beat flipped
+     - DAT_OUT data
+     - random
+     - scoreboard, at the target's install
+   * - ``err`` set on both stash beats
+     - DAT_OUT ``err``
+     - random
+     - reference model, stash beat ``err`` zero, and the CA model
+   * - stash beats with another ``htid``
+     - DAT_OUT ``htid``
+     - random
+     - reference model, DAT_OUT for no request, and the CA model's beat
+       ``htid`` check
+   * - an AXI write of the line between the take answer and the beats
+     - AXI write channels, beats held until its AW
+     - random
+     - reference model, no memory write for the taken stash
+   * - an AXI write of the line just after the beats, while the write
+       still holds its line
+     - AXI write channels
+     - random, ``stash_outcomes``, ``stash_review_s1``
+     - not at the fault (see below)
+   * - ``RSPO_WRITE_COMP`` forged once both beats were out, the real one
+       dropped
+     - RSP_OUT
+     - random
+     - reference model, WRITE_COMP after the target's ``RSPI_COMP_ACK``
+   * - ``RSPO_ORDER_ACK`` held until after the offer
+     - RSP_OUT
+     - random
+     - reference model, ``SNP_STASH`` after ``RSPO_ORDER_ACK``
+   * - ``SNP_STASH`` forged at the write's grant, ahead of its beats, the
+       real offer dropped
+     - SNP
+     - random
+     - reference model, the offer after both write beats and every
+       invalidation answer
+   * - ``SNP_STASH`` sent to the next CA
+     - SNP ``dst``
+     - random with ``+stop_on_error``
+     - reference model, ``SNP_STASH`` to the target
+   * - ``SNP_STASH`` dropped and a decline forged into the home
+     - SNP and RSP_IN
+     - random
+     - reference model, a drop where none is allowed, then no stash outcome
+       at the write's end and ``STASH_DECLINED`` one above the model
+   * - ``STASH_TAKEN`` read one high
+     - APB read data
+     - random
+     - reference model, ``STASH_TAKEN`` count
+
+The write just after the beats was the one fault that no check caught where
+it happened. The reference model had stopped expecting a memory write of the
+taken stash at its beats, so it kept the write as an orphan. In the random
+run the next stashing write of the line took the orphan as its own, and the
+model reported a memory write before that write's offer 46,000 cycles later.
+In the directed tests the test's own count of memory writes of the taken
+line fired, and the model reported the orphan only at the end. The model now
+flags any memory write of a line that a taken stash still holds when no
+transaction expects one.
+
+The fault with the offer sent to the next CA was detected at cycle 1,316,
+but without ``+stop_on_error`` the run went on until the 3,000,000-cycle
+watchdog of the random test and was stopped by the wall clock after 15
+minutes, so it was run again with ``+stop_on_error``.
+
+No fault was planted for the check that a stashing write has two outcomes.
+Every second outcome that the ports can show (a second offer, beats after a
+decline, a memory write ahead of the offer) trips another check first, and
+``dv/known_issues.txt`` lists the check as not shown to fail.
+
 Unit tests
 ----------
 
