@@ -948,8 +948,9 @@ answer). With no fault, ``rand_sharing_stash`` and four directed stash tests
 passed on the copy. The copy was built through the build lock and removed
 after its runs.
 
-Unless the table says otherwise, the test run was ``rand_sharing_stash``
-seed 13 with ``+txns=3000 +filter_backdoor``. The last column gives the first
+Every ``rand_sharing_stash`` run was seed 13 with ``+txns=3000
++filter_backdoor``. A directed test ran on its seed in ``dv/run_tests.sh``
+with ``+filter_backdoor``, and its fault was planted on the first event. The last column gives the first
 check that fired, and others where they add to it.
 
 .. list-table::
@@ -962,12 +963,12 @@ check that fired, and others where they add to it.
      - Check that fired
    * - both beats of a taken stash sent in E
      - DAT_OUT state
-     - random
+     - ``rand_sharing_stash``
      - reference model, stash beats in M or I, and the CA model's beat
        state check
    * - both beats of a taken stash sent in I
      - DAT_OUT state
-     - random
+     - ``rand_sharing_stash``
      - reference model, a cancel while the target's mask had free ways
    * - a cancel's beats sent in M
      - DAT_OUT state
@@ -977,53 +978,53 @@ check that fired, and others where they add to it.
        design's filter does not list)
    * - one data bit of a stash beat flipped
      - DAT_OUT data
-     - random
+     - ``rand_sharing_stash``
      - scoreboard, at the target's install
    * - ``err`` set on both stash beats
      - DAT_OUT ``err``
-     - random
+     - ``rand_sharing_stash``
      - reference model, stash beat ``err`` zero, and the CA model
    * - stash beats with another ``htid``
      - DAT_OUT ``htid``
-     - random
+     - ``rand_sharing_stash``
      - reference model, DAT_OUT for no request, and the CA model's beat
        ``htid`` check
    * - an AXI write of the line between the take answer and the beats
      - AXI write channels, beats held until its AW
-     - random
+     - ``rand_sharing_stash``
      - reference model, no memory write for the taken stash
    * - an AXI write of the line just after the beats, while the write
        still holds its line
      - AXI write channels
-     - random, ``stash_outcomes``, ``stash_review_s1``
+     - ``rand_sharing_stash``
      - not at the fault (see below)
    * - ``RSPO_WRITE_COMP`` forged once both beats were out, the real one
        dropped
      - RSP_OUT
-     - random
+     - ``rand_sharing_stash``
      - reference model, WRITE_COMP after the target's ``RSPI_COMP_ACK``
    * - ``RSPO_ORDER_ACK`` held until after the offer
      - RSP_OUT
-     - random
+     - ``rand_sharing_stash``
      - reference model, ``SNP_STASH`` after ``RSPO_ORDER_ACK``
    * - ``SNP_STASH`` forged at the write's grant, ahead of its beats, the
        real offer dropped
      - SNP
-     - random
+     - ``rand_sharing_stash``
      - reference model, the offer after both write beats and every
        invalidation answer
    * - ``SNP_STASH`` sent to the next CA
      - SNP ``dst``
-     - random with ``+stop_on_error``
+     - ``rand_sharing_stash`` with ``+stop_on_error``
      - reference model, ``SNP_STASH`` to the target
    * - ``SNP_STASH`` dropped and a decline forged into the home
      - SNP and RSP_IN
-     - random
+     - ``rand_sharing_stash``
      - reference model, a drop where none is allowed, then no stash outcome
        at the write's end and ``STASH_DECLINED`` one above the model
    * - ``STASH_TAKEN`` read one high
      - APB read data
-     - random
+     - ``rand_sharing_stash``
      - reference model, ``STASH_TAKEN`` count
 
 The write just after the beats was the one fault that no check caught where
@@ -1031,10 +1032,8 @@ it happened. The reference model had stopped expecting a memory write of the
 taken stash at its beats, so it kept the write as an orphan. In the random
 run the next stashing write of the line took the orphan as its own, and the
 model reported a memory write before that write's offer 46,000 cycles later.
-In the directed tests the test's own count of memory writes of the taken
-line fired, and the model reported the orphan only at the end. The model now
-flags any memory write of a line that a taken stash still holds when no
-transaction expects one.
+The model now flags any memory write of a line that a taken stash still
+holds when no transaction expects one.
 
 The fault with the offer sent to the next CA was detected at cycle 1,316,
 but without ``+stop_on_error`` the run went on until the 3,000,000-cycle
