@@ -950,8 +950,9 @@ after its runs.
 
 Every ``rand_sharing_stash`` run was seed 13 with ``+txns=3000
 +filter_backdoor``. A directed test ran on its seed in ``dv/run_tests.sh``
-with ``+filter_backdoor``, and its fault was planted on the first event. The last column gives the first
-check that fired, and others where they add to it.
+with ``+filter_backdoor``, and its fault was planted on the first event. The
+last column gives the first check that fired, and others where they add to
+it.
 
 .. list-table::
    :header-rows: 1
