@@ -1040,7 +1040,8 @@ with the same module, this fault fired that check in the cycle of the write
 memory writes in ``stash_outcomes`` and ``stash_review_s1``. With no fault,
 ``rand_sharing_stash`` passed on that copy. On the tree itself at commit
 1db33bd, ``REUSE_BUILD=1 JOBS=2 COVERAGE=0 bash dv/run_tests.sh`` with the 17
-stash tests and ``rand_sharing`` gave 18 passed and 0 failed, with
+stash tests and ``rand_sharing`` on seeds 11 and 12 gave 18 passed and 0
+failed, with
 ``stash_many`` failing as ``dv/known_issues.txt`` lists it and
 ``stash_review_s4``, which is listed there, passing.
 
