@@ -1035,14 +1035,13 @@ run the next stashing write of the line took the orphan as its own, and the
 model reported a memory write before that write's offer 46,000 cycles later.
 The model now flags any memory write of a line that a taken stash still
 holds when no transaction expects one. On a second copy, of commit 472ad52
-with the same module, this fault fired that check in the cycle of the write
+with the same port module, this fault fired that check in the cycle of the write
 (cycle 1,664) in ``rand_sharing_stash``, and ahead of the test's own count of
 memory writes in ``stash_outcomes`` and ``stash_review_s1``. With no fault,
 ``rand_sharing_stash`` passed on that copy. On the tree itself at commit
 1db33bd, ``REUSE_BUILD=1 JOBS=2 COVERAGE=0 bash dv/run_tests.sh`` with the 17
 stash tests and ``rand_sharing`` on seeds 11 and 12 gave 18 passed and 0
-failed, with
-``stash_many`` failing as ``dv/known_issues.txt`` lists it and
+failed, with ``stash_many`` failing as ``dv/known_issues.txt`` lists it and
 ``stash_review_s4``, which is listed there, passing.
 
 The fault with the offer sent to the next CA was detected at cycle 1,316,
