@@ -420,7 +420,9 @@ cycles after a change of ``TRK_MIN`` or ``PART_MAP``.
      - A target must decline while it has taken a stash of the line whose
        beats have not both arrived, and the agent rules name that offer as
        the one snoop that can reach the transient state. No RTL change.
-     - stash_review_s7 (known issue), ``make model`` (run
+     - stash_review_s7 (passes; the home offers the later write only after
+       the first has ended, so the target's decline in its transient state
+       is checked by the model alone), ``make model`` (run
        ``stash_stream``, and ``stash_offer_in_transient``, in which the
        target may take and which fails)
    * - S8
