@@ -454,8 +454,9 @@ Results
 =======
 
 The full-size figures below were printed by ``make synth`` on commit
-e014adc, which adds cache stashing to release 1.0 (release 1.0 itself gave
-797,519 cells, 219,035 um2 and 74.0 ps of setup slack), and the gate-test
+53dc181, which adds cache stashing to release 1.0 (release 1.0 itself gave
+797,519 cells, 219,035 um2 and 74.0 ps of setup slack, and commit e014adc,
+the first with stashing, 846,423 cells and 124.8 ps), and the gate-test
 figures by ``make pnr_netlist`` (see
 Gate-level tests). The layout figures are in Unit layout results.
 
@@ -469,11 +470,11 @@ Gate-level tests). The layout figures are in Unit layout results.
    * - Cells, full size, macros included
      - ``make synth``
      - none
-     - 846,423
+     - 848,225
    * - Area, full size, macros included
      - ``make synth``
      - none
-     - 224,316 um2
+     - 224,496 um2
    * - Worst setup slack at WC, full size
      - ``make synth``
      - 0 ps or more

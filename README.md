@@ -173,8 +173,8 @@ coverage.
 | RTL line points covered by the top-level tests | at least 90% | 95.5% | `make coverage` |
 | RTL branch points covered by the top-level tests | at least 90% | 96.2% | `make coverage` |
 | Cover points of the test plan reached | all 65 | 63 (two unreachable, see below) | `make coverage` |
-| Cells at full size, macros included, stashing included (commit e014adc) | none | 846,423 | `make synth` |
-| Area at full size, macros included, same run | none | 224,316 um2 | `make synth` |
+| Cells at full size, macros included, stashing included (commit 53dc181) | none | 848,225 | `make synth` |
+| Area at full size, macros included, same run | none | 224,496 um2 | `make synth` |
 | Worst setup slack at WC, 360 MHz, before placement, same run | 0 ps or more | 124.8 ps | `make synth` |
 | Worst hold slack at BC, before placement, same run | 0 ps or more | -2.0 ps (missed) | `make synth` |
 | Units laid out with every net routed and no router violation | every unit | `shn_csr`, `shn_io`, `shn_rty`, `shn_fmp`, `shn_amo` (5 of 11), on the constraint file of release 1.0 | `make pnr` |
@@ -248,51 +248,50 @@ hang or deadlock is known. The release has these open points:
   by sub-module
   (`doc/implementation.rst`, Unit layout results).
 - Setup is met at full size before placement with 124.8 ps of slack
-  (`make synth` on commit e014adc, stashing included). One later change adds
-  a flop in the filter's HP3 stage and one OR term at an HP4 flop
-  (commit 2697f83), and it has not been synthesized. Release 1.0 met setup
+  (`make synth` on commit 53dc181, stashing included). Release 1.0 met setup
   with 74.0 ps. Hold misses by 2.0 ps at BC before placement, at the snoop
   queue's target RAM, whose write data comes straight from a flop. The
   layout flow's hold repair is left to pad it, which has been seen to work
   only in the units laid out. The margin for wires has been checked only in
   those units.
-- Stashing is built, but these parts of it are open:
-  - `stash_outcomes` failed on commit 574d9c2 in two filter-error cases (a
-    word lost in an invalid way of the row did not stop the stash or cancel
-    the install), and in its last case, a flagged line, the tracker's bound
-    assertion `stash_no_memory_write_held` stopped the run. The filter was
-    fixed for the first two in commit 2697f83, and the whole test passes in
-    the rehearsal. Why the assertion fired before has not been traced, and
-    no change was made for it.
-  - `stash_review_s4` fails in the rehearsal, although it passed on commit
-    574d9c2. The target evicted its read lines to make room for the stashes,
-    which the agent rules allow, and the test's record shows no beat for one
-    of its reads while the reference model saw every read complete. It looks
-    like a fault of the test, as in `stash_many`, but that has not been
-    traced.
-  - `stash_many` fails on a fault of the test, whose port records miss five
-    of the 24 writes. The reference model saw all 24 end, with no error.
-  - The review rows S6 to S8 (`doc/design_review.rst`) have no directed
-    test yet. S6 and S7 are covered by the stash model's runs, and S8 was
-    worked by hand only.
-  - `rand_sharing_stash` never cancels a stash, because its pool never fills
-    a set. `rand_stash_cancel` runs the same traffic on four ways of
-    partition 0 with lost tag words at stash takes, and reaches cancels by
-    busy ways and by filter errors (`doc/verification.rst`, Cancels in the
-    random stash runs). It fails, and is listed in `dv/known_issues.txt`,
-    because the home drops the stash of a partial write that is replayed
-    behind an ordinary victim of its own line, which the specification does
-    not allow. Every stash cover point is reached, but the snoop unit's stash
-    offer has none. The new checks of the reference model and the CA model
-    have been shown to fail only on the tree without stashing, not on planted
-    faults.
+- Stashing is built and its directed tests pass, but these parts of it are
+  open, so this is not yet release 1.1:
+  - `stash_pool_empty` reaches a partition's pool limit of one vector while
+    a stash is in flight, not an empty pool of 1,024 vectors
+    (`stash_pool_empty_limit_only`).
+  - `rand_stash_cancel` fails on a reference-model report of a request that
+    began on a line while a stashing partial write still held it. The home
+    may wake a successor early once a stash is dropped, and a filter error
+    that the test placed in the set can explain a drop there, but the
+    model's rule for such a wake did not accept it, and why has not been
+    traced (`rand_stash_cancel`, `stash_early_wake_probe`). Its earlier
+    failure, stashes dropped behind an ordinary victim of their own line, was
+    a fault of the filter and tracker and is fixed (commit 53dc181).
+  - `stash_review_s7` passes because the home offers the later write only
+    after the first one has ended, so the target's decline in its transient
+    state is checked only by `make model`.
+  - A stash offer held while the SNP credits run out is not reached
+    (`cov_snp_stash_credit_wait`), and no `make test` run drops a stash that
+    only a placed filter error explains (`cov_rand_stash_drop_error`).
+  - The reference model's check for two outcomes of one stashing write has
+    not been seen to fail on a planted fault
+    (`stash_two_outcomes_not_shown`). Fourteen other stash checks were each
+    seen to fire on a fault planted at the ports (`doc/verification.rst`,
+    Faults planted at the ports).
+  - `stash_outcomes` failed on commit 574d9c2 when the tracker's bound
+    assertion `stash_no_memory_write_held` fired on a flagged line. It has
+    not fired since, and why it fired then has not been traced.
   - The specification does not say what the home does when a CA answers
     `SNP_STASH` with another response than a take or a decline, and no test
     sends one. By reading the RTL, the write would then wait for its stash
     answer.
-  - Further open points are listed in `dv/known_issues.txt`
-    (`trk_late_fill_data`, `stash_pool_empty_limit_only`,
-    `stash_review_s5_retry_not_run`).
+  - A memory fill that reaches a tracker after its line is final is logged
+    as code 13, but its beats still overwrite the bytes that the agent did
+    not write (`trk_late_fill_data`). No legal memory read gives such a fill.
+- Verilator 5.052 shares the variables of a task that contains a fork
+  between concurrent calls of that task. This broke `stash_many` until its
+  writer task lost its fork, and ten other helper tasks with a fork have not
+  been checked for concurrent calls (`tb_fork_task_shared`).
 - A double-bit error in a row's tag XOR word alone is logged as code 3 with
   way 0 in the log, because no way of the row has an error. A scrub leaves
   the word lost until the row is next written, so each scrub pass logs it
