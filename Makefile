@@ -110,12 +110,12 @@ PNR_UNIT_PARAMS = $(or $(PNR_PARAMS_$(PNR_UNIT)),$(PNR_PARAMS))
 
 # Clock tree insertion delay of each unit in ps
 # The port delays count from a virtual clock with this latency. Each value is at most the
-# earliest register's clock latency at BC in the unit's routed tree. shn_mem's routed tree of its
-# previous layout reached it at 123.0 ps, 71.1 ps earlier than the tree of make pnr_latency. A unit
-# with no routed layout yet takes its make pnr_latency figure less 71.1 ps, rounded down to 5 ps.
+# earliest register's clock latency at BC in the unit's routed tree. shn_mem's is taken from its
+# previous routed layout. A unit with no routed layout yet takes the earliest register of its
+# global route, scaled by 1.267 as shn_mem's routed tree was, and rounded down to 10 ps.
 PNR_LATENCY_shn_mem ?= 120
-PNR_LATENCY_shn_dbuf ?= 120
-PNR_LATENCY_shn_snp ?= 135
+PNR_LATENCY_shn_dbuf ?= 80
+PNR_LATENCY_shn_snp ?= 110
 PNR_UNIT_LATENCY = $(or $(PNR_LATENCY_$(PNR_UNIT)),0)
 
 PNR_UNIT_DESIGN = DESIGN_NAME=$(PNR_DESIGN) DESIGN_NICKNAME=shn_top \
