@@ -134,7 +134,7 @@ GATE_TESTS = shn_gate_reset_tb shn_gate_line_tb
 GATE_MODELS = syn/shn_gate_rams.sv $(wildcard $(ASAP7_VERILOG)/stdcell/*RVT*.v) \
 	$(ASAP7_VERILOG)/stdcell/empty.v
 
-.PHONY: synth pnr pnr_unit pnr_latency pnr_netlist
+.PHONY: synth pnr pnr_unit pnr_latency pnr_route_latency pnr_netlist
 
 # Synthesize the full-size design and time it at both corners
 synth:
@@ -196,6 +196,21 @@ pnr_latency:
 	@awk '/^pnr latency:/ { print "$(PNR_UNIT) " $$0; lines++ } \
 		END { if (lines != 2) { print "pnr: $(PNR_UNIT) FAIL, " lines + 0 " of 2 latency lines"; exit 1 } }' \
 		$(PNR_LATENCY_LOGS)/clock_latency.log
+
+# Measure the clock tree of one unit after global routing
+# The unit's own flow is run to its global route with its port latency, and the tree is timed
+# with the wires that the global router estimates. pnr_unit goes on from the same global route.
+pnr_route_latency:
+	@test -n "$(PNR_UNIT)" || { echo "pnr: no PNR_UNIT given"; exit 1; }
+	@echo "pnr: $(PNR_DESIGN) at $(PNR_UNIT_PARAMS), flow to the global route in $(SYN_BUILD)"
+	$(PNR_UNIT_FLOW) grt
+	@echo "pnr: $(PNR_UNIT) clock tree latency after global routing at WC and BC"
+	@rm -f $(PNR_UNIT_LOGS)/route_latency.log
+	$(PNR_UNIT_FLOW) RUN_SCRIPT=$(abspath syn/route_latency.tcl) RUN_LOG_NAME_STEM=route_latency \
+		run > /dev/null
+	@awk '/^pnr route latency:/ { print "$(PNR_UNIT) " $$0; lines++ } \
+		END { if (lines != 2) { print "pnr: $(PNR_UNIT) FAIL, " lines + 0 " of 2 latency lines"; exit 1 } }' \
+		$(PNR_UNIT_LOGS)/route_latency.log
 
 # Synthesize the block at the gate-test sizes and run the gate-level tests in Icarus
 # Each test compiles and runs under a memory limit, and the time and peak memory of each step
