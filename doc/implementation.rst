@@ -182,17 +182,38 @@ they would with no latency. The ideal latency is dropped once the clock is
 propagated after clock tree synthesis.
 
 The latency must not exceed the clock latency of the earliest register or
-macro of the unit's own tree, at the corner being checked. One value serves
-both corners, so it is bounded by the earliest register at BC, where the
-tree is fastest. Each unit's value is set in the Makefile as
+macro of the unit's own routed tree, at the corner being checked. One value
+serves both corners, so it is bounded by the earliest register at BC, where
+the tree is fastest. Each unit's value is set in the Makefile as
 ``PNR_LATENCY_``\ *unit* and reaches the constraint file as
 ``SHN_CLOCK_LATENCY``. A unit without a value, and ``make synth``, run with
-no latency. ``make pnr_latency PNR_UNIT=...`` measures the tree. It places
-the unit, builds its clock tree with no latency and no hold repair in a flow
-variant of its own (*unit*\ ``_latency``), and prints the earliest and
-latest register's clock latency at WC and BC. The routed check of
-``make pnr`` measures the routed tree again and fails the unit when the port
-clock's latency exceeds the earliest register at either corner.
+no latency.
+
+Two targets measure a unit's tree before it is routed, and print the
+earliest and latest register's clock latency at WC and BC.
+
+- ``make pnr_latency PNR_UNIT=...`` places the unit and builds its clock
+  tree with no latency and no hold repair, in a flow variant of its own
+  (*unit*\ ``_latency``). It estimates the wires from the placement.
+- ``make pnr_route_latency PNR_UNIT=...`` runs the unit's own flow to its
+  global route, with its latency, and estimates the wires from the global
+  route. ``make pnr_unit`` goes on from the same global route.
+
+The routed check of ``make pnr`` measures the routed tree again, with the
+extracted wires, and fails the unit when the port clock's latency exceeds
+the earliest register at either corner.
+
+Neither estimate gives the routed tree. For ``shn_mem`` the earliest
+register at BC was at 194.1 ps with the placement's wires, 97.1 ps with the
+global route's and 123.0 ps in the routed design, so only the global route
+gives a bound. A unit that has been routed takes its latency from its
+routed tree. A unit that has not takes the earliest register of
+``make pnr_route_latency`` at BC, scaled by 1.267 (123.0 over 97.1, as
+``shn_mem`` came out), and rounded down to 10 ps. The tree does not follow
+the latency. Before the tree is built, ``clk`` and the port clock carry the
+same latency, so placement sees the same paths. The trees of ``shn_mem``
+with 180 ps and with 120 ps had 350 and 349 buffers, and their global routes
+put the earliest register at BC at 97.1 ps and 97.2 ps.
 
 Unit layouts
 ============
@@ -703,16 +724,51 @@ a layout. Timing the netlist took about 3 minutes more.
 Unit layout results
 ===================
 
-``make pnr_unit PNR_UNIT=shn_mem`` on commit da879c0 routed ``shn_mem`` in
-detail on its third attempt, with no router violation, in 51.8 minutes and
-10.8 GB for the detailed router. Setup and hold are met at both corners
-(setup 574.4 ps at WC, hold 84.5 ps at WC and 30.9 ps at BC), but
-``syn/pnr_check.tcl`` fails the unit: the routed tree reaches its earliest
-register after 210.5 ps at WC and 123.0 ps at BC, and the 180 ps port clock,
-set from ``make pnr_latency`` (194.1 ps at BC before hold repair), is later
-than 123.0 ps. The BC hold figure therefore rests on more latency than the
-unit's own tree has, and it does not count. The port clock of ``shn_mem``
-must be measured on the routed tree and the unit laid out again.
+The units below were laid out with the port clock by
+``make pnr_unit PNR_UNIT=... SYN_CORES=2`` on the shared 8-core machine, one
+detailed router at a time. Their RTL is that of commit 30b9ca7. The commit
+column gives the commit that each layout ran on, which differs from 30b9ca7
+only in the port latencies and the latency targets. The cells are the placed
+instances, with buffers, tap cells and fillers. The flow time is the sum of
+the flow's step times, and the peak memory is the largest of any step, which
+is the detailed router's.
+
+.. list-table:: Unit layouts with the port clock (``make pnr_unit``)
+   :header-rows: 1
+
+   * - Unit
+     - Commit
+     - Port latency
+     - Cells
+     - Unrouted nets
+     - Router violations
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Flow time
+     - Peak memory
+   * - ``shn_mem``
+     - c6d6530
+     - 120 ps
+     - 89,520
+     - 0
+     - 0
+     - 585.4 / 840.6
+     - 78.4 / 40.6
+     - 56 min
+     - 10.5 GB
+
+``shn_mem`` meets every check. Its routed tree reaches the earliest register
+after 211.7 ps at WC and 124.0 ps at BC, both later than the 120 ps port
+clock. The hold repair after its clock tree found 1,393 endpoints short of
+hold and fixed them with 1,545 buffers, within the flow's own buffer limit.
+The detailed router took 40.7 minutes and 10.5 GB.
+
+The layout before it, on commit da879c0 with the port clock at 180 ps, was
+also routed with no router violation and met setup and hold at WC and BC
+(hold 84.5 ps at WC and 30.9 ps at BC), but failed the check of the port
+clock. That port clock had been set from ``make pnr_latency`` (194.1 ps at
+BC), and the routed tree reached its earliest register at BC after 123.0 ps.
+The 120 ps of the present layout is taken from that routed tree.
 
 The five units below were laid out before the port clock was added, on the
 constraint file of release 1.0, whose port delays count from the clock port
@@ -801,55 +857,66 @@ An input's 139 ps minimum delay counted from the clock port, while the
 unit's tree delays the clock at its registers by 194 ps to 248 ps at BC.
 The port clock (see Port clock latency) removes that mismatch.
 
-``make pnr_latency`` measured the trees below with the constraint file of
-commit da879c0 (``shn_snp`` on 7632c9c, whose constraint file is the same).
-The latency of each unit is set at least 10 ps below the earliest register
-at BC.
+The table gives the earliest register of each unit's tree at BC, as each
+target measured it (see Port clock latency). ``make pnr_latency`` ran on
+commit da879c0 for ``shn_mem`` and ``shn_dbuf``, and on c6d6530 for
+``shn_snp``. ``make pnr_route_latency`` and the routed check ran in the
+layouts of the unit layout tables, on the commits given there. For
+``shn_mem`` the figures of the layout at 180 ps come first.
 
-.. list-table:: Clock tree latency (``make pnr_latency``)
+.. list-table:: Earliest register at BC (ps)
    :header-rows: 1
 
    * - Unit
-     - Earliest / latest register, WC (ps)
-     - Earliest / latest register, BC (ps)
-     - ``PNR_LATENCY_``\ *unit* (ps)
+     - ``make pnr_latency``
+     - ``make pnr_route_latency``
+     - Routed, ``make pnr_unit``
+     - ``PNR_LATENCY_``\ *unit*
    * - ``shn_mem``
-     - 286.5 / 359.0
-     - 194.1 / 248.4
-     - 180
+     - 194.1
+     - 97.1, 97.2
+     - 123.0, 124.0
+     - 120
    * - ``shn_dbuf``
-     - 280.8 / 363.3
-     - 194.3 / 260.7
-     - 180
+     - 194.3
+     - 66.9
+     - not yet routed
+     - 80
    * - ``shn_snp``, at ``PNR_PARAMS_shn_snp``
-     - 312.3 / 363.1
-     - 211.0 / 250.8
-     - 200
+     - 211.9
+     - 92.8
+     - not yet routed
+     - 110
 
 The earliest clock pins are the RAM macros' clock pins, the latest are
-flops. The flow's own clock tree of each unit in ``make pnr_unit`` came out
-with the same earliest latency at WC as in the measurement (286.5 ps for
-``shn_mem``, 281.4 ps for ``shn_dbuf``, in the flow's ``4_cts_final``
-report).
+flops. The placement's wires put the earliest register of ``shn_mem`` and
+``shn_dbuf`` at the same 194 ps, but the global route puts that of
+``shn_dbuf`` 30 ps earlier, so a latency taken from ``make pnr_latency``
+less the drop seen on ``shn_mem`` would have been later than the tree of
+``shn_dbuf``.
 
-With the port clock, the hold repair of ``shn_mem`` after its clock tree
-found 214 endpoints short of hold and fixed them with 238 buffers, within
-the flow's own buffer limit. ``shn_dbuf`` and ``shn_snp`` had no endpoint
-short of hold after their clock trees. On the constraint file of release
+With the port clock at 180 ps, the hold repair of ``shn_mem`` after its
+clock tree found 214 endpoints short of hold and fixed them with 238
+buffers, and at 120 ps 1,393 endpoints with 1,545 buffers, each within the
+flow's own buffer limit. A lower port clock moves an input's data earlier,
+so more inputs need padding. ``shn_dbuf`` and ``shn_snp`` had no endpoint
+short of hold after their clock trees at 180 ps and 200 ps. At 80 ps and
+110 ps they had 754 and 573, fixed with 519 and 456 buffers. On the constraint file of release
 1.0, ``shn_snp`` had left 2,563 endpoints short of hold after its tree.
 
-New layouts
------------
+Layouts to the global route
+---------------------------
 
 The layouts below ran with ``SYN_CORES=2`` on the shared 8-core machine,
 while other jobs used up to 15 GB of its 23 GB. ``shn_mem`` and
 ``shn_dbuf`` ran on commit da879c0, ``shn_rx`` on 898c7d7, which changes
 only the ingress unit's macro placement, and ``shn_snp`` on 7bda63a, which
-sets only its port latency. The slacks after global
+sets only its port latency. Their RTL and port latencies are older than
+those of the unit layout tables above. The slacks after global
 routing are the worst over both corners, with the parasitics that the
 global router estimates, from the flow's ``5_global_route`` report.
 
-.. list-table:: New layouts, state after global routing (``make pnr_unit``)
+.. list-table:: Earlier layouts, state after global routing (``make pnr_unit``)
    :header-rows: 1
 
    * - Unit
@@ -904,10 +971,8 @@ out-of-memory handler stopped it three times.
   ``shn_mem`` could route alone.
 - ``shn_mem``: stopped at 60% of the first pass after 36 minutes at
   9.1 GB, with 1,885 violations so far, and again at 40% after 37 minutes
-  at 8.2 GB. It was started a third time from its global route. That run
-  ended its first pass with 5,042 violations after 19 minutes at a peak of
-  10.2 GB and its second pass with 291 violations at a peak of 10.5 GB, and
-  was still routing when these figures were written.
+  at 8.2 GB. It was started a third time from its global route and routed
+  with no violation (see Unit layout results).
 - ``shn_rx``: run to its global route only, with no port latency, because
   no second router fitted in memory. Its hold repair after the clock tree
   inserted 4,489 buffers, as on commit 19e7fe4. A port latency measured on
@@ -943,7 +1008,7 @@ and 13.6 GB in the router. Its floorplan shows the cause that was found.
   routed, so they were left as they are.
 
 The router's memory grows through its first pass in every unit run here,
-so the 13.6 GB is not due to the violations alone (see New layouts). The
+so the 13.6 GB is not due to the violations alone (see Layouts to the global route). The
 report of the old run was not kept, so where its violations lay was not
 checked against the gaps above.
 
