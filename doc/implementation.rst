@@ -203,17 +203,23 @@ The routed check of ``make pnr`` measures the routed tree again, with the
 extracted wires, and fails the unit when the port clock's latency exceeds
 the earliest register at either corner.
 
-Neither estimate gives the routed tree. For ``shn_mem`` the earliest
-register at BC was at 194.1 ps with the placement's wires, 97.1 ps with the
-global route's and 123.0 ps in the routed design, so only the global route
-gives a bound. A unit that has been routed takes its latency from its
-routed tree. A unit that has not takes the earliest register of
-``make pnr_route_latency`` at BC, scaled by 1.267 (123.0 over 97.1, as
-``shn_mem`` came out), and rounded down to 10 ps. The tree does not follow
-the latency. Before the tree is built, ``clk`` and the port clock carry the
-same latency, so placement sees the same paths. The trees of ``shn_mem``
-with 180 ps and with 120 ps had 350 and 349 buffers, and their global routes
-put the earliest register at BC at 97.1 ps and 97.2 ps.
+Neither estimate gives the routed tree. The placement's wires put the
+earliest register later than the routed design does, and the global route's
+put it earlier, by an amount that differs from unit to unit (see Port clock
+and hold). Only the global route therefore gives a bound before a unit is
+routed. A unit that has been routed takes its latency from its routed tree
+when it is laid out again. A unit that has not takes the earliest register
+of ``make pnr_route_latency`` at BC, scaled by 1.267, and rounded down to
+10 ps. The factor is the smallest seen, that of ``shn_mem`` (123.0 ps
+routed over 97.1 ps after global routing). The latency may then be well
+below the routed tree, which the check allows, at the cost of more hold
+buffers at the inputs.
+
+The tree does not follow the latency. Before the tree is built, ``clk`` and
+the port clock carry the same latency, so placement sees the same paths. The
+trees of ``shn_mem`` with 180 ps and with 120 ps had 350 and 349 buffers,
+and their global routes put the earliest register at BC at 97.1 ps and
+97.2 ps.
 
 Unit layouts
 ============
@@ -756,6 +762,16 @@ is the detailed router's.
      - 78.4 / 40.6
      - 56 min
      - 10.5 GB
+   * - ``shn_dbuf``
+     - ca35b77
+     - 80 ps
+     - 91,025
+     - 0
+     - 0
+     - 85.8 / 625.3
+     - 76.3 / 43.1
+     - 75 min
+     - 11.3 GB
 
 ``shn_mem`` meets every check. Its routed tree reaches the earliest register
 after 211.7 ps at WC and 124.0 ps at BC, both later than the 120 ps port
@@ -763,7 +779,24 @@ clock. The hold repair after its clock tree found 1,393 endpoints short of
 hold and fixed them with 1,545 buffers, within the flow's own buffer limit.
 The detailed router took 40.7 minutes and 10.5 GB.
 
-The layout before it, on commit da879c0 with the port clock at 180 ps, was
+``shn_dbuf`` meets every check. Its routed tree reaches the earliest
+register after 190.2 ps at WC and 120.0 ps at BC, against its 80 ps port
+clock. Its hold repair after the clock tree fixed 754 endpoints with 519
+buffers. The detailed router took 59.0 minutes and 11.3 GB. Its worst setup
+path at WC, with 85.8 ps of slack, runs from ``datin_flit`` to
+``out_rd_ready`` through logic alone, so the port latency has no effect on
+it.
+
+``shn_snp`` (on commit 9ae94e6, port clock 110 ps) and ``shn_rx`` (on
+ba841e3, port clock 150 ps) have been run to their global routes, with no
+overflow. Their clock trees left 573 and 375 endpoints short of hold, fixed
+with 456 and 1,236 buffers. After global routing ``shn_snp`` has 4.2 ps of
+setup slack and 51.2 ps of hold slack, and ``shn_rx`` 392.3 ps and 11.4 ps,
+the worst over both corners in the flow's ``5_global_route`` report. With
+no port latency, the clock tree of ``shn_rx`` had left 5,203 endpoints short
+of hold, fixed with 4,321 buffers.
+
+The ``shn_mem`` layout before, on commit da879c0 with the port clock at 180 ps, was
 also routed with no router violation and met setup and hold at WC and BC
 (hold 84.5 ps at WC and 30.9 ps at BC), but failed the check of the port
 clock. That port clock had been set from ``make pnr_latency`` (194.1 ps at
@@ -861,7 +894,9 @@ The table gives the earliest register of each unit's tree at BC, as each
 target measured it (see Port clock latency). ``make pnr_latency`` ran on
 commit da879c0 for ``shn_mem`` and ``shn_dbuf``, and on c6d6530 for
 ``shn_snp``. ``make pnr_route_latency`` and the routed check ran in the
-layouts of the unit layout tables, on the commits given there. For
+layouts of the unit layout tables, on the commits given there, except the
+first figure of ``shn_rx``, which ``make pnr_route_latency`` measured on
+commit 9ae94e6 with no port latency. For
 ``shn_mem`` the figures of the layout at 180 ps come first.
 
 .. list-table:: Earliest register at BC (ps)
@@ -880,20 +915,25 @@ layouts of the unit layout tables, on the commits given there. For
    * - ``shn_dbuf``
      - 194.3
      - 66.9
-     - not yet routed
+     - 120.0
      - 80
    * - ``shn_snp``, at ``PNR_PARAMS_shn_snp``
      - 211.9
      - 92.8
      - not yet routed
      - 110
+   * - ``shn_rx``
+     - not measured
+     - 119.5, 119.5
+     - not yet routed
+     - 150
 
 The earliest clock pins are the RAM macros' clock pins, the latest are
 flops. The placement's wires put the earliest register of ``shn_mem`` and
-``shn_dbuf`` at the same 194 ps, but the global route puts that of
-``shn_dbuf`` 30 ps earlier, so a latency taken from ``make pnr_latency``
-less the drop seen on ``shn_mem`` would have been later than the tree of
-``shn_dbuf``.
+``shn_dbuf`` at the same 194 ps, and their routed trees put it at 124.0 ps
+and 120.0 ps, but the global route put that of ``shn_dbuf`` 30 ps earlier.
+The routed tree came out 1.27 times the global route's figure for
+``shn_mem`` and 1.79 times for ``shn_dbuf``.
 
 With the port clock at 180 ps, the hold repair of ``shn_mem`` after its
 clock tree found 214 endpoints short of hold and fixed them with 238

@@ -167,10 +167,10 @@ rows were taken on the RTL of release 1.0 and have not been run again.
 | Area at full size, macros included, same run | none | 224,316 um2 | `make synth` |
 | Worst setup slack at WC, 360 MHz, before placement, same run | 0 ps or more | 124.8 ps | `make synth` |
 | Worst hold slack at BC, before placement, same run | 0 ps or more | -2.0 ps (missed) | `make synth` |
-| Units laid out with every net routed and no router violation | every unit | `shn_csr`, `shn_io`, `shn_rty`, `shn_fmp`, `shn_amo` on the constraint file of release 1.0, and `shn_mem` with the port clock (6 of 11) | `make pnr`, `make pnr_unit` (`shn_mem`) |
-| Worst setup slack at WC and BC of the laid-out units | 0 ps or more | 318.2 / 995.5 ps (`shn_csr`), 623.7 / 1,333.7 ps (`shn_io`), 687.9 / 1,310.9 ps (`shn_rty`), 477.4 / 833.0 ps (`shn_fmp`), 242.3 / 655.5 ps (`shn_amo`), 585.4 / 840.6 ps (`shn_mem`) | `make pnr`, `make pnr_unit` (`shn_mem`) |
-| Worst hold slack at WC and BC of the laid-out units | 0 ps or more | 49.2 / 46.2 ps (`shn_csr`), 34.4 / 51.6 ps (`shn_io`), 86.3 / 51.5 ps (`shn_rty`), 21.9 / 49.6 ps (`shn_fmp`), 46.9 / 9.6 ps (`shn_amo`), 78.4 / 40.6 ps (`shn_mem`) | `make pnr`, `make pnr_unit` (`shn_mem`) |
-| Worst setup / hold slack after global routing, not yet routed in detail | 0 ps or more when routed | 70.4 / 44.6 ps (`shn_dbuf`), 470.7 / 0.2 ps (`shn_rx`), 1.1 / 51.4 ps (`shn_snp`) | `make pnr_unit`, global route report |
+| Units laid out with every net routed and no router violation | every unit | `shn_csr`, `shn_io`, `shn_rty`, `shn_fmp`, `shn_amo` on the constraint file of release 1.0, and `shn_mem` and `shn_dbuf` with the port clock (7 of 11) | `make pnr`, `make pnr_unit` (`shn_mem`, `shn_dbuf`) |
+| Worst setup slack at WC and BC of the laid-out units | 0 ps or more | 318.2 / 995.5 ps (`shn_csr`), 623.7 / 1,333.7 ps (`shn_io`), 687.9 / 1,310.9 ps (`shn_rty`), 477.4 / 833.0 ps (`shn_fmp`), 242.3 / 655.5 ps (`shn_amo`), 585.4 / 840.6 ps (`shn_mem`), 85.8 / 625.3 ps (`shn_dbuf`) | `make pnr`, `make pnr_unit` (`shn_mem`, `shn_dbuf`) |
+| Worst hold slack at WC and BC of the laid-out units | 0 ps or more | 49.2 / 46.2 ps (`shn_csr`), 34.4 / 51.6 ps (`shn_io`), 86.3 / 51.5 ps (`shn_rty`), 21.9 / 49.6 ps (`shn_fmp`), 46.9 / 9.6 ps (`shn_amo`), 78.4 / 40.6 ps (`shn_mem`), 76.3 / 43.1 ps (`shn_dbuf`) | `make pnr`, `make pnr_unit` (`shn_mem`, `shn_dbuf`) |
+| Worst setup / hold slack after global routing, not yet routed in detail | 0 ps or more when routed | 392.3 / 11.4 ps (`shn_rx`, port clock 150 ps), 4.2 / 51.2 ps (`shn_snp`, port clock 110 ps) | `make pnr_route_latency`, global route report |
 | Control outputs known after reset, netlist at the gate-test sizes (568,111 cells) | all | all, in each of 64 cycles | `make pnr` (`pnr_netlist`) |
 | Line test on the netlist at the gate-test sizes | pass | pass | `make pnr` (`pnr_netlist`) |
 
@@ -222,14 +222,15 @@ hang or deadlock is known. The release has these open points:
   the constraint file of release 1.0, before port delays counted from the
   port clock, and have not been laid out again since. `make pnr` has not run
   on one commit. Port delays now count from a virtual clock with the unit's
-  clock tree latency. With it `shn_mem` meets every routed check, with its
-  port clock at 120 ps, taken from the routed tree of its layout before.
+  clock tree latency. With it `shn_mem` and `shn_dbuf` meet every routed
+  check. The port clock of `shn_mem` is 120 ps, taken from the routed tree
+  of its layout before, and that of `shn_dbuf` 80 ps, from its global route.
   That layout had its port clock at 180 ps from the clock tree before
   routing, and failed the check because its routed tree reached its first
   register at BC after 123.0 ps. The detailed router grows past 8 GB in its
-  first pass (10.5 GB for `shn_mem`), so one router runs at a time. `shn_dbuf`
-  and `shn_snp` take their port clocks from their global routes and have no
-  routed result yet. `shn_rx` now places its beat RAM
+  first pass (10.5 GB for `shn_mem`, 11.3 GB for `shn_dbuf`), so one router
+  runs at a time. `shn_snp` and `shn_rx` take their port clocks from their
+  global routes and have no routed result yet. `shn_rx` now places its beat RAM
   tiles from its own script, because the macro placer had put two tiles pin
   edge to pin edge 4 um apart. Whether that removes its router violations
   is not yet shown. `shn_trk` and `shn_sf` have not been laid out whole or
