@@ -796,10 +796,10 @@ the worst over both corners in the flow's ``5_global_route`` report. With
 no port latency, the clock tree of ``shn_rx`` had left 5,203 endpoints short
 of hold, fixed with 4,321 buffers.
 
-The ``shn_mem`` layout before, on commit da879c0 with the port clock at 180 ps, was
-also routed with no router violation and met setup and hold at WC and BC
-(hold 84.5 ps at WC and 30.9 ps at BC), but failed the check of the port
-clock. That port clock had been set from ``make pnr_latency`` (194.1 ps at
+The ``shn_mem`` layout before, on commit da879c0 with the port clock at
+180 ps, was also routed with no router violation and met setup and hold at
+WC and BC (hold 84.5 ps at WC and 30.9 ps at BC), but failed the check of
+the port clock. That port clock had been set from ``make pnr_latency`` (194.1 ps at
 BC), and the routed tree reached its earliest register at BC after 123.0 ps.
 The 120 ps of the present layout is taken from that routed tree.
 
@@ -896,8 +896,8 @@ commit da879c0 for ``shn_mem`` and ``shn_dbuf``, and on c6d6530 for
 ``shn_snp``. ``make pnr_route_latency`` and the routed check ran in the
 layouts of the unit layout tables, on the commits given there, except the
 first figure of ``shn_rx``, which ``make pnr_route_latency`` measured on
-commit 9ae94e6 with no port latency. For
-``shn_mem`` the figures of the layout at 180 ps come first.
+commit 9ae94e6 with no port latency. For ``shn_mem`` the figures of the
+layout at 180 ps come first.
 
 .. list-table:: Earliest register at BC (ps)
    :header-rows: 1
@@ -941,8 +941,9 @@ buffers, and at 120 ps 1,393 endpoints with 1,545 buffers, each within the
 flow's own buffer limit. A lower port clock moves an input's data earlier,
 so more inputs need padding. ``shn_dbuf`` and ``shn_snp`` had no endpoint
 short of hold after their clock trees at 180 ps and 200 ps. At 80 ps and
-110 ps they had 754 and 573, fixed with 519 and 456 buffers. On the constraint file of release
-1.0, ``shn_snp`` had left 2,563 endpoints short of hold after its tree.
+110 ps they had 754 and 573, fixed with 519 and 456 buffers. On the
+constraint file of release 1.0, ``shn_snp`` had left 2,563 endpoints short
+of hold after its tree.
 
 Layouts to the global route
 ---------------------------
@@ -1048,9 +1049,9 @@ and 13.6 GB in the router. Its floorplan shows the cause that was found.
   routed, so they were left as they are.
 
 The router's memory grows through its first pass in every unit run here,
-so the 13.6 GB is not due to the violations alone (see Layouts to the global route). The
-report of the old run was not kept, so where its violations lay was not
-checked against the gaps above.
+so the 13.6 GB is not due to the violations alone (see Layouts to the
+global route). The report of the old run was not kept, so where its
+violations lay was not checked against the gaps above.
 
 ``syn/shn_rx_macros.tcl`` places the tiles in a row along the bottom edge
 of the core, unmirrored, 18.4 um apart, so that each pin edge faces a
