@@ -796,6 +796,14 @@ the worst over both corners in the flow's ``5_global_route`` report. With
 no port latency, the clock tree of ``shn_rx`` had left 5,203 endpoints short
 of hold, fixed with 4,321 buffers.
 
+The detailed router of ``shn_snp`` was stopped by the kernel's
+out-of-memory handler at 80% of its first pass, after 13 minutes, at a peak
+of 13.7 GB and with 4,539 violations so far, while another job on the
+machine held about 10 GB. A stopped router is not counted as an attempt. It
+was started again from the same global route and was still routing when
+these figures were written. ``shn_rx`` was not routed in detail, because
+only one router fits in memory.
+
 The ``shn_mem`` layout before, on commit da879c0 with the port clock at
 180 ps, was also routed with no router violation and met setup and hold at
 WC and BC (hold 84.5 ps at WC and 30.9 ps at BC), but failed the check of
@@ -1061,10 +1069,8 @@ macro fixed and skips them.
 Units not laid out
 ------------------
 
-``shn_snp`` (51,050 cells before placement, at ``PNR_PARAMS_shn_snp``)
-was laid out to its global route only, on commit 7bda63a. Its clock tree
-left no endpoint short of hold, and no second router fitted in memory
-beside ``shn_mem``.
+``shn_snp`` (at ``PNR_PARAMS_shn_snp``) and ``shn_rx`` have been laid out
+to their global routes only (see Unit layout results).
 
 ``shn_trk`` and ``shn_sf`` have not been laid out, whole or by sub-module.
 At the gate-test sizes their synthesized netlists have 108,906 and 219,878

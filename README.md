@@ -230,7 +230,9 @@ hang or deadlock is known. The release has these open points:
   register at BC after 123.0 ps. The detailed router grows past 8 GB in its
   first pass (10.5 GB for `shn_mem`, 11.3 GB for `shn_dbuf`), so one router
   runs at a time. `shn_snp` and `shn_rx` take their port clocks from their
-  global routes and have no routed result yet. `shn_rx` now places its beat RAM
+  global routes and have no routed result yet. The router of `shn_snp` grew
+  to 13.7 GB in its first pass and was stopped by the out-of-memory handler
+  beside another job. `shn_rx` now places its beat RAM
   tiles from its own script, because the macro placer had put two tiles pin
   edge to pin edge 4 um apart. Whether that removes its router violations
   is not yet shown. `shn_trk` and `shn_sf` have not been laid out whole or
