@@ -110,10 +110,13 @@ PNR_UNIT_PARAMS = $(or $(PNR_PARAMS_$(PNR_UNIT)),$(PNR_PARAMS))
 
 # Clock tree insertion delay of each unit in ps
 # The port delays count from a virtual clock with this latency. Each value is at most the
-# earliest register's clock latency at BC in the unit's own tree, measured by make pnr_latency.
-PNR_LATENCY_shn_mem ?= 180
-PNR_LATENCY_shn_dbuf ?= 180
-PNR_LATENCY_shn_snp ?= 200
+# earliest register's clock latency at BC in the unit's routed tree. shn_mem's is taken from its
+# previous routed layout. A unit with no routed layout yet takes the earliest register of its
+# global route, scaled by 1.267 as shn_mem's routed tree was, and rounded down to 10 ps.
+PNR_LATENCY_shn_mem ?= 120
+PNR_LATENCY_shn_dbuf ?= 80
+PNR_LATENCY_shn_snp ?= 110
+PNR_LATENCY_shn_rx ?= 150
 PNR_UNIT_LATENCY = $(or $(PNR_LATENCY_$(PNR_UNIT)),0)
 
 PNR_UNIT_DESIGN = DESIGN_NAME=$(PNR_DESIGN) DESIGN_NICKNAME=shn_top \
@@ -132,7 +135,7 @@ GATE_TESTS = shn_gate_reset_tb shn_gate_line_tb
 GATE_MODELS = syn/shn_gate_rams.sv $(wildcard $(ASAP7_VERILOG)/stdcell/*RVT*.v) \
 	$(ASAP7_VERILOG)/stdcell/empty.v
 
-.PHONY: synth pnr pnr_unit pnr_latency pnr_netlist
+.PHONY: synth pnr pnr_unit pnr_latency pnr_route_latency pnr_netlist
 
 # Synthesize the full-size design and time it at both corners
 synth:
@@ -194,6 +197,21 @@ pnr_latency:
 	@awk '/^pnr latency:/ { print "$(PNR_UNIT) " $$0; lines++ } \
 		END { if (lines != 2) { print "pnr: $(PNR_UNIT) FAIL, " lines + 0 " of 2 latency lines"; exit 1 } }' \
 		$(PNR_LATENCY_LOGS)/clock_latency.log
+
+# Measure the clock tree of one unit after global routing
+# The unit's own flow is run to its global route with its port latency, and the tree is timed
+# with the wires that the global router estimates. pnr_unit goes on from the same global route.
+pnr_route_latency:
+	@test -n "$(PNR_UNIT)" || { echo "pnr: no PNR_UNIT given"; exit 1; }
+	@echo "pnr: $(PNR_DESIGN) at $(PNR_UNIT_PARAMS), flow to the global route in $(SYN_BUILD)"
+	$(PNR_UNIT_FLOW) grt
+	@echo "pnr: $(PNR_UNIT) clock tree latency after global routing at WC and BC"
+	@rm -f $(PNR_UNIT_LOGS)/route_latency.log
+	$(PNR_UNIT_FLOW) RUN_SCRIPT=$(abspath syn/route_latency.tcl) RUN_LOG_NAME_STEM=route_latency \
+		run > /dev/null
+	@awk '/^pnr route latency:/ { print "$(PNR_UNIT) " $$0; lines++ } \
+		END { if (lines != 2) { print "pnr: $(PNR_UNIT) FAIL, " lines + 0 " of 2 latency lines"; exit 1 } }' \
+		$(PNR_UNIT_LOGS)/route_latency.log
 
 # Synthesize the block at the gate-test sizes and run the gate-level tests in Icarus
 # Each test compiles and runs under a memory limit, and the time and peak memory of each step
