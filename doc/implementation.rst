@@ -801,8 +801,9 @@ The detailed router of ``shn_snp`` was stopped by the kernel's
 out-of-memory handler at 80% of its first pass, after 13 minutes, at a peak
 of 13.7 GB and with 4,539 violations so far, while another job on the
 machine held about 10 GB. A stopped router is not counted as an attempt. It
-was started again from the same global route and was still routing when
-these figures were written. ``shn_rx`` was not routed in detail, because
+was started again from the same global route, ended its first pass with
+8,333 violations at a peak of 13.8 GB, and stopped without a result in its
+first optimization iteration, when the job that ran the flow ended. ``shn_rx`` was not routed in detail, because
 only one router fits in memory.
 
 The ``shn_mem`` layout before, on commit da879c0 with the port clock at

@@ -242,7 +242,8 @@ hang or deadlock is known. The release has these open points:
   runs at a time. `shn_snp` and `shn_rx` take their port clocks from their
   global routes and have no routed result yet. The router of `shn_snp` grew
   to 13.7 GB in its first pass and was stopped by the out-of-memory handler
-  beside another job. `shn_rx` now places its beat RAM
+  beside another job, and its second run stopped without a result in its
+  first optimization iteration. `shn_rx` now places its beat RAM
   tiles from its own script, because the macro placer had put two tiles pin
   edge to pin edge 4 um apart. Whether that removes its router violations
   is not yet shown. `shn_trk` and `shn_sf` have not been laid out whole or
