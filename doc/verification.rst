@@ -1160,11 +1160,19 @@ write arrived at cycle 6086). In each, a stashing write was replayed behind
 an ordinary victim of its own line, then ran as a miss and wrote memory with
 no ``SNP_STASH``. Seed 208 placed no filter error. Stashing writes drops a
 stash behind an error or sweep victim of its own line only, so this is
-listed as a design fault in ``dv/known_issues.txt`` under
-``rand_stash_cancel``. Two probes with more crowded sets, two masked ways on
-two sets of five lines (seed 204) and four masked ways on one set of eight
-lines (seed 203), also held requests longer than the checker's 2,000-cycle
-bound (worst 2,205 and 2,233 cycles). They are not in ``make test``.
+was a design fault. It was fixed in the filter and tracker (commit 53dc181),
+whose unit tests failed on the tree without the fix. On the fixed design seed
+205 then failed on a reference-model report of a request that began behind a
+stashing partial write whose stash had been dropped. The model settled such a
+drop only at the write's next message, and it now ends the write first when a
+request for its line begins. Seed 205 passes since, with 23.8% of its 269
+stashing writes taken, 55.0% declined, 0.4% dropped and 20.8% cancelled (53
+cancels by busy ways, 3 by a filter error alone). Two probes with more
+crowded sets, two masked ways on two sets of five lines (seed 204) and four
+masked ways on one set of eight lines (seed 203), also held requests longer
+than the checker's 2,000-cycle bound (worst 2,205 and 2,233 cycles, and 2,084
+for seed 204 after both fixes). They are not in ``make test``.
+
 Faults planted at the ports
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -1444,20 +1452,34 @@ the repository, ``sf`` failed m38 on its expected actions and ``csr`` failed
 m42 on its count reads. The other 30 rows of the table were not part of this
 run.
 The top-level mutant runs pass ``+stop_on_error``, whose watcher in the
-testbench starts counting errors at the first clock edge. It used to start at
-time 0, where it could read error counts that other processes had not yet
-set, and end the run at once with a ``FAIL`` line that names no test, which
-the runner counted as a kill. This was seen once, in a run of m46, and the
-other top-level rows have not been run again since the change.
+testbench starts counting errors at the first clock edge. An error test that
+counts expected errors, such as ``err_snoop_beat_extra``, fails under that
+plusarg on the design itself, so a top-level row must name a test that passes
+with it. The tests of six of the seven top-level rows were run with it on the
+design (on commit 30b9ca7) and passed. The seventh, ``rand_sharing`` for m27,
+was not run that way.
 
-``make mutants`` was run on the clone of a rehearsal of ``.ci/run`` on
-commit 274b56a, with m4 moved to line 233 of ``shn_sf_decide.sv``, where an
-added input had shifted it. The 31 rows that a unit test catches gave 29
-killed, m11 (waived) and m18 (equivalent). Of the seven rows that a
-top-level test catches, m23, m24, m26 and m27 were killed by
-``err_req_no_credit``, ``dir_dat_in_stall``, ``dir_victim_kept_entry`` and
-``rand_sharing``, and m28, m35 and m36 had not run when the working time
-ended, so the full run of the table has not finished on this tree.
+A top-level row rebuilds the testbench in its copy of the tree. The builds
+share a compiler cache with the build of ``make test``, so only the changed
+module is compiled again, but Verilator's scheduling step peaks near 11 GB
+on this testbench. ``dv/mutants/run.sh`` therefore hands the rows a lock
+(``TB_VERILATE_LOCK``), under which ``dv/run_tests.sh`` verilates one build
+at a time, while the C++ of the builds compiles side by side.
+
+In a rehearsal of ``.ci/run`` on a clean clone of commit a8b65a7, before that
+lock was added, ``make mutants`` killed 35 of the 38 rows of the CI units in
+12.9 minutes. m11 is waived and m18 proved equivalent, as before. m36, which
+writes an atomic result with a zero byte mask, survived its test
+``cc_partial_dirty`` and every atomic test (``io_atomic_cas``,
+``uc_cas_counter``, ``dir_amo_chain_latency``, ``early_wake_copy_port``,
+``err_snoop_beat_extra`` and ``err_owner_ack``, run on a copy with the fault).
+The data buffer reads a row's byte mask only for a beat that was never
+filled, and a probe assertion that an atomic writes only filled beats, run
+over all top-level tests in a copy of the tree, fired only in ``err_owner_ack``
+and ``err_owner_ack_slot``, where the owner answered without its line. The
+specification leaves that line undefined (Errors, ``RSPI_SNP_ACK`` from the
+owner), so m36 is waived in ``dv/mutants/waivers.txt`` as the second of the
+two waivers.
 
 Gate-level tests
 ----------------
@@ -1886,10 +1908,10 @@ directed tests.
 The last column gives the outcomes that the reference model counted in the
 logs of those two runs on a build of commit a1c9111 without coverage, so a
 point's hits can be fewer where two stashes settle in one cycle. ``make
-coverage`` has not been run with these points. ``cov_rand_stash_drop_error``
-is not reached by the runs of ``make test`` and is listed in
-``dv/known_issues.txt``. It was reached once each in runs on two sets of two
-and three masked ways (seeds 201 and 204), which are not in ``make test``.
+coverage`` was later run with these points in the rehearsal of ``.ci/run``
+on commit a8b65a7, where every one of them was hit, ``cov_rand_stash_drop_error``
+once, after the fix of stashes dropped behind an ordinary victim of their own
+line.
 
 Results
 -------

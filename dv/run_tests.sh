@@ -181,7 +181,20 @@ if [ -n "${TB_CCACHE_DIR:-}" ]; then
   mkdir -p "$TB_CCACHE_DIR"
   export CCACHE_DIR="$TB_CCACHE_DIR"
   unset CCACHE_DISABLE
-  objcache=(-MAKEFLAGS "OBJCACHE=ccache")
+  objcache=("OBJCACHE=ccache")
+fi
+
+# Verilate under a lock when one is given
+# Verilator's scheduling step peaks near 11 GB on this testbench, so builds that run side by side
+# (the top-level mutants) take turns there and compile their C++ together.
+lock=()
+if [ -n "${TB_VERILATE_LOCK:-}" ]; then
+  if ! command -v flock >/dev/null; then
+    echo "FAIL build: TB_VERILATE_LOCK is set but flock is not on PATH"
+    echo "0 passed, ${#tests[@]} failed"
+    exit 1
+  fi
+  lock=(flock "$TB_VERILATE_LOCK")
 fi
 # Count RTL lines and cover points when COVERAGE=1, one data file a test
 coverage=()
@@ -190,8 +203,8 @@ cd "$root" || exit 1
 build_start=$(date +%s)
 if [ "${REUSE_BUILD:-0}" = 1 ] && [ -x "$build/obj/shn_tb" ]; then
   echo "Reusing $build/obj/shn_tb"
-elif ! verilator --binary --timing --assert -j "${JOBS:-$(nproc)}" -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique -MAKEFLAGS "OPT_FAST=-O1" -MAKEFLAGS "OPT_SLOW=-O0" "${objcache[@]}" --unroll-count 1 \
+elif ! { "${lock[@]}" verilator --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique --unroll-count 1 \
     -fno-inline -fno-gate --output-split 20000 --output-split-cfuncs 2000 --output-groups 24 \
     -f "${TOP_FILELIST:-rtl/shn_top.f}" "${checkers[@]}" "${coverage[@]}" \
     dv/tb/shn_sb_pkg.sv \
@@ -207,7 +220,9 @@ elif ! verilator --binary --timing --assert -j "${JOBS:-$(nproc)}" -Wno-fatal -W
     dv/tb/shn_filter_monitor.sv \
     dv/tb/shn_tb.sv \
     -Idv/tests -Irtl +define+SHN_FILTER_BACKDOOR \
-    --top-module shn_tb -Mdir "$build/obj" -o shn_tb >"$build/build.log" 2>&1; then
+    --top-module shn_tb -Mdir "$build/obj" -o shn_tb >"$build/build.log" 2>&1 &&
+    make -C "$build/obj" -f Vshn_tb.mk -j "${JOBS:-$(nproc)}" OPT_FAST=-O1 OPT_SLOW=-O0 "${objcache[@]}" \
+    shn_tb >>"$build/build.log" 2>&1; }; then
   tail -20 "$build/build.log"
   echo "FAIL build: see $build/build.log"
   echo "0 passed, ${#tests[@]} failed"

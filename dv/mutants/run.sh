@@ -41,8 +41,8 @@ build_jobs=$((jobs / top_jobs))
 echo "mutants: $count rows of ${units[*]}${MUTANT_IDS:+ (only $MUTANT_IDS)} with $jobs jobs (deliberate test bugs, applied to copies)"
 
 # Run the rows in parallel
-# A top-level build takes about 3 GB in Verilator, so at most top_jobs of them run at once, beside
-# the unit rows.
+# A top-level build peaks near 11 GB in Verilator, so at most top_jobs of them run at once, beside
+# the unit rows, and they verilate one at a time.
 results=$build/results.txt
 : >"$results"
 run_rows() {
@@ -55,6 +55,7 @@ run_rows() {
 }
 (
   export JOBS=$build_jobs
+  export TB_VERILATE_LOCK=$build/verilate.lock
   run_rows "$top_rows" "$top_jobs"
 ) &
 top_pid=$!

@@ -1136,6 +1136,11 @@ module shn_ref_model
       if (open_victims[htid].line == txn.line && open_victims[htid] != txn) closing.push_back(open_victims[htid]);
     end
     foreach (closing[index]) close_victim(closing[index], "a later transaction on the line began");
+
+    // A stash settled since the write's last message may already let its line go
+    if (line_owner.exists(txn.line) && !line_owner[txn.line].victim && line_owner[txn.line].kind == CASE_WRITE) begin
+      try_end(line_owner[txn.line]);
+    end
     if (line_owner.exists(txn.line)) begin
       previous = line_owner[txn.line];
 

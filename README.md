@@ -117,8 +117,8 @@ that takes many minutes to compile.
 ## Measured results
 
 The rows without a make target were printed by `make test` (fixed seeds)
-in a rehearsal of `.ci/run` on a clean clone of commit 274b56a, which has
-stashing, and the `make coverage` rows by that target on the same build
+in a rehearsal of `.ci/run` on a clean clone of commit a8b65a7, which has
+stashing, and the `make coverage` rows by that target in the same run
 (see Known issues for how that rehearsal ran). The rows
 marked `make scale`, `make synth` and `make pnr` by those targets
 (`doc/verification.rst`, Results, and `doc/implementation.rst`). At the
@@ -129,9 +129,7 @@ named in `doc/implementation.rst`, Unit layout results. The `make scale`
 rows of `rand_sharing` and `perf_stream_share` were taken on the RTL of
 release 1.0 and have not been run again. The `make scale` rows of
 `rand_sharing_stash` were taken on commit e7f40ff, with only those two rows
-of `dv/scale_tests.txt` in the list. The `rand_stash_cancel` rows come from
-its `make test` entry, run alone with `dv/run_tests.sh` on a build without
-coverage.
+of `dv/scale_tests.txt` in the list.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -139,12 +137,12 @@ coverage.
 | Full-map filter hits accepted per cycle | 1 | 1.00 | perf_fullmap_hits |
 | Filter-hit lookups spread over the banks, per cycle | 1 | 1.00 | unit sf |
 | Forwarding snoop after acceptance, idle | at most 8 cycles | 6 cycles | perf_fwd_latency |
-| Forwarding snoop after acceptance, under snoop load | at most 8 cycles | 8 cycles | perf_fwd_latency |
+| Forwarding snoop after acceptance, under snoop load | at most 8 cycles | 7 cycles | perf_fwd_latency |
 | Random memory reads returned per cycle | at least 0.45 lines | 0.464 lines | perf_mem_rate |
 | Worst same-line atomic chain latency | at most 2,000 cycles | 410 cycles | dir_amo_chain_latency |
-| Worst miss in a set whose four masked ways are held by hot lines | at most 2,000 cycles | 383 cycles | dir_busy_way_starve |
-| Data mismatches in random sharing, seeds 11 and 12 of 30,000 transactions each | 0 over 200,000 transactions | 0 in 48,208 checked loads | rand_sharing |
-| Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,248 cycles | rand_sharing |
+| Worst miss in a set whose four masked ways are held by hot lines | at most 2,000 cycles | 243 cycles | dir_busy_way_starve |
+| Data mismatches in random sharing, seeds 11 and 12 of 30,000 transactions each | 0 over 200,000 transactions | 0 in 48,178 checked loads | rand_sharing |
+| Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,253 cycles | rand_sharing |
 | Data mismatches in random sharing, seeds 101 and 102 of 200,000 transactions each | 0 over 200,000 transactions | 0 in 320,748 checked loads | rand_sharing (`make scale`) |
 | Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,255 cycles | rand_sharing (`make scale`) |
 | Data mismatches with the 1,024 pool vectors running empty three times, all 20 agents | 0 | 0 | cc_pool_empty |
@@ -152,27 +150,27 @@ coverage.
 | Largest deviation of a streaming agent's share from one sixteenth, 100,000 cycles | at most 10% | 0.7% | perf_stream_share (`make scale`) |
 | Largest deviation of a streaming agent's share from one sixteenth, 40,000 cycles | at most 10% | 1.0% | perf_stream_share |
 | Class 0 share of ingress picks, weights 3 to 1 and 1 to 4 | 75% and 20%, within 5 points | 75.0% and 20.0% | qos_weights |
-| Class 0 share of credit grants, weights 3 to 1 and 1 to 4 | 75% and 20%, within 5 points | 77.5% and 19.2% | qos_weights |
-| Other picks while a request heads its agent's buffer, aging limit 64 | at most 83 | 53 | qos_weights |
-| Other picks while a request that found its agent's buffer empty heads it, aging limit 4 | at most 23 | 16 | qos_head_start |
-| Longest grant wait of ten class 1 agents behind 138 class 0 retries, aging limit 1 | at most 132 cycles | 20 cycles | qos_grant_wait |
+| Class 0 share of credit grants, weights 3 to 1 and 1 to 4 | 75% and 20%, within 5 points | 77.1% and 20.8% | qos_weights |
+| Other picks while a request heads its agent's buffer, aging limit 64 | at most 83 | 52 | qos_weights |
+| Other picks while a request that found its agent's buffer empty heads it, aging limit 4 | at most 23 | 17 | qos_head_start |
+| Longest grant wait of ten class 1 agents behind 138 class 0 retries, aging limit 1 | at most 132 cycles | 21 cycles | qos_grant_wait |
 | Back-invalidations of partition A's lines while B streams four times its ways | 0 | 0 | uc_isolation |
 | Partition A's fewest trackers (held, reserved or held for A) while A waits | at least its minimum (48) | 56 | uc_isolation |
-| Data mismatches in random sharing with IO agents mixed in and half their writes stashing, seed 13, 10,035 transactions | 0 | 0 in 7,739 checked loads | rand_sharing_stash |
-| Worst request latency in the same run | at most 2,000 cycles | 1,308 cycles | rand_sharing_stash |
-| Stashes taken, declined, dropped and cancelled in the same run (256 stashing writes) | none given | 46.5%, 53.5%, 0%, 0% | rand_sharing_stash |
-| Stashes taken, declined, dropped and cancelled on four masked ways with lost tag words, seed 205, 4,000 transactions (273 stashing writes), a failing test | none given | 20.5%, 57.1%, 0.4%, 22.0% | rand_stash_cancel (see below) |
-| Cancels of the same run allowed by busy ways, and by a filter error alone | none given | 56 and 4 | rand_stash_cancel (see below) |
+| Data mismatches in random sharing with IO agents mixed in and half their writes stashing, seed 13, 10,035 transactions | 0 | 0 in 7,729 checked loads | rand_sharing_stash |
+| Worst request latency in the same run | at most 2,000 cycles | 1,301 cycles | rand_sharing_stash |
+| Stashes taken, declined, dropped and cancelled in the same run (252 stashing writes) | none given | 44.8%, 55.2%, 0%, 0% | rand_sharing_stash |
+| Stashes taken, declined, dropped and cancelled on four masked ways with lost tag words, seed 205, 4,000 transactions (269 stashing writes) | none given | 23.8%, 55.0%, 0.4%, 20.8% | rand_stash_cancel |
+| Cancels of the same run allowed by busy ways, and by a filter error alone | none given | 53 and 3 | rand_stash_cancel |
 | Data mismatches in random sharing with half the IO writes stashing, seeds 103 and 104 of 200,000 transactions each | 0 over 200,000 transactions | 0 in 311,679 checked loads | rand_sharing_stash (`make scale`) |
 | Worst request latency in the same runs | at most 2,000 cycles | 1,229 cycles | rand_sharing_stash (`make scale`) |
 | Stashes taken, declined, dropped and cancelled in the same runs (10,871 stashing writes) | none given | 46.6%, 53.4%, 0%, 0% | rand_sharing_stash (`make scale`) |
 | Back-invalidations of partition A's lines while B streams four times its ways and B's IO agents stash into B's CAs | 0 | 0 | uc_isolation_stash |
 | Partition A's fewest trackers while A waits, same run | at least its minimum (48) | 56 | uc_isolation_stash |
-| Stashes taken, declined, dropped and cancelled in the same run (334 stashing writes) | none given | 49.7%, 50.3%, 0%, 0% | uc_isolation_stash |
+| Stashes taken, declined, dropped and cancelled in the same run (327 stashing writes) | none given | 48.6%, 51.4%, 0%, 0% | uc_isolation_stash |
 | Cycles from a stashing write's admission to the first stash beat, idle | none given | 29 (14 to the offer, 10 from the take to the first beat) | perf_stash_latency |
 | RTL line points covered by the top-level tests | at least 90% | 95.5% | `make coverage` |
 | RTL branch points covered by the top-level tests | at least 90% | 96.2% | `make coverage` |
-| Cover points of the test plan reached | all 65 | 63 (two unreachable, see below) | `make coverage` |
+| Cover points of the test plan reached | all 72 | 69 (two unreachable and one not reached, see Known issues) | `make coverage` |
 | Cells at full size, macros included, stashing included (commit 53dc181) | none | 848,225 | `make synth` |
 | Area at full size, macros included, same run | none | 224,496 um2 | `make synth` |
 | Worst setup slack at WC, 360 MHz, before placement, same run | 0 ps or more | 124.8 ps | `make synth` |
@@ -261,20 +259,19 @@ hang or deadlock is known. The release has these open points:
   - `stash_pool_empty` reaches a partition's pool limit of one vector while
     a stash is in flight, not an empty pool of 1,024 vectors
     (`stash_pool_empty_limit_only`).
-  - `rand_stash_cancel` fails on a reference-model report of a request that
-    began on a line while a stashing partial write still held it. The home
-    may wake a successor early once a stash is dropped, and a filter error
-    that the test placed in the set can explain a drop there, but the
-    model's rule for such a wake did not accept it, and why has not been
-    traced (`rand_stash_cancel`, `stash_early_wake_probe`). Its earlier
-    failure, stashes dropped behind an ordinary victim of their own line, was
-    a fault of the filter and tracker and is fixed (commit 53dc181).
+  - `rand_stash_cancel` first failed on stashes dropped behind an ordinary
+    victim of their own line, a fault of the filter and tracker, fixed in
+    commit 53dc181, and then on a reference-model report of a request that
+    began behind a stashing partial write whose stash the home had dropped.
+    The model ended such a write only at its next message, and now ends it
+    first, so the test passes. A crowded probe of it on two ways per set
+    (seed 204, not in `make test`) held two requests past 2,000 cycles, which
+    has not been traced (`stash_early_wake_probe`).
   - `stash_review_s7` passes because the home offers the later write only
     after the first one has ended, so the target's decline in its transient
     state is checked only by `make model`.
   - A stash offer held while the SNP credits run out is not reached
-    (`cov_snp_stash_credit_wait`), and no `make test` run drops a stash that
-    only a placed filter error explains (`cov_rand_stash_drop_error`).
+    (`cov_snp_stash_credit_wait`).
   - The reference model's check for two outcomes of one stashing write has
     not been seen to fail on a planted fault
     (`stash_two_outcomes_not_shown`). Fourteen other stash checks were each
@@ -369,17 +366,22 @@ hang or deadlock is known. The release has these open points:
 - The message model leaves out some combinations (retry with victims or
   errors, races between requests with pool exhaustion), checks no liveness,
   and does not hold the admission rules of design review rows 19 to 22.
-- CI has not been timed on two cores here. The rehearsal of `.ci/run` on a
-  clean clone of commit 274b56a with an empty HOME ran lint, elab and test
-  in 25.6 minutes on an 8-core machine that was also running a unit layout,
-  of which the testbench build took 1,187 s. Its `make test` failed on
-  `stash_review_s4`, which was then listed as a known issue. `make
-  coverage` then passed on the same clone and build with the new list, and
-  `make mutants` ran there but did not reach three of its seven top-level
-  rows in the time left (`doc/verification.rst`, Mutants). `make formal` passed all
-  eleven proofs on the final tree. `.ci/run` as a whole has therefore not
-  passed in one run on the final commit. On two cores the testbench build alone would take well over ten
-  minutes.
+- CI has not been timed on two cores here. A rehearsal of `.ci/run` on a
+  clean clone of commit a8b65a7 with an empty HOME passed as a whole in 30.5
+  minutes on an 8-core machine that other jobs shared: lint and elab 1.3
+  minutes, `make test` 15.9 minutes (116 passed, 0 failed, of which 111
+  top-level, with `rand_stash_cancel` failing as listed, and a testbench
+  build of 591 s), `make coverage` 3 s, `make mutants` 12.9 minutes and
+  `make formal` 25 s. About 7 of the mutant minutes were a pause, because
+  two of its builds were held stopped while a layout's router used 14 GB.
+  The testbench build no longer runs Verilator's gate optimization, which
+  took 778 of 853 s of verilation and did not speed up the tests, and it
+  compiles start-up code without optimization. Verilation still peaks near
+  11 GB, so the top-level mutant builds now verilate one at a time (a lock
+  that `dv/mutants/run.sh` hands to `dv/run_tests.sh`), which was added
+  after the rehearsal and has run only in the runs named in
+  `doc/verification.rst`, Mutants. On two cores `make test` alone is
+  expected to take well over half an hour.
 - Mutants: 39 rows in `dv/mutants/mutants.tsv`, and the table's header names
   the rows that left it and why (m8 and
   m31 do not build, the lines of m9, m13, m25, m29 and m30 are gone). m35 and
@@ -394,13 +396,14 @@ hang or deadlock is known. The release has these open points:
   data faults), and run alone they were all killed by the `sf`, `csr` and
   `ioamo` unit tests, so none needed a new test, a proof or a waiver. For
   m38 and m42 a bound assertion fired first, and in one-off builds without
-  the checkers the tests still failed. `make mutants` was then run on the
-  clone of the `.ci/run` rehearsal (commit 274b56a, with m4 moved to its
-  line, which an added input had shifted by one). Its 31 rows that a unit
-  test catches gave 29 killed, m11 (waived) and m18 (equivalent), as in
-  release 1.0. Of its seven top-level rows, m23, m24, m26 and m27 were
-  killed by their tests, and m28, m35 and m36 had not run when the working
-  time ended, so `make mutants` has not finished on this tree.
+  the checkers the tests still failed. In the rehearsal on commit a8b65a7 `make mutants` killed 35 of
+  its 38 rows, with m11 and m36 waived and m18 proved equivalent. m36, a
+  zero byte mask written with an atomic result, survives every test because
+  that mask is read only for a beat that was never filled, which an atomic
+  meets only when its line's owner lost the line, and then the line is
+  undefined by the specification. A probe assertion run over every
+  top-level test saw such a write only in `err_owner_ack` and
+  `err_owner_ack_slot`.
   m46, the retry
   engine that never ages a FIFO head, was written by hand, not drawn. It is
   killed by `qos_grant_wait` (`bash dv/mutants/run.sh build/mutants rty`).
