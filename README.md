@@ -119,7 +119,8 @@ that takes many minutes to compile.
 The rows without a make target were printed by `make test` (fixed seeds)
 in a rehearsal of `.ci/run` on a clean clone of commit a8b65a7, which has
 stashing, and the `make coverage` rows by that target in the same run
-(see Known issues for how that rehearsal ran). The rows
+(see Known issues for how that rehearsal ran). A second rehearsal on commit
+472a520 gave the same coverage figures. The rows
 marked `make scale`, `make synth` and `make pnr` by those targets
 (`doc/verification.rst`, Results, and `doc/implementation.rst`). At the
 layout sizes the block keeps most of its cells, far more than routes on
@@ -205,11 +206,10 @@ model's default of withholding R on 20% of cycles an earlier design measured
 The random sharing runs pass with no data mismatch, no single-writer
 violation, no filter-superset violation and no reference-model report. They
 make no back-invalidation, because the random pool fits the filter. All five
-unit tests pass. In the rehearsal `make test` ended with 111 passed and 1
-failed, of which 107 are top-level tests. The failing test,
-`stash_review_s4`, had passed on an earlier commit and is now listed in
-`dv/known_issues.txt`, `stash_many` failed as listed, and `stash_outcomes`,
-listed at the time, passed.
+unit tests pass. In the rehearsal on commit a8b65a7 `make test` ended with
+116 passed and 0 failed, of which 111 are top-level tests, and
+`rand_stash_cancel` failed as then listed. In the one on commit 472a520 it
+passed too, and `make test` ended with 117 passed and 0 failed.
 
 `make model` was run once on this release's specification with rumur
 v2025.02.02, and all fifteen runs gave their expected verdicts, each within
@@ -367,21 +367,21 @@ hang or deadlock is known. The release has these open points:
   errors, races between requests with pool exhaustion), checks no liveness,
   and does not hold the admission rules of design review rows 19 to 22.
 - CI has not been timed on two cores here. A rehearsal of `.ci/run` on a
-  clean clone of commit a8b65a7 with an empty HOME passed as a whole in 30.5
-  minutes on an 8-core machine that other jobs shared: lint and elab 1.3
-  minutes, `make test` 15.9 minutes (116 passed, 0 failed, of which 111
-  top-level, with `rand_stash_cancel` failing as listed, and a testbench
-  build of 591 s), `make coverage` 3 s, `make mutants` 12.9 minutes and
-  `make formal` 25 s. About 7 of the mutant minutes were a pause, because
-  two of its builds were held stopped while a layout's router used 14 GB.
-  The testbench build no longer runs Verilator's gate optimization, which
-  took 778 of 853 s of verilation and did not speed up the tests, and it
-  compiles start-up code without optimization. Verilation still peaks near
-  11 GB, so the top-level mutant builds now verilate one at a time (a lock
-  that `dv/mutants/run.sh` hands to `dv/run_tests.sh`), which was added
-  after the rehearsal and has run only in the runs named in
-  `doc/verification.rst`, Mutants. On two cores `make test` alone is
-  expected to take well over half an hour.
+  clean clone of commit 472a520 with an empty HOME passed as a whole in 27.7
+  minutes on an idle 8-core machine: lint and elab 1.0 minute, `make test`
+  14.3 minutes (117 passed, 0 failed, of which 112 top-level, with a
+  testbench build of 582 s), `make coverage` 2 s (95.5% lines, 96.2%
+  branches, 69 of 72 cover points), `make mutants` 11.9 minutes (35 of 38
+  killed, m11 and m36 waived, m18 equivalent) and `make formal` 32 s (all
+  eleven proofs). An earlier rehearsal on commit a8b65a7 also passed. The
+  testbench build no longer runs Verilator's gate optimization, which took
+  778 of 853 s of verilation and did not speed up the tests, and it compiles
+  start-up code without optimization. Verilation still peaks near 11 GB, so
+  the top-level mutant builds verilate one at a time (a lock that
+  `dv/mutants/run.sh` hands to `dv/run_tests.sh`). The longest single
+  compile is the reference model's clocked process, about six minutes at
+  `-O1`. On two cores `make test` alone is expected to take well over half
+  an hour.
 - Mutants: 39 rows in `dv/mutants/mutants.tsv`, and the table's header names
   the rows that left it and why (m8 and
   m31 do not build, the lines of m9, m13, m25, m29 and m30 are gone). m35 and
@@ -396,8 +396,8 @@ hang or deadlock is known. The release has these open points:
   data faults), and run alone they were all killed by the `sf`, `csr` and
   `ioamo` unit tests, so none needed a new test, a proof or a waiver. For
   m38 and m42 a bound assertion fired first, and in one-off builds without
-  the checkers the tests still failed. In the rehearsal on commit a8b65a7 `make mutants` killed 35 of
-  its 38 rows, with m11 and m36 waived and m18 proved equivalent. m36, a
+  the checkers the tests still failed. In the rehearsals on commits a8b65a7 and 472a520 `make mutants`
+  killed 35 of its 38 rows, with m11 and m36 waived and m18 proved equivalent. m36, a
   zero byte mask written with an atomic result, survives every test because
   that mask is read only for a beat that was never filled, which an atomic
   meets only when its line's owner lost the line, and then the line is
