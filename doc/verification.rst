@@ -1468,7 +1468,8 @@ at a time, while the C++ of the builds compiles side by side.
 
 In a rehearsal of ``.ci/run`` on a clean clone of commit a8b65a7, before that
 lock was added, ``make mutants`` killed 35 of the 38 rows of the CI units in
-12.9 minutes. m11 is waived and m18 proved equivalent, as before. m36, which
+12.9 minutes, and in one on commit 472a520, with the lock, it did the same in
+11.9 minutes. m11 is waived and m18 proved equivalent, as before. m36, which
 writes an atomic result with a zero byte mask, survived its test
 ``cc_partial_dirty`` and every atomic test (``io_atomic_cas``,
 ``uc_cas_counter``, ``dir_amo_chain_latency``, ``early_wake_copy_port``,
