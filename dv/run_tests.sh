@@ -148,12 +148,16 @@ passed=0
 failed=0
 expected=0
 
-# Check the tools
-if ! command -v verilator >/dev/null; then
-  echo "FAIL build: verilator not found"
+# Fail every test when a tool of the build is missing
+require_tool() {
+  command -v "$1" >/dev/null && return
+  echo "FAIL build: $2"
   echo "0 passed, ${#tests[@]} failed"
   exit 1
-fi
+}
+
+# Check the tools
+require_tool verilator "verilator not found"
 
 # Build once
 # Modules stay classes of their own (-fno-inline), which cuts the C++ by a fifth, and sources are named
@@ -173,11 +177,7 @@ elif [ -f "$root/rtl/shn_checkers.f" ]; then
 fi
 objcache=()
 if [ -n "${TB_CCACHE_DIR:-}" ]; then
-  if ! command -v ccache >/dev/null; then
-    echo "FAIL build: TB_CCACHE_DIR is set but ccache is not on PATH"
-    echo "0 passed, ${#tests[@]} failed"
-    exit 1
-  fi
+  require_tool ccache "TB_CCACHE_DIR is set but ccache is not on PATH"
   mkdir -p "$TB_CCACHE_DIR"
   export CCACHE_DIR="$TB_CCACHE_DIR"
   unset CCACHE_DISABLE
@@ -189,11 +189,7 @@ fi
 # (the top-level mutants) take turns there and compile their C++ together.
 lock=()
 if [ -n "${TB_VERILATE_LOCK:-}" ]; then
-  if ! command -v flock >/dev/null; then
-    echo "FAIL build: TB_VERILATE_LOCK is set but flock is not on PATH"
-    echo "0 passed, ${#tests[@]} failed"
-    exit 1
-  fi
+  require_tool flock "TB_VERILATE_LOCK is set but flock is not on PATH"
   lock=(flock "$TB_VERILATE_LOCK")
 fi
 # Count RTL lines and cover points when COVERAGE=1, one data file a test
