@@ -1265,6 +1265,21 @@ A target CA obeys these rules:
    beats with state M it holds the line in M and may write it or evict it
    like any other line.
 
+A write that waits for its stash answer accepts only ``RSPI_STASH_TAKE`` or
+``RSPI_STASH_DECLINE`` from its target. Any other response that the target
+sends with the write's ``htid`` in that time (``RSPI_SNP_ACK``,
+``RSPI_SNP_FWD``, ``RSPI_SNP_DATA`` or ``RSPI_COMP_ACK``) breaks the port
+rules. The home logs it as code 13 and settles the stash as a decline. The
+line is written to memory, ``RSPO_WRITE_COMP`` follows as for a write without
+a stash, and the stash is counted in ``STASH_DECLINED``. DAT_IN beats that
+the target sends after such an ``RSPI_SNP_DATA`` are unexpected (code 14)
+and change no line. A response with the write's ``htid`` from an agent other
+than the target is logged as code 13 and dropped, and the write goes on
+waiting for its target. A stash answer that arrives once the write's stash is
+settled (a second take or decline, or an answer after the write has ended)
+is also logged as code 13 and dropped, and changes neither the write nor the
+counts.
+
 A stash field on any other request opcode, or one whose ``stash_target`` is
 not a CA (16 to 31), breaks the port rules. The home logs it as code 11 with
 ``ERR_LOG_INFO.STASH`` set and source 1, counts it in ``ERR_COUNT6`` and in
@@ -1864,9 +1879,12 @@ The log keeps the first error after it was last cleared.
      - ``PROTOCOL``
    * - unexpected RSP_IN (reserved opcode, no snoop or completion waiting
        for it, ``RSPI_SNP_ACK`` to a forwarding snoop, a stash answer for
-       which no stash offer waits)
+       which no stash offer waits, a response to a stash offer other than a
+       take or decline)
      - dropped, the credit returned. After an acknowledgment of a forwarding
-       snoop the requester's transaction cannot complete.
+       snoop the requester's transaction cannot complete. A wrong response
+       from the target of a stash offer settles the stash as a decline (see
+       Stashing writes).
      - 13
      - ``PROTOCOL``
    * - ``RSPI_SNP_ACK`` from the owner to a request's ``SNP_INV_HOME``

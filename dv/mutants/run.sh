@@ -55,7 +55,7 @@ run_rows() {
 }
 (
   export JOBS=$build_jobs
-  export TB_VERILATE_LOCK=$build/verilate.lock
+  export TB_VERILATE_LOCK=${TB_VERILATE_LOCK:-$build/verilate.lock}
   run_rows "$top_rows" "$top_jobs"
 ) &
 top_pid=$!
