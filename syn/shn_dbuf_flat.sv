@@ -25,15 +25,16 @@ module shn_dbuf_flat
     input  logic              fill_beat,
     input  logic [BEAT_W-1:0] fill_data,
 
-    // Byte-mask clear and line copy
-    input  logic             dbctl_clear,
-    input  logic [TRK_W-1:0] dbctl_clear_line,
-    input  logic             dbctl_copy_valid,
-    output logic             dbctl_copy_ready,
-    input  logic [TRK_W-1:0] dbctl_copy_source,
-    input  logic [TRK_W-1:0] dbctl_copy_target,
-    output logic             dbctl_copy_done,
-    output logic [TRK_W-1:0] dbctl_copy_done_line,
+    // Byte-mask clear, fill windows and line copy
+    input  logic               dbctl_clear,
+    input  logic [  TRK_W-1:0] dbctl_clear_line,
+    input  logic [NUM_TRK-1:0] dbctl_fill_window,
+    input  logic               dbctl_copy_valid,
+    output logic               dbctl_copy_ready,
+    input  logic [  TRK_W-1:0] dbctl_copy_source,
+    input  logic [  TRK_W-1:0] dbctl_copy_target,
+    output logic               dbctl_copy_done,
+    output logic [  TRK_W-1:0] dbctl_copy_done_line,
 
     // DAT_OUT read port
     input  logic              out_rd_valid,
@@ -95,6 +96,7 @@ module shn_dbuf_flat
   // Connect the control side
   assign dbctl_bus.clear       = dbctl_clear;
   assign dbctl_bus.clear_line  = dbctl_clear_line;
+  assign dbctl_bus.fill_window = dbctl_fill_window;
   assign dbctl_bus.copy_valid  = dbctl_copy_valid;
   assign dbctl_copy_ready      = dbctl_bus.copy_ready;
   assign dbctl_bus.copy_source = dbctl_copy_source;

@@ -60,21 +60,22 @@ module shn_trk_flat
     output logic         datin_stray,
 
     // Data buffer
-    output logic              dbr_valid,
-    output logic [ TRK_W-1:0] dbr_line,
-    output logic              dbr_beat,
-    input  logic              dbr_ready,
-    input  logic              dbr_rsp_valid,
-    input  logic [BEAT_W-1:0] dbr_rsp_data,
-    input  logic              dbr_rsp_err,
-    output logic              dbctl_clear,
-    output logic [ TRK_W-1:0] dbctl_clear_line,
-    output logic              dbctl_copy_valid,
-    input  logic              dbctl_copy_ready,
-    output logic [ TRK_W-1:0] dbctl_copy_source,
-    output logic [ TRK_W-1:0] dbctl_copy_target,
-    input  logic              dbctl_copy_done,
-    input  logic [ TRK_W-1:0] dbctl_copy_done_line,
+    output logic               dbr_valid,
+    output logic [  TRK_W-1:0] dbr_line,
+    output logic               dbr_beat,
+    input  logic               dbr_ready,
+    input  logic               dbr_rsp_valid,
+    input  logic [ BEAT_W-1:0] dbr_rsp_data,
+    input  logic               dbr_rsp_err,
+    output logic               dbctl_clear,
+    output logic [  TRK_W-1:0] dbctl_clear_line,
+    output logic [NUM_TRK-1:0] dbctl_fill_window,
+    output logic               dbctl_copy_valid,
+    input  logic               dbctl_copy_ready,
+    output logic [  TRK_W-1:0] dbctl_copy_source,
+    output logic [  TRK_W-1:0] dbctl_copy_target,
+    input  logic               dbctl_copy_done,
+    input  logic [  TRK_W-1:0] dbctl_copy_done_line,
 
     // Retry engine
     output logic                               rty_retry,
@@ -214,6 +215,7 @@ module shn_trk_flat
   assign dbr_bus.rsp_err          = dbr_rsp_err;
   assign dbctl_clear              = dbctl_bus.clear;
   assign dbctl_clear_line         = dbctl_bus.clear_line;
+  assign dbctl_fill_window        = dbctl_bus.fill_window;
   assign dbctl_copy_valid         = dbctl_bus.copy_valid;
   assign dbctl_bus.copy_ready     = dbctl_copy_ready;
   assign dbctl_copy_source        = dbctl_bus.copy_source;

@@ -76,6 +76,7 @@ module shn_dbuf
   logic                                               write_candidate  [       SOURCES];
   logic                                               write_accept     [       SOURCES];
   logic                                               prefer_fill;
+  logic                                               fill_late;
 
   // Line copy engine
   copy_state_e                                        copy_state;
@@ -149,6 +150,11 @@ module shn_dbuf
   logic                                               amo_pending;
   logic                                               amo_beat;
 
+  // Drop a fill that reaches its line outside the tracker's fill window
+  // Such a fill comes after the line is final, so it is taken off the memory side and never
+  // written. The window select sits beside the byte-flag select of the same line.
+  assign fill_late = fill.valid && !dbctl.fill_window[fill.line];
+
   // Describe the write sources
   // A stray agent beat or an unowed snoop beat is taken off the channel and dropped
   // without touching the line.
@@ -161,7 +167,7 @@ module shn_dbuf
     write_poison[SOURCE_DATIN] = '0;
     write_agent[SOURCE_DATIN] = datin.flit.kind == DATI_WRITE;
     write_be[SOURCE_DATIN] = datin.flit.be;
-    write_valid[SOURCE_FILL] = fill.valid;
+    write_valid[SOURCE_FILL] = fill.valid && !fill_late;
     write_line[SOURCE_FILL] = LINE_INDEX_W'(fill.line);
     write_beat[SOURCE_FILL] = fill.beat;
     write_data[SOURCE_FILL] = fill.data;
@@ -519,7 +525,7 @@ module shn_dbuf
 
   assign datin.ready_dbuf = write_accept[SOURCE_DATIN]
       || (datin.valid && (amo.claim || datin.stray || datin.discard));
-  assign fill.ready = write_accept[SOURCE_FILL];
+  assign fill.ready = write_accept[SOURCE_FILL] || fill_late;
   assign copy_accept = write_accept[SOURCE_COPY];
 
   // Accept reads

@@ -15,6 +15,9 @@ module shn_dbuf_checker
     input logic datin_beat,
     input logic fill_accept,
     input logic fill_beat,
+    input logic fill_valid,
+    input logic fill_ready,
+    input logic fill_window,
     input logic copy_accept,
     input logic copy_beat,
     input logic stray,
@@ -25,7 +28,8 @@ module shn_dbuf_checker
     input logic [BEATS_PER_LINE-1:0] direct_active,
 
     // Cover points
-    input logic read_blocked
+    input logic read_blocked,
+    input logic fill_dropped
 );
 
   logic out_accepted;
@@ -75,6 +79,24 @@ module shn_dbuf_checker
   assert property (stray_dropped_p)
   else $error("shn_dbuf wrote a stray agent beat into a line");
 
+  // Write no fill beat into a line whose tracker has closed its fill window
+  property fill_inside_window_p;
+    @(posedge clk) disable iff (!rst_n) fill_accept |-> fill_window;
+  endproperty
+
+  a_fill_inside_window :
+  assert property (fill_inside_window_p)
+  else $error("shn_dbuf wrote a fill beat outside its tracker's fill window");
+
+  // Take a late fill beat off the memory side at once
+  property late_fill_taken_p;
+    @(posedge clk) disable iff (!rst_n) fill_valid && !fill_window |-> fill_ready;
+  endproperty
+
+  a_late_fill_taken :
+  assert property (late_fill_taken_p)
+  else $error("shn_dbuf held a fill beat that it must drop");
+
   // Keep one reader per bank
   property one_reader_p;
     @(posedge clk) disable iff (!rst_n)
@@ -98,6 +120,10 @@ module shn_dbuf_checker
   cov_dbuf_read_behind_merge :
   cover property (@(posedge clk) disable iff (!rst_n) read_blocked);
 
+  // Drop a fill beat outside its window
+  cov_dbuf_late_fill_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_dropped);
+
 endmodule
 
 bind shn_dbuf shn_dbuf_checker u_shn_dbuf_checker (
@@ -113,6 +139,9 @@ bind shn_dbuf shn_dbuf_checker u_shn_dbuf_checker (
     .datin_beat(write_beat[0]),
     .fill_accept(write_accept[1]),
     .fill_beat(write_beat[1]),
+    .fill_valid(fill.valid),
+    .fill_ready(fill.ready),
+    .fill_window(dbctl.fill_window[fill.line]),
     .copy_accept(write_accept[2]),
     .copy_beat(write_beat[2]),
     .stray(datin.valid && datin.stray),
@@ -123,5 +152,6 @@ bind shn_dbuf shn_dbuf_checker u_shn_dbuf_checker (
     .direct_active({direct_active[1], direct_active[0]}),
 
     // Cover points
-    .read_blocked((out_rd.valid && out_blocked) || (mem_rd.valid && mem_blocked))
+    .read_blocked((out_rd.valid && out_blocked) || (mem_rd.valid && mem_blocked)),
+    .fill_dropped(fill_late)
 );

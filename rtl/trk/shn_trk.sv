@@ -170,6 +170,7 @@ module shn_trk
   logic                                         write_valid;
   logic                                         write_in_range;
   logic          [   TRACKERS-1:0]              write_window;
+  logic          [   TRACKERS-1:0]              fill_window;
   logic          [   TRACKERS-1:0]              write_owner;
   logic          [   TRACKERS-1:0]              write_expected;
   logic          [TRK_INDEX_W-1:0]              write_trk;
@@ -449,6 +450,12 @@ module shn_trk
     dbctl.clear_line[TRK_INDEX_W-1:0] = alloc_trk;
   end
 
+  // Let the data buffer write memory fills only inside their tracker's window
+  always_comb begin
+    dbctl.fill_window               = '0;
+    dbctl.fill_window[TRACKERS-1:0] = fill_window;
+  end
+
   // Copy a final line to the successor that is woken early
   // A successor that writes the line carries the predecessor's data to memory with its own.
   assign dbctl.copy_valid = handoff_valid;
@@ -584,6 +591,7 @@ module shn_trk
       .passes          (passes),
       .line_err        (line_err),
       .write_window    (write_window),
+      .fill_window     (fill_window),
       .free            (free),
       .ready_valid     (ready_valid),
       .ready_trk       (ready_trk),

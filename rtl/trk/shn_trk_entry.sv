@@ -27,6 +27,7 @@ module shn_trk_entry
     output logic passes,
     output logic line_err,
     output logic write_open,
+    output logic fill_write_open,
 
     // Action record
     input logic act_valid,
@@ -169,6 +170,7 @@ module shn_trk_entry
   logic                              ack_window;
   logic                              write_window;
   logic                              fill_window;
+  logic                              fill_window_last;
   logic                              snoop_window;
   logic                              mwr_window;
   logic                              complete;
@@ -285,6 +287,18 @@ module shn_trk_entry
   assign fill_window = !fill_done && !stash_taken
                        && ((state == TS_PIPE)
                            || (active && !snoop_data_seen && ((kind == ACT_READ_MEM) || merge_needed)));
+  assign fill_write_open = fill_window;
+
+  // Judge a fill by the window that gated its last beat
+  // The memory side reports a fill a cycle after the data buffer wrote or dropped that beat, so
+  // the entry keeps the window of that cycle and the tracker never disagrees with the buffer.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_window_last <= 1'b0;
+    end else begin
+      fill_window_last <= fill_window;
+    end
+  end
   assign snoop_window = active && need_snoop && !snoop_seen;
   assign mwr_window = active && ((kind == ACT_WRITE_BACK) || (kind == ACT_WRITE) || (kind == ACT_ATOMIC)
                                  || (kind == ACT_CANCEL))
@@ -353,7 +367,7 @@ module shn_trk_entry
   // entry's window instead of collecting a flag from every entry.
   assign ack_open = active && ack_window && !ack_seen;
   assign ack_error = comp_ack && !ack_open;
-  assign fill_open = fill_window;
+  assign fill_open = fill_window_last;
   assign snoop_open = snoop_window;
   assign mwr_open = mwr_window;
   assign exec_open = exec_window;
@@ -415,7 +429,7 @@ module shn_trk_entry
       stash_dropped   <= 1'b0;
     end else begin
       // Record inbound events inside their windows
-      if (fill && fill_window) begin
+      if (fill && fill_window_last) begin
         fill_done       <= 1'b1;
         fill_error_flag <= fill_err;
       end
