@@ -1290,9 +1290,9 @@ module shn_ioamo_tb;
 
   // Taken stashes of lines that their owners supplied, with a late fill or an uncorrectable beat
   // A late fill comes at the offer or up to 11 cycles after the take answer, while the install
-  // lookup and the stash beats run. Its beats still reach the data buffer, which writes them over
-  // the owner's bytes, so the line of a late fill is not compared. Four unstashed partial writes
-  // get a late fill after their ordering acknowledgment.
+  // lookup and the stash beats run. Four unstashed partial writes get a late fill after their
+  // ordering acknowledgment. Every late fill is one event outside a window (code 13), and the
+  // target's line or memory must hold the owner's bytes merged with the write, never memory's.
   task automatic test_stash_errors();
     int want_taken;
     $display("test: late fills of final lines and data-buffer errors of taken stashes");
@@ -1343,6 +1343,13 @@ module shn_ioamo_tb;
         fail($sformatf("stash error round %0d: target got no line", round));
       end else if (entry.beat_err && stash_data[line][BEAT_W+:BEAT_W] != expected[BEAT_W+:BEAT_W]) begin
         fail($sformatf("stash error round %0d: target got the wrong line", round));
+      end else if (entry.take && !entry.beat_err && stash_data[line] != expected) begin
+        fail($sformatf("stash error round %0d: late fill after %0d cycles changed the line, target got %h expected %h",
+                       round, entry.fill_delay, stash_data[line], expected));
+      end
+      if (!entry.take && memory[line] != expected) begin
+        fail($sformatf("stash error round %0d: late fill changed the line, memory %h expected %h", round,
+                       memory[line], expected));
       end
       if (int'(stash_counts[STASH_TAKEN]) != want_taken) fail($sformatf("stash error round %0d: taken count", round));
       owner_line.delete(line);
