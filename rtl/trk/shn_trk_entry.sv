@@ -299,6 +299,7 @@ module shn_trk_entry
       fill_window_last <= fill_window;
     end
   end
+
   assign snoop_window = active && need_snoop && !snoop_seen;
   assign mwr_window = active && ((kind == ACT_WRITE_BACK) || (kind == ACT_WRITE) || (kind == ACT_ATOMIC)
                                  || (kind == ACT_CANCEL))
