@@ -1293,6 +1293,10 @@ that beat is sent with ``err`` set, the target still takes the line in M,
 and ``RSPO_WRITE_COMP`` has ``err`` set. The target holds the line as after
 any read whose data carries ``err``.
 
+Once the write's line is final, no memory fill changes it. A fill that
+reaches the write's tracker after that, at the offer or after the answer, is
+dropped as described in Errors, so the target or memory gets the merged line.
+
 Stashing and ordering
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -1893,6 +1897,14 @@ The log keeps the first error after it was last cleared.
        executes and returns its DAT_OUT beat with ``err``, and an upgrade
        gets both DAT_OUT beats with ``err``. Only the bytes that a partial
        write sent are defined in the line afterwards.
+     - 13
+     - ``PROTOCOL``
+   * - memory fill that reaches its tracker after the line is final (the
+       owner's line, the memory fill or a predecessor's line merged, or a
+       stash taken), or while the tracker awaits no fill
+     - dropped. Its beats change no byte of the line in the data buffer, and
+       the transaction goes on as if the fill had not come. It is an event
+       inside the tracker and is logged with no flit.
      - 13
      - ``PROTOCOL``
    * - unexpected DAT_IN (no grant or ``RSPI_SNP_DATA`` for it, a beat sent
