@@ -10,7 +10,7 @@ DESIGN_F := rtl/shn_top.f
 CHECKERS_F := rtl/shn_checkers.f
 TB_F := dv/shn_tb.f
 
-.PHONY: all lint elab test coverage scale model formal mutants clean
+.PHONY: all lint elab test coverage scale model formal mutants mutants_top clean
 
 # Share one compiler cache between the testbench builds of test, mutants and scale
 TB_CCACHE_DIR ?= $(if $(shell command -v ccache),$(abspath $(BUILD))/ccache)
@@ -64,8 +64,14 @@ model:
 formal:
 	bash formal/run.sh $(BUILD)/formal
 
+# Mutant rows caught by unit tests, for the units in dv/mutants/ci_units.txt
 mutants:
-	bash dv/mutants/run.sh $(BUILD)/mutants
+	MUTANT_ROWS=unit bash dv/mutants/run.sh $(BUILD)/mutants
+
+# Mutant rows caught by top-level tests, each a rebuild of the testbench (outside CI, every release)
+MUTANT_TOP_UNITS ?= trk csr common sf dbuf rx snp mem io amo rty
+mutants_top:
+	MUTANT_ROWS=top bash dv/mutants/run.sh $(BUILD)/mutants_top $(MUTANT_TOP_UNITS)
 
 clean:
 	rm -rf $(BUILD)

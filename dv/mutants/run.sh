@@ -2,6 +2,7 @@
 # Run the mutants of the table, each applied to a copy of the tree, against the test that should catch it
 # usage: run.sh BUILD_DIR [UNIT ...]   (no unit: the units listed in ci_units.txt)
 # Set MUTANT_IDS to a list of row ids (m38 m39) to run only those rows of the units
+# Set MUTANT_ROWS to unit or top to run only the rows whose test is a unit test or a top-level test
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${1:?usage: run.sh BUILD_DIR [UNIT ...]}
@@ -32,13 +33,24 @@ done
 # Split the rows that rebuild the top-level testbench from the unit rows
 top_rows=$build/rows_top.tsv
 unit_rows=$build/rows_unit.tsv
-awk -F'\t' '$6 ~ /^top:/' "$rows" >"$top_rows"
-awk -F'\t' '$6 !~ /^top:/' "$rows" >"$unit_rows"
+case "${MUTANT_ROWS:-all}" in
+  all | top) awk -F'\t' '$6 ~ /^top:/' "$rows" >"$top_rows" ;;
+  unit) : >"$top_rows" ;;
+  *)
+    echo "mutants: FAIL: MUTANT_ROWS must be all, unit or top, not '$MUTANT_ROWS'"
+    exit 1
+    ;;
+esac
+case "${MUTANT_ROWS:-all}" in
+  all | unit) awk -F'\t' '$6 !~ /^top:/' "$rows" >"$unit_rows" ;;
+  top) : >"$unit_rows" ;;
+esac
+cat "$top_rows" "$unit_rows" >"$rows"
 count=$(wc -l <"$rows")
 top_jobs=${MUTANT_TOP_JOBS:-2}
 build_jobs=$((jobs / top_jobs))
 [ "$build_jobs" -ge 1 ] || build_jobs=1
-echo "mutants: $count rows of ${units[*]}${MUTANT_IDS:+ (only $MUTANT_IDS)} with $jobs jobs (deliberate test bugs, applied to copies)"
+echo "mutants: $count ${MUTANT_ROWS:-all} rows of ${units[*]}${MUTANT_IDS:+ (only $MUTANT_IDS)} with $jobs jobs (deliberate test bugs, applied to copies)"
 
 # Run the rows in parallel
 # A top-level build peaks near 11 GB in Verilator, so at most top_jobs of them run at once, beside
