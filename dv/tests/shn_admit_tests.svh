@@ -669,6 +669,7 @@ endtask
 task automatic order_read_retried(input int agent, input int unsigned index);
   int unsigned retries_before;
   int unsigned waited;
+  fork_helper_enter("order_read_retried");
   retries_before = admit_retries[agent].size();
   fork
     automatic int reader = agent;
@@ -684,6 +685,7 @@ task automatic order_read_retried(input int agent, input int unsigned index);
     waited++;
   end
   if (admit_retries[agent].size() == retries_before) test_error($sformatf("stimulus: CA %0d was not retried", agent));
+  fork_helper_leave("order_read_retried");
 endtask
 
 task automatic test_review_order_after_retry();

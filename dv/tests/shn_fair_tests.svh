@@ -371,6 +371,7 @@ endtask
 
 // Open a measurement window
 task automatic fair_window_start();
+  fork_helper_enter("fair_window_start");
   fair_window_cycle = cycle;
   fair_window_fresh = fresh_of(0, NUM_CA);
   fair_window_accepted = accepted_of(0, NUM_CA);
@@ -386,6 +387,7 @@ task automatic fair_window_start();
   fork
     fair_sample_trackers();
   join_none
+  fork_helper_leave("fair_window_start");
 endtask
 
 // Close the window and print offered load, admission rate and tracker occupancy
@@ -436,6 +438,7 @@ task automatic start_saturation(input int skip, input int unsigned region);
   int unsigned writer_threads;
   int unsigned reader_threads;
   int unsigned lines;
+  fork_helper_enter("start_saturation");
   if (!$value$plusargs("hot_lines=%d", lines)) lines = FAIR_HOT_LINES;
   if (!$value$plusargs("memory_threads=%d", memory_threads)) memory_threads = FAIR_MEMORY_THREADS;
   if (!$value$plusargs("writer_threads=%d", writer_threads)) writer_threads = FAIR_WRITER_THREADS;
@@ -449,12 +452,17 @@ task automatic start_saturation(input int skip, input int unsigned region);
       fork
         automatic int worker = agent;
         automatic int lane = thread;
-        if (lane < memory_threads) stream_worker(worker, lane, region);
-        else if (lane < memory_threads + writer_threads) hot_worker(worker, lane, HOT_FIRST_SET, lines);
-        else hot_reader(worker, HOT_FIRST_SET, lines);
+        automatic int unsigned memory_lanes = memory_threads;
+        automatic int unsigned writer_lanes = writer_threads;
+        automatic int unsigned hot_lines = lines;
+        automatic int unsigned stream_region = region;
+        if (lane < memory_lanes) stream_worker(worker, lane, stream_region);
+        else if (lane < memory_lanes + writer_lanes) hot_worker(worker, lane, HOT_FIRST_SET, hot_lines);
+        else hot_reader(worker, HOT_FIRST_SET, hot_lines);
       join_none
     end
   end
+  fork_helper_leave("start_saturation");
 endtask
 
 // Wait for the home to finish its initialization with traffic already waiting

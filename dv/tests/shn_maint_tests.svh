@@ -525,6 +525,7 @@ endtask
 // the IO threads write or read once lines that no CA holds. Reads and evicts alone would need one RSP_IN flit per
 // lookup, and writes three RSP_OUT flits, so the mix keeps every channel below its rate.
 task automatic wait_traffic_start();
+  fork_helper_enter("wait_traffic_start");
   if (!$value$plusargs("wait_ca_threads=%d", wait_ca_threads)) wait_ca_threads = WAIT_CA_THREADS;
   if (!$value$plusargs("wait_io_threads=%d", wait_io_threads)) wait_io_threads = WAIT_IO_THREADS;
   if (!$value$plusargs("wait_io_readers=%d", wait_io_readers)) wait_io_readers = WAIT_IO_READERS;
@@ -574,6 +575,7 @@ task automatic wait_traffic_start();
       join_none
     end
   end
+  fork_helper_leave("wait_traffic_start");
 endtask
 
 // Report the load of a window

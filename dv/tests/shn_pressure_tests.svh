@@ -543,6 +543,7 @@ endtask
 
 // Write whole lines from every IO agent, one stream a thread
 task automatic pool_write_lines(input logic [LINE_W-1:0] lines[$], input logic [15:0] mark);
+  fork_helper_enter("pool_write_lines");
   for (int io = 0; io < NUM_IO; io++) begin
     for (int thread = 0; thread < POOL_IO_THREADS; thread++) begin
       fork
@@ -556,6 +557,7 @@ task automatic pool_write_lines(input logic [LINE_W-1:0] lines[$], input logic [
     end
   end
   wait fork;
+  fork_helper_leave("pool_write_lines");
 endtask
 
 // ---------------------------------------------------------------------------
@@ -594,6 +596,7 @@ endtask
 
 // Each CA owns two lines and the others read them, so that most reads are forwarded
 task automatic slot_start();
+  fork_helper_enter("slot_start");
   for (int agent = 0; agent < NUM_CA; agent++) begin
     ca_entry_limit[agent] = CA_ENTRIES;
     ca_slot_limit[agent]  = AGENT_SLOTS;
@@ -613,6 +616,7 @@ task automatic slot_start();
       join_none
     end
   end
+  fork_helper_leave("slot_start");
 endtask
 
 // ---------------------------------------------------------------------------

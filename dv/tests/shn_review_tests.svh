@@ -271,6 +271,7 @@ endtask
 logic [LINE_W-1:0] drop_list[$];
 
 task automatic drop_lines();
+  fork_helper_enter("drop_lines");
   for (int agent = 0; agent < NUM_CA; agent++) begin
     fork
       automatic int holder = agent;
@@ -283,6 +284,7 @@ task automatic drop_lines();
   end
   wait fork;
   drop_list.delete();
+  fork_helper_leave("drop_lines");
 endtask
 
 // Fill every way of a set with lines held in M by CAs 0 to 7

@@ -2097,6 +2097,7 @@ task automatic stash_victim_full();
   longint beat_at;
   rsp_in_flit_t answer;
   int htid;
+  fork_helper_enter("stash_victim_full");
   holders = '{9, 11};
   requesters = '{10, 12};
   foreach (holders[index]) set_partition(holders[index], 1);
@@ -2167,6 +2168,7 @@ task automatic stash_victim_full();
   drop_lines();
   reg_write(REG_WAY_MASK0 + 12'h4, 32'h0000_FFFF);
   review_finish(20000);
+  fork_helper_leave("stash_victim_full");
 endtask
 
 // A partition at its pool limit while a stash is in flight: the install takes no vector and leaves

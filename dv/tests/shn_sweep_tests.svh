@@ -79,6 +79,7 @@ task automatic evict_buffer_sweep_case(input string what, input logic write_back
   longint second_answer;
   int first_way;
   int second_way;
+  fork_helper_enter("evict_buffer_sweep_case");
   review_settle();
   u_ref.ref_allow_sweep_victims(1'b1);
   line = line_in_set(SWEEP_SET, 0);
@@ -101,7 +102,8 @@ task automatic evict_buffer_sweep_case(input string what, input logic write_back
   g_ca[1].u_agent.hold_responses = 1'b1;
   u_fabric.req_last[1] = u_fabric.cycle + SWEEP_EVICT_DELAY;
   fork
-    ca_evict(1, addr_of(line, 0));
+    automatic logic [LINE_W-1:0] evicted = line;
+    ca_evict(1, addr_of(evicted, 0));
   join_none
   repeat (10) @(posedge clk);
   ca_read(2, addr_of(line, 0), data);
@@ -110,7 +112,10 @@ task automatic evict_buffer_sweep_case(input string what, input logic write_back
 
   // Wait until the home has ended the Evict and its completion is held at CA 1
   sweep_wait(SWEEP_HELD, line, $sformatf("%s: CA 1 holds the completion of its Evict", what), reached);
-  if (!reached) return;
+  if (!reached) begin
+    fork_helper_leave("evict_buffer_sweep_case");
+    return;
+  end
 
   // Upgrade and write at CA 2 while CA 1's buffer still holds the line in O
   ca_write(2, addr_of(line, 1), SWEEP_VALUE);
@@ -126,6 +131,7 @@ task automatic evict_buffer_sweep_case(input string what, input logic write_back
   second_way = sf_way_of(lost_second);
   if (first_way < 0 || second_way < 0) begin
     test_error($sformatf("%s: a line to poison is not in the filter RAM", what));
+    fork_helper_leave("evict_buffer_sweep_case");
     return;
   end
   sf_flip_word(SWEEP_SET, first_way, 1'b1, '{0, 3});
@@ -142,7 +148,8 @@ task automatic evict_buffer_sweep_case(input string what, input logic write_back
   u_fabric.dat_in_last[1] = u_fabric.cycle + SWEEP_ANSWER_DELAY;
   sweep_read_done = 1'b0;
   fork
-    sweep_read(line);
+    automatic logic [LINE_W-1:0] swept = line;
+    sweep_read(swept);
   join_none
 
   // Release the Evict's completion once CA 1 has answered the sweep
@@ -153,6 +160,7 @@ task automatic evict_buffer_sweep_case(input string what, input logic write_back
     reg_read(REG_ERR_LOG_INFO, value);
     $display("INFO %s: error log code %0d from agent %0d with the read of CA 0 waiting", what, value[3:0],
              value[8:4]);
+    fork_helper_leave("evict_buffer_sweep_case");
     return;
   end
   repeat (300) @(posedge clk);
@@ -189,6 +197,7 @@ task automatic evict_buffer_sweep_case(input string what, input logic write_back
   drop_lines();
   if (u_mem.read_line(line) != shn_sb_pkg::sb_expected(line)) test_error($sformatf("%s: memory holds stale data after the drop", what));
   review_finish(20000);
+  fork_helper_leave("evict_buffer_sweep_case");
 endtask
 
 task automatic run_sweep_test(input string name);

@@ -114,6 +114,25 @@ task automatic expect_snoops(input snp_op_e op, input int dst, input logic [LINE
   end
 endtask
 
+// Calls in progress of the helper tasks that fork
+// A task is inlined at each call site, and every task variable that a fork branch reads is then kept in one
+// copy for that site, even in an automatic task, so two calls from one site that overlap see each other's
+// variables (Verilator 5.052). A helper that forks is therefore never called again while a call of it is in
+// progress, and a branch that outlives its call reads only variables declared in its own fork.
+int unsigned fork_helper_calls[string];
+
+function automatic void fork_helper_enter(input string name);
+  if (!fork_helper_calls.exists(name)) fork_helper_calls[name] = 0;
+  if (fork_helper_calls[name] != 0) begin
+    test_error($sformatf("%s called while %0d call of it is in progress", name, fork_helper_calls[name]));
+  end
+  fork_helper_calls[name]++;
+endfunction
+
+function automatic void fork_helper_leave(input string name);
+  fork_helper_calls[name]--;
+endfunction
+
 // Wait for the home to finish its initialization
 task automatic settle();
   repeat (50) @(posedge clk);
@@ -398,6 +417,7 @@ task automatic random_worker(input int agent, input int unsigned thread);
 endtask
 
 task automatic start_random(input int unsigned target, input int unsigned threads);
+  fork_helper_enter("start_random");
   random_done   = 0;
   random_target = target;
   random_stop   = 1'b0;
@@ -410,6 +430,7 @@ task automatic start_random(input int unsigned target, input int unsigned thread
       join_none
     end
   end
+  fork_helper_leave("start_random");
 endtask
 
 // Mix I/O reads and writes into the random traffic, a share of the writes stashing into a random CA
