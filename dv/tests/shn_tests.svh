@@ -457,7 +457,8 @@ task automatic test_rand_sharing();
   int unsigned error_percent;
   logic stash_on;
   if (!$value$plusargs("txns=%d", target)) target = 20000;
-  stash_on = test_name == "rand_sharing_stash" || test_name == "rand_stash_cancel";
+  stash_on = test_name == "rand_sharing_stash" || test_name == "rand_stash_cancel" ||
+             test_name == "rand_stash_cancel_narrow";
   if (!$value$plusargs("stash_percent=%d", stash_percent)) stash_percent = 50;
   if (!$value$plusargs("pool_sets=%d", pool_sets)) pool_sets = 4;
   if (!$value$plusargs("pool_lines=%d", pool_lines)) pool_lines = 6;
@@ -783,7 +784,7 @@ task automatic run_test(input string name);
     "retry_storm": fork
       run_retry_storm();
     join
-    "rand_sharing", "rand_sharing_stash", "rand_stash_cancel": begin
+    "rand_sharing", "rand_sharing_stash", "rand_stash_cancel", "rand_stash_cancel_narrow": begin
       watchdog_cycles = 3000000;
       fork
         test_rand_sharing();
