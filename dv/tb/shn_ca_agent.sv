@@ -23,6 +23,10 @@ module shn_ca_agent
     input int unsigned stash_answer_delay,
     input int unsigned stash_txn_low,
 
+    // Wrong stash answers forced by the test, and the cycles to the second message of one
+    input int          stash_fault,
+    input int unsigned stash_fault_delay,
+
     // Commands from the test
     input  logic                    cmd_valid,
     input  logic [             3:0] cmd_op,
@@ -121,6 +125,8 @@ module shn_ca_agent
     model.snoop_answer_delay = snoop_answer_delay;
     model.stash_answer_delay = stash_answer_delay;
     model.stash_txn_low = stash_txn_low;
+    model.stash_fault = stash_fault;
+    model.stash_fault_delay = stash_fault_delay;
   endfunction
 
   // Export copies and counts after every change of the model
@@ -201,6 +207,12 @@ module shn_ca_agent
     end
     export_state();
   end
+
+  // Send a response that no snoop asked for
+  function automatic void send_stray_response(input rsp_in_op_e op, input logic [HTID_W-1:0] htid,
+                                              input logic [TXN_W-1:0] txn);
+    model.send_stray_response(op, htid, txn);
+  endfunction
 
   // Wait for a slot to finish; returns 0 when reset aborted it
   task automatic wait_slot(input int slot, output logic ok);

@@ -19,6 +19,14 @@ package shn_ca_pkg;
   localparam int STASH_FORCE_DECLINE = 2;
   localparam int unsigned STASH_SLOTS = 16;
 
+  // Wrong answers to SNP_STASH that a test can force on a target
+  localparam int STASH_FAULT_NONE = 0;
+  localparam int STASH_FAULT_SNP_ACK = 1;
+  localparam int STASH_FAULT_SNP_DATA = 2;
+  localparam int STASH_FAULT_COMP_ACK = 3;
+  localparam int STASH_FAULT_TAKE_TWICE = 4;
+  localparam int STASH_FAULT_LATE_TAKE = 5;
+
   // Commands
   localparam logic [3:0] CMD_READ = 4'd1;
   localparam logic [3:0] CMD_WRITE = 4'd2;
@@ -53,6 +61,8 @@ package shn_ca_pkg;
     int unsigned                   snoop_answer_delay;
     int unsigned                   stash_answer_delay;
     int unsigned                   stash_txn_low;
+    int                            stash_fault;
+    int unsigned                   stash_fault_delay;
     longint unsigned               now;
     int unsigned                   answer_delay;
 
@@ -157,6 +167,8 @@ package shn_ca_pkg;
       snoop_answer_delay = 0;
       stash_answer_delay = 0;
       stash_txn_low = SLOTS;
+      stash_fault = STASH_FAULT_NONE;
+      stash_fault_delay = 0;
       now = 0;
       stash_offers = 0;
       stash_takes = 0;
@@ -409,6 +421,70 @@ package shn_ca_pkg;
       end
     endfunction
 
+    // Queue a response or a beat to leave at a cycle, behind every one due no later
+    function void send_late_response(input rsp_in_flit_t flit, input longint unsigned due);
+      int place;
+      place = late_rsp.size();
+      while (place > 0 && late_rsp_due[place-1] > due) place--;
+      late_rsp.insert(place, flit);
+      late_rsp_due.insert(place, due);
+    endfunction
+
+    function void send_late_beat(input dat_in_flit_t flit, input longint unsigned due);
+      int place;
+      place = late_dat.size();
+      while (place > 0 && late_dat_due[place-1] > due) place--;
+      late_dat.insert(place, flit);
+      late_dat_due.insert(place, due);
+    endfunction
+
+    // Send a response that no snoop asked for, as a test that breaks the port rules wants
+    function void send_stray_response(input rsp_in_op_e op, input logic [HTID_W-1:0] htid,
+                                      input logic [TXN_W-1:0] txn);
+      rsp_in_flit_t flit;
+      flit = '0;
+      flit.opcode = op;
+      flit.src = AGENT_W'(ID);
+      flit.htid = htid;
+      flit.txn = txn;
+      rsp_queue.push_back(flit);
+    endfunction
+
+    // Answer a stash offer with a response other than a take or decline
+    // Snoop beats after RSPI_SNP_DATA carry a pattern of the offer line, so that a beat the home
+    // merged would show in memory.
+    function void send_wrong_answer(input snp_flit_t snoop);
+      rsp_in_flit_t flit;
+      dat_in_flit_t beat;
+      longint unsigned due;
+      flit = '0;
+      flit.src = AGENT_W'(ID);
+      flit.htid = snoop.htid;
+      case (stash_fault)
+        STASH_FAULT_SNP_ACK: flit.opcode = RSPI_SNP_ACK;
+        STASH_FAULT_SNP_DATA: begin
+          flit.opcode = RSPI_SNP_DATA;
+          flit.dirty = 1'b1;
+        end
+        default: flit.opcode = RSPI_COMP_ACK;
+      endcase
+      due = now + stash_answer_delay;
+      send_late_response(flit, due);
+      if (stash_fault == STASH_FAULT_SNP_DATA) begin
+        for (int index = 0; index < 2; index++) begin
+          beat = '0;
+          beat.src = AGENT_W'(ID);
+          beat.htid = snoop.htid;
+          beat.beat = 1'(index);
+          beat.kind = DATI_SNOOP;
+          beat.dirty = 1'b1;
+          beat.be = '1;
+          beat.data = {(BEAT_W / 64) {64'h5bad_da7a_0000_0000 | 64'(snoop.line)}};
+          send_late_beat(beat, due + stash_fault_delay + longint'(index));
+        end
+      end
+    endfunction
+
     // Pick a txn for a stash that no request or stash of this agent holds, or -1
     function int pick_stash_txn();
       int candidates[$];
@@ -438,12 +514,20 @@ package shn_ca_pkg;
       if (snoop.fwd_agent != '0 || snoop.fwd_txn != '0)
         fail($sformatf("stash offer htid %0d with forwarding fields", snoop.htid));
 
+      // Break the answer rule when the test asks, the line staying I
+      if (stash_fault inside {STASH_FAULT_SNP_ACK, STASH_FAULT_SNP_DATA, STASH_FAULT_COMP_ACK}) begin
+        send_wrong_answer(snoop);
+        return;
+      end
+
       // Decline while a request, an eviction or a stash of the line is outstanding
       case (stash_mode)
         STASH_FORCE_TAKE: take = 1'b1;
         STASH_FORCE_DECLINE: take = 1'b0;
         default: take = $urandom_range(99, 0) < stash_take_percent;
       endcase
+      if (stash_fault == STASH_FAULT_TAKE_TWICE) take = 1'b1;
+      if (stash_fault == STASH_FAULT_LATE_TAKE) take = 1'b0;
       if (line_busy(snoop.line)) take = 1'b0;
 
       // Reserve a txn, a stash slot and a cache entry, else decline
@@ -499,6 +583,17 @@ package shn_ca_pkg;
         late_rsp_due.push_back(now + stash_answer_delay);
       end else begin
         rsp_queue.push_back(flit);
+      end
+
+      // Repeat the take, or follow the decline with a take whose txn nothing reserves
+      if (stash_fault == STASH_FAULT_TAKE_TWICE && take) begin
+        send_late_response(flit, now + stash_answer_delay + stash_fault_delay);
+      end
+      if (stash_fault == STASH_FAULT_LATE_TAKE) begin
+        txn = pick_stash_txn();
+        flit.opcode = RSPI_STASH_TAKE;
+        flit.txn = TXN_W'(txn < 0 ? 255 : txn);
+        send_late_response(flit, now + stash_answer_delay + stash_fault_delay);
       end
     endfunction
 
