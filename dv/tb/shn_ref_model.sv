@@ -204,6 +204,7 @@ module shn_ref_model
     string                      stash_drop_reason;
     bit                         stash_offered;
     longint unsigned            stash_offer_cycle;
+    // 0 while waiting, 1 take, 2 decline, 3 a wrong answer settled as a decline
     int                         stash_answer;
     int                         stash_txn;
     logic            [     1:0] stash_beats;
@@ -1383,6 +1384,18 @@ module shn_ref_model
       else on_stash_answer(txn, flit);
       return;
     end
+
+    // Settle a waiting stash as a decline on any other response of its target
+    // Every invalidated CA has answered before the offer, so the target owes the write nothing else.
+    if (!txn.victim && txn.stash_req && txn.stash_offered && txn.stash_answer == 0 &&
+        int'(flit.src) == txn.stash_target &&
+        flit.opcode inside {RSPI_SNP_ACK, RSPI_SNP_FWD, RSPI_SNP_DATA, RSPI_COMP_ACK}) begin
+      agent_fail($sformatf("%s from ca%0d to the stash offer of %s", flit.opcode.name(), flit.src, name_of(txn)));
+      txn.stash_answer = 3;
+      stash_settle(txn, SO_DECLINED);
+      try_end(txn);
+      return;
+    end
     if (flit.opcode == RSPI_COMP_ACK && !txn.victim && txn.stash_req && txn.stash_answer == 1 &&
         int'(flit.src) == txn.stash_target) begin
       if (txn.stash_beats != 2'b11) agent_fail($sformatf("RSPI_COMP_ACK before both stash beats of %s", name_of(txn)));
@@ -1902,6 +1915,11 @@ module shn_ref_model
           int'(flit.txn) == txn.stash_txn) begin
         on_stash_beat(txn, flit);
         try_end(txn);
+        return;
+      end
+      if (!txn.victim && !txn.unknown && txn.stash_req && txn.stash_answer >= 2 && int'(flit.dst) == txn.stash_target) begin
+        fail(txn.line, $sformatf("no stash beats after the decline of %s", name_of(txn)),
+             $sformatf("beat %0d txn %0d state %s", flit.beat, flit.txn, flit.state.name()));
         return;
       end
     end
