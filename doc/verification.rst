@@ -388,6 +388,10 @@ Top-level tests
      - 158
      - the target moved to another partition between a stashing write's
        lookup and its install
+   * - ``stash_wrong_answer``
+     - 159
+     - a target that answers its stash offer with another response, takes
+       it twice or takes it after declining, and a take from another CA
 
 ``make scale`` runs ``rand_sharing`` and ``rand_sharing_stash`` at 200,000
 transactions and ``perf_stream_share`` over 100,000 cycles, outside CI. For
@@ -984,6 +988,20 @@ stream order.
 partition 1 after the offer while its take answer is held back. The install
 must make exactly one victim, a partition 0 line, and place the stashed
 line in ways 0 to 7.
+
+``stash_wrong_answer`` makes the target ca3 break the answer rule of
+Stashing writes, one case a line and a stream. ca3 answers the offer with
+``RSPI_SNP_ACK``, with ``RSPI_SNP_DATA`` and its two snoop beats, or with
+``RSPI_COMP_ACK``, and each of these writes must end as a decline. The snoop
+beats are sent once at once and once 150 cycles later, so that code 14 can
+be read alone. ca3 also takes an offer twice, which must leave the stash
+taken once, and takes an offer after its decline, both while the write runs
+and after it has ended. ca5 sends a take with the write's ``htid`` ahead of
+ca3's decline, and ahead of ca3's take. Each case checks the error log and
+the seven error counts after a clear, the four stash counts, the port
+messages, memory and ca3's line, and then a read of the line by ca12. A
+write with no ``RSPO_WRITE_COMP`` after 3,000 cycles fails its case, and the
+next case runs.
 
 ``stash_dirty_partial``, ``stash_target_wb``, ``stash_victim``,
 ``stash_pool_empty``, ``stash_stream_mix``, ``stash_install_dbe``,

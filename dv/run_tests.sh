@@ -123,6 +123,7 @@ tests=(
   "stash_review_s6 156"
   "stash_review_s7 157"
   "stash_review_s8 158"
+  "stash_wrong_answer 159"
 )
 if [ $# -gt 0 ]; then
   selected=()

@@ -188,6 +188,10 @@ module shn_tb
   // Lowest txn a CA picks for a stash; txns below AGENT_SLOTS may then meet its request txns
   int unsigned ca_stash_txn_low[NUM_CA];
 
+  // Wrong stash answers of each CA, and the cycles to the second message of one
+  int ca_stash_fault[NUM_CA];
+  int unsigned ca_stash_fault_delay[NUM_CA];
+
   initial begin
     for (int agent = 0; agent < NUM_AGENTS; agent++) agent_ids[agent] = AGENT_W'(agent);
     for (int agent = 0; agent < NUM_CA; agent++) begin
@@ -199,6 +203,8 @@ module shn_tb
       ca_snoop_answer_delay[agent] = 0;
       ca_stash_answer_delay[agent] = 0;
       ca_stash_txn_low[agent] = AGENT_SLOTS;
+      ca_stash_fault[agent] = shn_ca_pkg::STASH_FAULT_NONE;
+      ca_stash_fault_delay[agent] = 0;
     end
   end
 
@@ -352,6 +358,8 @@ module shn_tb
         .snoop_answer_delay(ca_snoop_answer_delay[ca]),
         .stash_answer_delay(ca_stash_answer_delay[ca]),
         .stash_txn_low   (ca_stash_txn_low[ca]),
+        .stash_fault     (ca_stash_fault[ca]),
+        .stash_fault_delay(ca_stash_fault_delay[ca]),
         .cmd_valid       (cmd_valid[ca]),
         .cmd_op          (cmd[ca].op),
         .cmd_addr        (cmd[ca].addr),
@@ -828,16 +836,17 @@ module shn_tb
       if (snp_valid && snp_flit.opcode == SNP_STASH && stash_open_by_htid.exists(int'(snp_flit.htid))) begin
         stash_records[stash_open_by_htid[int'(snp_flit.htid)]].offer_cycle = cycle;
       end
+      // Only the first answer of the target counts, and any other response in its place is a decline
       if (rsp_in_valid && stash_open_by_htid.exists(int'(rsp_in_flit.htid))) begin
         index = stash_open_by_htid[int'(rsp_in_flit.htid)];
-        if (rsp_in_flit.opcode == RSPI_STASH_TAKE) begin
-          stash_records[index].answer_cycle = cycle;
-          stash_records[index].stash_txn = int'(rsp_in_flit.txn);
-        end else if (rsp_in_flit.opcode == RSPI_STASH_DECLINE) begin
-          stash_records[index].answer_cycle = cycle;
-          stash_records[index].outcome = STASH_SEEN_DECLINED;
-        end else if (rsp_in_flit.opcode == RSPI_COMP_ACK && int'(rsp_in_flit.src) == stash_records[index].target) begin
-          stash_records[index].comp_ack_cycle = cycle;
+        if (int'(rsp_in_flit.src) == stash_records[index].target && stash_records[index].offer_cycle != 0) begin
+          if (stash_records[index].answer_cycle == 0) begin
+            stash_records[index].answer_cycle = cycle;
+            if (rsp_in_flit.opcode == RSPI_STASH_TAKE) stash_records[index].stash_txn = int'(rsp_in_flit.txn);
+            else stash_records[index].outcome = STASH_SEEN_DECLINED;
+          end else if (rsp_in_flit.opcode == RSPI_COMP_ACK) begin
+            stash_records[index].comp_ack_cycle = cycle;
+          end
         end
       end
       if (dat_out_valid && stash_open_by_htid.exists(int'(dat_out_flit.htid))) begin
@@ -984,6 +993,7 @@ module shn_tb
   `include "shn_pressure_tests.svh"
   `include "shn_admit_tests.svh"
   `include "shn_stash_tests.svh"
+  `include "shn_answer_tests.svh"
 
   // Finish with a verdict
   task automatic finish_test(input string reason);

@@ -976,6 +976,9 @@ task automatic run_test(input string name);
         "stash_review_s8": fork
       run_stash_test(name);
     join
+    "stash_wrong_answer": fork
+      run_answer_test(name);
+    join
     default: run_err_test(name);
   endcase
 endtask
