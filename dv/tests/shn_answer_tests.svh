@@ -425,8 +425,13 @@ task automatic answer_stray_case(input string what, input int unsigned index, in
   value = 64'h5a00_0000_0000_0000 | (64'(index) << 16);
   expected = stash_io_line(value);
   memory_before = u_mem.read_line(line);
-  $display("INFO %s: ca%0d takes the offer of line %h to ca%0d, which then %s", what, ANSWER_STRAY, line,
-           ANSWER_TARGET, outcome == OUTCOME_TAKE ? "takes" : "declines");
+  if (outcome == OUTCOME_TAKE) begin
+    $display("INFO %s: ca%0d takes the offer of line %h to ca%0d, which then takes it", what, ANSWER_STRAY, line,
+             ANSWER_TARGET);
+  end else begin
+    $display("INFO %s: ca%0d takes the offer of line %h to ca%0d, which then declines it", what, ANSWER_STRAY, line,
+             ANSWER_TARGET);
+  end
   answer_begin(1);
   stash_policy(ANSWER_TARGET, outcome == OUTCOME_TAKE ? STASH_FORCE_TAKE : STASH_FORCE_DECLINE);
   ca_stash_answer_delay[ANSWER_TARGET] = ANSWER_REAL_DELAY;
