@@ -1040,12 +1040,15 @@ on the fault of its port records, and ``stash_review_s4`` failed, as
 printed 29 cycles from admission to the first stash beat (14 to the offer,
 10 from the take answer to the first beat).
 
-``stash_wrong_answer`` fails on the RTL of commit 4152e73, as
+``stash_wrong_answer`` fails on commit 2359dfe, whose RTL is that of 19f5255, as
 ``dv/known_issues.txt`` states. The home logs code 13 for each of the four
 writes whose target answers with ``RSPI_SNP_ACK``, ``RSPI_SNP_DATA`` or
 ``RSPI_COMP_ACK``, and code 14 for the snoop beats, but none of those writes
 gets ``RSPO_WRITE_COMP`` within 3,000 cycles. The second take, the two stray
-takes and the two late takes pass every check of their cases.
+takes and the two late takes pass every check of their cases. In a copy of
+the tree outside the repository, the CA model followed its ``RSPI_SNP_ACK``
+with a take 20 cycles later. The home then sent both stash beats in M, and
+the reference model reported them as stash beats after a decline.
 
 Cancels in the random stash runs
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
