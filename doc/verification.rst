@@ -388,6 +388,10 @@ Top-level tests
      - 158
      - the target moved to another partition between a stashing write's
        lookup and its install
+   * - ``stash_wrong_answer``
+     - 159
+     - a target that answers its stash offer with another response, takes
+       it twice or takes it after declining, and a take from another CA
 
 ``make scale`` runs ``rand_sharing`` and ``rand_sharing_stash`` at 200,000
 transactions and ``perf_stream_share`` over 100,000 cycles, outside CI. For
@@ -985,6 +989,20 @@ partition 1 after the offer while its take answer is held back. The install
 must make exactly one victim, a partition 0 line, and place the stashed
 line in ways 0 to 7.
 
+``stash_wrong_answer`` makes the target ca3 break the answer rule of
+Stashing writes, one case a line and a stream. ca3 answers the offer with
+``RSPI_SNP_ACK``, with ``RSPI_SNP_DATA`` and its two snoop beats, or with
+``RSPI_COMP_ACK``, and each of these writes must end as a decline. The snoop
+beats are sent once at once and once 150 cycles later, so that code 14 can
+be read alone. ca3 also takes an offer twice, which must leave the stash
+taken once, and takes an offer after its decline, both while the write runs
+and after it has ended. ca5 sends a take with the write's ``htid`` ahead of
+ca3's decline, and ahead of ca3's take. Each case checks the error log and
+the seven error counts after a clear, the four stash counts, the port
+messages, memory and ca3's line, and then a read of the line by ca12. A
+write with no ``RSPO_WRITE_COMP`` after 3,000 cycles fails its case, and the
+next case runs.
+
 ``stash_dirty_partial``, ``stash_target_wb``, ``stash_victim``,
 ``stash_pool_empty``, ``stash_stream_mix``, ``stash_install_dbe``,
 ``stash_many`` and ``stash_reset`` check the cases of the table of a stash
@@ -1021,6 +1039,16 @@ on the fault of its port records, and ``stash_review_s4`` failed, as
 ``dv/known_issues.txt`` states. The other 12 passed. ``perf_stash_latency``
 printed 29 cycles from admission to the first stash beat (14 to the offer,
 10 from the take answer to the first beat).
+
+``stash_wrong_answer`` fails on commit 2359dfe, whose RTL is that of 19f5255, as
+``dv/known_issues.txt`` states. The home logs code 13 for each of the four
+writes whose target answers with ``RSPI_SNP_ACK``, ``RSPI_SNP_DATA`` or
+``RSPI_COMP_ACK``, and code 14 for the snoop beats, but none of those writes
+gets ``RSPO_WRITE_COMP`` within 3,000 cycles. The second take, the two stray
+takes and the two late takes pass every check of their cases. In a copy of
+the tree outside the repository, the CA model followed its ``RSPI_SNP_ACK``
+with a take 20 cycles later. The home then sent both stash beats in M, and
+the reference model reported them as stash beats after a decline.
 
 Cancels in the random stash runs
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
