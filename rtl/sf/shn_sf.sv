@@ -66,6 +66,7 @@ module shn_sf
   logic       [       WAY_W-1:0]                 hp4_reserve_way;
   logic                                          hp4_row_error;
   logic                                          hp3_row_lost;
+  logic       [     SF_WAYS-1:0]                 hp3_lost_ways;
   logic                                          hp4_stash_allowed;
 
   // Set reservation
@@ -153,6 +154,7 @@ module shn_sf
   logic                                          update_same_set;
   logic       [     SF_WAYS-1:0]                 update_freed;
   logic       [     SF_WAYS-1:0]                 update_written;
+  logic                                          update_writes;
   logic                                          update_touch;
   logic                                          match_hit;
   logic       [       WAY_W-1:0]                 match_hit_way;
@@ -441,6 +443,17 @@ module shn_sf
   assign update_freed    = update_same_set ? row_freed : '0;
   assign update_written  = update_same_set ? row_written : '0;
   assign update_touch    = update_same_set && row_touch;
+  assign update_writes   = update_same_set && write_row;
+
+  // Keep the lost words that the HP4 update leaves in the row
+  // A row write of the set frees or rewrites its own ways and recomputes the tag XOR word, so
+  // the decode flags of the older copy no longer count once HP4 writes the row.
+  always_comb begin
+    for (int unsigned way = 0; way < SF_WAYS; way++) begin
+      hp3_lost_ways[way] = (hp3_row_reg.way[way].tag_lost || hp3_row_reg.way[way].state_lost)
+                        && !update_freed[way] && !update_written[way];
+    end
+  end
 
   // Mark ways recorded by the previous HP4 but not yet by the trackers
   // The way that HP4 records in this cycle is a written way of the update.
@@ -567,7 +580,7 @@ module shn_sf
     hp4_resv_seen    <= resv_valid;
     hp4_reserve_way  <= match_reserve_way;
     // Count a word rebuilt or lost in an invalid way too, which the match leaves out
-    hp4_row_error    <= match_lost != '0 || hp3_row_lost;
+    hp4_row_error    <= hp3_lost_ways != '0 || (hp3_row_lost && !update_writes);
     hp4_stash_allowed <= stash_allowed;
     record_prev_set  <= hp4.set;
     record_prev_way  <= hp4_target_way;

@@ -1700,6 +1700,52 @@ module tb_sf;
       fail("stash of a write behind an error victim of its line went ahead");
     end
 
+    // Let a write and an install right behind an error eviction of their set go ahead
+    // Each enters HP3 while the eviction in HP4 frees the lost way, so it must judge the row that
+    // the eviction writes, not the lost word that its own read found.
+    for (int pass = 0; pass < 2; pass++) begin
+      bit install;
+      int evicting;
+      int follower;
+      int errors_before;
+      int accept_before;
+      string follower_kind;
+      install = pass == 1;
+      set = clean_set(-1);
+      absent_line(set, NO_LINE, NO_LINE, held);
+      absent_line(set, held, NO_LINE, evicting);
+      absent_line(set, held, evicting, follower);
+      follower_kind = install ? "install" : "stashing write";
+      $display("cycle %0d: set %0d, %s of line %0d behind the error eviction of line %0d", cycle,
+               set, follower_kind, follower, held);
+      lookup_once(held, 1, REQ_RD_SHARED, 1'b0, 0);
+      wait_line(held);
+      repeat (12) @(negedge clk);
+      flip_row_bits(set, way_of[held] * WAY_CODE_W + 3, way_of[held] * WAY_CODE_W + 4);
+      state_lost[held] = 1'b1;
+      errors_before = error_victims;
+      count_before = install ? installs : stash_go_count;
+      accept_before = last_accept[follower];
+      directed.push_back(directed_look(evicting, NUM_CA, REQ_RD_ONCE, 1'b0, -1));
+      if (install) directed.push_back(directed_look(follower, 2, REQ_RD_UNIQUE, 1'b1, 2));
+      else directed.push_back(directed_look(follower, NUM_CA, REQ_WR_FULL, 1'b0, 2));
+      for (int wait_cycles = 0; wait_cycles < 400 && last_accept[follower] == accept_before;
+           wait_cycles++) begin
+        @(negedge clk);
+      end
+      if (last_accept[follower] != last_accept[evicting] + 1) begin
+        fail("lookup behind the error eviction was not accepted in the next cycle");
+      end
+      drain();
+      if (error_victims != errors_before + 1) fail("lost way was not evicted");
+      if (install && installs != count_before + 1) begin
+        fail("install behind the error eviction of its set was cancelled");
+      end
+      if (!install && stash_go_count != count_before + 1) begin
+        fail("stash of a write behind the error eviction of its set was refused");
+      end
+    end
+
     // Drop the stash and cancel the install beside a lost tag XOR word
     // The write and the cancel each write the row, which recomputes the XOR word.
     set = clean_set(-1);
