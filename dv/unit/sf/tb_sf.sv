@@ -44,13 +44,11 @@ module tb_sf;
   shn_mrd_if mrd ();
   shn_fmp_if fmp ();
 
-  // Maintenance stays idle in this test
+  // Maintenance runs only the poisoned-way clear in this test
   maint_t                                maint;
   sf_status_t                            sf_status;
   err_event_t                            sf_context;
   logic       [NUM_PARTS-1:0][FMP_INDEX_W:0] pool_held;
-
-  assign maint = '0;
 
   shn_sf #(
       .SETS(SETS)
@@ -176,6 +174,7 @@ module tb_sf;
   bit traffic_on;
   bit only_hits;
   bit running;
+  bit clearing;
   bit new_traffic;
   int forced[$];
   int event_error_victims;
@@ -1278,10 +1277,26 @@ module tb_sf;
       end
     end else begin
       if (act.valid) fail("action without a lookup");
-      if (snpjob.valid || vic.alloc || mrd.cancel || fmp.alloc || fmp.release_valid) begin
+      if (clearing && vic.alloc) begin
+        clear_error_victim();
+      end else if (snpjob.valid || vic.alloc || mrd.cancel || fmp.alloc || fmp.release_valid) begin
         fail("HP4 output without a lookup");
       end
     end
+  endtask
+
+  // Check an error victim that the poisoned-way clear makes of an idle lost way
+  task automatic clear_error_victim();
+    int line;
+    line = line_index(vic.victim.line);
+    if (snpjob.valid || mrd.cancel || fmp.alloc) fail("clear victim with another HP4 output");
+    if (line == NO_LINE || !in_f[line] || !(state_lost[line] || tag_lost[line])) begin
+      fail($sformatf("clear made a victim of line %h without a lost word", vic.victim.line));
+      return;
+    end
+    check_victim(line, 1'b1, part_of[line]);
+    ref_remove(line, 1'b1);
+    error_victims++;
   endtask
 
   // Force bit errors into a filter row
@@ -1484,6 +1499,14 @@ module tb_sf;
     return lk;
   endfunction
 
+  function automatic bit replaying(input int line);
+    if (wait_replay[line] || (presenting && int'(present.trk) == line)) return 1'b1;
+    foreach (flight[index]) begin
+      if (int'(flight[index].look.trk) == line) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Present one lookup and wait for its first action
   task automatic lookup_once(input int line, input int agent, input req_op_e opcode,
                              input bit install, input int target, input bit settle = 1'b1);
@@ -1497,8 +1520,10 @@ module tb_sf;
     repeat (2) @(negedge clk);
 
     // Wait for the replays of a lookup that is not expected to wait on busy ways
+    // A replay can replay again, for example a sweep followed by an error eviction in its set, so
+    // the wait lasts until no replay of the line is waiting, presented or in flight.
     if (settle) begin
-      for (int wait_cycles = 0; wait_cycles < 400 && wait_replay[line]; wait_cycles++) begin
+      for (int wait_cycles = 0; wait_cycles < 400 && replaying(line); wait_cycles++) begin
         @(negedge clk);
       end
       repeat (6) @(negedge clk);
@@ -1572,6 +1597,76 @@ module tb_sf;
     return -1;
   endfunction
 
+  // Clear the poisoned ways before the corners drain
+  // A miss never takes a poisoned way (Filter replacement), and only the poisoned-way clear
+  // returns one to invalid (Maintenance). Partition 2 masks the single way 12, so once way 12 of
+  // a set is poisoned its misses there replay until the clear. As the Errors section asks of
+  // software, the lost lines still held are swept from the agents first.
+  task automatic clear_poison();
+    int poisoned;
+    int swept;
+    int errors_before;
+    bit done;
+    new_traffic = 1'b0;
+    poisoned = 0;
+    swept = 0;
+    foreach (way_line[set, way]) poisoned += int'(way_line[set][way] == POISONED);
+
+    // Sweep held lines of poisoned sets with a read of their own
+    for (int line = 0; line < LINES; line++) begin
+      bit poisoned_set;
+      poisoned_set = 1'b0;
+      for (int way = 0; way < SF_WAYS; way++) begin
+        poisoned_set |= way_line[line_set[line]][way] == POISONED;
+      end
+      if (poisoned_set && !in_f[line] && holders_of(line) != '0 && line_free(line)) begin
+        directed.push_back(directed_look(line, NUM_CA, REQ_RD_ONCE, 1'b0, -1));
+        swept++;
+      end
+    end
+    for (int wait_cycles = 0; wait_cycles < 2000 && directed.size() > 0; wait_cycles++) begin
+      @(negedge clk);
+    end
+    repeat (40) @(negedge clk);
+    for (int line = 0; line < LINES; line++) begin
+      if (!in_f[line] && holders_of(line) != '0) begin
+        for (int way = 0; way < SF_WAYS; way++) begin
+          if (way_line[line_set[line]][way] == POISONED) begin
+            fail($sformatf("lost line %0d still held before the poisoned-way clear", line));
+            break;
+          end
+        end
+      end
+    end
+
+    // Run the clear between lookups
+    quiesce();
+    $display("cycle %0d: poisoned-way clear of %0d ways after sweeping %0d lines", cycle, poisoned,
+             swept);
+    errors_before = error_victims;
+    clearing = 1'b1;
+    maint.poison_clear_start = 1'b1;
+    @(negedge clk);
+    maint.poison_clear_start = 1'b0;
+    done = 1'b0;
+    for (int wait_cycles = 0; wait_cycles < 400 && !done; wait_cycles++) begin
+      @(negedge clk);
+      done = sf_status.poison_clear_done;
+    end
+    if (!done) fail("poisoned-way clear did not finish");
+    repeat (12) @(negedge clk);
+    clearing = 1'b0;
+    $display("cycle %0d: clear done, %0d error victims of idle lost ways", cycle,
+             error_victims - errors_before);
+    if (sf_status.poison_count != '0) begin
+      fail($sformatf("%0d poisoned ways left after the clear", sf_status.poison_count));
+    end
+    foreach (way_line[set, way]) begin
+      if (way_line[set][way] == POISONED) way_line[set][way] = NO_LINE;
+    end
+    traffic_on = 1'b1;
+  endtask
+
   // Drive the install corners directly
   // Partition 2 has the single way 12, so one held line makes its mask busy.
   task automatic stash_corners();
@@ -1586,6 +1681,7 @@ module tb_sf;
     avail_steady = 1'b1;
     avail_hold = 0;
     cfg.stash_enable = '1;
+    clear_poison();
     drain();
 
     // Cancel an install while every masked way is busy
@@ -1932,6 +2028,8 @@ module tb_sf;
     vic.next_vic = '0;
     vic.done = 1'b0;
     vic.done_vic = '0;
+
+    maint = '0;
 
     // Reset and wait for the init walkers
     rst_n = 1'b0;
