@@ -52,10 +52,19 @@ test:
 coverage:
 	python3 dv/coverage.py $(BUILD)/test/top $(BUILD)/coverage
 
-# Random sharing at 200,000 transactions and stream shares over 100,000 cycles (outside CI)
+# Random sharing at 200,000 transactions, stream shares over 100,000 cycles and the filter unit
+# test on ten seeds (outside CI)
+# Both parts run even after one fails, and the target fails at the end.
+SCALE_SF_SEEDS ?= 1 2 3 4 5 6 7 8 9 10
+
 scale:
 	@mkdir -p $(BUILD)
-	TEST_LIST=dv/scale_tests.txt TEST_TIMEOUT=7200 COVERAGE=0 bash dv/run_tests.sh $(BUILD)/scale
+	@failed=""; \
+	bash dv/unit/sf/run.sh $(BUILD)/scale_unit_sf $(SCALE_SF_SEEDS) || failed="$$failed unit_sf"; \
+	TEST_LIST=dv/scale_tests.txt TEST_TIMEOUT=7200 COVERAGE=0 bash dv/run_tests.sh $(BUILD)/scale \
+		|| failed="$$failed top"; \
+	if [ -n "$$failed" ]; then echo "scale: FAIL:$$failed"; exit 1; fi; \
+	echo "scale: PASS, the filter unit test on seeds $(SCALE_SF_SEEDS) and the scale tests"
 
 model:
 	bash model/run.sh $(BUILD)/model

@@ -1,8 +1,9 @@
 #!/bin/sh
-# Build and run the filter and pool unit testbenches: run.sh <build folder> [seed]
+# Build and run the filter and pool unit testbenches: run.sh <build folder> [seed ...]
 set -e
 BUILD=${1:?build folder}
-SEED=${2:-1}
+shift
+SEEDS=${*:-1 2 3}
 HERE=$(cd "$(dirname "$0")" && pwd)
 RTL=$HERE/../../../rtl
 mkdir -p "$BUILD"
@@ -33,13 +34,26 @@ wait $FMP_BUILD || { tail -40 "$BUILD/fmp_build.log"; echo "FAIL: tb_fmp build";
 
 echo "tb_fmp: running"
 "$BUILD/fmp/tb_fmp" | tee "$BUILD/fmp_run.log"
-echo "tb_sf: running seed $SEED"
-"$BUILD/sf/tb_sf" +seed="$SEED" | tee "$BUILD/sf_run.log"
+failed=""
+if ! tail -n 5 "$BUILD/fmp_run.log" | grep -q '^PASS$'; then
+  failed="tb_fmp"
+fi
 
-# Both must end with PASS
-if tail -n 5 "$BUILD/fmp_run.log" | grep -q '^PASS$' && tail -n 5 "$BUILD/sf_run.log" | grep -q '^PASS$'; then
-  echo "unit sf: PASS"
+# Run the filter on every seed, each of which must end with PASS
+for seed in $SEEDS; do
+  echo "tb_sf: running seed $seed"
+  "$BUILD/sf/tb_sf" +seed="$seed" | tee "$BUILD/sf_run_$seed.log"
+  if tail -n 5 "$BUILD/sf_run_$seed.log" | grep -q '^PASS$'; then
+    echo "tb_sf seed $seed: PASS"
+  else
+    echo "tb_sf seed $seed: FAIL (log $BUILD/sf_run_$seed.log)"
+    failed="$failed tb_sf:$seed"
+  fi
+done
+
+if [ -z "$failed" ]; then
+  echo "unit sf: PASS, tb_fmp and tb_sf on seeds $SEEDS"
 else
-  echo "unit sf: FAIL"
+  echo "unit sf: FAIL:$failed"
   exit 1
 fi
