@@ -9,8 +9,9 @@ the test or run that covers it. Rows 1 to 10 come from the first review, rows
 11 to 15 from the second, rows 16 and 18 from the message model, row 17 from a
 fault found in the filter's error handling, and rows 19 to 22 from the review
 of the admission rule. Rows S1 to S5 come from the review of cache stashing
-before its RTL, and rows S6 to S8 from working the stash cases of the
-specification and from the stash model (see Protocol models). A test marked "known issue" exists and is run by
+before its RTL, rows S6 to S8 from working the stash cases of the
+specification and from the stash model (see Protocol models), and row S9
+from a code review of the stash RTL. A test marked "known issue" exists and is run by
 ``make test``, but has not yet passed and is listed in ``dv/known_issues.txt``
 with its reason.
 
@@ -437,3 +438,18 @@ cycles after a change of ``TRK_MIN`` or ``PART_MAP``.
        which the stash checks found to be the target's at the write's
        lookup.
      - stash_review_s8 (passes)
+   * - S9
+     - CA 3 is the target of a stashing write and answers its
+       ``SNP_STASH`` with ``RSPI_SNP_ACK``, as a broken or reset agent
+       might. The tracker took only ``RSPI_STASH_TAKE`` and
+       ``RSPI_STASH_DECLINE`` as the answer, so the response was logged as
+       unexpected, the write waited for its answer forever, and every later
+       request of the line waited behind it.
+     - high
+     - Any other response of the target with the write's ``htid`` while
+       the write waits for its answer is logged as code 13 and settles the
+       stash as a decline, so the write completes through its memory write.
+       A response from another agent, and an answer after the stash is
+       settled, are logged and dropped.
+     - stash_wrong_answer, the ``ioamo`` unit test (wrong, stray and late
+       answers)
