@@ -186,6 +186,17 @@ module shn_snp_checker
   a_stash_offer_tracker :
   assert property (@(posedge clk) disable iff (!rst_n) stash_valid |-> 32'(stash_tracker) < TRACKERS);
 
+  // Offer only for a tracker whose snoop job has retired
+  // A target's response with the write's htid then finds no job, so it is never taken as an
+  // answer and is reported here once.
+  logic [$clog2(ENTRIES)-1:0] offer_entry;
+
+  assign offer_entry = $bits(offer_entry)'(stash_tracker);
+
+  a_stash_offer_no_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stash_valid && stash_ready |-> !active[offer_entry]);
+
   // Remember the offer that waits for the port and the one sent
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -193,6 +193,7 @@ module shn_trk
   logic                                         answer_in_range;
   logic                                         answer_accept;
   logic                                         answer_take;
+  logic                                         reply_valid;
   logic                                         unexpected;
   logic                                         stash_beat_err;
   logic          [TRK_INDEX_W-1:0]              stash_beat_trk;
@@ -532,10 +533,13 @@ module shn_trk
   assign ack_trk = rspin.flit.htid[TRK_INDEX_W-1:0];
 
   // Decode stash answers, which only the target may send
+  // Any other response of the target settles a waiting stash as a decline. The snoop
+  // collection or the acknowledgment check reports it, so the reply adds no event of its own.
   assign answer_valid   = rspin.valid && ((rspin.flit.opcode == RSPI_STASH_TAKE)
                                           || (rspin.flit.opcode == RSPI_STASH_DECLINE));
   assign answer_in_range = (rspin.flit.htid < HTID_W'(TRACKERS)) && ack_from_target;
   assign answer_take = rspin.flit.opcode == RSPI_STASH_TAKE;
+  assign reply_valid = rspin.valid && answer_in_range;
 
   // Flag an acknowledgment or answer that no tracker awaits
   assign unexpected = (ack_valid && !ack_in_range) || (answer_valid && !answer_in_range) || ack_error;
@@ -612,7 +616,8 @@ module shn_trk
       .offer_request   (offer_request),
       .offer_taken     (offer_taken),
       .offer_taken_pick(offer_pick),
-      .answer          (answer_valid && answer_in_range),
+      .reply           (reply_valid),
+      .reply_answer    (answer_valid),
       .answer_trk      (ack_trk),
       .answer_take     (answer_take),
       .answer_accept   (answer_accept),

@@ -64,37 +64,42 @@ module shn_trk_checker
     // Stash phase
     // The checker reads a few fields of each record.
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                                         admitted,
-    input logic          [TRK_INDEX_W-1:0]              alloc_trk,
-    input logic          [   TRACKERS-1:0]              trk_stash,
-    input req_op_e       [   TRACKERS-1:0]              trk_opcode,
-    input logic          [   TRACKERS-1:0][AGENT_W-1:0] stash_agent,
-    input logic          [   TRACKERS-1:0][  TXN_W-1:0] stash_txn,
-    input logic                                         act_valid,
-    input act_t                                         act,
-    input logic                                         look_valid,
-    input look_t                                        look,
-    input logic                                         slot_drop,
-    input logic          [   TRACKERS-1:0]              dropped,
-    input logic          [TRK_INDEX_W-1:0]              slot_trk,
-    input logic                                         answer_accept,
-    input logic                                         answer_take,
-    input logic          [TRK_INDEX_W-1:0]              answer_trk,
-    input logic                                         offer_valid,
-    input logic                                         offer_ready,
-    input logic          [      TRK_W-1:0]              offer_trk,
-    input logic                                         end_valid,
-    input logic          [TRK_INDEX_W-1:0]              end_trk,
-    input logic                                         handoff_go,
-    input logic          [TRK_INDEX_W-1:0]              handoff_source,
-    input logic                                         mwr_taken,
-    input logic          [   TRACKERS-1:0]              mwr_taken_pick,
-    input logic                                         rspin_valid,
-    input rsp_in_flit_t                                 rspin_flit,
-    input logic                                         rsp_out_valid,
-    input rsp_out_flit_t                                rsp_out_flit,
-    input logic                                         dat_out_valid,
-    input dat_out_flit_t                                dat_out_flit,
+    input logic                                              admitted,
+    input logic          [     TRK_INDEX_W-1:0]              alloc_trk,
+    input logic          [        TRACKERS-1:0]              trk_stash,
+    input req_op_e       [        TRACKERS-1:0]              trk_opcode,
+    input logic          [        TRACKERS-1:0][AGENT_W-1:0] stash_agent,
+    input logic          [        TRACKERS-1:0][  TXN_W-1:0] stash_txn,
+    input logic                                              act_valid,
+    input act_t                                              act,
+    input logic                                              look_valid,
+    input look_t                                             look,
+    input logic                                              slot_drop,
+    input logic          [        TRACKERS-1:0]              dropped,
+    input logic          [     TRK_INDEX_W-1:0]              slot_trk,
+    input logic                                              answer_accept,
+    input logic                                              answer_take,
+    input logic          [     TRK_INDEX_W-1:0]              answer_trk,
+    input logic                                              offer_pick,
+    input logic          [     TRK_INDEX_W-1:0]              offer_pick_trk,
+    input logic                                              snoop_done,
+    input logic          [           TRK_W-1:0]              snoop_done_trk,
+    input logic          [NUM_STASH_EVENTS-1:0][        1:0] stash_hits,
+    input logic                                              offer_valid,
+    input logic                                              offer_ready,
+    input logic          [           TRK_W-1:0]              offer_trk,
+    input logic                                              end_valid,
+    input logic          [     TRK_INDEX_W-1:0]              end_trk,
+    input logic                                              handoff_go,
+    input logic          [     TRK_INDEX_W-1:0]              handoff_source,
+    input logic                                              mwr_taken,
+    input logic          [        TRACKERS-1:0]              mwr_taken_pick,
+    input logic                                              rspin_valid,
+    input rsp_in_flit_t                                      rspin_flit,
+    input logic                                              rsp_out_valid,
+    input rsp_out_flit_t                                     rsp_out_flit,
+    input logic                                              dat_out_valid,
+    input dat_out_flit_t                                     dat_out_flit,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Cover points
@@ -369,6 +374,10 @@ module shn_trk_checker
   logic [TRK_INDEX_W-1:0]      ack_trk;
   logic                        target_ack;
   logic [   TRACKERS-1:0]      write_trk;
+  logic [   TRACKERS-1:0]      stash_waiting;
+  logic [   TRACKERS-1:0]      waiting_now;
+  logic                        target_reply;
+  logic [            1:0]      decline_delay;
 
   // Mark the write trackers
   always_comb begin
@@ -405,7 +414,10 @@ module shn_trk_checker
       stash_acked     <= '0;
       stash_beats     <= '0;
       stash_outcomes  <= '0;
+      stash_waiting   <= '0;
+      decline_delay   <= '0;
     end else begin
+      decline_delay <= {decline_delay[0], decline};
       if (act_trk_ok && (act.kind == ACT_WRITE) && trk_stash[act_trk] && act.stash_go) begin
         stash_held[act_trk] <= 1'b1;
       end
@@ -430,6 +442,12 @@ module shn_trk_checker
         stash_held[answer_trk]     <= 1'b0;
         stash_outcomes[answer_trk] <= stash_outcomes[answer_trk] + 2'd1;
       end
+      if (offer_pick) begin
+        stash_waiting[offer_pick_trk] <= 1'b1;
+      end
+      if (answer_accept) begin
+        stash_waiting[answer_trk] <= 1'b0;
+      end
       if (offer_go) begin
         stash_offered[offer_index] <= 1'b1;
       end
@@ -452,6 +470,7 @@ module shn_trk_checker
         stash_acked[alloc_trk]     <= 1'b0;
         stash_beats[alloc_trk]     <= '0;
         stash_outcomes[alloc_trk]  <= '0;
+        stash_waiting[alloc_trk]   <= 1'b0;
       end
     end
   end
@@ -466,6 +485,30 @@ module shn_trk_checker
     ((act_drop || act_outcome) |-> (stash_outcomes[act_trk] == '0))
     and (slot_drop |-> (stash_outcomes[slot_trk] == '0))
     and (decline |-> (stash_outcomes[answer_trk] == '0)));
+
+  // End a stash answer wait on the first response of its target, and on no other
+  // The wait starts when the offer stage picks the write, and a flagged line never waits.
+  assign waiting_now  = stash_waiting & ~dropped;
+  assign target_reply = ack_ok && (rspin_flit.src == stash_agent[ack_trk]);
+
+  stash_wait_ends_on_reply :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (target_reply && waiting_now[ack_trk]) |-> answer_accept);
+
+  stash_answer_while_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    answer_accept |-> (target_reply && waiting_now[answer_trk]));
+
+  // Keep snoop completions away from a write that waits for its stash answer
+  stash_wait_no_snoop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (snoop_done && (32'(snoop_done_trk) < TRACKERS))
+    |-> !waiting_now[snoop_done_trk[TRK_INDEX_W-1:0]]);
+
+  // Count every settled decline once, two cycles later
+  stash_decline_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stash_hits[STASH_DECLINED] == {1'b0, decline_delay[1]});
 
   // Hold the memory write and the early wake while the stash may be taken
   // A tracker drops a flagged line a cycle before the offer stage reports it.
@@ -614,6 +657,11 @@ bind shn_trk shn_trk_checker #(
     .answer_accept(answer_accept),
     .answer_take(answer_take),
     .answer_trk(ack_trk),
+    .offer_pick(u_stash.offer_taken),
+    .offer_pick_trk(u_stash.pick_trk),
+    .snoop_done(snpdone.valid),
+    .snoop_done_trk(snpdone.tracker),
+    .stash_hits(stash_hits),
     .offer_valid(stash.valid),
     .offer_ready(stash.ready),
     .offer_trk(stash.tracker),

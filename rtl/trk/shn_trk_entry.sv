@@ -58,7 +58,7 @@ module shn_trk_entry
 
     // Stash offer, answer and beats
     input  logic offer_taken,
-    input  logic answer,
+    input  logic reply,
     input  logic answer_take,
     input  logic stash_ack,
     input  logic stash_beat_err,
@@ -483,13 +483,14 @@ module shn_trk_entry
       end
 
       // Follow the stash
-      // A flagged line is dropped at the offer stage, and a decline frees the write.
+      // A flagged line is dropped at the offer stage. A decline, or any other reply of the
+      // target while the offer is open, frees the write.
       if (offer_taken) begin
         offer_done    <= 1'b1;
         stash_free    <= fill_error_flag;
         stash_dropped <= fill_error_flag;
       end
-      if (answer && answer_open) begin
+      if (reply && answer_open) begin
         stash_free  <= !answer_take;
         stash_taken <= answer_take;
       end
@@ -610,7 +611,7 @@ module shn_trk_entry
           end
         end
         TS_ACTIVE: begin
-          if (answer && answer_open && answer_take) begin
+          if (reply && answer_open && answer_take) begin
             // Re-enter the pipeline as the target's install lookup
             state <= TS_READY;
           end else if (complete) begin

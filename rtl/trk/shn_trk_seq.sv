@@ -65,7 +65,8 @@ module shn_trk_seq
     output logic [   TRACKERS-1:0] offer_request,
     input  logic                   offer_taken,
     input  logic [   TRACKERS-1:0] offer_taken_pick,
-    input  logic                   answer,
+    input  logic                   reply,
+    input  logic                   reply_answer,
     input  logic [TRK_INDEX_W-1:0] answer_trk,
     input  logic                   answer_take,
     output logic                   answer_accept,
@@ -299,7 +300,7 @@ module shn_trk_seq
         .mwr_done        (mwr_done && (mwr_done_trk == TRK_INDEX_W'(trk))),
         .mwr_err         (mwr_err),
         .offer_taken     (offer_taken && offer_taken_pick[trk]),
-        .answer          (answer && (answer_trk == TRK_INDEX_W'(trk))),
+        .reply           (reply && (answer_trk == TRK_INDEX_W'(trk))),
         .answer_take     (answer_take),
         .stash_ack       (comp_ack && comp_ack_target && (comp_ack_trk == TRK_INDEX_W'(trk))),
         .stash_beat_err  (stash_beat_err && (stash_beat_trk == TRK_INDEX_W'(trk))),
@@ -345,11 +346,12 @@ module shn_trk_seq
 
   // Flag events outside the addressed entry's window
   // An acknowledgment counts for the window that its source opens, and a stash answer for an
-  // open offer.
-  assign answer_accept = answer && answer_open[answer_trk];
+  // open offer. Every reply of the target ends an open offer, and only a take or decline
+  // outside one is flagged here.
+  assign answer_accept = reply && answer_open[answer_trk];
   assign ack_error = (comp_ack && !((comp_ack_agent && ack_open[comp_ack_trk])
                                     || (comp_ack_target && stash_ack_open[comp_ack_trk])))
-                     || (answer && !answer_open[answer_trk]);
+                     || (reply && reply_answer && !answer_open[answer_trk]);
   assign event_error  = (fill && !fill_open[fill_trk]) || (snoop_done && !snoop_open[snoop_trk])
                         || (mwr_done && !mwr_open[mwr_done_trk])
                         || (exec_done && !exec_open[exec_done_trk])
