@@ -15,7 +15,7 @@ verilator --binary --timing --assert -j ${JOBS:-2} -CFLAGS -O1 --output-split 80
   "$rtl/common/shn_secded_enc.sv" "$rtl/common/shn_secded_dec.sv" \
   "$rtl/trk/shn_trk_entry.sv" "$rtl/trk/shn_trk_cam.sv" "$rtl/trk/shn_trk_admit.sv" "$rtl/trk/shn_trk_occ.sv" \
   "$rtl/trk/shn_trk_seq.sv" "$rtl/trk/shn_trk_out.sv" "$rtl/trk/shn_trk_stash.sv" "$rtl/trk/shn_trk.sv" \
-  "$rtl/dbuf/shn_dbuf.sv" "$rtl/io/shn_io.sv" "$rtl/amo/shn_amo_alu.sv" "$rtl/amo/shn_amo.sv" \
+  "$rtl/dbuf/shn_dbuf.sv" "$rtl/snp/shn_snp_collect.sv" "$rtl/io/shn_io.sv" "$rtl/amo/shn_amo_alu.sv" "$rtl/amo/shn_amo.sv" \
   "$rtl/trk/shn_trk_checker.sv" "$rtl/dbuf/shn_dbuf_checker.sv" \
   "$rtl/io/shn_io_checker.sv" "$rtl/amo/shn_amo_checker.sv" \
   "$rtl/common/shn_fifo_order_checker.sv" "$rtl/common/shn_rr_arb_checker.sv" "$rtl/trk/shn_trk_cam_checker.sv" \

@@ -109,6 +109,47 @@ module shn_ioamo_tb;
       .err_events(amo_err_events)
   );
 
+  // Snoop response collection, which judges snoop answers and beats as in the home
+  // Its completions go nowhere, because the snoop model below reports each job to the trackers.
+  shn_snpdone_if collect_done ();
+  logic collect_start;
+  logic [TRK_W-1:0] collect_index;
+  logic [NUM_CA-1:0] collect_targets;
+  logic [NUM_CA-1:0] collect_home;
+  logic collect_response_unmatched;
+  logic collect_beat_unmatched;
+  logic [1:0] collect_beats_disowned;
+  logic collect_start_conflict;
+
+  shn_snp_collect #(
+      .TRACKERS(TRACKERS),
+      .VICTIMS (NUM_VIC)
+  ) u_collect (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .track_start       (collect_start),
+      .track_index       (collect_index),
+      .track_targets     (collect_targets),
+      .track_home        (collect_home),
+      .track_fwd_valid   (1'b0),
+      .track_fwd_target  ('0),
+      .victim_start      (1'b0),
+      .victim_index      ('0),
+      .victim_targets    ('0),
+      .victim_home       ('0),
+      .rspin             (rspin),
+      .datin             (datin),
+      .snpdone           (collect_done),
+      .victim_complete   (),
+      .victim_data       (),
+      .victim_dirty      (),
+      .victim_retire     ('0),
+      .response_unmatched(collect_response_unmatched),
+      .beat_unmatched    (collect_beat_unmatched),
+      .beats_disowned    (collect_beats_disowned),
+      .start_conflict    (collect_start_conflict)
+  );
+
   int unsigned errors;
   longint cycle;
 
@@ -195,6 +236,7 @@ module shn_ioamo_tb;
     logic [TRK_W-1:0] trk;
     logic [LINE_W-1:0] line;
     bit owner;
+    int agent;
     int delay;
   } job_t;
   job_t snoop_jobs[$];
@@ -211,9 +253,11 @@ module shn_ioamo_tb;
   // Decide snoops and memory reads at HP4, then invalidate the entry
   always @(posedge clk) begin
     if (!rst_n) begin
-      pipe_valid <= '0;
-      act_valid  <= 1'b0;
+      pipe_valid    <= '0;
+      act_valid     <= 1'b0;
+      collect_start <= 1'b0;
     end else begin
+      collect_start <= 1'b0;
       pipe_valid   <= {pipe_valid[HP_DEPTH-3:0], look.valid};
       pipe_look[0] <= look.look;
       for (int stage = 1; stage < HP_DEPTH - 1; stage++) pipe_look[stage] <= pipe_look[stage-1];
@@ -250,10 +294,15 @@ module shn_ioamo_tb;
         job.line = hp4.line;
         job.delay = 0;
         job.owner = owner_line.exists(hp4.line) && hp4.opcode != REQ_WR_FULL;
+        job.agent = owner_line.exists(hp4.line) ? 3 : 4;
         if (job.owner) owner_snapshot[hp4.trk] = owner_line[hp4.line];
         if (record.snooped && !hp4.install) begin
           snoop_jobs.push_back(job);
           snoop_pending[hp4.trk] = 1'b1;
+          collect_start   <= 1'b1;
+          collect_index   <= hp4.trk;
+          collect_targets <= NUM_CA'(1) << job.agent;
+          collect_home    <= job.owner ? NUM_CA'(1) << job.agent : '0;
         end
         // A lookup whose line waits in the data buffer reads no memory
         if (hp4.opcode != REQ_WR_FULL && !owner_line.exists(hp4.line) && !hp4.buffered && !hp4.install) begin
@@ -267,9 +316,10 @@ module shn_ioamo_tb;
     end
   end
 
-  // Snoop model: owner data as two snoop beats, then the done
+  // Snoop model: owner data as two snoop beats and the answer, then the done once the job retired
   always begin
     job_t job;
+    rsp_in_flit_t answer;
     while (snoop_jobs.size() == 0) @(posedge clk);
     job = snoop_jobs.pop_front();
     repeat ($urandom_range(2, 30)) @(posedge clk);
@@ -288,6 +338,14 @@ module shn_ioamo_tb;
       while (snoop_beats_pending(job.trk)) @(posedge clk);
       @(posedge clk);
     end
+    answer = '0;
+    answer.opcode = job.owner ? RSPI_SNP_DATA : RSPI_SNP_ACK;
+    answer.src = AGENT_W'(job.agent);
+    answer.htid = HTID_W'(job.trk);
+    answer.dirty = job.owner;
+    rspin_queue.push_back(answer);
+    @(posedge clk);
+    while (u_collect.active[job.trk]) @(posedge clk);
     @(negedge clk);
     snpdone_tracker = job.trk;
     snpdone_data = job.owner;
@@ -385,6 +443,7 @@ module shn_ioamo_tb;
 
   // Memory writes of one line never overlap
   int writes_open[logic [LINE_W-1:0]];
+  bit line_written[logic [LINE_W-1:0]];
   logic [LINE_W-1:0] write_line_of[TRACKERS];
   always @(posedge clk) begin
     if (rst_n && mwr.valid && mwr.ready) begin
@@ -395,6 +454,7 @@ module shn_ioamo_tb;
       write_queue.push_back(write);
       if (writes_open.exists(mwr.line)) fail($sformatf("second memory write of line %h before the first answered", mwr.line));
       writes_open[mwr.line] = 1;
+      line_written[mwr.line] = 1'b1;
       write_line_of[mwr.htid[TRK_W-1:0]] = mwr.line;
     end
     if (rst_n && mwr_done) writes_open.delete(write_line_of[mwr_done_htid[TRK_W-1:0]]);
@@ -523,7 +583,9 @@ module shn_ioamo_tb;
     end
   end
 
-  // Error events fire only for the stray beats, late fills and data-buffer errors that a test sends
+  // Error events fire only for the stray beats, late fills, data-buffer errors and wrong
+  // responses that a test sends
+  localparam int unsigned ERR_ACK = 2;
   localparam int unsigned ERR_WRITE_DATA = 3;
   localparam int unsigned ERR_EVENT = 4;
   localparam int unsigned ERR_STASH_FIELD = 6;
@@ -535,6 +597,12 @@ module shn_ioamo_tb;
   int unsigned late_fills_reported;
   int unsigned beat_errors_sent;
   int unsigned beat_errors_reported;
+  int unsigned ack_errors_sent;
+  int unsigned ack_errors_reported;
+  int unsigned unmatched_sent;
+  int unsigned unmatched_reported;
+  int unsigned snoop_strays_sent;
+  int unsigned snoop_strays_reported;
   logic [LINE_W-1:0] late_fill_lines[int];
   int unsigned buffered_lookups;
   always @(posedge clk) begin
@@ -542,10 +610,20 @@ module shn_ioamo_tb;
     if (rst_n && trk_err_events[ERR_WRITE_DATA]) stray_reported++;
     if (rst_n && trk_err_events[ERR_EVENT]) late_fills_reported++;
     if (rst_n && dbuf_err_events[1]) beat_errors_reported++;
+    if (rst_n && trk_err_events[ERR_ACK]) ack_errors_reported++;
+    if (rst_n && collect_response_unmatched) unmatched_reported++;
+    if (rst_n && collect_beat_unmatched) snoop_strays_reported++;
+    if (rst_n && trk_err_events[ERR_ACK] && ack_errors_sent == 0) fail("unexpected response without a wrong one sent");
+    if (rst_n && collect_response_unmatched && unmatched_sent == 0) fail("unmatched snoop answer without a wrong one sent");
+    if (rst_n && collect_beat_unmatched && snoop_strays_sent == 0) fail("unmatched snoop beat without a wrong one sent");
+    if (rst_n && (collect_beats_disowned != '0 || collect_start_conflict)) begin
+      fail($sformatf("snoop collection event disowned %b conflict %b", collect_beats_disowned, collect_start_conflict));
+    end
     if (rst_n && (trk_err_events[ERR_WRITE_DATA] && stray_sent == 0)) fail("write data error without a stray beat");
     if (rst_n && (trk_err_events[ERR_EVENT] && late_fills_sent == 0)) fail("event error without a late fill");
     if (rst_n && (dbuf_err_events[1] && beat_errors_sent == 0)) fail("data buffer error without a flipped word");
-    if (rst_n && ((trk_err_events & ~7'((1 << ERR_WRITE_DATA) | (1 << ERR_EVENT) | (1 << ERR_STASH_FIELD))) != '0
+    if (rst_n && ((trk_err_events & ~7'((1 << ERR_ACK) | (1 << ERR_WRITE_DATA) | (1 << ERR_EVENT)
+                                         | (1 << ERR_STASH_FIELD))) != '0
                   || io_err_events != '0 || amo_err_events != '0 || dbuf_err_events[2])) begin
       fail($sformatf("error event trk %b io %b amo %b dbuf %b", trk_err_events, io_err_events,
                      amo_err_events, dbuf_err_events));
@@ -985,6 +1063,11 @@ module shn_ioamo_tb;
     bit late_fill;
     int fill_delay;
     bit beat_err;
+    int wrong_op;
+    int stray_op;
+    int stray_src;
+    int second;
+    bit second_take;
   } stash_plan_t;
   stash_plan_t plan[logic [LINE_W-1:0]];
 
@@ -1057,10 +1140,37 @@ module shn_ioamo_tb;
       beat_errors_sent++;
     end
     repeat ($urandom_range(1, 30)) @(posedge clk);
+
+    // Send a response with the write's htid from another agent, which leaves the write waiting
+    if (plan[offer.line].stray_op != 0) begin
+      int unsigned declined_before;
+      int unsigned taken_before;
+      declined_before = stash_counts[STASH_DECLINED];
+      taken_before = stash_counts[STASH_TAKEN];
+      flit = '0;
+      flit.opcode = rsp_in_op_e'(plan[offer.line].stray_op);
+      flit.src = AGENT_W'(plan[offer.line].stray_src);
+      flit.htid = HTID_W'(offer.trk);
+      flit.txn = 8'd198;
+      rspin_queue.push_back(flit);
+      if (flit.opcode == RSPI_SNP_DATA) wrong_snoop_beats(flit.src, offer.trk);
+      repeat (30) @(posedge clk);
+      if (line_written.exists(offer.line)) fail("write went on after a response from an agent other than its target");
+      if (stash_counts[STASH_DECLINED] != declined_before || stash_counts[STASH_TAKEN] != taken_before) begin
+        fail("stash counted after a response from an agent other than its target");
+      end
+    end
     flit = '0;
     flit.src = AGENT_W'(offer.target);
     flit.htid = HTID_W'(offer.trk);
-    if (plan[offer.line].take) begin
+
+    // Answer with a response that is neither a take nor a decline
+    if (plan[offer.line].wrong_op != 0) begin
+      flit.opcode = rsp_in_op_e'(plan[offer.line].wrong_op);
+      flit.dirty = 1'b1;
+      rspin_queue.push_back(flit);
+      if (flit.opcode == RSPI_SNP_DATA) wrong_snoop_beats(flit.src, offer.trk);
+    end else if (plan[offer.line].take) begin
       stash_beats_t entry;
       flit.opcode = RSPI_STASH_TAKE;
       flit.txn = stash_txn;
@@ -1074,11 +1184,51 @@ module shn_ioamo_tb;
     end else begin
       flit.opcode = RSPI_STASH_DECLINE;
     end
-    rspin_queue.push_back(flit);
+    if (plan[offer.line].wrong_op == 0) rspin_queue.push_back(flit);
     if (plan[offer.line].late_fill && plan[offer.line].fill_delay > 0) begin
       late_fill(offer.trk, offer.line, plan[offer.line].fill_delay);
     end
+
+    // Answer a second time, with the first answer or once the memory write starts
+    if (plan[offer.line].second == 1) begin
+      second_answer(offer.target, offer.trk, plan[offer.line].second_take);
+    end else if (plan[offer.line].second == 3) begin
+      fork
+        automatic offer_t late = offer;
+        begin
+          while (!(mwr.valid && mwr.ready && mwr.line == late.line)) @(posedge clk);
+          second_answer(late.target, late.trk, plan[late.line].second_take);
+        end
+      join_none
+    end
   end
+
+  // Send a stash answer that comes after the stash is settled
+  task automatic second_answer(input logic [CA_W-1:0] target, input logic [TRK_W-1:0] trk, input bit take);
+    rsp_in_flit_t flit;
+    flit = '0;
+    flit.opcode = take ? RSPI_STASH_TAKE : RSPI_STASH_DECLINE;
+    flit.src = AGENT_W'(target);
+    flit.htid = HTID_W'(trk);
+    flit.txn = 8'd199;
+    rspin_queue.push_back(flit);
+  endtask
+
+  // Send two snoop beats with the write's htid that would overwrite every byte of its line
+  task automatic wrong_snoop_beats(input logic [AGENT_W-1:0] agent, input logic [TRK_W-1:0] trk);
+    for (int beat = 0; beat < 2; beat++) begin
+      dat_in_flit_t beat_flit;
+      beat_flit = '0;
+      beat_flit.src = agent;
+      beat_flit.htid = HTID_W'(trk);
+      beat_flit.beat = 1'(beat);
+      beat_flit.kind = DATI_SNOOP;
+      beat_flit.dirty = 1'b1;
+      beat_flit.be = '1;
+      beat_flit.data = {BEAT_W / 32{32'hdead_beef}};
+      dat_queue.push_back(beat_flit);
+    end
+  endtask
 
   // Queue a flagged memory fill for a tracker whose line is final
   task automatic late_fill(input logic [TRK_W-1:0] trk, input logic [LINE_W-1:0] line, input int delay);
@@ -1103,6 +1253,9 @@ module shn_ioamo_tb;
     entry.data[flit.beat*BEAT_W+:BEAT_W] = flit.data;
     entry.beats++;
     stash_beats[key] = entry;
+    if (entry.beats == 1 && plan[entry.line].second == 2) begin
+      second_answer(flit.dst[CA_W-1:0], entry.trk, plan[entry.line].second_take);
+    end
     if (entry.beats == 2) begin
       rsp_in_flit_t ack;
       stash_beats.delete(key);
@@ -1356,6 +1509,186 @@ module shn_ioamo_tb;
     end
   endtask
 
+  // Wait for a write completion, and end the run if it never comes
+  task automatic wait_comp_within(input int key, input int limit, input string what);
+    int count;
+    count = 0;
+    while (!answers[key].comp && count < limit) begin
+      @(posedge clk);
+      count++;
+    end
+    if (!answers[key].comp) begin
+      fail($sformatf("%s: no write completion within %0d cycles", what, limit));
+      $display("FAIL shn_ioamo unit test: %0d errors", errors);
+      $finish;
+    end
+  endtask
+
+  // Responses of a stash offer's target other than one take or decline
+  // A round sends a wrong response instead of the answer, a response with the write's htid from
+  // another agent ahead of the answer, a second answer (with the first, at the first stash beat
+  // or at the memory write) or an answer after the write has ended. A write without a stash then
+  // writes the line again.
+  typedef struct {
+    int wrong_op;
+    int stray_op;
+    int stray_src;
+    bit take;
+    int second;
+    bit second_take;
+    bit after_end;
+  } answer_case_t;
+
+  task automatic test_stash_answers();
+    answer_case_t cases[$];
+    answer_case_t one;
+    $display("test: wrong, stray and late stash answers");
+    for (int op = 1; op <= 4; op++) begin
+      for (int copy = 0; copy < 3; copy++) begin
+        one = '{default: 0};
+        one.wrong_op = op;
+        if (copy == 2) begin
+          one.second = 1;
+          one.second_take = op % 2 == 0;
+        end
+        cases.push_back(one);
+      end
+    end
+    for (int op = 1; op <= 6; op++) begin
+      for (int take = 0; take < 2; take++) begin
+        one = '{default: 0};
+        one.stray_op = op;
+        one.stray_src = (op == 4 && take == 1) ? 17 : 15;
+        one.take = take;
+        cases.push_back(one);
+      end
+    end
+    for (int take = 0; take < 2; take++) begin
+      for (int second = 1; second <= 3; second++) begin
+        if ((second == 2 && !take) || (second == 3 && take)) continue;
+        for (int second_take = 0; second_take < 2; second_take++) begin
+          one = '{default: 0};
+          one.take = take;
+          one.second = second;
+          one.second_take = second_take;
+          cases.push_back(one);
+        end
+      end
+      one = '{default: 0};
+      one.take = take;
+      one.after_end = 1'b1;
+      cases.push_back(one);
+    end
+
+    foreach (cases[round]) begin
+      logic [LINE_W-1:0] line;
+      logic [LINE_BITS-1:0] data;
+      logic [LINE_BITS-1:0] expected;
+      logic [LINE_BITS-1:0] old_line;
+      logic [LINE_BYTES-1:0] be;
+      stash_plan_t entry;
+      int want[NUM_STASH_EVENTS];
+      int key;
+      int agent;
+      int acks_before;
+      int unmatched_before;
+      int beats_before;
+      int acks_expected;
+      int unmatched_expected;
+      int beats_expected;
+      bit declined;
+      string what;
+      one = cases[round];
+      what = $sformatf("answer round %0d (wrong %0d stray %0d from %0d take %0d second %0d/%0d end %0d)", round,
+                       one.wrong_op, one.stray_op, one.stray_src, one.take, one.second, one.second_take,
+                       one.after_end);
+      line = LINE_W'(32'hc000 + round);
+      data = random_line();
+      be = (round % 3 != 0) ? {$urandom(), $urandom()} : '1;
+      if (be == '1 && round % 3 != 0) be[2] = 1'b0;
+      agent = 16 + round % 4;
+      entry = '{default: 0};
+      entry.legal = 1'b1;
+      entry.go = 1'b1;
+      entry.take = one.take;
+      entry.target = round % 3;
+      entry.wrong_op = one.wrong_op;
+      entry.stray_op = one.stray_op;
+      entry.stray_src = one.stray_src;
+      entry.second = one.second;
+      entry.second_take = one.second_take;
+      plan[line] = entry;
+      old_line = memory_of(line);
+      if (round % 4 == 3) owner_line[line] = random_line();
+      expected = (owner_line.exists(line) && be != '1) ? owner_line[line] : old_line;
+      expected = merge(expected, data, be);
+      line_written.delete(line);
+
+      // Work out the events and the outcome
+      declined = one.wrong_op != 0 || !one.take;
+      acks_expected = int'(one.wrong_op == int'(RSPI_COMP_ACK))
+                      + int'(one.stray_op inside {RSPI_COMP_ACK, RSPI_STASH_TAKE, RSPI_STASH_DECLINE})
+                      + int'(one.second != 0) + int'(one.after_end);
+      unmatched_expected = int'(one.wrong_op inside {RSPI_SNP_ACK, RSPI_SNP_FWD, RSPI_SNP_DATA})
+                           + int'(one.stray_op inside {RSPI_SNP_ACK, RSPI_SNP_FWD, RSPI_SNP_DATA});
+      beats_expected = 2 * (int'(one.wrong_op == int'(RSPI_SNP_DATA)) + int'(one.stray_op == int'(RSPI_SNP_DATA)));
+      for (int kind = 0; kind < NUM_STASH_EVENTS; kind++) want[kind] = int'(stash_counts[kind]);
+      if (declined) want[STASH_DECLINED]++;
+      else want[STASH_TAKEN]++;
+      acks_before = int'(ack_errors_reported);
+      unmatched_before = int'(unmatched_reported);
+      beats_before = int'(snoop_strays_reported);
+      ack_errors_sent += acks_expected;
+      unmatched_sent += unmatched_expected;
+      snoop_strays_sent += beats_expected;
+
+      // Write the line with its stash
+      stash_next = 1'b1;
+      stash_target_next = entry.target;
+      io_write(agent, line, data, be, round % 32, key);
+      wait_comp_within(key, 3000, what);
+      wait_idle();
+      if (one.after_end) begin
+        second_answer(CA_W'(entry.target), answers[key].htid[TRK_W-1:0], !one.take);
+        wait_idle();
+      end
+
+      // Check the log events, the counts and the line
+      if (int'(ack_errors_reported) - acks_before != acks_expected) begin
+        fail($sformatf("%s: %0d unexpected responses reported, expected %0d", what,
+                       int'(ack_errors_reported) - acks_before, acks_expected));
+      end
+      if (int'(unmatched_reported) - unmatched_before != unmatched_expected) begin
+        fail($sformatf("%s: %0d unmatched snoop answers reported, expected %0d", what,
+                       int'(unmatched_reported) - unmatched_before, unmatched_expected));
+      end
+      if (int'(snoop_strays_reported) - beats_before != beats_expected) begin
+        fail($sformatf("%s: %0d unmatched snoop beats reported, expected %0d", what,
+                       int'(snoop_strays_reported) - beats_before, beats_expected));
+      end
+      for (int kind = 0; kind < NUM_STASH_EVENTS; kind++) begin
+        if (int'(stash_counts[kind]) != want[kind])
+          fail($sformatf("%s: count %0d is %0d, expected %0d", what, kind, stash_counts[kind], want[kind]));
+      end
+      if (answers[key].err) fail($sformatf("%s: write completion flagged", what));
+      if (declined) begin
+        if (!line_written.exists(line) || memory[line] != expected) fail($sformatf("%s: memory lacks the write", what));
+      end else begin
+        if (line_written.exists(line)) fail($sformatf("%s: taken stash wrote memory", what));
+        if (!stash_data.exists(line) || stash_data[line] != expected) fail($sformatf("%s: target got the wrong line", what));
+        memory[line] = expected;
+      end
+
+      // Write the line again without a stash
+      data = random_line();
+      io_write(agent, line, data, '1, round % 32, key);
+      wait_comp_within(key, 3000, {what, ", next write"});
+      wait_idle();
+      if (memory[line] != data) fail($sformatf("%s: next write of the line lost", what));
+      owner_line.delete(line);
+    end
+  endtask
+
   // Watchdog
   initial begin
     repeat (($test$plusargs("short")) ? 3000 : 400000) @(posedge clk);
@@ -1383,6 +1716,7 @@ module shn_ioamo_tb;
     test_stash_chain();
     test_stash_credit();
     test_stash_errors();
+    test_stash_answers();
     $display("%0d stash offers, %0d install lookups, counts taken %0d declined %0d dropped %0d cancelled %0d",
              offers_seen, install_lookups, stash_counts[STASH_TAKEN], stash_counts[STASH_DECLINED],
              stash_counts[STASH_DROPPED], stash_counts[STASH_CANCELLED]);
