@@ -1270,15 +1270,20 @@ A write that waits for its stash answer accepts only ``RSPI_STASH_TAKE`` or
 sends with the write's ``htid`` in that time (``RSPI_SNP_ACK``,
 ``RSPI_SNP_FWD``, ``RSPI_SNP_DATA`` or ``RSPI_COMP_ACK``) breaks the port
 rules. The home logs it as code 13 and settles the stash as a decline. The
-line is written to memory, ``RSPO_WRITE_COMP`` follows as for a write without
-a stash, and the stash is counted in ``STASH_DECLINED``. DAT_IN beats that
-the target sends after such an ``RSPI_SNP_DATA`` are unexpected (code 14)
-and change no line. A response with the write's ``htid`` from an agent other
-than the target is logged as code 13 and dropped, and the write goes on
-waiting for its target. A stash answer that arrives once the write's stash is
-settled (a second take or decline, or an answer after the write has ended)
-is also logged as code 13 and dropped, and changes neither the write nor the
-counts.
+snoop unit logs ``RSPI_SNP_ACK``, ``RSPI_SNP_FWD`` and ``RSPI_SNP_DATA``
+(source 5), because they answer no snoop job, and the trackers log
+``RSPI_COMP_ACK`` (source 1). The wait begins when the home picks the write
+for its offer, so a response that arrives before the ``SNP_STASH`` has left
+also settles the stash, and the answer to that ``SNP_STASH`` is then a late
+answer. The line is written to memory, ``RSPO_WRITE_COMP`` follows as for a
+write without a stash, and the stash is counted in ``STASH_DECLINED``.
+DAT_IN beats that the target sends with such an ``RSPI_SNP_DATA``, before or
+after it, are unexpected (code 14, each beat an event) and change no line. A
+response with the write's ``htid`` from an agent other than the target is
+logged as code 13 and dropped, and the write goes on waiting for its target.
+A stash answer that arrives once the write's stash is settled (a second take
+or decline, or an answer after the write has ended) is also logged as code
+13 and dropped, and changes neither the write nor the counts.
 
 A stash field on any other request opcode, or one whose ``stash_target`` is
 not a CA (16 to 31), breaks the port rules. The home logs it as code 11 with
