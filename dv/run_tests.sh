@@ -123,6 +123,9 @@ tests=(
   "stash_review_s6 156"
   "stash_review_s7 157"
   "stash_review_s8 158"
+  "stash_pool_empty_full 159 +filter_backdoor"
+  "stash_snp_credit_wait 160"
+  "stash_drop_early_wake 161"
 )
 if [ $# -gt 0 ]; then
   selected=()

@@ -984,6 +984,7 @@ module shn_tb
   `include "shn_pressure_tests.svh"
   `include "shn_admit_tests.svh"
   `include "shn_stash_tests.svh"
+  `include "shn_stash_more_tests.svh"
 
   // Finish with a verdict
   task automatic finish_test(input string reason);

@@ -976,6 +976,9 @@ task automatic run_test(input string name);
         "stash_review_s8": fork
       run_stash_test(name);
     join
+    "stash_pool_empty_full", "stash_snp_credit_wait", "stash_drop_early_wake": fork
+      run_stash_more_test(name);
+    join
     default: run_err_test(name);
   endcase
 endtask
