@@ -186,8 +186,8 @@ task automatic test_stash_pool_empty_full();
     stash_clear_logs();
     ca_write(PROBE, addr_of(line, 0), 64'h5b00_1000 + 64'(index));
     for (int agent = 0; agent < NUM_CA; agent++) begin
-      if (stash_snoop_count(SNP_INV, agent, line, 0, cycle) != 0 || stash_snoop_count(SNP_INV_HOME, agent, line, 0,
-                                                                                        cycle) != 0) begin
+      if (stash_snoop_count(SNP_INV, agent, line, 0, cycle) != 0 ||
+          stash_snoop_count(SNP_INV_HOME, agent, line, 0, cycle) != 0) begin
         test_error($sformatf("stash_pool_empty_full: ca%0d invalidated for line %h, so the install was no sole owner",
                              agent, line));
       end
