@@ -101,7 +101,6 @@ task automatic test_stash_pool_empty_full();
   logic [LINE_W-1:0] first_line;
   logic [LINE_W-1:0] second_line;
   logic [LINE_W-1:0] lines[$];
-  logic [LINE_BITS-1:0] data;
   logic found;
   sf_state_t state;
   longint unsigned fill_start;
