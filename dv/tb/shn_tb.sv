@@ -994,6 +994,7 @@ module shn_tb
   `include "shn_admit_tests.svh"
   `include "shn_stash_tests.svh"
   `include "shn_answer_tests.svh"
+  `include "shn_stash_more_tests.svh"
 
   // Finish with a verdict
   task automatic finish_test(input string reason);
