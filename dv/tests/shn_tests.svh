@@ -1000,6 +1000,7 @@ task automatic run_test(input string name);
     join
     "stash_wrong_answer": fork
       run_answer_test(name);
+    join
     "stash_pool_empty_full", "stash_snp_credit_wait", "stash_drop_early_wake": fork
       run_stash_more_test(name);
     join
