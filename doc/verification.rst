@@ -1003,6 +1003,27 @@ messages, memory and ca3's line, and then a read of the line by ca12. A
 write with no ``RSPO_WRITE_COMP`` after 3,000 cycles fails its case, and the
 next case runs.
 
+``stash_pool_empty_full`` shares 1,023 lines among four CAs each, which
+leaves one vector of the 1,024-vector pool, and sends a stash that is
+taken. ``OCC_POOL0`` must still read 1,023. A second stash is offered with
+its take answer held in the fabric while another line takes the last vector
+and one more line finds the pool empty and becomes broadcast, so
+``OCC_POOL0`` reads 1,024 before the answer and must still read 1,024 after
+the install. Both installed entries must be pointer mode with the target as
+sole owner, read through the testbench access, and the next unique request
+of each line must be forwarded by the target alone.
+
+``stash_snp_credit_wait`` keeps every SNP credit return in the fabric while
+an upgrade invalidates 15 sharers, so only the credit kept for forwarding
+snoops is left. A stashing write to another line must then not be offered
+for 400 cycles after its ``RSPO_ORDER_ACK``, and once the credits are given
+back it must be offered and taken with the write's data.
+
+``stash_drop_early_wake`` drops the stash of a partial write on a lost tag
+word in its row and holds the AXI address channels once the write's fill is
+on its way. A read behind the write must get the merged line from the data
+buffer before the memory write, with no offer and one drop counted.
+
 ``stash_dirty_partial``, ``stash_target_wb``, ``stash_victim``,
 ``stash_pool_empty``, ``stash_stream_mix``, ``stash_install_dbe``,
 ``stash_many`` and ``stash_reset`` check the cases of the table of a stash
@@ -1010,8 +1031,7 @@ and other operations and of Reset. ``stash_victim`` predicts the victim way
 from the replacement rule, and its second part fills the 13 victim entries
 partition 1 may take with held victims, so that the install must wait for
 one to end and is then taken. ``stash_pool_empty`` reaches the partition's
-pool limit (one vector) while the take answer is held, and tests the
-pool limit rather than an empty pool of 1,024 vectors. ``stash_reset``
+pool limit (one vector) while the take answer is held. ``stash_reset``
 arms the write for the first cycle after reset by turning the read once
 that the IO model arms into a write. ``perf_stash_latency`` prints the
 cycles from the write's admission (its ``RSPO_DBUF_GRANT``) to the first
@@ -1316,10 +1336,14 @@ but without ``+stop_on_error`` the run went on until the 3,000,000-cycle
 watchdog of the random test and was stopped by the wall clock after 15
 minutes, so it was run again with ``+stop_on_error``.
 
-No fault was planted for the check that a stashing write has two outcomes.
-Every second outcome that the ports can show (a second offer, beats after a
-decline, a memory write ahead of the offer) trips another check first, and
-``dv/known_issues.txt`` lists the check as not shown to fail.
+The check that a stashing write has one outcome fires first only when the
+model has settled a partial write's stash as dropped on an early successor
+and the home then offers it. A copy of the testbench sent ``SNP_STASH`` for
+such a write on the home's SNP port, in the next idle SNP cycle after the
+successor's data. In ``stash_drop_early_wake`` (seed 161) the reference
+model then reported ``expected one stash outcome ... seen SO_DECLINED after
+SO_DROPPED`` at cycle 13,175, ahead of the test's own check. The same test
+passed on that copy without the planted offer.
 
 Unit tests
 ----------
@@ -1892,15 +1916,16 @@ before its data has arrived.
    * - ``cov_snp_stash_credit_wait``
      - a stash offer waits while at most the SNP credit kept for forwarding
        snoops is left
-     - none (known issue)
+     - 391 (``stash_snp_credit_wait``)
 
 The hits were counted by ``make coverage`` on the build of the rehearsal of
 ``.ci/run`` on commit 274b56a, except those of the two snoop unit points,
 which were added later. Their hits were read from the coverage data of one
 ``COVERAGE=1`` build of ``dv/run_tests.sh`` that ran the 15 stash tests,
 ``rand_sharing_stash``, ``uc_isolation_stash`` and six other tests. An offer
-waits for a pool credit only while the fabric holds back 15 SNP credits, and
-every stash test returns credits within a few cycles.
+waits for a pool credit only while the fabric holds back 15 SNP credits,
+which ``stash_snp_credit_wait`` does. Its 391 hits were read from that
+test's coverage data file in one ``COVERAGE=1`` build.
 
 The points below are in the testbench (``dv/tests/shn_stash_tests.svh``).
 Each one counts the cycles in which the reference model settles a stash of a

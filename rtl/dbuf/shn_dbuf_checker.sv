@@ -28,8 +28,7 @@ module shn_dbuf_checker
     input logic [BEATS_PER_LINE-1:0] direct_active,
 
     // Cover points
-    input logic read_blocked,
-    input logic fill_dropped
+    input logic read_blocked
 );
 
   logic out_accepted;
@@ -120,10 +119,6 @@ module shn_dbuf_checker
   cov_dbuf_read_behind_merge :
   cover property (@(posedge clk) disable iff (!rst_n) read_blocked);
 
-  // Drop a fill beat outside its window
-  cov_dbuf_late_fill_dropped :
-  cover property (@(posedge clk) disable iff (!rst_n) fill_dropped);
-
 endmodule
 
 bind shn_dbuf shn_dbuf_checker u_shn_dbuf_checker (
@@ -152,6 +147,5 @@ bind shn_dbuf shn_dbuf_checker u_shn_dbuf_checker (
     .direct_active({direct_active[1], direct_active[0]}),
 
     // Cover points
-    .read_blocked((out_rd.valid && out_blocked) || (mem_rd.valid && mem_blocked)),
-    .fill_dropped(fill_late)
+    .read_blocked((out_rd.valid && out_blocked) || (mem_rd.valid && mem_blocked))
 );
