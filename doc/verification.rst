@@ -1345,6 +1345,97 @@ model then reported ``expected one stash outcome ... seen SO_DECLINED after
 SO_DROPPED`` at cycle 13,175, ahead of the test's own check. The same test
 passed on that copy without the planted offer.
 
+Traced stalls and faults
+------------------------
+
+Every stall that a probe or a seed showed was traced to its cause. The
+traces below give the chain of events in testbench cycles (time divided by
+ten).
+
+The filter unit test on seed 3 stopped draining at cycle 27,356 with 22
+errors. Partition 2 of that test masks the single way 12. At cycle 10,652
+the test breaks the tag words of line 13 in way 12 and line 37 in way 14 of
+set 3, so both ways become poisoned. Every later miss of partition 2 in set
+3 first sweeps its own line and then finds no candidate way, because a
+poisoned way is never a victim (Filter replacement). It replays as all-busy
+without a reservation, which also excludes poisoned ways, and six such
+lookups were still replaying when the test began to drain. The stimulus
+expected them to end without the poisoned-way clear, which the Maintenance
+table names as the only way to return a poisoned way. The test now runs the
+clear, with traffic stopped, before it drains, and checks the error victims
+that the clear makes. What such a miss does before the clear is not yet
+specified (``sf_poisoned_mask_wait``).
+
+With that fixed, seed 9 showed a fault of the filter. At cycle 21,313 a read
+in HP4 made an idle way with a lost state word of set 12 an error victim and
+wrote the row with that way freed. In the same cycle an install of set 12 was
+in HP3 with the lost-word flag of its HP2 decode, which the HP4 update did
+not clear, so the install was cancelled on a row that no longer held a lost
+word. A stashing write in the same place would have had its stash dropped.
+The row error of a lookup in HP3 now counts only the lost words that the
+HP4 update leaves in the row. The ``sf`` unit test has the case (a stashing
+write and an install each one cycle behind a lookup that evicts a lost way
+of their set), and failed it on seeds 1 to 3 with the filter of the tree
+before the fix. ``make test`` runs the ``sf`` unit test on seeds 1 to 3, and
+``make scale`` on seeds 1 to 10, which all passed.
+
+``stash_no_memory_write_held``, a bound assertion of the tracker, fired at
+cycle 2,382 of ``stash_outcomes`` (seed 146) on the stash RTL of commit
+574d9c2, run on commit 261a72b, which adds the stash tests and has the same
+RTL. In that case the owner answers the partial write's ``SNP_INV_HOME``
+without data at cycle 2,376, so the merged line is flagged and the stash
+must be dropped. The tracker frees the stash at the edge at which the offer
+stage picks the write (2,381) and requests its memory write in the next
+cycle, while the offer stage reports the drop only in that cycle, so the
+checker's record of a held stash cleared a cycle late. The RTL was right
+and the assertion wrong. Commit d395ff4 masks the tracker's own dropped
+flag in that assertion. The old commit with only that change was not run.
+
+``rand_stash_cancel_narrow`` runs the random stash test on two masked ways,
+two sets of five lines and lost tag words (seed 204). Three reads were
+outstanding for more than 2,000 cycles counted from the agent's slot (worst
+2,205), or 1,995 to 2,178 cycles counted from the REQ flit. Each was sent in
+cycles 88 to 106, while the home initialized, and was admitted at cycles
+1,058 to 1,065, after about 930 cycles in the request buffer (Reset and
+initialization allows 1,040). The reads then waited behind their lines'
+chains, whose lookups replayed on two busy ways while the one set
+reservation of the home passed from lookup to lookup, and behind I/O writes
+whose declined stashes left the lines invalid, so each next read missed and
+had to win a way again. The read of agent 13 replayed 68 times from cycle
+1,871 to 2,264. At cycle 2,203 the reservation went to a read admitted at
+cycle 1,930, far younger, because the filter gave a freed reservation to the
+first all-busy lookup to reach HP4, so the wait of a lookup without the
+reservation had no bound. No tag word was lost before cycle 2,288. The
+run also has no cancel that only a filter error explains, because the
+reference model credits a cancel to busy ways whenever another line of the
+set is in flight, which with two ways held for all 146 cancels.
+
+Test helpers that fork
+----------------------
+
+Verilator 5.052 inlines a task at each call site and keeps every variable of
+the task that a fork branch reads in one copy for that site, even in an
+automatic task. Two calls from one site that are live at once, such as the
+branches of a ``join_none`` loop, therefore share those variables. Calls
+from different sites, calls that follow one another and variables declared
+in the fork itself are not affected. None of the helpers
+``order_read_retried``, ``fair_window_start``, ``start_saturation``,
+``wait_traffic_start``, ``pool_write_lines``, ``slot_start``,
+``drop_lines``, ``stash_victim_full``, ``evict_buffer_sweep_case`` and
+``start_random`` is called while another call of it is in progress. The
+branches of ``start_saturation`` and ``evict_buffer_sweep_case`` that outlive
+their call read copies declared in their fork. Each of these helpers counts
+its calls in progress, and a call that begins while another is in progress
+fails the test with an error that names the helper. A copy of the tree that
+called ``drop_lines`` twice from a ``join_none`` loop failed
+``dir_replay_spec_read`` with that error. Eleven other helpers with a fork
+(``beat_partial_round``, the four ``owner_ack_`` helpers,
+``stash_io_write_after_reset``, ``stash_s2_round``, ``stash_s5_case``,
+``stash_s5_retried_case``, ``stash_s6_round``, ``stash_dbe_case``) and
+``full_pool_fill`` were read and are called by one process at a time, but
+have no such count. If you write a helper that several branches call at
+once, put the fork in the caller.
+
 Unit tests
 ----------
 
@@ -1370,9 +1461,11 @@ Unit tests
        (admission, retry and grant, line chains, the stash refused after a
        replay behind an error or sweep victim)
    * - ``ioamo``
-     - the tracker with the I/O stream unit, the atomic unit and the data
-       buffer (stream order, atomics, byte-enable merge, stashing writes,
-       fills that come after the line is final, an uncorrectable stash beat)
+     - the tracker with the I/O stream unit, the atomic unit, the snoop
+       unit's response collection and the data buffer (stream order,
+       atomics, byte-enable merge, stashing writes, wrong, stray and late
+       answers to a stash offer, fills that come after the line is final and
+       must leave it unchanged, an uncorrectable stash beat)
 
 Before it builds, the ``csr`` unit test runs ``dv/unit/csr/check_regs.py``,
 which reads the register map, the ``STATUS`` fields, the interrupt bits and
