@@ -86,8 +86,9 @@ make lint elab test coverage mutants formal
 | `make elab` | Yosys (`read_slang`) elaborates `shn_top` and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make test` | the unit tests (common cells, registers, filter, tracker, I/O and atomics) and the top-level tests, ending with `N passed, N failed` |
 | `make coverage` | merges the coverage that `make test` wrote in its top-level testbench, prints the RTL's line and branch coverage against 90% and checks the cover points of `doc/verification.rst` (see that document) |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` for the units in `dv/mutants/ci_units.txt`, each applied to a copy of the tree |
-| `make scale` | `rand_sharing` and `rand_sharing_stash` at 200,000 transactions on two fixed seeds each, and `perf_stream_share` over 100,000 cycles (outside CI) |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` that a unit test catches, for the units in `dv/mutants/ci_units.txt`, each applied to a copy of the tree |
+| `make mutants_top` | the deliberate test bugs that a top-level test catches, each a rebuild of the testbench in a copy of the tree (outside CI, every release) |
+| `make scale` | `rand_sharing` and `rand_sharing_stash` at 200,000 transactions on two fixed seeds each, `perf_stream_share` over 100,000 cycles, and the `sf` unit test on ten seeds (outside CI) |
 | `make model` | the Murphi models in `model/` with rumur (outside CI) |
 | `make formal` | SymbiYosys k-induction proofs of the FIFO, the round-robin and weighted arbiters, the retry engine, the pool free list, the hazard CAM's line chains at reduced sizes, and the filter's transition table (see `doc/formal.rst`) |
 | `make synth` | the OpenROAD flow on ASAP7, synthesis of the full-size design and its cells by unit (outside CI, see `doc/implementation.rst`) |
@@ -219,78 +220,60 @@ five minutes (the longest, `msg_races`, took 127 s, `doc/models.rst`).
 
 Tests listed in `dv/known_issues.txt` run in every `make test` and do not
 fail CI, and each line there gives the reason. Cover points listed there are
-counted by `make coverage` and likewise do not fail it. No data corruption,
-hang or deadlock is known. The release has these open points:
+counted by `make coverage` and likewise do not fail it. No data corruption
+is known. Two waits have no bound, which the first two points below
+describe. The release has these open points:
 
+- The set reservation goes to the first all-busy lookup that reaches HP4
+  once it is free, not to the oldest as the specification (Set reservation)
+  says, so a lookup that does not hold it can be overtaken without bound.
+  `rand_stash_cancel_narrow`, a random stash run on two masked ways, holds
+  three reads for up to 2,205 cycles this way, about 930 of them spent in
+  the request buffer while the home initializes. A change that hands the
+  reservation in turn to the refused trackers passed its own unit case and
+  five top-level tests, but made that run's worst wait 2,657 cycles, which
+  was not traced, so it was not merged. The same run also fails its check
+  for a cancel that only a filter error explains, which two ways cannot
+  show (`doc/verification.rst`, Traced stalls and faults).
+- A miss whose masked ways in its set are all poisoned has no way to take,
+  so it replays until software runs the poisoned-way clear. The
+  specification does not yet say what such a miss does
+  (`sf_poisoned_mask_wait`).
 - Layout. `make pnr` lays out the block unit by unit at reduced sizes, from
   one configuration and one constraint file, because the reduced top has far
-  more cells than routes on these machines. Five of the eleven units
-  (`shn_csr`, `shn_io`, `shn_rty`, `shn_fmp` and `shn_amo`) have been laid
-  out, and each meets every routed check at WC and BC. They were laid out on
-  the constraint file of release 1.0, before port delays counted from the
-  port clock, and have not been laid out again since. `make pnr` has not run
-  on one commit. Port delays now count from a virtual clock with the unit's
-  clock tree latency. With it `shn_mem` and `shn_dbuf` meet every routed
-  check. The port clock of `shn_mem` is 120 ps, taken from the routed tree
-  of its layout before, and that of `shn_dbuf` 80 ps, from its global route.
-  That layout had its port clock at 180 ps from the clock tree before
-  routing, and failed the check because its routed tree reached its first
-  register at BC after 123.0 ps. The detailed router grows past 8 GB in its
-  first pass (10.5 GB for `shn_mem`, 11.3 GB for `shn_dbuf`), so one router
-  runs at a time. `shn_snp` and `shn_rx` take their port clocks from their
-  global routes and have no routed result yet. The router of `shn_snp` grew
-  to 13.7 GB in its first pass and was stopped by the out-of-memory handler
-  beside another job, and its second run stopped without a result in its
-  first optimization iteration. `shn_rx` now places its beat RAM
-  tiles from its own script, because the macro placer had put two tiles pin
-  edge to pin edge 4 um apart. Whether that removes its router violations
-  is not yet shown. `shn_trk` and `shn_sf` have not been laid out whole or
-  by sub-module
-  (`doc/implementation.rst`, Unit layout results).
-- Setup is met at full size before placement with 124.8 ps of slack
-  (`make synth` on commit 53dc181, stashing included). Release 1.0 met setup
-  with 74.0 ps. Hold misses by 2.0 ps at BC before placement, at the snoop
-  queue's target RAM, whose write data comes straight from a flop. The
-  layout flow's hold repair is left to pad it, which has been seen to work
-  only in the units laid out. The margin for wires has been checked only in
-  those units.
-- Stashing is built and its directed tests pass, but these parts of it are
-  open, so this is not yet release 1.1:
-  - `stash_pool_empty` reaches a partition's pool limit of one vector while
-    a stash is in flight, not an empty pool of 1,024 vectors
-    (`stash_pool_empty_limit_only`).
-  - `rand_stash_cancel` first failed on stashes dropped behind an ordinary
-    victim of their own line, a fault of the filter and tracker, fixed in
-    commit 53dc181, and then on a reference-model report of a request that
-    began behind a stashing partial write whose stash the home had dropped.
-    The model ended such a write only at its next message, and now ends it
-    first, so the test passes. A crowded probe of it on two ways per set
-    (seed 204, not in `make test`) held two requests past 2,000 cycles, which
-    has not been traced (`stash_early_wake_probe`).
+  more cells than routes on these machines. Port delays count from a virtual
+  clock with the unit's clock tree latency. `shn_csr`, `shn_io` and `shn_rty` were laid out with it on commit 19f5255 (`make pnr_unit`), their files have not changed since, so those layouts count, and each meets every routed check with no unrouted net and no router violation (setup slack at WC 267.7, 623.7 and 757.2 ps, hold slack at BC 54.0, 51.6 and 51.5 ps). The runs of `shn_fmp` and `shn_amo` with it were lost when the machine restarted and have not been rerun. `shn_mem` and
+  `shn_dbuf` met every routed check with the port clock, but the package
+  and the data buffer have changed since, so both must be laid out again
+  before a release. `shn_amo` was laid out only on the constraint file of
+  release 1.0. The detailed router grows past 8 GB in its first pass
+  (10.5 GB for `shn_mem`, 11.3 GB for `shn_dbuf`), so one router runs at a
+  time beside small jobs. `shn_snp` and `shn_rx` take their port clocks from
+  their global routes and have no routed result yet. The router of `shn_snp`
+  grew to 13.7 GB in its first pass and was stopped by the out-of-memory
+  handler beside another job, and its second run stopped without a result
+  in its first optimization iteration. `shn_rx` places its beat RAM tiles
+  from its own script, because the macro placer had put two tiles pin edge
+  to pin edge 4 um apart, and whether that removes its router violations is
+  not yet shown. `shn_trk` and `shn_sf` have not been laid out whole or by
+  sub-module (`doc/implementation.rst`, Unit layout results).
+- Setup is met at full size before placement with 131.2 ps of slack at WC (`make synth` on commit 71f164e, 849,301 cells, 224,461.2 um2). Hold misses by 2.0 ps at BC before placement, at the snoop queue's target RAM, whose write data comes straight from a flop. The layout flow's hold repair is left to pad it, which has been seen to work only in the units laid out.
+- Stashing is built and its directed tests pass, but it is not yet release
+  1.1, because of the set reservation above, which its two-way random run
+  showed, and because these points are open:
   - `stash_review_s7` passes because the home offers the later write only
     after the first one has ended, so the target's decline in its transient
     state is checked only by `make model`.
-  - A stash offer held while the SNP credits run out is not reached
-    (`cov_snp_stash_credit_wait`).
-  - The reference model's check for two outcomes of one stashing write has
-    not been seen to fail on a planted fault
-    (`stash_two_outcomes_not_shown`). Fourteen other stash checks were each
-    seen to fire on a fault planted at the ports (`doc/verification.rst`,
-    Faults planted at the ports).
-  - `stash_outcomes` failed on commit 574d9c2 when the tracker's bound
-    assertion `stash_no_memory_write_held` fired on a flagged line. It has
-    not fired since, and why it fired then has not been traced.
-  - The specification does not say what the home does when a CA answers
-    `SNP_STASH` with another response than a take or a decline, and no test
-    sends one. By reading the RTL, the write would then wait for its stash
-    answer.
-  - A memory fill that reaches a tracker after its line is final is logged
-    as code 13, but its beats still overwrite the bytes that the agent did
-    not write (`trk_late_fill_data`). No legal memory read gives such a fill.
-- Verilator 5.052 shares the variables of a task that contains a fork
-  between concurrent calls of that task. This broke `stash_many` until its
-  writer task lost its fork, and ten other helper tasks with a fork have not
-  been checked for concurrent calls (`tb_fork_task_shared`).
+  - A wrong response to a stash offer is logged by the snoop unit or by the
+    trackers, by its opcode, as the specification now states. Beats that a
+    target sends long after its write has ended, once the tracker number is
+    reused by a new snoop of that CA, cannot be told from real data.
+  - The checks of `stash_pool_empty_full` and the data-before-memory-write
+    check of `stash_drop_early_wake` have not been run against a planted
+    fault.
+  - `stash_no_memory_write_held` fired once on commit 574d9c2 because the
+    assertion cleared its record of a held stash a cycle late. The RTL was
+    right. The old commit with only the assertion's fix was not run.
 - A double-bit error in a row's tag XOR word alone is logged as code 3 with
   way 0 in the log, because no way of the row has an error. A scrub leaves
   the word lost until the row is next written, so each scrub pass logs it
@@ -366,54 +349,37 @@ hang or deadlock is known. The release has these open points:
 - The message model leaves out some combinations (retry with victims or
   errors, races between requests with pool exhaustion), checks no liveness,
   and does not hold the admission rules of design review rows 19 to 22.
-- CI has not been timed on two cores here. A rehearsal of `.ci/run` on a
-  clean clone of commit 472a520 with an empty HOME passed as a whole in 27.7
-  minutes on an idle 8-core machine: lint and elab 1.0 minute, `make test`
-  14.3 minutes (117 passed, 0 failed, of which 112 top-level, with a
-  testbench build of 582 s), `make coverage` 2 s (95.5% lines, 96.2%
-  branches, 69 of 72 cover points), `make mutants` 11.9 minutes (35 of 38
-  killed, m11 and m36 waived, m18 equivalent) and `make formal` 32 s (all
-  eleven proofs). An earlier rehearsal on commit a8b65a7 also passed. The
-  testbench build no longer runs Verilator's gate optimization, which took
-  778 of 853 s of verilation and did not speed up the tests, and it compiles
-  start-up code without optimization. Verilation still peaks near 11 GB, so
-  the top-level mutant builds verilate one at a time (a lock that
-  `dv/mutants/run.sh` hands to `dv/run_tests.sh`). The longest single
-  compile is the reference model's clocked process, about six minutes at
-  `-O1`. On two cores `make test` alone is expected to take well over half
-  an hour.
+- CI on two cores. A run of `.ci/run` on a clean clone of commit 19f5255
+  with an empty HOME under `taskset -c 0,1`, on the 8-core machine while
+  other jobs ran on the other six cores, failed after 102.7 minutes: lint
+  and elab 1.1 minutes, `make test` 41.7 minutes (117 passed, 0 failed, with
+  a testbench build of 1,006 s), `make coverage` 3 s, and `make mutants`
+  59.9 minutes, which failed because three top-level mutant builds (m27,
+  m28, m35) were stopped by the out-of-memory handler while other jobs held
+  memory. Its two top-level builds also waited about 20 minutes on a
+  verilation lock that another job held. `make formal` did not run. The unit
+  rows of `make mutants` took 23.4 minutes beside the top-level rows. Because
+  every top-level row is a full testbench build near 11 GB, those rows moved
+  to `make mutants_top`, which every release runs, and `make mutants` in CI
+  runs the unit rows alone. A second run of `.ci/run` on a clean clone of commit 71f164e with an empty HOME under `taskset -c 0,1`, with only a synthesis on the other cores, passed in 44.2 minutes: package install, lint and elab 0.9 minutes, `make test` 26.7 minutes with no failure, `make coverage` 2 s, `make mutants` 16.2 minutes (29 of 31 unit rows killed, m11 and m18 waived or proved equivalent as below) and `make formal` 23 s. Its largest process peaked at 13.4 GB.
 - Mutants: 39 rows in `dv/mutants/mutants.tsv`, and the table's header names
-  the rows that left it and why (m8 and
-  m31 do not build, the lines of m9, m13, m25, m29 and m30 are gone). m35 and
-  m36 were drawn for the data buffer in place of m29 and m30, and m37 for the
-  tracker in place of m9. One tracker survivor (m11) is waived as a
-  reset-value fault that cannot be observed, and one register survivor (m18)
-  is proved equivalent by eqy. For m23, m24, m28 and m37 a bound assertion
-  stops the simulation before the test's own checks are reached. In one-off
-  builds without the bound checkers those tests still failed.
-  The eight rows m38 to m45 were drawn over the lines that cache stashing
-  added to the filter, register and tracker units (four control and four
-  data faults), and run alone they were all killed by the `sf`, `csr` and
-  `ioamo` unit tests, so none needed a new test, a proof or a waiver. For
-  m38 and m42 a bound assertion fired first, and in one-off builds without
-  the checkers the tests still failed. In the rehearsals on commits a8b65a7 and 472a520 `make mutants`
-  killed 35 of its 38 rows, with m11 and m36 waived and m18 proved equivalent. m36, a
-  zero byte mask written with an atomic result, survives every test because
-  that mask is read only for a beat that was never filled, which an atomic
-  meets only when its line's owner lost the line, and then the line is
-  undefined by the specification. A probe assertion run over every
-  top-level test saw such a write only in `err_owner_ack` and
-  `err_owner_ack_slot`.
-  m46, the retry
-  engine that never ages a FIFO head, was written by hand, not drawn. It is
-  killed by `qos_grant_wait` (`bash dv/mutants/run.sh build/mutants rty`).
-  With every bound checker the queue checker's assertion `a_wait_placed`
-  stopped the run first, and without the queue checker the test's own grant
-  wait check failed it. The retry engine is not in
-  `dv/mutants/ci_units.txt`, so CI does not run m46, because each top-level
-  row rebuilds the testbench (about 1,300 CPU-seconds) and CI is close to its
-  half-hour aim. The testbench's
-  `+stop_on_error` watcher could end a run at time 0 on error counts not yet
-  set, which the runner took for a kill (seen once, on m46). It now starts at
-  the first clock edge. The other top-level rows have not been run again
-  since that change.
+  the rows that left it and why (m8 and m31 do not build, the lines of m9,
+  m13, m25, m29 and m30 are gone). CI runs the 31 rows of the units in
+  `dv/mutants/ci_units.txt` that a unit test catches (`make mutants`). It
+  no longer runs the rows that a top-level test catches, m23 and m24
+  (`shn_rx`), m26 (`shn_snp`), m27 and m28 (`shn_mem`), m35 and m36
+  (`shn_dbuf`), so `shn_rx`, `shn_snp`, `shn_mem` and `shn_dbuf` have no
+  mutant in CI. `make mutants_top` runs them with m46 (`shn_rty`), which CI
+  never ran. `make mutants_top` has not run since the split. In the run on commit 19f5255 above, m23, m24 and m26 were killed, m36 survived, m27, m28 and m35 did not build because the out-of-memory handler stopped them, and m46 did not run, so those four rows have no result. One tracker survivor (m11) is waived as a reset-value fault
+  that cannot be observed, one register survivor (m18) is proved equivalent
+  by eqy, and m36, a zero byte mask written with an atomic result, is waived
+  because that mask is read only for a beat that was never filled, which an
+  atomic meets only when its line's owner lost the line, where the
+  specification leaves the line undefined. For m23, m24, m28, m37, m38 and
+  m42 a bound assertion stops the simulation before the test's own checks
+  are reached, and in one-off builds without the checkers those tests still
+  failed. The eight rows m38 to m45 were drawn over the lines that cache
+  stashing added to the filter, register and tracker units, and all are
+  killed by the `sf`, `csr` and `ioamo` unit tests. No row was drawn over
+  the lines of this release's changes to the filter, the tracker and the
+  data buffer.
