@@ -242,11 +242,17 @@ describe. The release has these open points:
 - Layout. `make pnr` lays out the block unit by unit at reduced sizes, from
   one configuration and one constraint file, because the reduced top has far
   more cells than routes on these machines. Port delays count from a virtual
-  clock with the unit's clock tree latency. `shn_csr`, `shn_io` and `shn_rty` were laid out with it on commit 19f5255 (`make pnr_unit`), their files have not changed since, so those layouts count, and each meets every routed check with no unrouted net and no router violation (setup slack at WC 267.7, 623.7 and 757.2 ps, hold slack at BC 54.0, 51.6 and 51.5 ps). The runs of `shn_fmp` and `shn_amo` with it were lost when the machine restarted and have not been rerun. `shn_mem` and
+  clock with the unit's clock tree latency. `shn_csr`, `shn_io` and
+  `shn_rty` were laid out with it on commit 19f5255 (`make pnr_unit`), their
+  files have not changed since, so those layouts count, and each meets every
+  routed check with no unrouted net and no router violation (setup slack at
+  WC 267.7, 623.7 and 757.2 ps, hold slack at BC 54.0, 51.6 and 51.5 ps).
+  `shn_fmp` and `shn_amo` have layouts only on the constraint file of
+  release 1.0. Their runs with the port clock were lost when the machine
+  restarted and have not been rerun. `shn_mem` and
   `shn_dbuf` met every routed check with the port clock, but the package
   and the data buffer have changed since, so both must be laid out again
-  before a release. `shn_amo` was laid out only on the constraint file of
-  release 1.0. The detailed router grows past 8 GB in its first pass
+  before a release. The detailed router grows past 8 GB in its first pass
   (10.5 GB for `shn_mem`, 11.3 GB for `shn_dbuf`), so one router runs at a
   time beside small jobs. `shn_snp` and `shn_rx` take their port clocks from
   their global routes and have no routed result yet. The router of `shn_snp`
@@ -257,7 +263,11 @@ describe. The release has these open points:
   to pin edge 4 um apart, and whether that removes its router violations is
   not yet shown. `shn_trk` and `shn_sf` have not been laid out whole or by
   sub-module (`doc/implementation.rst`, Unit layout results).
-- Setup is met at full size before placement with 131.2 ps of slack at WC (`make synth` on commit 71f164e, 849,301 cells, 224,461.2 um2). Hold misses by 2.0 ps at BC before placement, at the snoop queue's target RAM, whose write data comes straight from a flop. The layout flow's hold repair is left to pad it, which has been seen to work only in the units laid out.
+- Setup is met at full size before placement with 131.2 ps of slack at WC
+  (`make synth` on commit 71f164e, 849,301 cells, 224,461.2 um2). Hold
+  misses by 2.0 ps at BC before placement, at the snoop queue's target RAM,
+  whose write data comes straight from a flop. The layout flow's hold repair
+  is left to pad it, which has been seen to work only in the units laid out.
 - Stashing is built and its directed tests pass, but it is not yet release
   1.1, because of the set reservation above, which its two-way random run
   showed, and because these points are open:
@@ -361,7 +371,13 @@ describe. The release has these open points:
   rows of `make mutants` took 23.4 minutes beside the top-level rows. Because
   every top-level row is a full testbench build near 11 GB, those rows moved
   to `make mutants_top`, which every release runs, and `make mutants` in CI
-  runs the unit rows alone. A second run of `.ci/run` on a clean clone of commit 71f164e with an empty HOME under `taskset -c 0,1`, with only a synthesis on the other cores, passed in 44.2 minutes: package install, lint and elab 0.9 minutes, `make test` 26.7 minutes with no failure, `make coverage` 2 s, `make mutants` 16.2 minutes (29 of 31 unit rows killed, m11 and m18 waived or proved equivalent as below) and `make formal` 23 s. Its largest process peaked at 13.4 GB.
+  runs the unit rows alone. A second run of `.ci/run` on a clean clone of
+  commit 71f164e with an empty HOME under `taskset -c 0,1`, with only a
+  synthesis on the other cores, passed in 44.2 minutes: package install,
+  lint and elab 0.9 minutes, `make test` 26.7 minutes with no failure, `make
+  coverage` 2 s, `make mutants` 16.2 minutes (29 of 31 unit rows killed, m11
+  and m18 waived or proved equivalent as below) and `make formal` 23 s. Its
+  largest process peaked at 13.4 GB.
 - Mutants: 39 rows in `dv/mutants/mutants.tsv`, and the table's header names
   the rows that left it and why (m8 and m31 do not build, the lines of m9,
   m13, m25, m29 and m30 are gone). CI runs the 31 rows of the units in
@@ -370,7 +386,11 @@ describe. The release has these open points:
   (`shn_rx`), m26 (`shn_snp`), m27 and m28 (`shn_mem`), m35 and m36
   (`shn_dbuf`), so `shn_rx`, `shn_snp`, `shn_mem` and `shn_dbuf` have no
   mutant in CI. `make mutants_top` runs them with m46 (`shn_rty`), which CI
-  never ran. `make mutants_top` has not run since the split. In the run on commit 19f5255 above, m23, m24 and m26 were killed, m36 survived, m27, m28 and m35 did not build because the out-of-memory handler stopped them, and m46 did not run, so those four rows have no result. One tracker survivor (m11) is waived as a reset-value fault
+  never ran. `make mutants_top` has not run since the split. In the run on
+  commit 19f5255 above, m23, m24 and m26 were killed, m36 survived, m27, m28
+  and m35 did not build because the out-of-memory handler stopped them, and
+  m46 did not run, so those four rows have no result. One tracker survivor
+  (m11) is waived as a reset-value fault
   that cannot be observed, one register survivor (m18) is proved equivalent
   by eqy, and m36, a zero byte mask written with an atomic result, is waived
   because that mask is read only for a beat that was never filled, which an
