@@ -100,6 +100,8 @@ module shn_sf
   logic                                          maint_take;
   logic                                          hp3_corrected;
   logic                                          hp4_corrected;
+  logic                                          hp3_xor_lost;
+  logic                                          hp4_xor_lost;
   logic                                          pick_flush_valid;
   logic       [       WAY_W-1:0]                 pick_flush_way;
   logic                                          pick_flush_pending;
@@ -113,6 +115,7 @@ module shn_sf
   logic                                          hp4_maint;
   logic       [       WAY_W-1:0]                 pool_way;
   logic                                          decode_error;
+  logic                                          decode_way_in_error;
   logic       [       WAY_W-1:0]                 decode_error_way;
 
   // Input register
@@ -147,6 +150,7 @@ module shn_sf
   logic                                          decode_state_lost;
   logic                                          decode_tag_rebuilt;
   logic                                          decode_tag_poisoned;
+  logic                                          decode_xor_lost;
 
   // HP3
   sf_row_t                                       hp3_row;
@@ -383,6 +387,8 @@ module shn_sf
       .state_lost  (decode_state_lost),
       .tag_rebuilt (decode_tag_rebuilt),
       .tag_poisoned(decode_tag_poisoned),
+      .xor_lost    (decode_xor_lost),
+      .way_in_error(decode_way_in_error),
       .error_way   (decode_error_way)
   );
 
@@ -433,6 +439,7 @@ module shn_sf
   always_ff @(posedge clk) begin
     hp3_corrected <= !hp2_bypass && decode_corrected;
     hp3_row_lost  <= !hp2_bypass && (decode_state_lost || decode_tag_rebuilt || decode_tag_poisoned);
+    hp3_xor_lost  <= !hp2_bypass && decode_xor_lost;
   end
 
   // Take the HP4 update of the same set
@@ -592,6 +599,7 @@ module shn_sf
   // Carry the maintenance choice
   always_ff @(posedge clk) begin
     hp4_corrected     <= hp3_corrected;
+    hp4_xor_lost      <= hp3_xor_lost && !update_writes;
     hp4_flush_valid   <= hp3.maint == MAINT_FLUSH && pick_flush_valid;
     hp4_flush_pending <= pick_flush_pending;
     hp4_clear_mask    <= pick_clear_mask;
@@ -770,9 +778,9 @@ module shn_sf
           row_freed = hp4_clear_mask;
         end
 
-        // Write back a corrected row or a newly poisoned way
+        // Write back a corrected row, a newly poisoned way or a lost XOR word
         default: begin
-          write_row = hp4_corrected || hp4_poison_found;
+          write_row = hp4_corrected || hp4_poison_found || hp4_xor_lost;
         end
       endcase
     end else if (hp4_need_alloc && hp4_no_candidate) begin
@@ -950,6 +958,7 @@ module shn_sf
   assign status.init_done = !init_active && fmp.ready;
 
   // Name the set, way and line of a row error
+  // An error in an XOR word alone leaves no way in error, so it names way 0 and line zero.
   assign decode_error = hp2_valid && !hp2_bypass
                      && (decode_corrected || decode_state_lost || decode_tag_rebuilt
                          || decode_tag_poisoned);
@@ -961,7 +970,7 @@ module shn_sf
       err_context     <= '0;
       err_context.set <= hp2.set;
       err_context.way <= decode_error_way;
-      if (!hp2_decoded.way[decode_error_way].poison_new) begin
+      if (decode_way_in_error && !hp2_decoded.way[decode_error_way].poison_new) begin
         err_context.line <=
             line_of(hp2_decoded.way[decode_error_way].tag_word.tag, hp2.set, SET_BITS);
       end

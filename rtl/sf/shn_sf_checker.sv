@@ -43,6 +43,10 @@ module shn_sf_checker
     input logic                hp4_flush,
     input logic                maint_take,
     input logic                maint_result,
+    input logic                scrub_result,
+    input logic                scrub_again,
+    input logic                scrub_xor_lost,
+    input logic                scrub_write,
 
     // HP3 way choice against the HP4 update of the same set
     input logic                                update_same_set,
@@ -157,6 +161,12 @@ module shn_sf_checker
   assert property (@(posedge clk) disable iff (!rst_n) maint_take |-> !hp1_lookup);
   assert property (@(posedge clk) disable iff (!rst_n) maint_take |-> ##3 maint_result);
   assert property (@(posedge clk) disable iff (!rst_n) maint_take |=> !maint_take [* 3]);
+
+  // Recompute a lost XOR word before the scrub leaves its row
+  a_scrub_xor_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    scrub_result && scrub_xor_lost && !scrub_again |-> scrub_write)
+  else $error("shn_sf scrub left a row with a lost XOR word");
 
   // Younger lookups of a victim's line are replayed behind it
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -355,6 +365,10 @@ bind shn_sf shn_sf_checker u_checker (
     .hp4_flush    (hp4.maint == shn_sf_pkg::MAINT_FLUSH),
     .maint_take   (maint_take),
     .maint_result (hp4_valid && hp4_maint),
+    .scrub_result   (hp4_valid && hp4.maint == shn_sf_pkg::MAINT_SCRUB),
+    .scrub_again    (walk_again),
+    .scrub_xor_lost (hp4_xor_lost),
+    .scrub_write    (write_row),
     .update_same_set(update_same_set),
     .hp3_row      (hp3_row_reg),
     .hp4_row      (hp4_row),

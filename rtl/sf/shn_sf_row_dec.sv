@@ -17,6 +17,8 @@ module shn_sf_row_dec
     output logic                     state_lost,
     output logic                     tag_rebuilt,
     output logic                     tag_poisoned,
+    output logic                     xor_lost,
+    output logic                     way_in_error,
     output logic    [     WAY_W-1:0] error_way
 );
 
@@ -169,6 +171,7 @@ module shn_sf_row_dec
   end
 
   // Name the lowest way with an error
+  assign way_in_error = (tag_single | tag_double | state_single | state_double) != '0;
   assign error_way = lowest_way(tag_single | tag_double | state_single | state_double);
 
   // Report
@@ -178,5 +181,8 @@ module shn_sf_row_dec
   assign state_lost   = state_double != '0;
   assign tag_rebuilt  = ((tag_double != '0) && can_rebuild) || (xor_double && (tag_double == '0));
   assign tag_poisoned = (tag_double != '0) && !can_rebuild;
+
+  // Flag a lost XOR word, which only a row write recomputes
+  assign xor_lost = xor_double || state_xor_double;
 
 endmodule

@@ -202,6 +202,15 @@ module tb_sf;
   int cancel_error;
   int cancel_poison;
 
+  // Row errors logged for one watched set
+  typedef struct {
+    int code;
+    int way;
+    logic [LINE_W-1:0] line;
+  } row_log_t;
+  int watch_set = -1;
+  row_log_t watch_log[$];
+
   // Directed lookups and held trackers
   look_t directed[$];
   bit long_hold;
@@ -1228,6 +1237,16 @@ module tb_sf;
     if (sf_events[shn_sf_pkg::SF_EVENT_CORRECTED]) event_corrected++;
     if (sf_events[shn_sf_pkg::SF_EVENT_TAG_REBUILT]) event_tag_rebuilt++;
     if (sf_events[shn_sf_pkg::SF_EVENT_POOL_ERROR]) event_pool_errors++;
+
+    // Record the row errors of the watched set, codes 1 to 4
+    if (watch_set >= 0 && int'(sf_context.set) == watch_set) begin
+      for (int event_bit = 0; event_bit <= shn_sf_pkg::SF_EVENT_TAG_POISONED; event_bit++) begin
+        if (sf_events[event_bit]) begin
+          watch_log.push_back('{event_bit + 1, int'(sf_context.way), sf_context.line});
+        end
+      end
+    end
+
     // Accept the presented lookup
     if (look.valid && look.ready) begin
       flight_t entry;
@@ -1322,6 +1341,18 @@ module tb_sf;
         dut.g_bank[3].u_bank.u_ram.g_flops.memory[row][first] ^= 1'b1;
         if (second >= 0) dut.g_bank[3].u_bank.u_ram.g_flops.memory[row][second] ^= 1'b1;
       end
+    endcase
+  endtask
+
+  // Read the stored code of a filter row
+  task automatic read_row_code(input int set, output logic [ROW_CODE_W-1:0] code);
+    int row;
+    row = set / SF_BANKS;
+    case (set % SF_BANKS)
+      0: code = dut.g_bank[0].u_bank.u_ram.g_flops.memory[row];
+      1: code = dut.g_bank[1].u_bank.u_ram.g_flops.memory[row];
+      2: code = dut.g_bank[2].u_bank.u_ram.g_flops.memory[row];
+      default: code = dut.g_bank[3].u_bank.u_ram.g_flops.memory[row];
     endcase
   endtask
 
@@ -1910,6 +1941,113 @@ module tb_sf;
     new_traffic  = 1'b1;
   endtask
 
+  // Run the scrub over every set once, one row a cycle
+  // Clearing ENABLE after the last visit stops the walker before it takes another row.
+  task automatic scrub_pass();
+    int visits;
+    visits = 0;
+    maint.scrub_interval = 16'd0;
+    maint.scrub_enable = 1'b1;
+    for (int wait_cycles = 0; wait_cycles < 4000 && visits < SETS; wait_cycles++) begin
+      @(negedge clk);
+      if (dut.u_walk.advance && dut.u_walk.outstanding_kind == shn_sf_pkg::MAINT_SCRUB) visits++;
+    end
+    maint.scrub_enable = 1'b0;
+    if (visits < SETS) fail($sformatf("scrub pass ended after %0d of %0d sets", visits, SETS));
+    repeat (12) @(negedge clk);
+  endtask
+
+  // Scrub a row whose tag XOR word alone is lost, then a row whose state XOR word alone is lost
+  // The first pass writes the row back, so the error is logged once, the second pass finds a clean
+  // row, and a tag word lost later in the row is still rebuilt from the XOR word.
+  task automatic scrub_xor_words();
+    int set;
+    int line;
+    int victims_before;
+    logic [ROW_CODE_W-1:0] clean_code;
+    logic [ROW_CODE_W-1:0] code;
+    avail_steady = 1'b1;
+    avail_hold = 0;
+    drain();
+
+    // Write the row of a held line, which leaves every word of it clean
+    set = clean_set(0);
+    line = NO_LINE;
+    for (int other = 0; other < LINES; other++) begin
+      if (set >= 0 && line_set[other] == set && line_free(other) && !state_lost[other]
+          && !tag_lost[other] && (line == NO_LINE || in_f[other])) begin
+        line = other;
+      end
+    end
+    if (line == NO_LINE) begin
+      fail("no set and line for the scrub of a lost XOR word");
+      return;
+    end
+    if (in_f[line]) lookup_once(line, NUM_CA, REQ_RD_ONCE, 1'b0, -1);
+    else lookup_once(line, 0, REQ_RD_SHARED, 1'b0, -1);
+    drain();
+    if (!in_f[line]) begin
+      fail($sformatf("line %0d not held for the scrub of a lost XOR word", line));
+      return;
+    end
+    read_row_code(set, clean_code);
+    $display("cycle %0d: set %0d, tag XOR word lost, line %0d in way %0d, two scrub passes", cycle,
+             set, line, way_of[line]);
+
+    // Lose the tag XOR word and scrub twice
+    flip_row_bits(set, XOR_LSB + 5, XOR_LSB + 17);
+    xor_lost[set] = 1'b1;
+    watch_set = set;
+    watch_log.delete();
+    clearing = 1'b1;
+    scrub_pass();
+    read_row_code(set, code);
+    if (code != clean_code) fail("scrub pass left the row with a lost tag XOR word");
+    scrub_pass();
+    xor_lost[set] = 1'b0;
+    $display("cycle %0d: %0d row errors logged for set %0d", cycle, watch_log.size(), set);
+    if (watch_log.size() != 1) begin
+      fail($sformatf("%0d row errors logged for one lost tag XOR word", watch_log.size()));
+    end
+    foreach (watch_log[index]) begin
+      if (watch_log[index].code != 3 || watch_log[index].way != 0 || watch_log[index].line != '0) begin
+        fail($sformatf("lost tag XOR word logged as code %0d, way %0d, line %h",
+                       watch_log[index].code, watch_log[index].way, watch_log[index].line));
+      end
+    end
+
+    // Lose the tag word of the line, which the next pass rebuilds and evicts
+    flip_row_bits(set, way_of[line] * WAY_CODE_W + STATE_CODE_W + 3,
+                  way_of[line] * WAY_CODE_W + STATE_CODE_W + 9);
+    tag_lost[line] = 1'b1;
+    watch_log.delete();
+    victims_before = error_victims;
+    scrub_pass();
+    if (error_victims != victims_before + 1 || in_f[line]) begin
+      fail("lost tag word beside a rewritten XOR word was not rebuilt");
+    end
+    if (watch_log.size() != 1 || watch_log[0].code != 3 || watch_log[0].way != way_of[line]
+        || watch_log[0].line != line_addr[line]) begin
+      fail($sformatf("lost tag word of line %0d logged %0d times, first as code %0d", line,
+                     watch_log.size(), watch_log.size() > 0 ? watch_log[0].code : 0));
+    end
+    drain();
+
+    // Lose the state XOR word, which one pass writes back without a log entry
+    read_row_code(set, clean_code);
+    flip_row_bits(set, XOR_LSB + TAG_CODE_W + 2, XOR_LSB + TAG_CODE_W + 7);
+    watch_log.delete();
+    scrub_pass();
+    read_row_code(set, code);
+    if (code != clean_code) fail("scrub pass left the row with a lost state XOR word");
+    if (watch_log.size() != 0) fail("lost state XOR word logged");
+    clearing = 1'b0;
+    watch_set = -1;
+    drain();
+    avail_steady = 1'b0;
+    new_traffic  = 1'b1;
+  endtask
+
   // Measure hit lookups over a bank sequence
   task automatic measure_hits(input bit spread, output real rate);
     int chosen[SF_BANKS][$];
@@ -2071,6 +2209,7 @@ module tb_sf;
     end
 
     stash_corners();
+    scrub_xor_words();
 
     // Stash checks and install outcomes
     $display("stash checks: %0d go, refused %0d disabled, %0d other partition, %0d filter error, %0d behind an error or sweep victim",
