@@ -1800,8 +1800,8 @@ the admission rule.
 Errors
 ======
 
-Every error is counted and written to the first-error log (see Registers).
-The log keeps the first error after it was last cleared.
+Every error in the table below is counted and written to the first-error log
+(see Registers). The log keeps the first error after it was last cleared.
 
 .. list-table:: Error events
    :header-rows: 1
@@ -1826,7 +1826,7 @@ The log keeps the first error after it was last cleared.
        XOR word
      - the tag word is rebuilt from the XOR word, then the entry is evicted
        as for a state-word error once the way is idle. A lost XOR word is
-       recomputed from the 16 tag words.
+       recomputed from the 16 tag words when the row is next written.
      - 3
      - ``SF_DBE``
    * - filter double-bit error in two or more tag words of a row, or in a
@@ -1939,12 +1939,28 @@ way become poisoned. A poisoned line can stay in a cache until a miss in that
 set sweeps it, so software must flush the caches before it clears poisoned
 ways with the ``POISON_CLEAR`` command.
 
+When the tag XOR word alone is lost and every tag word of the row can be
+corrected, no way of the row is in error. The error is logged as code 3 with
+``WAY`` 0 and ``ERR_LOG_LINE`` zero, and ``SET`` names the row. The next write
+of the row recomputes the XOR word from the corrected tag words. A lookup
+that proceeds writes its row, and the scrub writes back every row in which it
+finds a lost XOR word, so one scrub pass logs the error once and the next
+pass finds the row clean. Until the row is written, each read of it logs the
+error again, and a tag word lost in that row becomes poisoned instead of
+being rebuilt. An error in an XOR word that is corrected (code 1) is logged
+with ``WAY`` 0 and ``ERR_LOG_LINE`` zero in the same way, unless a way of the
+row has an error too.
+
 A second XOR word covers the 16 state words of the row in the same way. When
 exactly one state word of a row is lost, the pool index of a full-map entry
 is rebuilt from it, and the vector is released when the entry is evicted.
 With two lost state words in one row the index cannot be rebuilt, so that
 vector stays allocated until reset, and the state XOR word is written
 uncorrectable until the row holds no such word.
+
+A lost state XOR word alone is recomputed by the next write of its row, and
+the scrub writes the row back as for the tag XOR word. No error code names
+this event, so it is neither counted nor logged.
 
 Reset and initialization
 ========================
@@ -2478,8 +2494,8 @@ lookup does (see Errors): the entry is evicted and the set is visited again.
        taken, nothing is changed.
      - when no valid in-range way is left in the set, busy or idle
    * - scrub
-     - the row is written back when a single-bit error was corrected or a
-       way was newly poisoned
+     - the row is written back when a single-bit error was corrected, a way
+       was newly poisoned or an XOR word was lost
      - always
    * - poisoned-way clear
      - every poisoned way becomes invalid

@@ -1453,9 +1453,12 @@ Unit tests
        after the register header check below
    * - ``sf``
      - the filter pipeline and the full-map pool, with the pseudo-LRU order,
-       filter-hit lookups spread over the banks, and the stash checks beside
+       filter-hit lookups spread over the banks, the stash checks beside
        lost words and a lost tag XOR word and behind an ordinary or an error
-       victim of the write's line
+       victim of the write's line, and two scrub passes over a row whose tag
+       XOR word alone is lost (logged once with way 0 and line zero, the row
+       written back, a tag word lost later still rebuilt), then one over a
+       row whose state XOR word alone is lost
    * - ``trk``
      - the tracker and the retry engine with a model of the home pipeline
        (admission, retry and grant, line chains, the stash refused after a
