@@ -284,10 +284,10 @@ describe. The release has these open points:
   - `stash_no_memory_write_held` fired once on commit 574d9c2 because the
     assertion cleared its record of a held stash a cycle late. The RTL was
     right. The old commit with only the assertion's fix was not run.
-- A double-bit error in a row's tag XOR word alone is logged as code 3 with
-  way 0 in the log, because no way of the row has an error. A scrub leaves
-  the word lost until the row is next written, so each scrub pass logs it
-  again (`sf_xor_word_scrub`).
+- A double-bit error in a row's state XOR word alone is neither counted nor
+  logged, because no error code is free for it. The scrub writes the row
+  back, as it does for a lost tag XOR word, which is logged once as code 3
+  with way 0 and line zero (`sf_state_xor_word_unlogged`).
 - The gate-level reset check and line test pass on the netlist at the
   gate-test sizes (568,111 cells). They have not run on the netlist at the
   layout or full sizes, because Icarus needs about 10 kB per cell.
