@@ -1510,6 +1510,8 @@ Mutants
 its own copy of the tree and runs the test that the row names against that
 copy. A row is killed when the test fails by its own check, an assertion or
 its cycle watchdog. A build error or a wall-clock time-out is not a kill. A
+top-level row's build and run share one wall-clock limit of 2,400 s, which
+``MUTANT_TOP_WALL`` raises on a machine where the builds wait on each other. A
 row that survives must be proved equivalent in ``dv/mutants/equivalent.txt``
 or waived with its reason in ``dv/mutants/waivers.txt``, which holds at most
 two rows. The units whose rows run in CI are listed in

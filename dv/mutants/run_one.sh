@@ -25,7 +25,7 @@ case "$test" in
       "$work/build" >"$log" 2>&1
     ;;
   top:*)
-    TEST_PLUSARGS=+stop_on_error TEST_TIMEOUT=${MUTANT_TEST_TIMEOUT:-900} timeout 2400 \
+    TEST_PLUSARGS=+stop_on_error TEST_TIMEOUT=${MUTANT_TEST_TIMEOUT:-900} timeout "${MUTANT_TOP_WALL:-2400}" \
       bash "$work/dv/run_tests.sh" "$work/build" "${test#top:}" >"$log" 2>&1
     ;;
   *)
