@@ -133,6 +133,10 @@ Top-level tests
      - 63
      - a miss in a set whose four masked ways hold hot lines (set
        reservation)
+   * - ``dir_resv_oldest``
+     - 162
+     - misses of fresh lines queued on a set whose partition masks one busy
+       way, served oldest first (set reservation)
    * - ``dir_amo_chain_latency``
      - 64
      - twenty chained atomics on one line
@@ -902,6 +906,18 @@ checker reads in every test. A ``rand_sharing`` run of 3,000 transactions
 (seed 11) took the same 8,442 cycles with the same worst latency on the
 build of the current tree (with coverage) as on the build of the tree before
 the change (without coverage), and 16.7 against 13.1 CPU seconds.
+
+Set reservation order
+~~~~~~~~~~~~~~~~~~~~~
+
+``dir_resv_oldest`` gives partition 1 a single way, keeps it busy with a hot
+line written by four CAs, and then sends 32 misses of fresh lines in the set,
+each 48 to 88 cycles after the one before and at most five outstanding. With
+one way every miss must pass through the set reservation, so the test checks
+at the ports that the misses get their first data beat in the order they were
+sent, each within 200 cycles of the last acknowledgment of the older requests
+on the set, and that their lines are evicted in the same order. It fails on
+this tree and is listed in ``dv/known_issues.txt``.
 
 Stash tests
 ~~~~~~~~~~~

@@ -43,6 +43,7 @@ tests=(
   "dir_tag_dbe_busy 61"
   "dir_flush_full_set 62"
   "dir_busy_way_starve 63"
+  "dir_resv_oldest 162"
   "dir_amo_chain_latency 64"
   "uc_isolation 65 +keep_reserve"
   "uc_isolation_stash 140 +keep_reserve +filter_backdoor"

@@ -910,6 +910,9 @@ task automatic run_test(input string name);
     "dir_busy_way_starve": fork
       run_dir_busy_way_starve();
     join
+    "dir_resv_oldest": fork
+      run_dir_resv_oldest();
+    join
     "dir_amo_chain_latency": fork
       run_dir_amo_chain_latency();
     join
@@ -1009,3 +1012,4 @@ task automatic run_test(input string name);
 endtask
 
 `include "shn_cov_tests.svh"
+`include "shn_resv_tests.svh"
