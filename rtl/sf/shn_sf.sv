@@ -55,6 +55,7 @@ module shn_sf
   logic       [       WAY_W-1:0]                 hp4_error_way;
   logic                                          hp4_need_alloc;
   logic                                          hp4_no_candidate;
+  logic                                          hp4_mask_poisoned;
   logic                                          hp4_evicts;
   logic                                          hp4_target_valid;
   logic       [       WAY_W-1:0]                 hp4_target_way;
@@ -164,6 +165,7 @@ module shn_sf
   logic       [       WAY_W-1:0]                 match_error_way;
   logic                                          match_need_alloc;
   logic                                          match_no_candidate;
+  logic                                          match_mask_poisoned;
   logic                                          match_evicts;
   logic                                          match_target_valid;
   logic       [       WAY_W-1:0]                 match_target_way;
@@ -214,6 +216,7 @@ module shn_sf
   replay_e                                       replay_cause;
   logic       [       VIC_W-1:0]                 replay_vic;
   logic                                          proceed;
+  logic                                          uncached;
   logic                                          install_cancel;
   logic                                          cancel;
   logic                                          stash_go;
@@ -493,6 +496,7 @@ module shn_sf
       .error_way   (match_error_way),
       .need_alloc  (match_need_alloc),
       .no_candidate(match_no_candidate),
+      .mask_poisoned(match_mask_poisoned),
       .evicts      (match_evicts),
       .target_valid(match_target_valid),
       .target_way  (match_target_way),
@@ -570,6 +574,7 @@ module shn_sf
     hp4_error_way    <= match_error_way;
     hp4_need_alloc   <= match_need_alloc;
     hp4_no_candidate <= match_no_candidate;
+    hp4_mask_poisoned <= match_mask_poisoned;
     hp4_evicts       <= match_evicts;
     hp4_target_valid <= match_target_valid;
     hp4_target_way   <= pool_way;
@@ -677,6 +682,7 @@ module shn_sf
     replay_cause     = RPL_NO_VICTIM;
     replay_vic       = vic.next_vic;
     proceed          = 1'b0;
+    uncached         = 1'b0;
     cancel           = 1'b0;
     victim_alloc     = 1'b0;
     victim_own       = 1'b0;
@@ -775,6 +781,13 @@ module shn_sf
           write_row = hp4_corrected || hp4_poison_found;
         end
       endcase
+    end else if (hp4_need_alloc && hp4_mask_poisoned) begin
+      // Serve the swept miss from memory in I, because no masked way can take it
+      // Only the poisoned-way clear returns a poisoned way, so a replay would wait on software.
+      replay    = 1'b0;
+      proceed   = 1'b1;
+      uncached  = 1'b1;
+      write_row = 1'b1;
     end else if (hp4_need_alloc && hp4_no_candidate) begin
       replay_cause = RPL_ALL_BUSY;
     end else if (hp4_need_alloc && hp4_evicts && !vic.avail[hp4.look.part]) begin
@@ -893,7 +906,7 @@ module shn_sf
     act.act.replay       = replay_cause;
     act.act.replay_vic   = replay_vic;
     act.act.replay_sweep = hp4.ahead ? hp4.ahead_sweep : victim_own;
-    act.act.grant        = (replay || cancel) ? ST_I : decide_grant;
+    act.act.grant        = (replay || cancel || uncached) ? ST_I : decide_grant;
     act.act.snooped      = proceed && decide_snooped;
     act.act.fwd_unique   = proceed && decide_fwd_unique;
     act.act.stash_go     = stash_go;

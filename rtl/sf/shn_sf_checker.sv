@@ -87,6 +87,7 @@ module shn_sf_checker
     input logic                    row_error,
     input logic                    any_poison,
     input logic                    no_candidate,
+    input logic                    mask_poisoned,
 
     // Cover points
     input logic hp2_from_hp4,
@@ -232,6 +233,26 @@ module shn_sf_checker
     act_valid && act_kind == ACT_CANCEL |-> !victim_alloc && row_written == '0 && row_freed == '0
         && !row_touch && !snpjob_valid && !pool_alloc && !pool_write && !pool_release)
   else $error("shn_sf changed the filter for a cancelled install");
+
+  // Never replay a miss whose masked ways are all poisoned as all-busy
+  a_poisoned_mask_no_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    act_valid && !install && need_alloc && mask_poisoned |->
+        !(act_kind == ACT_REPLAY && act_replay == RPL_ALL_BUSY))
+  else $error("shn_sf replayed a miss with every masked way poisoned as all-busy");
+
+  // Serve such a miss from memory in I once it is swept, and leave the filter unchanged
+  a_poisoned_mask_uncached :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    act_valid && !install && need_alloc && mask_poisoned && act_kind != ACT_REPLAY |->
+        act_kind == ACT_READ_MEM && act_grant == ST_I && !act_record && !victim_alloc
+        && row_written == '0 && row_freed == '0 && !row_touch && !snpjob_valid && !mrd_cancel
+        && !pool_alloc && !pool_write && !pool_release)
+  else $error("shn_sf cached a miss with every masked way poisoned");
+
+  cov_sf_poisoned_mask :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    act_valid && !install && need_alloc && mask_poisoned && act_kind == ACT_READ_MEM);
 
   // Let a stash go only for an allowed write on a clean row
   a_stash_go_write :
@@ -397,6 +418,7 @@ bind shn_sf shn_sf_checker u_checker (
     .row_error     (hp4_row_error),
     .any_poison    (hp4_any_poison),
     .no_candidate  (hp4_no_candidate),
+    .mask_poisoned (hp4_mask_poisoned),
 
     // Cover points
     .hp2_from_hp4(hp2_valid && hp4_valid && write_row && hp4.set == hp2.set),

@@ -37,6 +37,7 @@ module shn_sf_match
     output logic [      WAY_W-1:0] error_way,
     output logic                   need_alloc,
     output logic                   no_candidate,
+    output logic                   mask_poisoned,
     output logic                   evicts,
     output logic                   target_valid,
     output logic [      WAY_W-1:0] target_way,
@@ -246,6 +247,7 @@ module shn_sf_match
                      && (opcode == REQ_RD_SHARED || opcode == REQ_RD_UNIQUE
                          || opcode == REQ_UPGRADE);
   assign no_candidate = candidates == '0;
+  assign mask_poisoned = way_mask != '0 && (way_mask & ~poison) == '0;
   assign evicts       = invalid_candidates == '0;
   assign alloc_way    = evicts ? plru_way : invalid_way;
   assign target_way   = hit ? hit_way : alloc_way;
