@@ -202,6 +202,13 @@ module tb_sf;
   int cancel_error;
   int cancel_poison;
 
+  // Misses served in I because every masked way of their set is poisoned
+  int uncached_reads;
+  act_kind_e last_kind[LINES];
+  grant_e last_grant[LINES];
+  bit last_record[LINES];
+  bit last_victim[LINES];
+
   // Directed lookups and held trackers
   look_t directed[$];
   bit long_hold;
@@ -649,6 +656,7 @@ module tb_sf;
     logic [NUM_CA-1:0] owner_bit;
     logic [NUM_CA-1:0] all;
     bit need_alloc;
+    bit uncached;
     int lost_way;
     bit poison_set;
     act_kind_e kind;
@@ -686,6 +694,10 @@ module tb_sf;
     set = line_set[line];
     requester = int'(lk.agent);
     acts++;
+    last_kind[line] = act.act.kind;
+    last_grant[line] = act.act.grant;
+    last_record[line] = act.act.record_valid;
+    last_victim[line] = vic.alloc;
     if (act.act.trk != lk.trk) fail("act for the wrong tracker");
     if (int'(act.act.set) != set) fail("act set");
 
@@ -831,6 +843,7 @@ module tb_sf;
     invalidates = lk.opcode inside {REQ_WR_FULL, REQ_WR_PARTIAL, REQ_ATOMIC};
 
     // Choose or check the way
+    uncached = 1'b0;
     if (need_alloc) begin
       logic [SF_WAYS-1:0] mask;
       logic [SF_WAYS-1:0] invalid_free;
@@ -838,7 +851,22 @@ module tb_sf;
       mask = cfg.way_mask[lk.part];
       free_ways(set, mask, line, invalid_free, valid_free);
 
-      if (invalid_free == '0 && valid_free == '0) begin
+      // Serve a swept miss in I when every masked way is poisoned (Poisoned way)
+      uncached = mask != '0;
+      for (int way = 0; way < SF_WAYS; way++) begin
+        if (mask[way] && way_line[set][way] != POISONED) uncached = 1'b0;
+      end
+
+      if (uncached) begin
+        if (act.act.kind == ACT_REPLAY) begin
+          fail($sformatf("line %0d: miss with every masked way poisoned replayed as %s", line,
+                         act.act.replay.name()));
+          take_replay(line, lk, 3, -1);
+          return;
+        end
+        if (vic.alloc) fail("victim made for a miss with every masked way poisoned");
+        uncached_reads++;
+      end else if (invalid_free == '0 && valid_free == '0) begin
         bit open;
         if (act.act.kind != ACT_REPLAY || act.act.replay != RPL_ALL_BUSY) begin
           fail($sformatf("line %0d: all-busy replay expected, got %s", line, act.act.kind.name()));
@@ -856,7 +884,7 @@ module tb_sf;
         take_replay(line, lk, 40 + int'($urandom_range(20)), -1);
         return;
       end
-      if (invalid_free == '0 && !vic.avail[lk.part]) begin
+      if (!uncached && invalid_free == '0 && !vic.avail[lk.part]) begin
         if (act.act.kind != ACT_REPLAY || act.act.replay != RPL_NO_VICTIM) begin
           fail($sformatf("line %0d: no-victim replay expected", line));
         end
@@ -868,7 +896,7 @@ module tb_sf;
         take_replay(line, lk, 3, -1);
         return;
       end
-      take_way(line, set, lk, invalid_free, valid_free);
+      if (!uncached) take_way(line, set, lk, invalid_free, valid_free);
     end else begin
       if (act.act.kind == ACT_REPLAY) begin
         fail($sformatf("line %0d: unexpected replay %s", line, act.act.replay.name()));
@@ -956,6 +984,7 @@ module tb_sf;
       end
     endcase
 
+    if (uncached) grant = ST_I;
     if (act.act.kind != kind || act.act.grant != grant || act.act.fwd_unique != fwd_unique) begin
       fail($sformatf(
            "line %0d %s from %0d: act %s/%s expected %s/%s",
@@ -977,22 +1006,25 @@ module tb_sf;
     if (is_bcast && inv != '0) broadcasts_seen++;
 
     // Apply the transition to the agents
-    case (lk.opcode)
-      REQ_RD_SHARED: begin
-        if (owner >= 0 && owner != requester) st[line][owner] = O;
-        st[line][requester] = hit ? S : E;
-      end
-      REQ_RD_UNIQUE, REQ_UPGRADE: begin
-        for (int ca = 0; ca < NUM_CA; ca++) st[line][ca] = I;
-        st[line][requester] = (owner >= 0) ? M : E;
-      end
-      REQ_WRITE_BACK, REQ_EVICT: st[line][requester] = I;
-      REQ_RD_ONCE: ;
-      default: for (int ca = 0; ca < NUM_CA; ca++) st[line][ca] = I;
-    endcase
+    // A miss served in I leaves the requester and the filter as they were
+    if (!uncached) begin
+      case (lk.opcode)
+        REQ_RD_SHARED: begin
+          if (owner >= 0 && owner != requester) st[line][owner] = O;
+          st[line][requester] = hit ? S : E;
+        end
+        REQ_RD_UNIQUE, REQ_UPGRADE: begin
+          for (int ca = 0; ca < NUM_CA; ca++) st[line][ca] = I;
+          st[line][requester] = (owner >= 0) ? M : E;
+        end
+        REQ_WRITE_BACK, REQ_EVICT: st[line][requester] = I;
+        REQ_RD_ONCE: ;
+        default: for (int ca = 0; ca < NUM_CA; ca++) st[line][ca] = I;
+      endcase
+    end
 
     // Apply the transition to the filter entry
-    if (hit || need_alloc) begin
+    if (hit || (need_alloc && !uncached)) begin
       int sharers;
       int new_owner;
       logic [NUM_CA-1:0] new_holders;
@@ -1600,8 +1632,8 @@ module tb_sf;
   // Clear the poisoned ways before the corners drain
   // A miss never takes a poisoned way (Filter replacement), and only the poisoned-way clear
   // returns one to invalid (Maintenance). Partition 2 masks the single way 12, so once way 12 of
-  // a set is poisoned its misses there replay until the clear. As the Errors section asks of
-  // software, the lost lines still held are swept from the agents first.
+  // a set is poisoned its misses there are served in I until the clear. As the Errors section
+  // asks of software, the lost lines still held are swept from the agents first.
   task automatic clear_poison();
     int poisoned;
     int swept;
@@ -1667,6 +1699,81 @@ module tb_sf;
     traffic_on = 1'b1;
   endtask
 
+  // Serve misses of partition 2 in a set whose single masked way 12 is poisoned
+  // Each miss sweeps its own line and must then be served from memory in I, with no entry, no
+  // victim and no reservation, well before the poisoned-way clear runs.
+  task automatic poisoned_mask_misses(output int set);
+    int held;
+    int other;
+    int reader;
+    int started;
+    int served_before;
+    req_op_e misses[3] = '{REQ_RD_SHARED, REQ_RD_UNIQUE, REQ_UPGRADE};
+    set = clean_set(-1);
+    absent_line(set, NO_LINE, NO_LINE, held);
+    absent_line(set, held, NO_LINE, other);
+    $display("cycle %0d: set %0d, poisoning way 12 (line %0d) and line %0d", cycle, set, held,
+             other);
+    lookup_once(held, 12, REQ_RD_SHARED, 1'b0, -1);
+    lookup_once(other, 1, REQ_RD_SHARED, 1'b0, -1);
+    wait_line(held);
+    wait_line(other);
+    if (!in_f[held] || way_of[held] != 12) fail("line of partition 2 not in way 12");
+    repeat (12) @(negedge clk);
+
+    // Lose both tag words, which poisons both ways
+    flip_row_bits(set, way_of[held] * WAY_CODE_W + STATE_CODE_W + 3,
+                  way_of[held] * WAY_CODE_W + STATE_CODE_W + 9);
+    flip_row_bits(set, way_of[other] * WAY_CODE_W + STATE_CODE_W + 4,
+                  way_of[other] * WAY_CODE_W + STATE_CODE_W + 11);
+    way_line[set][way_of[held]] = POISONED;
+    way_line[set][way_of[other]] = POISONED;
+    in_f[held] = 1'b0;
+    in_f[other] = 1'b0;
+
+    // Send a read, a read unique and an upgrade of partition 2
+    foreach (misses[index]) begin
+      absent_line(set, held, other, reader);
+      served_before = uncached_reads;
+      started = cycle;
+      lookup_once(reader, 13, misses[index], 1'b0, -1);
+      $display("cycle %0d: %s of line %0d ended as %s %s after %0d cycles", cycle,
+               misses[index].name(), reader, last_kind[reader].name(), last_grant[reader].name(),
+               cycle - started);
+      if (uncached_reads != served_before + 1) begin
+        fail($sformatf("%s of line %0d was not served in I", misses[index].name(), reader));
+      end
+      if (last_kind[reader] != ACT_READ_MEM || last_grant[reader] != ST_I || last_record[reader]
+          || last_victim[reader] || in_f[reader]) begin
+        fail($sformatf("%s of line %0d ended as %s %s, record %0d, victim %0d", misses[index].name(),
+                       reader, last_kind[reader].name(), last_grant[reader].name(),
+                       last_record[reader], last_victim[reader]));
+      end
+      if (cycle - started > 200) fail($sformatf("%s of line %0d took %0d cycles",
+                                                misses[index].name(), reader, cycle - started));
+      if (resv[0].valid && resv[0].end_at < 0 && resv[0].trk == reader) begin
+        fail($sformatf("%s of line %0d took the set reservation", misses[index].name(), reader));
+      end
+      wait_line(reader);
+    end
+
+    // Let a miss of partition 0 in the same set still take a way
+    absent_line(set, held, other, reader);
+    lookup_once(reader, 1, REQ_RD_SHARED, 1'b0, -1);
+    if (!in_f[reader] || !cfg.way_mask[0][way_of[reader]]) fail("partition 0 miss beside the poisoned way took no way");
+    wait_line(reader);
+  endtask
+
+  // Let partition 2 take its way again once the clear has run
+  task automatic poisoned_mask_cleared(input int set);
+    int reader;
+    absent_line(set, NO_LINE, NO_LINE, reader);
+    lookup_once(reader, 12, REQ_RD_SHARED, 1'b0, -1);
+    if (!in_f[reader] || way_of[reader] != 12) fail("partition 2 miss after the clear did not take way 12");
+    if (last_grant[reader] != ST_E) fail("partition 2 miss after the clear was not granted E");
+    wait_line(reader);
+  endtask
+
   // Drive the install corners directly
   // Partition 2 has the single way 12, so one held line makes its mask busy.
   task automatic stash_corners();
@@ -1677,12 +1784,16 @@ module tb_sf;
     int count_before;
     int behind_before;
     int events_before;
+    int poisoned_set;
     $display("cycle %0d: stash corner cases", cycle);
     avail_steady = 1'b1;
     avail_hold = 0;
     cfg.stash_enable = '1;
+    drain();
+    poisoned_mask_misses(poisoned_set);
     clear_poison();
     drain();
+    poisoned_mask_cleared(poisoned_set);
 
     // Cancel an install while every masked way is busy
     set = clean_set(-1);
@@ -2087,6 +2198,7 @@ module tb_sf;
     if (cancel_busy == 0 || cancel_reserved == 0 || cancel_error == 0 || cancel_poison == 0) begin
       fail("an install cancel case was not reached");
     end
+    $display("misses served in I with every masked way poisoned: %0d", uncached_reads);
 
     // Error events
     $display("error events: %0d error victims, %0d corrected rows after %0d single-bit errors",
