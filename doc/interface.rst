@@ -606,6 +606,10 @@ a checker in the testbench should flag any breach.
    without data, or data (two DAT_OUT beats, or forwarded beats followed by
    ``RSPO_COMP``) when its copy was invalidated while the upgrade was in
    flight.
+#. A CA accepts two DAT_OUT beats with state I from the home as the answer to
+   ``REQ_RD_SHARED``, ``REQ_RD_UNIQUE`` or ``REQ_UPGRADE`` (see Poisoned way
+   mask). It uses the data once, keeps no copy and answers
+   ``RSPI_COMP_ACK``.
 #. An IO agent sends the next write of a stream only after
    ``RSPO_ORDER_ACK`` for the previous write of that stream.
 #. After ``RSPO_RETRY`` an agent keeps the request and resends it only after
@@ -698,8 +702,9 @@ granted state, depend on the filter state found (see Transactions).
        ``RSPI_SNP_FWD``. Requester to home ``RSPI_COMP_ACK`` after both
        beats.
    * - ``REQ_RD_SHARED``, no owner
-     - home to requester two DAT_OUT beats (S, or E on a miss). Requester to
-       home ``RSPI_COMP_ACK``.
+     - home to requester two DAT_OUT beats (S, or E on a miss, or I on a miss
+       whose mask ways are all poisoned). Requester to home
+       ``RSPI_COMP_ACK``.
    * - ``REQ_RD_UNIQUE``, owner X
      - home to X ``SNP_FWD_UNIQUE`` and to every other holder ``SNP_INV``,
        in the same cycle or in any order. X to requester two beats (M). Every
@@ -708,7 +713,8 @@ granted state, depend on the filter state found (see Transactions).
        completion.
    * - ``REQ_RD_UNIQUE``, no owner
      - home to every holder ``SNP_INV``. Home to requester two DAT_OUT beats
-       (E) after every acknowledgment. Requester ``RSPI_COMP_ACK``.
+       (E, or I on a miss whose mask ways are all poisoned) after every
+       acknowledgment. Requester ``RSPI_COMP_ACK``.
    * - ``REQ_UPGRADE``, requester listed
      - home to every other holder ``SNP_INV``. Home to requester
        ``RSPO_COMP`` (M if there was an owner, else E) after every
@@ -805,6 +811,8 @@ The filter follows these rules:
   filter is therefore a superset of the CAs' lines at every moment.
 * Only ``REQ_RD_SHARED``, ``REQ_RD_UNIQUE`` and an unlisted ``REQ_UPGRADE``
   allocate an entry on a miss. The new entry takes the requester's partition.
+  When every way of that partition's mask in the set is poisoned, the miss
+  allocates nothing (see Poisoned way mask).
 * The victim way is chosen by pseudo-LRU among the ways of the partition's
   way mask that are neither busy nor poisoned, and an invalid way is taken
   first. A valid victim is back-invalidated through the victim buffer.
@@ -833,7 +841,9 @@ the ways of the partition's mask that are neither busy nor poisoned nor
 holding a lost word. It starts at the root and, at every node, enters the half
 that the bit names as older when that half holds a candidate, and the other
 half otherwise. The leaf it reaches is the victim. An invalid candidate way is
-always taken before this walk, lowest way number first.
+always taken before this walk, lowest way number first. A miss with no
+candidate way is replayed (see Set reservation), unless every way of the mask
+is poisoned (see Poisoned way mask).
 
 Every request on a line waits behind the older transactions on that line (see
 Ordering). The state found is the state that all older transactions left.
@@ -874,6 +884,12 @@ decided at lookup.
      - none
      - E, memory
      - new entry, R owner
+     - ``RSPI_COMP_ACK``
+   * - ``REQ_RD_SHARED``, ``REQ_RD_UNIQUE``, unlisted ``REQ_UPGRADE``
+     - miss, every way of the partition's mask in the set poisoned
+     - none after the sweep victim
+     - I, memory
+     - unchanged, nothing allocated
      - ``RSPI_COMP_ACK``
    * - ``REQ_RD_UNIQUE``
      - owner X
@@ -1089,6 +1105,27 @@ Poisoned way
   write-back that misses is answered ``RSPO_COMP_STALE`` only after its dirty
   data has been collected by the sweep.
 
+Poisoned way mask
+  A miss that allocates (``REQ_RD_SHARED``, ``REQ_RD_UNIQUE`` or an unlisted
+  ``REQ_UPGRADE``) has no way to take when every way of its partition's mask
+  in the set is poisoned, and only the poisoned-way clear can return such a
+  way. After its sweep victim the home therefore serves it like a read once
+  with no owner: two DAT_OUT beats with memory data and state I, no entry, no
+  victim, no set reservation and no change of the age bits. The requester uses
+  the data once, answers ``RSPI_COMP_ACK`` and holds the line in I. A CA that
+  wanted to write must send a new request later. The sweep has already
+  invalidated every copy and written dirty data to memory, so with no copy
+  left the filter needs no entry, every later request finds a miss and memory
+  data, and no request waits for software. The data is valid and the error
+  that poisoned the ways was logged as code 4 when it was found, so nothing
+  is logged or counted for the miss. Every other request in the set is served
+  as in Poisoned way, because it allocates nothing. A write-back that misses
+  gets ``RSPO_COMP_STALE`` after the sweep, an evict gets ``RSPO_COMP``, and a
+  read once, an atomic and an I/O write proceed as a miss. The stash of an I/O
+  write is dropped and its install lookup is cancelled, because its set holds
+  a poisoned way (see Stashing writes). Once the poisoned-way clear has run,
+  misses of the partition take the way again.
+
 Flush
   The flush walker visits every set. Each flush operation moves at most one
   idle, valid, in-range way of the set into the victim buffer, and the walker
@@ -1238,7 +1275,8 @@ ordinary miss in four ways:
   so waiting could never end.
 * it never takes a set reservation.
 * it is cancelled when its row has an uncorrectable error or its set holds a
-  poisoned way. It makes no sweep victim.
+  poisoned way, which includes a set where every way of the mask is
+  poisoned. It makes no sweep victim.
 * it issues no memory read.
 
 An install that needs a victim while no victim entry can be given to the
@@ -1522,6 +1560,10 @@ Operations that meet on a set or a resource
      - a miss and a poisoned way
      - sweep victim first, then the miss
    * - filter set
+     - a miss that needs a way and every masked way poisoned
+     - sweep victim first, then the miss is served in I without an entry
+       (see Poisoned way mask)
+   * - filter set
      - flush, scrub or poisoned-way clear and requests
      - pipeline order. Maintenance never touches a busy way.
    * - tracker
@@ -1579,6 +1621,11 @@ replayed, takes the reserved way as its victim and ends the reservation. The
 waiting requests then miss and proceed in their own order. Other misses in
 the set never take the reserved way, and a younger lookup that replays for the
 same cause waits until the reservation has ended.
+
+A lookup whose masked ways are all poisoned never replays for this cause and
+never reserves. If every way of the mask has become poisoned by the time the
+reserving lookup is replayed, it is served as Poisoned way mask describes,
+and the reservation ends.
 
 The home holds one reservation at a time. A lookup of another set that replays
 for the same cause while it is held is replayed as before, but does not
@@ -1937,7 +1984,9 @@ the rebuilt entry is then evicted so that the line is invalidated everywhere
 and dirty data is written back. Only when the rebuild is impossible does the
 way become poisoned. A poisoned line can stay in a cache until a miss in that
 set sweeps it, so software must flush the caches before it clears poisoned
-ways with the ``POISON_CLEAR`` command.
+ways with the ``POISON_CLEAR`` command. Until then, a partition whose masked
+ways in a set are all poisoned has its misses there served in I without an
+entry (see Poisoned way mask).
 
 A second XOR word covers the 16 state words of the row in the same way. When
 exactly one state word of a row is lost, the pool index of a full-map entry
