@@ -11,7 +11,8 @@ fault found in the filter's error handling, and rows 19 to 22 from the review
 of the admission rule. Rows S1 to S5 come from the review of cache stashing
 before its RTL, rows S6 to S8 from working the stash cases of the
 specification and from the stash model (see Protocol models), and row S9
-from a code review of the stash RTL. A test marked "known issue" exists and is run by
+from a code review of the stash RTL. Row 23 comes from a case that the filter
+unit test found and that the specification did not cover. A test marked "known issue" exists and is run by
 ``make test``, but has not yet passed and is listed in ``dv/known_issues.txt``
 with its reason.
 
@@ -453,3 +454,20 @@ cycles after a change of ``TRK_MIN`` or ``PART_MAP``.
        settled, are logged and dropped.
      - stash_wrong_answer, the ``ioamo`` unit test (wrong, stray and late
        answers)
+   * - 23
+     - Partition 2 masks the single way 12. Two lost tag words of set 3 poison
+       way 12 and another way. A read of partition 2 in set 3 sweeps its own
+       line and then finds no candidate way, because a poisoned way is never a
+       victim. It replays as all-busy without a reservation, and so does every
+       later miss of partition 2 in the set, until software runs the
+       poisoned-way clear.
+     - high
+     - After its sweep, an allocating miss whose masked ways are all
+       poisoned is served in I with memory data and allocates nothing (see
+       Poisoned way mask in the interface specification). The sweep has
+       invalidated every copy, so no entry is needed. A stash in the set is
+       dropped and its install cancelled as for any poisoned set.
+       ``a_poisoned_mask_no_wait`` in ``shn_sf_checker`` asserts that such
+       a miss never replays as all-busy.
+     - err_poison_mask, the ``sf`` unit test (read, read unique and upgrade
+       on a poisoned way 12)
