@@ -107,6 +107,8 @@ module shn_ca_agent
   logic                          hold_responses;
   rsp_out_flit_t                 held_responses     [$];
   int unsigned                   upgrades_with_data;
+  int unsigned                   uncached_fills;
+  int unsigned                   stores_not_done;
 
   // Commands waiting to start and results waiting to return
   command_t                      command_queue      [$];
@@ -144,6 +146,8 @@ module shn_ca_agent
     post_reset_flit = model.armed_flit;
     held_responses = model.held_responses;
     upgrades_with_data = model.upgrades_with_data;
+    uncached_fills = model.uncached_fills;
+    stores_not_done = model.stores_not_done;
   endfunction
 
   initial begin

@@ -140,6 +140,8 @@ package shn_ca_pkg;
     logic                          armed_valid;
     req_flit_t                     armed_flit;
     int unsigned                   upgrades_with_data;
+    int unsigned                   uncached_fills;
+    int unsigned                   stores_not_done;
     int unsigned                   held_grants        [      2];
 
     // Raw mode: the test drives this agent's requests and takes every answer itself
@@ -157,6 +159,8 @@ package shn_ca_pkg;
       retry_counter = 0;
       armed_slot = -1;
       upgrades_with_data = 0;
+      uncached_fills = 0;
+      stores_not_done = 0;
       armed_valid = 1'b0;
       armed_flit = '0;
       entry_reach = 1;
@@ -784,7 +788,12 @@ package shn_ca_pkg;
         ST_E: entry_state[entry] = CS_E;
         ST_M: entry_state[entry] = CS_M;
         default: begin
-          fail($sformatf("line %h granted I for %s", slot_line[slot], slot_op[slot].name()));
+          // Use home data in I once and keep no copy, so a store is not performed and is counted
+          if (slot_beats[slot] != 2'b11 || slot_forwarded[slot]) begin
+            fail($sformatf("line %h granted I for %s", slot_line[slot], slot_op[slot].name()));
+          end
+          uncached_fills++;
+          if (slot_store[slot]) stores_not_done++;
           entry_valid[entry] = 1'b0;
           entry_state[entry] = CS_I;
         end
@@ -862,9 +871,9 @@ package shn_ca_pkg;
         if (slot_op[slot] == REQ_RD_SHARED && flit.state != ST_S) fail("forwarded shared data not S");
         if (slot_op[slot] != REQ_RD_SHARED && flit.state != ST_M) fail("forwarded unique data not M");
       end else begin
-        if (slot_op[slot] == REQ_RD_SHARED && !(flit.state inside {ST_S, ST_E}))
+        if (slot_op[slot] == REQ_RD_SHARED && !(flit.state inside {ST_S, ST_E, ST_I}))
           fail($sformatf("shared read granted %0d", flit.state));
-        if (slot_op[slot] != REQ_RD_SHARED && !(flit.state inside {ST_E, ST_M}))
+        if (slot_op[slot] != REQ_RD_SHARED && !(flit.state inside {ST_E, ST_M, ST_I}))
           fail($sformatf("unique read granted %0d", flit.state));
       end
       slot_beats[slot][flit.beat] = 1'b1;

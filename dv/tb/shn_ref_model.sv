@@ -438,6 +438,29 @@ module shn_ref_model
     stash_errors_allowed = allow;
   endfunction
 
+  // Ways that a test poisoned, by set, until the poisoned-way clear
+  logic [SF_WAYS-1:0] poisoned_ways[logic [SET_W-1:0]];
+  int unsigned uncached_misses;
+
+  // Note ways of a set that the test poisoned
+  function automatic void ref_poison_ways(logic [SET_W-1:0] set, logic [SF_WAYS-1:0] ways);
+    if (!poisoned_ways.exists(set)) poisoned_ways[set] = '0;
+    poisoned_ways[set] |= ways;
+  endfunction
+
+  // Forget the poisoned ways once the poisoned-way clear has finished
+  function automatic void ref_poison_cleared();
+    poisoned_ways.delete();
+  endfunction
+
+  // Tell whether a miss of a partition finds every way of its mask poisoned (Poisoned way)
+  function automatic bit mask_poisoned(line_t line, logic [PART_W-1:0] part);
+    logic [SET_W-1:0] set;
+    set = set_of(line);
+    if (!poisoned_ways.exists(set) || way_mask[part] == '0) return 1'b0;
+    return (way_mask[part] & ~poisoned_ways[set]) == '0;
+  endfunction
+
   // Open a filter error window on a set, where a drop or a cancel is allowed
   function automatic void ref_filter_error_open(logic [SET_W-1:0] set);
     error_windows.push_back('{set: set, start: cycle, finish: 0, open: 1'b1});
@@ -883,6 +906,11 @@ module shn_ref_model
       txn.grant = ST_E;
       txn.data_from_memory = 1'b1;
       txn.expect_comp_ack = 1'b1;
+      if (mask_poisoned(line, agent_part[requester])) begin
+        txn.grant = ST_I;
+        uncached_misses++;
+        return;
+      end
       make_sole_owner(line, requester, agent_part[requester]);
       return;
     end
@@ -943,6 +971,13 @@ module shn_ref_model
           txn.grant = ST_S;
           txn.data_from_memory = 1'b1;
           add_sharer(line, requester);
+        end else if (mask_poisoned(line, agent_part[requester])) begin
+          // Serve the miss in I without an entry
+          txn.kind = CASE_SHARED_MEM;
+          txn.data_beats = BEATS_PER_LINE;
+          txn.grant = ST_I;
+          txn.data_from_memory = 1'b1;
+          uncached_misses++;
         end else begin
           txn.kind = CASE_SHARED_MEM;
           txn.data_beats = BEATS_PER_LINE;
@@ -2183,6 +2218,7 @@ module shn_ref_model
     read_line_of_id.delete();
     read_error.delete();
     buffer_error_lines.delete();
+    poisoned_ways.delete();
     stash_enable = '0;
     way_mask = '1;
     stash_config_cycle = 0;
@@ -2205,6 +2241,7 @@ module shn_ref_model
   initial begin
     sweep_victims = 1'b0;
     stash_errors_allowed = 1'b0;
+    uncached_misses = 0;
     stash_writes = 0;
     stash_busy_cancels = 0;
     stash_error_cancels = 0;

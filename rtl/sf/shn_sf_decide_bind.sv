@@ -1,11 +1,11 @@
 // Filter transition table checker binding
 
 // The table has no clock, so its checker is bound in the filter and samples the decision that
-// the pipeline takes in HP4.
+// the pipeline takes in HP4. A miss served in I does not apply the table's entry.
 bind shn_sf shn_sf_decide_checker u_shn_sf_decide_checker (
     .clk         (clk),
     .rst_n       (rst_n),
-    .valid       (hp4_valid && proceed),
+    .valid       (hp4_valid && proceed && !uncached),
     .opcode      (hp4.look.opcode),
     .agent       (hp4.look.agent),
     .part        (hp4.look.part),
