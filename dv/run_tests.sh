@@ -128,6 +128,7 @@ tests=(
   "stash_pool_empty_full 159 +filter_backdoor"
   "stash_snp_credit_wait 160"
   "stash_drop_early_wake 161"
+  "err_poison_mask 162"
 )
 if [ $# -gt 0 ]; then
   selected=()

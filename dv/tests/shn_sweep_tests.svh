@@ -200,6 +200,193 @@ task automatic evict_buffer_sweep_case(input string what, input logic write_back
   fork_helper_leave("evict_buffer_sweep_case");
 endtask
 
+// ---------------------------------------------------------------------------
+// Poisoned way mask
+
+localparam int unsigned POISON_MASK_SET = 1540;
+localparam logic [63:0] POISON_MASK_VALUE = 64'h9015_0000_0000_0000;
+localparam int unsigned POISON_MASK_BOUND = 2000;
+localparam logic [63:0] POISON_MASK_BYTES = 64'h0000_0000_ff00_0000;
+
+// DAT_OUT beats to a CA since the logs were cleared, and whether every one carries state I without err
+function automatic int poison_mask_beats(input int agent, output logic all_i);
+  int count;
+  count = 0;
+  all_i = 1'b1;
+  foreach (err_data[index]) begin
+    if (err_data[index].flit.dst == AGENT_W'(agent)) begin
+      count++;
+      if (err_data[index].flit.state != ST_I || err_data[index].flit.err) all_i = 1'b0;
+    end
+  end
+  return count;
+endfunction
+
+function automatic int unsigned poison_mask_fills(input int agent);
+  case (agent)
+    4: return g_ca[4].u_agent.uncached_fills;
+    5: return g_ca[5].u_agent.uncached_fills;
+    default: return g_ca[6].u_agent.uncached_fills;
+  endcase
+endfunction
+
+// Check one miss that must be served in I from memory, with no entry left in the filter
+task automatic poison_mask_expect_uncached(input string what, input int agent, input logic [LINE_W-1:0] line,
+                                           input longint started, input int unsigned fills_before);
+  logic all_i;
+  int beats;
+  beats = poison_mask_beats(agent, all_i);
+  $display("INFO %s: ca%0d line %h served with %0d beats after %0d cycles", what, agent, line, beats, cycle - started);
+  if (beats != 2 || !all_i) test_error($sformatf("%s: ca%0d got %0d beats, state I without err: %0d", what, agent, beats,
+                                                 all_i));
+  if (poison_mask_fills(agent) != fills_before + 1) test_error($sformatf("%s: ca%0d counted no fill in I", what, agent));
+  if (cycle - started > POISON_MASK_BOUND) test_error($sformatf("%s: took %0d cycles", what, cycle - started));
+  expect_broadcast_victim(line, what);
+  expect_only_holder(line, 0, 3'd0);
+  if (sf_way_of(line) >= 0) test_error($sformatf("%s: line %h has a filter entry", what, line));
+  if (u_mem.read_line(line) != shn_sb_pkg::sb_expected(line)) test_error($sformatf("%s: memory lacks line %h", what, line));
+endtask
+
+// The only way of partition 0's mask in a set is poisoned. A read of a lost dirty line, a read and a store of a
+// fresh line and a stashing write to a lost dirty line each sweep their line and complete without waiting for
+// software: the reads in I from memory, the store not performed, the stash dropped. No error is logged for them.
+// After the poisoned-way clear a read of the set is granted E in that way again.
+task automatic poison_mask_case(input string what);
+  logic [LINE_BITS-1:0] data;
+  logic [LINE_BITS-1:0] expected;
+  logic [APB_DATA_W-1:0] value;
+  logic [LINE_W-1:0] first;
+  logic [LINE_W-1:0] second;
+  logic [LINE_W-1:0] kept;
+  logic [LINE_W-1:0] fresh;
+  logic [LINE_W-1:0] later;
+  int first_way;
+  int second_way;
+  int unsigned fills_before;
+  int unsigned stores_before;
+  int unsigned waited;
+  longint started;
+  logic all_i;
+  fork_helper_enter("poison_mask_case");
+  review_settle();
+  u_ref.ref_allow_sweep_victims(1'b1);
+  first = line_in_set(POISON_MASK_SET, 0);
+  second = line_in_set(POISON_MASK_SET, 1);
+  kept = line_in_set(POISON_MASK_SET, 2);
+  fresh = line_in_set(POISON_MASK_SET, 3);
+  later = line_in_set(POISON_MASK_SET, 4);
+
+  // Take three lines of the set in M
+  ca_write(0, addr_of(first, 0), POISON_MASK_VALUE | 64'h1);
+  ca_write(1, addr_of(second, 0), POISON_MASK_VALUE | 64'h2);
+  ca_write(2, addr_of(kept, 0), POISON_MASK_VALUE | 64'h3);
+  first_way = sf_way_of(first);
+  second_way = sf_way_of(second);
+  if (first_way < 0 || second_way < 0) begin
+    test_error($sformatf("%s: a line to poison is not in the filter RAM", what));
+    fork_helper_leave("poison_mask_case");
+    return;
+  end
+
+  // Narrow partition 0 to the way of the first line and poison it with the second
+  reg_write(REG_WAY_MASK0, 32'(1) << first_way);
+  $display("INFO %s: partition 0 masks way %0d of set %0d, ways %0d and %0d lose their tag words", what, first_way,
+           POISON_MASK_SET, first_way, second_way);
+  clear_error_state();
+  snapshot_err_counts();
+  sf_flip_word(POISON_MASK_SET, first_way, 1'b1, '{0, 3});
+  sf_flip_word(POISON_MASK_SET, second_way, 1'b1, '{1, 6});
+  u_ref.ref_poison_ways(SET_W'(POISON_MASK_SET), (SF_WAYS'(1) << first_way) | (SF_WAYS'(1) << second_way));
+  ca_read(3, addr_of(kept, 0), data);
+  if (data[63:0] != (POISON_MASK_VALUE | 64'h3)) test_error($sformatf("%s: a read of an intact way lost its data", what));
+  reg_read(REG_POISON_COUNT, value);
+  if (value[15:0] != 2) test_error($sformatf("%s: POISON_COUNT reads %0d after two lost tag words", what, value[15:0]));
+  expect_error_log(what, ERR_CODE_SF_POISON, -1, int'(POISON_MASK_SET), -1, 1'b0, '0);
+  expect_count_growth(ERR_CLASS_SF_DOUBLE, 1, 2, what);
+
+  // Read the lost dirty line: swept, then served in I with the data of its last write
+  clear_error_state();
+  snapshot_err_counts();
+  clear_err_logs();
+  fills_before = poison_mask_fills(4);
+  started = cycle;
+  ca_read(4, addr_of(first, 0), data);
+  if (data[63:0] != (POISON_MASK_VALUE | 64'h1)) test_error($sformatf("%s: the read of the lost line got %h", what,
+                                                                    data[63:0]));
+  poison_mask_expect_uncached({what, " lost line"}, 4, first, started, fills_before);
+
+  // Read a fresh line, then store to another fresh line
+  clear_err_logs();
+  fills_before = poison_mask_fills(5);
+  started = cycle;
+  ca_read(5, addr_of(fresh, 0), data);
+  if (data != shn_sb_pkg::sb_expected(fresh)) test_error($sformatf("%s: the read of a fresh line got stale data", what));
+  poison_mask_expect_uncached({what, " fresh line"}, 5, fresh, started, fills_before);
+  clear_err_logs();
+  fills_before = poison_mask_fills(6);
+  stores_before = g_ca[6].u_agent.stores_not_done;
+  expected = shn_sb_pkg::sb_expected(later);
+  started = cycle;
+  ca_write(6, addr_of(later, 0), POISON_MASK_VALUE | 64'h6);
+  poison_mask_expect_uncached({what, " store"}, 6, later, started, fills_before);
+  if (g_ca[6].u_agent.stores_not_done != stores_before + 1) test_error($sformatf("%s: the store was performed", what));
+  if (u_mem.read_line(later) != expected) test_error($sformatf("%s: memory changed under a store served in I", what));
+
+  // Send a stashing partial write to the second lost line: swept, written to memory, stash dropped
+  clear_err_logs();
+  stash_enable(4'h1);
+  stash_snapshot_counts();
+  expected = stash_after_write(second, POISON_MASK_VALUE | 64'h7, POISON_MASK_BYTES);
+  started = cycle;
+  stash_io_write(NUM_CA, second, POISON_MASK_VALUE | 64'h7, POISON_MASK_BYTES, 3, 1'b1, 7);
+  $display("INFO %s: stashing write of line %h completed after %0d cycles", what, second, cycle - started);
+  if (cycle - started > POISON_MASK_BOUND) test_error($sformatf("%s: the stashing write took %0d cycles", what,
+                                                                cycle - started));
+  stash_expect_counts(what, 0, 0, 1, 0);
+  expect_broadcast_victim(second, {what, " stashing write"});
+  expect_only_holder(second, 0, 3'd0);
+  if (u_mem.read_line(second) != expected) test_error($sformatf("%s: memory lacks the merged stashing write", what));
+  stash_enable(4'h0);
+
+  // Log nothing and count nothing for the served requests
+  reg_read(REG_ERR_LOG_INFO, value);
+  if (value[ERR_LOG_VALID_BIT]) test_error($sformatf("%s: error log %h after the served requests", what, value));
+  for (int index = 0; index < ERR_CLASSES; index++) expect_count_growth(index, 0, 0, what);
+  reg_read(REG_POISON_COUNT, value);
+  if (value[15:0] != 2) test_error($sformatf("%s: POISON_COUNT reads %0d before the clear", what, value[15:0]));
+
+  // Drop the copies, clear the poisoned ways and take the way again
+  drop_list.push_back(kept);
+  drop_lines();
+  review_finish(20000);
+  clear_error_state();
+  reg_write(REG_POISON_CLEAR, 32'h1);
+  wait_status_clear(STATUS_POISON_CLEAR_BUSY_BIT, 20000, "poison clear", waited);
+  u_ref.ref_poison_cleared();
+  reg_read(REG_POISON_COUNT, value);
+  if (value[15:0] != 0) test_error($sformatf("%s: POISON_COUNT reads %0d after the clear", what, value[15:0]));
+  clear_err_logs();
+  ca_read(8, addr_of(later, 0), data);
+  expect_only_holder(later, 8, 3'd2);
+  if (sf_way_of(later) != first_way) test_error($sformatf("%s: the read after the clear is in way %0d, expected %0d",
+                                                          what, sf_way_of(later), first_way));
+  if (poison_mask_beats(8, all_i) != 2) test_error($sformatf("%s: the read after the clear got no data", what));
+  foreach (review_snoops[index]) begin
+    if (review_snoops[index].flit.htid >= HTID_W'(NUM_TRK)) begin
+      test_error($sformatf("%s: victim snoop for line %h after the clear", what, review_snoops[index].flit.line));
+      break;
+    end
+  end
+
+  // Restore the mask and end idle
+  drop_list.push_back(later);
+  drop_lines();
+  reg_write(REG_WAY_MASK0, 32'hFFFF);
+  review_finish(20000);
+  check_occupancy(what);
+  fork_helper_leave("poison_mask_case");
+endtask
+
 task automatic run_sweep_test(input string name);
   case (name)
     "evict_buffer_sweep": begin
@@ -212,6 +399,12 @@ task automatic run_sweep_test(input string name);
       watchdog_cycles = 60000;
       fork
         evict_buffer_sweep_case(name, 1'b1);
+      join
+    end
+    "err_poison_mask": begin
+      watchdog_cycles = 100000;
+      fork
+        poison_mask_case(name);
       join
     end
     default: test_error($sformatf("unknown test %s", name));

@@ -937,7 +937,7 @@ task automatic run_test(input string name);
     "cc_partial_dirty": fork
       run_cc_partial_dirty();
     join
-    "evict_buffer_sweep", "evict_buffer_sweep_written_back": fork
+    "evict_buffer_sweep", "evict_buffer_sweep_written_back", "err_poison_mask": fork
       run_sweep_test(name);
     join
     "err_req_no_credit": begin
