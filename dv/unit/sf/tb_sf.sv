@@ -202,17 +202,17 @@ module tb_sf;
   int cancel_error;
   int cancel_poison;
 
+  // Directed lookups and held trackers
+  look_t directed[$];
+  bit long_hold;
+  bit avail_steady;
+
   // Misses served in I because every masked way of their set is poisoned
   int uncached_reads;
   act_kind_e last_kind[LINES];
   grant_e last_grant[LINES];
   bit last_record[LINES];
   bit last_victim[LINES];
-
-  // Directed lookups and held trackers
-  look_t directed[$];
-  bit long_hold;
-  bit avail_steady;
 
   // Answer the busy query from the tracker records
   always_comb begin
