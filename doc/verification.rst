@@ -200,6 +200,15 @@ Top-level tests
    * - ``evict_buffer_sweep``, ``evict_buffer_sweep_written_back``
      - 93, 94
      - a broadcast sweep meets an evict whose buffer still answers snoops
+   * - ``err_poison_mask``
+     - 162
+     - partition 0 masks one way of a set, which is poisoned together with
+       a second way. A read of a lost dirty line, a read and a store of fresh
+       lines and a stashing partial write to the other lost line each sweep
+       their line and end within 2,000 cycles: the reads and the store in I
+       from memory with no entry and the store not performed, the stash
+       dropped with the merged line in memory. No error is logged or counted
+       for them. After the poisoned-way clear a read takes the way in E.
    * - ``err_req_no_credit``
      - 95
      - a request sent without a credit is dropped and logged
@@ -1363,8 +1372,11 @@ lookups were still replaying when the test began to drain. The stimulus
 expected them to end without the poisoned-way clear, which the Maintenance
 table names as the only way to return a poisoned way. The test now runs the
 clear, with traffic stopped, before it drains, and checks the error victims
-that the clear makes. What such a miss does before the clear is not yet
-specified (``sf_poisoned_mask_wait``).
+that the clear makes. Such a miss is now served in I without an entry once
+it has swept its line (Poisoned way mask), and the test checks a read, a read
+unique and an upgrade of partition 2 on a poisoned way 12 before the clear.
+With the filter of the tree before that change, seeds 1 to 3 failed those
+checks with the miss replayed as all-busy.
 
 With that fixed, seed 9 showed a fault of the filter. At cycle 21,313 a read
 in HP4 made an idle way with a lost state word of set 12 an error victim and
@@ -1453,9 +1465,11 @@ Unit tests
        after the register header check below
    * - ``sf``
      - the filter pipeline and the full-map pool, with the pseudo-LRU order,
-       filter-hit lookups spread over the banks, and the stash checks beside
+       filter-hit lookups spread over the banks, the stash checks beside
        lost words and a lost tag XOR word and behind an ordinary or an error
-       victim of the write's line
+       victim of the write's line, and misses of a partition whose only
+       masked way is poisoned, served in I within 200 cycles before the
+       poisoned-way clear and given the way again after it
    * - ``trk``
      - the tracker and the retry engine with a model of the home pipeline
        (admission, retry and grant, line chains, the stash refused after a
@@ -1750,6 +1764,10 @@ are a subset of the cycles that the point counts.
    * - ``cov_sf_replay_all_busy``
      - a miss is replayed because every way of its mask is busy
      - ``dir_busy_way_starve``, ``dir_busy_way_fill``
+   * - ``cov_sf_poisoned_mask``
+     - a swept miss whose masked ways are all poisoned is served in I
+     - ``err_poison_mask`` (its DAT_OUT beats in I come only from this
+       case), not yet counted by a coverage run
    * - ``cov_sf_replay_victim_ahead``
      - a lookup is replayed behind a victim of its line
      - ``dir_poison_clear``, ``evict_buffer_sweep_written_back``,
