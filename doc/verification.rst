@@ -1373,10 +1373,12 @@ expected them to end without the poisoned-way clear, which the Maintenance
 table names as the only way to return a poisoned way. The test now runs the
 clear, with traffic stopped, before it drains, and checks the error victims
 that the clear makes. Such a miss is now served in I without an entry once
-it has swept its line (Poisoned way mask), and the test checks a read, a read
-unique and an upgrade of partition 2 on a poisoned way 12 before the clear.
-With the filter of the tree before that change, seeds 1 to 3 failed those
-checks with the miss replayed as all-busy.
+it has swept its line (Poisoned way mask). The test poisons way 12 of a
+clean set with a second way and checks that a read, a read unique and an
+upgrade of partition 2 there are each served in I within 200 cycles, with no
+entry, victim or reservation, before the clear, and that a read of partition
+2 takes way 12 in E after it. With the filter of the tree before that change,
+seeds 1 to 3 failed those checks with the miss replayed as all-busy.
 
 With that fixed, seed 9 showed a fault of the filter. At cycle 21,313 a read
 in HP4 made an idle way with a lost state word of set 12 an error victim and
@@ -1467,9 +1469,7 @@ Unit tests
      - the filter pipeline and the full-map pool, with the pseudo-LRU order,
        filter-hit lookups spread over the banks, the stash checks beside
        lost words and a lost tag XOR word and behind an ordinary or an error
-       victim of the write's line, and misses of a partition whose only
-       masked way is poisoned, served in I within 200 cycles before the
-       poisoned-way clear and given the way again after it
+       victim of the write's line
    * - ``trk``
      - the tracker and the retry engine with a model of the home pipeline
        (admission, retry and grant, line chains, the stash refused after a
