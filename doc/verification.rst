@@ -1345,6 +1345,98 @@ model then reported ``expected one stash outcome ... seen SO_DECLINED after
 SO_DROPPED`` at cycle 13,175, ahead of the test's own check. The same test
 passed on that copy without the planted offer.
 
+Faults planted for the empty pool and the early wake
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The checks of ``stash_pool_empty_full``, and the check of
+``stash_drop_early_wake`` that the read's data comes ahead of the memory
+write, were run against faults planted in the RTL of a copy of the tree at
+commit e740158, outside the repository. Each fault was one changed line,
+switched on by a plusarg of the copy, so that one testbench build of
+``dv/run_tests.sh`` (under the build lock) served every run. Without a
+plusarg the copy is the design itself, and on it both tests passed. Each run
+used the test's seed and plusargs from ``dv/run_tests.sh``, without
+``+stop_on_error`` and with ``+verilator+error+limit+100000``, so that the
+run went on past a bound assertion to the test's own checks. The last
+column lists the assertions and the test's checks that fired, in order. The
+one-line form of each fault is the row of ``dv/mutants/mutants.tsv`` named
+in the first column.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 36 16 40
+
+   * - Row
+     - Fault
+     - Test
+     - What fired
+   * - m53
+     - a partial write that asked for a stash never hands its line to an
+       early successor, even when the filter dropped the stash
+       (``shn_trk_entry``, ``passes`` tests ``stash_req`` instead of
+       ``stash_hold``)
+     - ``stash_drop_early_wake``
+     - the test's check alone: the read's data at cycle 1,734 came after
+       the memory write at 1,566
+   * - m54
+     - every install asks the pool for a vector, which its pointer entry
+       never uses (``shn_sf``, ``fmp.alloc``)
+     - ``stash_pool_empty_full``
+     - ``a_install_quiet`` of the filter checker, then ``OCC_POOL0`` reads
+       1,024 after the install with one vector left, 1,023 full-map entries,
+       and ``OCC_POOL0`` reads 1 with every pool line written
+   * - m55
+     - an install that finds no free vector becomes a broadcast entry
+       (``shn_sf_decide``)
+     - ``stash_pool_empty_full``
+     - ``a_install_quiet``, ``a_install_entry`` (filter and table
+       checkers) and ``a_exclusive_alone``, then the sole-owner check of the
+       second install and the check that no other CA is invalidated by the
+       next unique request
+   * - m56
+     - the install lookup carries the writer's agent instead of the target
+       (``shn_trk``)
+     - ``stash_pool_empty_full``
+     - ``a_install_entry``, ``a_opcode_legal``, ``a_owner_named`` and
+       ``a_exclusive_alone``, then the sole-owner checks of both installs.
+       The next unique request was forwarded to ca0, which the reference
+       model and ca0's model flagged, and then hung, so the run was stopped
+       by hand before the watchdog
+   * - m57
+     - the pool limit compare is one short, so the last vector is never
+       granted (``shn_fmp``)
+     - ``stash_pool_empty_full``
+     - ``OCC_POOL0`` reads 1,023 with the last vector taken and the stash
+       offered, with a further line shared, after the install into the empty
+       pool and after the unique requests, and 1,023 full-map entries, with
+       no assertion
+   * - m58
+     - a write of a full-map line keeps its vector (``shn_sf_decide``,
+       ``vector_release``)
+     - ``stash_pool_empty_full``
+     - ``OCC_POOL0`` reads 1,024 with every pool line written, then the
+       occupancy check against the reference model, with no assertion
+   * - m59
+     - a third sharer that finds no free vector becomes a pointer entry
+       instead of broadcast (``shn_sf_decide``)
+     - ``stash_pool_empty_full``
+     - ``a_superset``, then the check that the last pool line is broadcast,
+       then the reference model and the scoreboard at the writes
+   * - m43
+     - the taken count counts every action but an install
+       (``shn_trk_stash``, the fault of m43)
+     - ``stash_pool_empty_full``
+     - the stash counts of the empty-pool case (``STASH_TAKEN`` grew by 9,
+       expected 1)
+
+No check survived its fault, so no test was changed. Two checks of
+``stash_pool_empty_full`` were not seen to fire: that the next unique
+request of a stashed line is forwarded by the target, and that the target's
+copy is then invalid. The one fault that reached them (m56) hung the unique
+request first. The setup checks, which hold the take answer until the pool
+is empty, check the testbench's own stimulus and were not run against a
+fault.
+
 Traced stalls and faults
 ------------------------
 
@@ -1596,6 +1688,118 @@ were reached. In one-off builds without the checker, run on copies outside
 the repository, ``sf`` failed m38 on its expected actions and ``csr`` failed
 m42 on its count reads. The other 30 rows of the table were not part of this
 run.
+
+The rows m47 to m52 were written by hand over the lines of the three latest
+changes to the filter, the tracker and the data buffer: the decline of a
+waiting stash on any other response of its target (commit f92779b), the
+data buffer's gate on late memory fills (2f34e58) and the filter's row error
+judged on the row that the HP4 update writes (75c1397). The rows m53 to m59
+hold the faults that were first planted for ``stash_pool_empty_full`` and
+``stash_drop_early_wake`` (under Faults planted for the empty pool and the
+early wake), moved to the unit test that catches them where one does. The
+unit rows ran with ``MUTANT_JOBS=1 MUTANT_IDS=... bash dv/mutants/run.sh
+build/mutants UNIT`` for the units ``sf``, ``fmp``, ``trk`` and ``dbuf``,
+which gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 8 10 44 12 18
+
+   * - Row
+     - Unit
+     - Class
+     - Fault
+     - Test
+     - Result
+   * - m47
+     - sf
+     - control
+     - a lookup counts its own read's lost word only when the HP4 update
+       writes its set
+     - ``sf``
+     - killed (stash and install checks)
+   * - m48
+     - sf
+     - data
+     - a lost way counts only when the HP4 update rewrites it
+     - ``sf``
+     - killed after the test was extended (stash check)
+   * - m49
+     - dbuf
+     - control
+     - a late memory fill is written into the line
+     - ``ioamo``
+     - killed (checker assertion)
+   * - m50
+     - trk
+     - control
+     - an entry records a fill whenever its last fill window was open
+     - ``ioamo``
+     - killed (event and memory checks)
+   * - m51
+     - trk
+     - control
+     - only a take or a decline ends a waiting stash
+     - ``ioamo``
+     - killed (checker assertion)
+   * - m52
+     - trk
+     - control
+     - every reply of the target outside an open offer is flagged
+     - ``ioamo``
+     - killed (unexpected response check)
+   * - m53
+     - trk
+     - control
+     - a write that asked for a stash never hands its line on
+     - ``ioamo``
+     - survived, so the row names ``stash_drop_early_wake``
+   * - m54
+     - sf
+     - control
+     - every install asks the pool for a vector
+     - ``sf``
+     - killed (install check)
+   * - m55
+     - sf
+     - control
+     - an install that finds no free vector becomes broadcast
+     - ``sf``
+     - killed (install check)
+   * - m56
+     - trk
+     - data
+     - the install lookup carries the writer's agent
+     - ``ioamo``
+     - killed (install lookup fields)
+   * - m57
+     - fmp
+     - control
+     - the pool limit compare is one short
+     - ``sf``
+     - killed (``tb_fmp`` grant check)
+   * - m58
+     - sf
+     - control
+     - a write of a full-map line keeps its vector
+     - ``sf``
+     - killed (pool release check)
+   * - m59
+     - sf
+     - data
+     - a third sharer with no free vector becomes a pointer entry
+     - ``sf``
+     - killed (snoop and entry checks)
+
+m48 survived the ``sf`` test as it stood, because no case had a lost word
+left in a row that the HP4 update of the set writes. The test now also
+sends a stashing write and an install one cycle behind a lookup that evicts
+one lost way while a second way, held busy, keeps its lost word. Both must
+be refused (code 2) and cancelled. The test passed on seeds 1 to 3 with the
+design and killed m48. ``ioamo`` sends no successor behind a stashing
+write, so m53 is a top-level row of ``make mutants_top``, and ``fmp`` joined
+``dv/mutants/ci_units.txt`` for m57. m53 was run only in the copy with the
+plusarg switch, not by ``dv/mutants/run.sh``.
 The top-level mutant runs pass ``+stop_on_error``, whose watcher in the
 testbench starts counting errors at the first clock edge. An error test that
 counts expected errors, such as ``err_snoop_beat_extra``, fails under that

@@ -1842,6 +1842,79 @@ module tb_sf;
       end
     end
 
+    // Refuse a write and cancel an install right behind an error eviction that leaves a lost way
+    // The eviction frees one lost way while a second, busy way keeps its lost word, so the row
+    // that HP4 writes still holds an error.
+    for (int pass = 0; pass < 2; pass++) begin
+      bit to_install;
+      int busy_line;
+      int evict_line;
+      int next_line;
+      int victims_before;
+      int accepted_before;
+      int lines[$];
+      string next_kind;
+      to_install = pass == 1;
+      set = clean_set(-1);
+      lines.delete();
+      for (int line = 0; line < LINES && lines.size() < 4; line++) begin
+        if (line_set[line] == set && line_free(line) && !state_lost[line] && !tag_lost[line]) begin
+          if (in_f[line]) begin
+            lookup_once(line, NUM_CA, REQ_WR_FULL, 1'b0, -1);
+            drain();
+          end
+          if (!in_f[line]) lines.push_back(line);
+        end
+      end
+      if (lines.size() < 4) begin
+        fail($sformatf("no four absent lines in set %0d", set));
+        break;
+      end
+      held = lines[0];
+      evict_line = lines[1];
+      next_line = lines[2];
+      busy_line = lines[3];
+      lookup_once(held, 1, REQ_RD_SHARED, 1'b0, 0);
+      wait_line(held);
+      long_hold = 1'b1;
+      lookup_once(busy_line, 3, REQ_RD_SHARED, 1'b0, 0);
+      long_hold = 1'b0;
+      if (!in_f[busy_line] || !in_f[held] || in_f[evict_line] || in_f[next_line]) begin
+        fail("lines of the eviction beside a busy lost way not in place");
+      end
+      next_kind = to_install ? "install" : "stashing write";
+      $display("cycle %0d: set %0d, %s of line %0d behind the eviction of line %0d, line %0d busy",
+               cycle, set, next_kind, next_line, held, busy_line);
+      repeat (12) @(negedge clk);
+      flip_row_bits(set, way_of[held] * WAY_CODE_W + 3, way_of[held] * WAY_CODE_W + 4);
+      state_lost[held] = 1'b1;
+      flip_row_bits(set, way_of[busy_line] * WAY_CODE_W + 3, way_of[busy_line] * WAY_CODE_W + 4);
+      state_lost[busy_line] = 1'b1;
+      victims_before = error_victims;
+      count_before = to_install ? cancel_error : stash_refused[2];
+      accepted_before = last_accept[next_line];
+      directed.push_back(directed_look(evict_line, NUM_CA, REQ_RD_ONCE, 1'b0, -1));
+      if (to_install) directed.push_back(directed_look(next_line, 2, REQ_RD_UNIQUE, 1'b1, 2));
+      else directed.push_back(directed_look(next_line, NUM_CA, REQ_WR_FULL, 1'b0, 2));
+      for (int wait_cycles = 0; wait_cycles < 400 && last_accept[next_line] == accepted_before;
+           wait_cycles++) begin
+        @(negedge clk);
+      end
+      if (last_accept[next_line] != last_accept[evict_line] + 1) begin
+        fail("lookup behind the eviction beside a busy lost way was not accepted next");
+      end
+      wait_line(next_line);
+      if (error_victims != victims_before + 1) fail("idle lost way was not evicted");
+      if (to_install && cancel_error != count_before + 1) begin
+        fail("install behind an error eviction that left a lost way was not cancelled");
+      end
+      if (!to_install && stash_refused[2] != count_before + 1) begin
+        fail("stash of a write behind an error eviction that left a lost way went ahead");
+      end
+      end_at[busy_line] = cycle + 1;
+      drain();
+    end
+
     // Drop the stash and cancel the install beside a lost tag XOR word
     // The write and the cancel each write the row, which recomputes the XOR word.
     set = clean_set(-1);

@@ -279,8 +279,13 @@ describe. The release has these open points:
     target sends long after its write has ended, once the tracker number is
     reused by a new snoop of that CA, cannot be told from real data.
   - The checks of `stash_pool_empty_full` and the data-before-memory-write
-    check of `stash_drop_early_wake` have not been run against a planted
-    fault.
+    check of `stash_drop_early_wake` were run against seven faults planted
+    one at a time in a copy of the tree, and each fault was caught by the
+    check it was planted for (mutants m53 to m59, and the fault of m43).
+    Two checks of `stash_pool_empty_full`, the forward by the target and
+    the target's invalid copy after the next unique request, were not seen
+    to fire, because the one fault that reached them hung that request
+    first.
   - `stash_no_memory_write_held` fired once on commit 574d9c2 because the
     assertion cleared its record of a held stash a cycle late. The RTL was
     right. The old commit with only the assertion's fix was not run.
@@ -378,19 +383,19 @@ describe. The release has these open points:
   coverage` 2 s, `make mutants` 16.2 minutes (29 of 31 unit rows killed, m11
   and m18 waived or proved equivalent as below) and `make formal` 23 s. Its
   largest process peaked at 13.4 GB.
-- Mutants: 39 rows in `dv/mutants/mutants.tsv`, and the table's header names
+- Mutants: 52 rows in `dv/mutants/mutants.tsv`, and the table's header names
   the rows that left it and why (m8 and m31 do not build, the lines of m9,
-  m13, m25, m29 and m30 are gone). CI runs the 31 rows of the units in
+  m13, m25, m29 and m30 are gone). CI runs the 43 rows of the units in
   `dv/mutants/ci_units.txt` that a unit test catches (`make mutants`). It
   no longer runs the rows that a top-level test catches, m23 and m24
   (`shn_rx`), m26 (`shn_snp`), m27 and m28 (`shn_mem`), m35 and m36
-  (`shn_dbuf`), so `shn_rx`, `shn_snp`, `shn_mem` and `shn_dbuf` have no
-  mutant in CI. `make mutants_top` runs them with m46 (`shn_rty`), which CI
-  never ran. `make mutants_top` has not run since the split. In the run on
-  commit 19f5255 above, m23, m24 and m26 were killed, m36 survived, m27, m28
-  and m35 did not build because the out-of-memory handler stopped them, and
-  m46 did not run, so those four rows have no result. One tracker survivor
-  (m11) is waived as a reset-value fault
+  (`shn_dbuf`), so `shn_rx`, `shn_snp` and `shn_mem` have no mutant in CI.
+  `make mutants_top` runs them with m46 (`shn_rty`) and m53 (`shn_trk`),
+  which CI never ran. `make mutants_top` has not run since the split. In the
+  run on commit 19f5255 above, m23, m24 and m26 were killed, m36 survived,
+  m27, m28 and m35 did not build because the out-of-memory handler stopped
+  them, and m46 did not run, so those four rows have no result. One tracker
+  survivor (m11) is waived as a reset-value fault
   that cannot be observed, one register survivor (m18) is proved equivalent
   by eqy, and m36, a zero byte mask written with an atomic result, is waived
   because that mask is read only for a beat that was never filled, which an
@@ -400,6 +405,13 @@ describe. The release has these open points:
   are reached, and in one-off builds without the checkers those tests still
   failed. The eight rows m38 to m45 were drawn over the lines that cache
   stashing added to the filter, register and tracker units, and all are
-  killed by the `sf`, `csr` and `ioamo` unit tests. No row was drawn over
-  the lines of this release's changes to the filter, the tracker and the
-  data buffer.
+  killed by the `sf`, `csr` and `ioamo` unit tests. The six rows m47 to m52
+  were written by hand over the lines of the decline on a wrong stash
+  answer, the late fill gate and the filter's lost-word fix, and all are
+  killed by the `sf` and `ioamo` unit tests, m48 only after the `sf` test
+  gained a case with a lost way left in a row that the HP4 update writes.
+  The rows m54 to m59 (filter, pool and tracker) are killed by the `sf` and
+  `ioamo` unit tests, and m53 by `stash_drop_early_wake` in a copy with
+  the fault switched by a plusarg. For m49 and m51 a bound assertion of
+  the data buffer or the tracker fires first. These 13 rows ran alone, not
+  in a full `make mutants`.
