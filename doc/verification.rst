@@ -1481,7 +1481,14 @@ stage picks the write (2,381) and requests its memory write in the next
 cycle, while the offer stage reports the drop only in that cycle, so the
 checker's record of a held stash cleared a cycle late. The RTL was right
 and the assertion wrong. Commit d395ff4 masks the tracker's own dropped
-flag in that assertion. The old commit with only that change was not run.
+flag in that assertion. That change alone was then applied to a worktree of
+commit 261a72b outside the repository and ``stash_outcomes`` was run on seed
+146, with the build flags of that commit's ``dv/run_tests.sh`` and its
+verilation taken under the build lock. No assertion fired, and the case of
+the flagged line (admitted at cycle 2,356, completed at 2,411) passed its
+checks. The test still failed in its two filter error cases, where the home
+offered a stash that had to be dropped or cancelled, which is the filter
+fault that commit 2697f83 fixed.
 
 ``rand_stash_cancel_narrow`` runs the random stash test on two masked ways,
 two sets of five lines and lost tag words (seed 204). Three reads were

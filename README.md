@@ -288,7 +288,10 @@ describe. The release has these open points:
     first.
   - `stash_no_memory_write_held` fired once on commit 574d9c2 because the
     assertion cleared its record of a held stash a cycle late. The RTL was
-    right. The old commit with only the assertion's fix was not run.
+    right. With only the assertion's fix applied to that RTL (commit
+    261a72b), `stash_outcomes` on seed 146 ran with no assertion firing,
+    and failed only in its two filter error cases, the fault that commit
+    2697f83 later fixed.
 - A double-bit error in a row's tag XOR word alone is logged as code 3 with
   way 0 in the log, because no way of the row has an error. A scrub leaves
   the word lost until the row is next written, so each scrub pass logs it
