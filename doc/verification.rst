@@ -1483,8 +1483,9 @@ checker's record of a held stash cleared a cycle late. The RTL was right
 and the assertion wrong. Commit d395ff4 masks the tracker's own dropped
 flag in that assertion. That change alone was then applied to a worktree of
 commit 261a72b outside the repository and ``stash_outcomes`` was run on seed
-146, with the build flags of that commit's ``dv/run_tests.sh`` and its
-verilation taken under the build lock. No assertion fired, and the case of
+146, with the Verilator flags of that commit's ``dv/run_tests.sh``, whose
+verilation was split from the C++ compile so that it could take the build
+lock. No assertion fired, and the case of
 the flagged line (admitted at cycle 2,356, completed at 2,411) passed its
 checks. The test still failed in its two filter error cases, where the home
 offered a stash that had to be dropped or cancelled, which is the filter
