@@ -235,10 +235,13 @@ describe. The release has these open points:
   was not traced, so it was not merged. The same run also fails its check
   for a cancel that only a filter error explains, which two ways cannot
   show (`doc/verification.rst`, Traced stalls and faults).
-- A miss whose masked ways in its set are all poisoned has no way to take,
-  so it replays until software runs the poisoned-way clear. The
-  specification does not yet say what such a miss does
-  (`sf_poisoned_mask_wait`).
+- A miss whose masked ways in its set are all poisoned has no way to take
+  until software runs the poisoned-way clear. The home serves it in state I
+  without a filter entry after its sweep victim (`doc/interface.rst`,
+  Poisoned way mask), so a CA that wanted to write gets no ownership and
+  must ask again after the clear (`err_poison_mask`). Its new top-level
+  test was run only on the design with the change, and its unit case failed
+  on the filter without it.
 - Layout. `make pnr` lays out the block unit by unit at reduced sizes, from
   one configuration and one constraint file, because the reduced top has far
   more cells than routes on these machines. Port delays count from a virtual
