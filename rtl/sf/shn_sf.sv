@@ -83,6 +83,20 @@ module shn_sf
   logic                                          reserve_line_valid;
   logic       [SF_TAG_MAX_W-1:0]                 reserve_tag;
 
+  // Lookups refused the reservation, oldest first
+  logic                                          queue_lookup;
+  logic                                          queue_refused;
+  logic                                          queue_holder;
+  logic       [     NUM_TRK-1:0]                 queue_valid;
+  logic       [     NUM_TRK-1:0][     TRK_W-1:0] queue_trk;
+  logic       [     NUM_TRK-1:0]                 queue_match;
+  logic       [     NUM_TRK-1:0]                 queue_behind;
+  logic       [     NUM_TRK-1:0]                 queue_tail;
+  logic                                          queued;
+  logic                                          queue_turn;
+  logic                                          queue_push;
+  logic                                          queue_remove;
+
   // Way records of the last two HP4 lookups
   logic                                          record_now;
   logic                                          record_prev_valid;
@@ -845,15 +859,64 @@ module shn_sf
     end
   end
 
-  // Reserve the set for the first lookup that finds every masked way busy
+  // Reserve the set for the oldest lookup that finds every masked way busy
   // One reservation is held for the whole home. A younger lookup of any set that replays for
   // the same cause waits behind it and cannot take the reserved way.
   assign reserve_line_valid = hp4_row.way[hp4_reserve_way].tag_word.valid;
   assign reserve_tag = hp4_row.way[hp4_reserve_way].tag_word.tag;
-  assign resv_take = hp4_valid && !resv_valid && replay && replay_cause == RPL_ALL_BUSY
-                  && hp4_reserve_valid;
+  assign queue_lookup = hp4_valid && !hp4_maint && !hp4.look.install;
+  assign queue_refused = queue_lookup && replay && replay_cause == RPL_ALL_BUSY
+                      && hp4_reserve_valid;
+  assign queue_holder = resv_valid && resv_trk == hp4.look.trk;
+  assign resv_take = queue_refused && !resv_valid && queue_turn;
   assign resv_end = hp4_valid && !hp4_maint && resv_valid && resv_trk == hp4.look.trk && !replay
                  && !hp4.look.install;
+
+  // Find the lookup's place in the refusal order
+  // The queue is kept packed from entry 0, which holds the oldest refused lookup. A lookup takes
+  // a freed reservation only from the head, or when no refused lookup waits.
+  always_comb begin
+    for (int unsigned entry = 0; entry < NUM_TRK; entry++) begin
+      queue_match[entry] = queue_valid[entry] && queue_trk[entry] == hp4.look.trk;
+    end
+  end
+
+  // Mark the matching entry and every entry behind it, which holds for a one-hot match only
+  assign queue_behind = ~(queue_match - NUM_TRK'(1));
+  assign queue_tail = ~queue_valid & {queue_valid[NUM_TRK-2:0], 1'b1};
+  assign queued = queue_match != '0;
+  assign queue_turn = !queue_valid[0] || queue_match[0];
+
+  // Queue a refused lookup once, and drop it when it reserves or no longer waits
+  // A lookup that replays for another cause keeps its place. One that finds no way to reserve
+  // gives it up, so that it cannot hold back the lookups behind it.
+  assign queue_push = queue_refused && !resv_take && !queued && !queue_holder;
+  assign queue_remove = queued && (resv_take || (queue_lookup && !replay)
+                                   || (queue_lookup && replay && replay_cause == RPL_ALL_BUSY
+                                       && !hp4_reserve_valid));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_valid <= '0;
+    end else if (queue_push) begin
+      queue_valid <= queue_valid | queue_tail;
+    end else if (queue_remove) begin
+      queue_valid <= {1'b0, queue_valid[NUM_TRK-1:1]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned entry = 0; entry < NUM_TRK - 1; entry++) begin
+      if (queue_push && queue_tail[entry]) begin
+        queue_trk[entry] <= hp4.look.trk;
+      end else if (queue_remove && queue_behind[entry]) begin
+        queue_trk[entry] <= queue_trk[entry+1];
+      end
+    end
+    if (queue_push && queue_tail[NUM_TRK-1]) begin
+      queue_trk[NUM_TRK-1] <= hp4.look.trk;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -40,6 +40,14 @@ module shn_sf_checker
     input logic [   TRK_W-1:0] resv_trk,
     input logic [   SET_W-1:0] resv_set,
     input logic [   WAY_W-1:0] resv_way,
+    input logic                resv_held,
+    input logic                order_lookup,
+    input logic                order_all_busy,
+    input logic                order_reservable,
+    input logic                order_replay,
+    input logic                queue_push,
+    input logic                queue_full,
+    input logic [ NUM_TRK-1:0] queue_match,
     input logic                hp4_flush,
     input logic                maint_take,
     input logic                maint_result,
@@ -105,8 +113,12 @@ module shn_sf_checker
     input logic upgrade_lost
 );
 
-  logic             install_entry;
-  logic [NUM_CA-1:0] install_sharers;
+  logic                          install_entry;
+  logic            [ NUM_CA-1:0] install_sharers;
+  longint unsigned               cycle;
+  logic            [NUM_TRK-1:0] waiting;
+  longint unsigned               waiting_since   [NUM_TRK];
+  logic                          older_waiting;
 
   // List the sharer pointers of the installed entry
   always_comb begin
@@ -150,6 +162,55 @@ module shn_sf_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     hp4_valid && proceed && need_alloc && resv_seen && hp4_set == resv_set
         && target_way == resv_way |-> hp4_trk == resv_trk);
+
+  // Record when each waiting lookup was first refused the reservation
+  // A lookup waits from its first all-busy replay that does not reserve until it reserves,
+  // proceeds or finds no way to reserve. A replay for another cause keeps it waiting.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle   <= 0;
+      waiting <= '0;
+    end else begin
+      cycle <= cycle + 1;
+      if (order_lookup) begin
+        if (resv_take || !order_replay || (order_all_busy && !order_reservable)) begin
+          waiting[hp4_trk] <= 1'b0;
+        end else if (order_all_busy && !waiting[hp4_trk] && !(resv_held && resv_trk == hp4_trk))
+        begin
+          waiting[hp4_trk]       <= 1'b1;
+          waiting_since[hp4_trk] <= cycle;
+        end
+      end
+    end
+  end
+
+  // Look for a lookup refused before the one in HP4
+  always_comb begin
+    older_waiting = 1'b0;
+    for (int unsigned trk = 0; trk < NUM_TRK; trk++) begin
+      if (waiting[trk] && TRK_W'(trk) != hp4_trk
+          && (!waiting[hp4_trk] || waiting_since[trk] < waiting_since[hp4_trk])) begin
+        older_waiting = 1'b1;
+      end
+    end
+  end
+
+  // Give the reservation only to the oldest waiting lookup
+  a_resv_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) resv_take |-> !older_waiting)
+  else $error("shn_sf gave the set reservation to a lookup with an older refused lookup waiting");
+
+  a_resv_single :
+  assert property (@(posedge clk) disable iff (!rst_n) resv_take |-> !resv_held)
+  else $error("shn_sf took a second set reservation");
+
+  a_resv_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> !queue_full)
+  else $error("shn_sf queued a refused lookup into a full queue");
+
+  a_resv_queue_once :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(queue_match))
+  else $error("shn_sf queued one tracker twice");
 
   // Maintenance takes only idle ways and keeps one operation in flight
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -352,6 +413,14 @@ bind shn_sf shn_sf_checker u_checker (
     .resv_trk     (resv_trk),
     .resv_set     (resv_set),
     .resv_way     (resv_way),
+    .resv_held    (resv_valid),
+    .order_lookup (queue_lookup),
+    .order_all_busy(replay && replay_cause == RPL_ALL_BUSY),
+    .order_reservable(hp4_reserve_valid),
+    .order_replay (replay),
+    .queue_push   (queue_push),
+    .queue_full   (queue_valid[NUM_TRK-1]),
+    .queue_match  (queue_match),
     .hp4_flush    (hp4.maint == shn_sf_pkg::MAINT_FLUSH),
     .maint_take   (maint_take),
     .maint_result (hp4_valid && hp4_maint),
