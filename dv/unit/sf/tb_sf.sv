@@ -155,6 +155,9 @@ module tb_sf;
   } resv_t;
   resv_t resv[2];
 
+  // Lookups refused the reservation, oldest first
+  int refused[$];
+
   // Presentation
   bit presenting;
   look_t present;
@@ -453,6 +456,20 @@ module tb_sf;
   function automatic bit speculates(input req_op_e opcode);
     return opcode inside {REQ_RD_SHARED, REQ_RD_UNIQUE, REQ_UPGRADE, REQ_RD_ONCE,
                           REQ_WR_PARTIAL, REQ_ATOMIC};
+  endfunction
+
+  // Drop a line from the refusal order
+  function automatic void refused_drop(input int line);
+    for (int index = refused.size() - 1; index >= 0; index--) begin
+      if (refused[index] == line) refused.delete(index);
+    end
+  endfunction
+
+  function automatic bit refused_has(input int line);
+    foreach (refused[index]) begin
+      if (refused[index] == line) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // Free ways of a mask for a new entry of a line
@@ -844,14 +861,22 @@ module tb_sf;
           fail($sformatf("line %0d: all-busy replay expected, got %s", line, act.act.kind.name()));
         end
 
-        // Take the reservation when none is held
+        // Take a free reservation in refusal order
+        // A lookup that finds no way to reserve gives up its place.
         open = 1'b0;
         for (int way = 0; way < SF_WAYS; way++) begin
           if (mask[way] && way_line[set][way] != POISONED) open = 1'b1;
         end
-        if (open && !(resv[0].valid && resv[0].end_at < 0)) begin
+        if (!open) begin
+          refused_drop(line);
+        end else if (!(resv[0].valid && resv[0].end_at < 0)
+                     && (refused.size() == 0 || refused[0] == line)) begin
+          refused_drop(line);
           resv[1] = resv[0];
           resv[0] = '{valid: 1'b1, trk: line, set: set, way: 0, known: 1'b0, take_at: cycle, end_at: -1};
+        end else if (!refused_has(line) && !(resv[0].valid && resv[0].end_at < 0
+                                             && resv[0].trk == line)) begin
+          refused.push_back(line);
         end
         take_replay(line, lk, 40 + int'($urandom_range(20)), -1);
         return;
@@ -881,6 +906,7 @@ module tb_sf;
 
     // End the reservation once its lookup proceeds
     if (resv[0].valid && resv[0].end_at < 0 && resv[0].trk == line) resv[0].end_at = cycle;
+    refused_drop(line);
 
     // Expected action
     kind = ACT_STALE;
@@ -1228,6 +1254,12 @@ module tb_sf;
     if (sf_events[shn_sf_pkg::SF_EVENT_CORRECTED]) event_corrected++;
     if (sf_events[shn_sf_pkg::SF_EVENT_TAG_REBUILT]) event_tag_rebuilt++;
     if (sf_events[shn_sf_pkg::SF_EVENT_POOL_ERROR]) event_pool_errors++;
+
+    // Hold a reservation only while the reference holds one
+    if (busy.resv_valid && !(resv[0].valid && cycle > resv[0].take_at
+                             && (resv[0].end_at < 0 || cycle <= resv[0].end_at + 1))) begin
+      fail("the filter holds a set reservation that the reference gave to no lookup");
+    end
     // Accept the presented lookup
     if (look.valid && look.ready) begin
       flight_t entry;
@@ -1329,6 +1361,7 @@ module tb_sf;
   task automatic reset_reference();
     resv[0].valid = 1'b0;
     resv[1].valid = 1'b0;
+    refused.delete();
     for (int line = 0; line < LINES; line++) begin
       for (int ca = 0; ca < NUM_CA; ca++) st[line][ca] = I;
       in_f[line] = 1'b0;
@@ -1910,9 +1943,99 @@ module tb_sf;
     new_traffic  = 1'b1;
   endtask
 
+  // Give a freed reservation to the oldest refused lookup, not the first to reach HP4
+  // Partition 2 has the single way 12. The reserving lookup takes it and holds it, which frees
+  // the reservation while the older refused lookup waits for its replay. A younger miss of the
+  // set then reaches HP4 first and must queue behind it.
+  task automatic reservation_order();
+    int set;
+    int held;
+    int reserving;
+    int older;
+    int younger;
+    $display("cycle %0d: reservation order", cycle);
+    new_traffic = 1'b0;
+    avail_steady = 1'b1;
+    avail_hold = 0;
+    drain();
+    set = clean_set(-1);
+    absent_line(set, NO_LINE, NO_LINE, held);
+    absent_line(set, held, NO_LINE, reserving);
+    absent_line(set, held, reserving, older);
+    younger = NO_LINE;
+    for (int line = 0; line < LINES && younger == NO_LINE; line++) begin
+      if (line_set[line] == set && line != held && line != reserving && line != older
+          && line_free(line) && !state_lost[line] && !tag_lost[line]) begin
+        if (in_f[line]) begin
+          lookup_once(line, NUM_CA, REQ_WR_FULL, 1'b0, -1);
+          drain();
+        end
+        if (!in_f[line]) younger = line;
+      end
+    end
+    if (younger == NO_LINE) fail($sformatf("no fourth absent line in set %0d", set));
+    $display("cycle %0d: set %0d, held line %0d, reserving %0d, older %0d, younger %0d", cycle,
+             set, held, reserving, older, younger);
+
+    // Hold way 12, reserve it and refuse the older lookup behind the reservation
+    long_hold = 1'b1;
+    lookup_once(held, 12, REQ_RD_SHARED, 1'b0, 0);
+    long_hold = 1'b0;
+    if (!in_f[held] || way_of[held] != 12) fail("held line not in way 12");
+    lookup_once(reserving, 12, REQ_RD_SHARED, 1'b0, 0, 1'b0);
+    if (!resv[0].valid || resv[0].trk != reserving) fail("no reservation taken for the busy set");
+    lookup_once(older, 13, REQ_RD_SHARED, 1'b0, 0, 1'b0);
+    if (!refused_has(older)) fail("older lookup was not queued behind the reservation");
+
+    // Keep the older lookup waiting while the reserving lookup takes way 12 and holds it
+    for (int wait_cycles = 0; wait_cycles < 400 && !wait_replay[older]; wait_cycles++) begin
+      @(negedge clk);
+    end
+    replay_at[older] = FOREVER;
+    long_hold = 1'b1;
+    end_at[held] = cycle + 1;
+    for (int wait_cycles = 0; wait_cycles < 400 && !in_f[reserving]; wait_cycles++) begin
+      @(negedge clk);
+    end
+    long_hold = 1'b0;
+    if (!in_f[reserving] || way_of[reserving] != 12) fail("reserving lookup did not take way 12");
+    repeat (4) @(negedge clk);
+    if (busy.resv_valid) fail("reservation still held after its lookup proceeded");
+
+    // Send the younger miss first; it finds way 12 busy and must not reserve
+    lookup_once(younger, 12, REQ_RD_SHARED, 1'b0, 0, 1'b0);
+    repeat (4) @(negedge clk);
+    if (busy.resv_valid) fail("a younger lookup took the reservation ahead of an older one");
+    if (!refused_has(younger) || refused[0] != older) fail("younger lookup not queued behind the older");
+    if (resv[0].valid && resv[0].end_at < 0) fail("reference gave the reservation to a lookup");
+
+    // Let the older lookup replay; it takes the reservation
+    replay_at[older] = cycle;
+    for (int wait_cycles = 0; wait_cycles < 400 && wait_replay[older]; wait_cycles++) begin
+      @(negedge clk);
+    end
+    repeat (8) @(negedge clk);
+    if (!resv[0].valid || resv[0].trk != older || resv[0].end_at >= 0) begin
+      fail("older refused lookup did not take the freed reservation");
+    end
+    if (!busy.resv_valid || busy.resv_line != line_addr[reserving]) begin
+      fail("filter does not hold the reservation on the reserving lookup's way");
+    end
+
+    // Release way 12 and let both lookups finish
+    end_at[reserving] = cycle + 1;
+    drain();
+    if (!in_f[older] && !in_f[younger]) fail("neither waiting lookup took way 12");
+    avail_steady = 1'b0;
+    new_traffic  = 1'b1;
+  endtask
+
   // Measure hit lookups over a bank sequence
   task automatic measure_hits(input bit spread, output real rate);
     int chosen[SF_BANKS][$];
+
+    // Finish pending replays and installs first, because an install can evict a chosen line
+    drain();
     quiesce();
     repeat (80) @(negedge clk);
 
@@ -1933,7 +2056,7 @@ module tb_sf;
     order.delete();
     for (int bank = 0; bank < SF_BANKS; bank++) begin
       foreach (chosen[bank][index]) begin
-        if (!in_f[chosen[bank][index]]) fail("measurement line not in the filter");
+        if (!in_f[chosen[bank][index]]) fail($sformatf("measurement line %0d not in the filter", chosen[bank][index]));
       end
     end
     if (spread) begin
@@ -2071,6 +2194,7 @@ module tb_sf;
     end
 
     stash_corners();
+    reservation_order();
 
     // Stash checks and install outcomes
     $display("stash checks: %0d go, refused %0d disabled, %0d other partition, %0d filter error, %0d behind an error or sweep victim",
