@@ -119,6 +119,11 @@ module shn_sf_checker
   logic            [NUM_TRK-1:0] waiting;
   longint unsigned               waiting_since   [NUM_TRK];
   logic                          older_waiting;
+  int unsigned                   waiting_ahead   [NUM_TRK];
+  int unsigned                   waiting_passed  [NUM_TRK];
+  int unsigned                   waiting_count;
+  longint unsigned               waits_bounded;
+  int unsigned                   worst_ahead;
 
   // List the sharer pointers of the installed entry
   always_comb begin
@@ -165,11 +170,20 @@ module shn_sf_checker
 
   // Record when each waiting lookup was first refused the reservation
   // A lookup waits from its first all-busy replay that does not reserve until it reserves,
-  // proceeds or finds no way to reserve. A replay for another cause keeps it waiting.
+  // proceeds or finds no way to reserve. A replay for another cause keeps it waiting. Each
+  // waiting lookup also counts the lookups ahead of it, the holder included, and the
+  // reservations that end while it waits.
+  always_comb begin
+    waiting_count = 0;
+    for (int unsigned trk = 0; trk < NUM_TRK; trk++) waiting_count += int'(waiting[trk]);
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cycle   <= 0;
-      waiting <= '0;
+      cycle         <= 0;
+      waiting       <= '0;
+      waits_bounded <= 0;
+      worst_ahead   <= 0;
     end else begin
       cycle <= cycle + 1;
       if (order_lookup) begin
@@ -177,9 +191,20 @@ module shn_sf_checker
           waiting[hp4_trk] <= 1'b0;
         end else if (order_all_busy && !waiting[hp4_trk] && !(resv_held && resv_trk == hp4_trk))
         begin
-          waiting[hp4_trk]       <= 1'b1;
-          waiting_since[hp4_trk] <= cycle;
+          waiting[hp4_trk]        <= 1'b1;
+          waiting_since[hp4_trk]  <= cycle;
+          waiting_ahead[hp4_trk]  <= waiting_count + int'(resv_held);
+          waiting_passed[hp4_trk] <= 0;
         end
+      end
+      if (resv_end) begin
+        for (int unsigned trk = 0; trk < NUM_TRK; trk++) begin
+          if (waiting[trk]) waiting_passed[trk] <= waiting_passed[trk] + 1;
+        end
+      end
+      if (resv_take && waiting[hp4_trk]) begin
+        waits_bounded <= waits_bounded + 1;
+        if (waiting_ahead[hp4_trk] > worst_ahead) worst_ahead <= waiting_ahead[hp4_trk];
       end
     end
   end
@@ -199,6 +224,12 @@ module shn_sf_checker
   a_resv_oldest :
   assert property (@(posedge clk) disable iff (!rst_n) resv_take |-> !older_waiting)
   else $error("shn_sf gave the set reservation to a lookup with an older refused lookup waiting");
+
+  // Reserve after at most one reservation for each lookup ahead at the first refusal
+  a_resv_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    resv_take && waiting[hp4_trk] |-> waiting_passed[hp4_trk] <= waiting_ahead[hp4_trk])
+  else $error("shn_sf gave the set reservation to a lookup after more reservations than lookups ahead of it");
 
   a_resv_single :
   assert property (@(posedge clk) disable iff (!rst_n) resv_take |-> !resv_held)

@@ -2022,10 +2022,25 @@ module tb_sf;
       fail("filter does not hold the reservation on the reserving lookup's way");
     end
 
-    // Release way 12 and let both lookups finish
+    // Give way 12 to the older lookup, which holds it, so that the younger one reserves next
+    long_hold = 1'b1;
     end_at[reserving] = cycle + 1;
+    for (int wait_cycles = 0; wait_cycles < 400 && !in_f[older] && !in_f[younger];
+         wait_cycles++) begin
+      @(negedge clk);
+    end
+    long_hold = 1'b0;
+    if (!in_f[older] || way_of[older] != 12) fail("older lookup did not take way 12");
+    for (int wait_cycles = 0; wait_cycles < 400 && !(resv[0].valid && resv[0].trk == younger);
+         wait_cycles++) begin
+      @(negedge clk);
+    end
+    if (!resv[0].valid || resv[0].trk != younger) fail("younger lookup did not reserve next");
+
+    // Release way 12 to the younger lookup
+    end_at[older] = cycle + 1;
     drain();
-    if (!in_f[older] && !in_f[younger]) fail("neither waiting lookup took way 12");
+    if (!in_f[younger]) fail("younger lookup did not take way 12");
     avail_steady = 1'b0;
     new_traffic  = 1'b1;
   endtask
