@@ -2812,11 +2812,17 @@ cov_rand_stash_cancel_busy: cover property (@(posedge clk) rand_stash_event[3]);
 cov_rand_stash_cancel_error: cover property (@(posedge clk) rand_stash_event[4]);
 
 // Check that the run reached cancels, and by a filter error where errors were placed
-task automatic rand_stash_check_cancels(input logic errors_on);
+// Skip the filter-error cancel check on two masked ways
+// The reference model credits a cancel to busy ways while one other line of the set is in
+// flight (two ways less one for a reservation), which the random traffic on a few lines a set
+// nearly always has, so it counts no cancel that only a filter error explains there.
+task automatic rand_stash_check_cancels(input logic errors_on, input int unsigned ways);
   $display("INFO rand_sharing: cancels allowed by busy ways %0d, by a filter error only %0d, drops by a filter error %0d",
            u_ref.stash_busy_cancels, u_ref.stash_error_cancels, u_ref.stash_error_drops);
   if (stash_seen(STASH_SEEN_CANCELLED) == 0) test_error("rand_sharing: no install was cancelled");
-  if (errors_on && u_ref.stash_error_cancels == 0) begin
+  if (errors_on && ways == 2) begin
+    $display("INFO rand_sharing: filter-error cancel check skipped on two masked ways");
+  end else if (errors_on && u_ref.stash_error_cancels == 0) begin
     test_error("rand_sharing: no cancel that only a filter error explains");
   end
 endtask

@@ -477,6 +477,7 @@ task automatic test_rand_sharing();
   int unsigned stash_ways;
   int unsigned error_percent;
   logic stash_on;
+  logic two_ways;
   if (!$value$plusargs("txns=%d", target)) target = 20000;
   stash_on = test_name == "rand_sharing_stash" || test_name == "rand_stash_cancel" ||
              test_name == "rand_stash_cancel_narrow";
@@ -487,6 +488,16 @@ task automatic test_rand_sharing();
   if (!$value$plusargs("stash_errors=%d", error_percent)) error_percent = 0;
   settle();
   build_pool(pool_sets, pool_lines);
+
+  // Hold partition 0 on two masked ways to the reservation order, not to 2,000 cycles
+  // Set reservation gives no cycle bound for a lookup that waits for the reservation, only that
+  // it reserves after at most one reservation for each lookup refused before it, which
+  // shn_sf_checker asserts. On two ways most misses wait there, and each request also waits for
+  // the misses ahead of it in its line's chain. Every agent is in partition 0 at reset.
+  two_ways = stash_on && stash_ways == 2;
+  if (two_ways) begin
+    for (int agent = 0; agent < NUM_AGENTS; agent++) u_checker.latency_free[agent] = 1'b1;
+  end
 
   // Stashing writes come from the IO agents, with stashing on in every partition
   if (stash_on) begin
@@ -518,7 +529,18 @@ task automatic test_rand_sharing();
     if (stash_records.size() == 0) test_error("no stashing write was sent");
     if (stash_seen(STASH_SEEN_TAKEN) == 0 || stash_seen(STASH_SEEN_DECLINED) == 0)
       test_error("the random run took or declined no stash");
-    if (stash_ways < SF_WAYS || error_percent != 0) rand_stash_check_cancels(error_percent != 0);
+    if (stash_ways < SF_WAYS || error_percent != 0) begin
+      rand_stash_check_cancels(error_percent != 0, stash_ways);
+    end
+  end
+  if (two_ways) begin
+    $display("INFO rand_sharing: worst request latency %0d cycles on two masked ways, bounded by the reservation order only",
+             u_checker.worst_free);
+    $display("INFO rand_sharing: %0d reservations taken after a wait, at most %0d lookups ahead",
+             u_dut.u_sf.u_checker.waits_bounded, u_dut.u_sf.u_checker.worst_ahead);
+    if (u_dut.u_sf.u_checker.waits_bounded == 0) begin
+      test_error("rand_sharing: no lookup waited for the set reservation");
+    end
   end
 endtask
 
