@@ -881,8 +881,15 @@ module shn_sf
     end
   end
 
-  // Mark the matching entry and every entry behind it, which holds for a one-hot match only
-  assign queue_behind = ~(queue_match - NUM_TRK'(1));
+  // Mark the matching entry and every entry behind it
+  // The prefix OR takes log2(NUM_TRK) levels, where a borrow chain would take NUM_TRK.
+  always_comb begin
+    queue_behind = queue_match;
+    for (int unsigned step = 1; step < NUM_TRK; step = step * 2) begin
+      queue_behind = queue_behind | (queue_behind << step);
+    end
+  end
+
   assign queue_tail = ~queue_valid & {queue_valid[NUM_TRK-2:0], 1'b1};
   assign queued = queue_match != '0;
   assign queue_turn = !queue_valid[0] || queue_match[0];
