@@ -1570,8 +1570,11 @@ Set reservation
 A lookup that replays because every way of its partition's mask in the set is
 busy could wait without bound while new requests keep joining the chains of
 those lines. The home therefore reserves the set for the oldest lookup that
-replayed for that reason. It marks one way of the mask (the pseudo-LRU
-choice among the ways that are not poisoned) as reserved. A request for the
+replayed for that reason. Oldest means first refused: lookups are ordered by
+their first replay for this reason, and a lookup keeps its place through
+replays for other causes until it proceeds. The home marks one way of the
+mask (the pseudo-LRU choice among the ways that are not poisoned) as
+reserved. A request for the
 reserved way's line that is admitted after the reservation does not join the
 line's current chain. It waits behind the eviction of that line instead. When
 the chain that was active at the reservation ends, the reserving lookup is
@@ -1586,6 +1589,17 @@ reserve. If the reserved way has become invalid by the time the reserving
 lookup takes it (an older write on the line invalidated the entry), no
 eviction is needed. The waiting requests are then released once the line's
 chain from before the reservation has ended.
+
+A freed reservation goes only to the oldest waiting lookup, at its next
+replay, whatever its set. A lookup that finds N lookups ahead of it, the
+holder included, therefore reserves after at most N reservations have
+ended. A lookup whose masked ways are all poisoned can reserve no way and
+gives up its place. This order is the only bound on the wait. Each
+reservation lasts until the chain that was active on its line has ended, for
+which no cycle bound is given, and a request also waits for every miss ahead
+of it in its own line's chain. On a mask of a few ways a request can
+therefore take longer than the 2,000 cycles of the coherent-sharing figure
+(Measured figures), which is measured with the reset way masks.
 
 Admission, retry and credit grant
 =================================
