@@ -1113,6 +1113,16 @@ with ``+stash_ways=15`` the six lines of a set cannot fill the mask, and seed
 301 saw no cancel, and with two sets and three ways (seed 201) every cancel
 was also allowed by busy ways.
 
+With ``+stash_ways=2`` the filter-error check is skipped. The model then
+allows a cancel as busy while one other line of the set is in flight, which
+the random traffic nearly always has, so it credits every cancel to busy
+ways (146 of 146 on seed 204 before the reservation order was fixed). The
+run also does not hold its requests to 2,000 cycles there, because Set
+reservation gives no cycle bound for a wait on the reservation (see Traced
+stalls and faults). It prints the worst latency, and fails when no lookup
+reserved after waiting, while ``a_resv_oldest`` and ``a_resv_wait_bound``
+check the order.
+
 The runs below used ``JOBS=2 COVERAGE=0`` and ``dv/run_tests.sh`` with a test
 list, with ``+txns=4000 +stash_percent=100 +filter_backdoor`` for every
 ``rand_stash_cancel`` run. Except for the first row, they ran on a build of
@@ -1392,23 +1402,60 @@ and the assertion wrong. Commit d395ff4 masks the tracker's own dropped
 flag in that assertion. The old commit with only that change was not run.
 
 ``rand_stash_cancel_narrow`` runs the random stash test on two masked ways,
-two sets of five lines and lost tag words (seed 204). Three reads were
-outstanding for more than 2,000 cycles counted from the agent's slot (worst
-2,205), or 1,995 to 2,178 cycles counted from the REQ flit. Each was sent in
-cycles 88 to 106, while the home initialized, and was admitted at cycles
-1,058 to 1,065, after about 930 cycles in the request buffer (Reset and
-initialization allows 1,040). The reads then waited behind their lines'
-chains, whose lookups replayed on two busy ways while the one set
-reservation of the home passed from lookup to lookup, and behind I/O writes
-whose declined stashes left the lines invalid, so each next read missed and
-had to win a way again. The read of agent 13 replayed 68 times from cycle
-1,871 to 2,264. At cycle 2,203 the reservation went to a read admitted at
-cycle 1,930, far younger, because the filter gave a freed reservation to the
-first all-busy lookup to reach HP4, so the wait of a lookup without the
-reservation had no bound. No tag word was lost before cycle 2,288. The
-run also has no cancel that only a filter error explains, because the
-reference model credits a cancel to busy ways whenever another line of the
-set is in flight, which with two ways held for all 146 cancels.
+two sets of five lines and lost tag words (seed 204). On the filter that gave
+a freed reservation to the first all-busy lookup to reach HP4, three reads
+were outstanding for more than 2,000 cycles counted from the agent's slot
+(worst 2,205), and the read of agent 13 replayed 68 times while a read
+admitted 870 cycles after it took the reservation. The filter now keeps the
+refused lookups in a queue in the order of their first refusal and gives a
+freed reservation only to its head. ``shn_sf_checker`` asserts that no older
+refused lookup waits when the reservation is taken (``a_resv_oldest``) and
+that a lookup reserves after at most one reservation for each lookup that
+was ahead of it, the holder included (``a_resv_wait_bound``).
+
+With that order the same run had a worst latency of 2,401 cycles from the
+agent's slot. A copy of commit d2a59a9 with probes in the request buffer, the
+tracker and HP4, run through ``dv/run_tests.sh`` with a test list, traced it.
+The read of agent 12 (line 0x1066 of set 100)
+left its slot at cycle 73 and its REQ flit at cycle 88, so its latency from
+the REQ flit was 2,386 cycles. It waited in the request buffer while the
+home initialized and was admitted at cycle 1,065 as tracker 31, behind three
+older requests on its line, which it then waited for in turn:
+
+#. Tracker 9, a read admitted at cycle 1,043, missed with both ways busy at
+   cycle 1,047, with tracker 4 holding the reservation and tracker 8 waiting
+   ahead of it. It reserved at cycle 1,322, after those two reservations,
+   and held the reservation until the six forwarded reads already chained on
+   the reserved way's line had ended. It proceeded at cycle 1,595 and ended
+   at cycle 1,751.
+#. Tracker 18, a full write with a stash, looked up at cycle 1,757. Its
+   install was cancelled at cycle 1,805 and it ended at cycle 1,838, which
+   left the line invalid, so the next read missed again.
+#. Tracker 26, a read, missed with both ways busy at cycle 1,847, with
+   tracker 13 holding the reservation and trackers 16, 15 and 14 waiting
+   ahead of it, two of them in set 101. The four reservations ended at
+   cycles 1,859, 1,928, 2,098 and 2,189. It reserved at cycle 2,197,
+   proceeded at cycle 2,306 and ended at cycle 2,456.
+
+Tracker 31 then hit at cycle 2,461 and its agent's slot was freed at cycle
+2,474. Every step is allowed by the specification: Reset and initialization
+lets the request wait in the request buffer while the home initializes,
+requests on one line are served in their chain's order, a declined or
+cancelled stash leaves the written line invalid, and Set reservation gives
+the home one reservation for every set, taken in refusal order, each held
+until the chain on its line has ended. The bound that holds on two masked
+ways is that order: each miss reserves after at most one reservation for
+each lookup ahead of it (two for tracker 9, four for tracker 26), and a
+request waits for every miss ahead of it in its line's chain. No cycle bound
+is specified for either, and the 2,000-cycle figure is measured with the
+reset way masks (Measured figures). The test therefore holds this run to
+the reservation order and not to 2,000 cycles (see Cancels in the random
+stash runs).
+
+A copy of the tree whose filter gives a freed reservation to any refused
+lookup failed the ``sf`` unit test on ``a_resv_oldest`` in its reservation
+order case. A copy that also left out ``a_resv_oldest`` and ran the previous
+reference model failed it on ``a_resv_wait_bound``.
 
 Test helpers that fork
 ----------------------
@@ -1455,7 +1502,9 @@ Unit tests
      - the filter pipeline and the full-map pool, with the pseudo-LRU order,
        filter-hit lookups spread over the banks, and the stash checks beside
        lost words and a lost tag XOR word and behind an ordinary or an error
-       victim of the write's line
+       victim of the write's line, and the reservation order (a younger
+       all-busy lookup that reaches HP4 first after a reservation ends, while
+       an older refused lookup waits)
    * - ``trk``
      - the tracker and the retry engine with a model of the home pipeline
        (admission, retry and grant, line chains, the stash refused after a
