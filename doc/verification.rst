@@ -1116,7 +1116,8 @@ was also allowed by busy ways.
 With ``+stash_ways=2`` the filter-error check is skipped. The model then
 allows a cancel as busy while one other line of the set is in flight, which
 the random traffic nearly always has, so it credits every cancel to busy
-ways (146 of 146 on seed 204 before the reservation order was fixed). The
+ways (146 of 146 on seed 204 before the reservation order was fixed, 139
+of 139 after). The
 run also does not hold its requests to 2,000 cycles there, because Set
 reservation gives no cycle bound for a wait on the reservation (see Traced
 stalls and faults). It prints the worst latency, and fails when no lookup
