@@ -731,14 +731,84 @@ a layout. Timing the netlist took about 3 minutes more.
 Unit layout results
 ===================
 
-The units below were laid out with the port clock by
-``make pnr_unit PNR_UNIT=... SYN_CORES=2`` on the shared 8-core machine, one
-detailed router at a time. Their RTL is that of commit 30b9ca7. The commit
-column gives the commit that each layout ran on, which differs from 30b9ca7
-only in the port latencies and the latency targets. The cells are the placed
-instances, with buffers, tap cells and fillers. The flow time is the sum of
-the flow's step times, and the peak memory is the largest of any step, which
-is the detailed router's.
+A unit's layout counts for a release when none of the files that its
+netlist is built from (its own RTL files, the package and the includes) has
+changed between the layout's commit and the release's commit. The layouts
+below count in this way. They were run by
+``make pnr_unit PNR_UNIT=... SYN_CORES=2`` on the shared 8-core machine, with
+the port clock and ``PNR_LATENCY_``\ *unit* at 0 ps for each of them. The
+cells are the placed instances, with buffers, tap cells and fillers. The flow
+time is the sum of the flow's step times, and the peak memory is the largest
+of any step, which is the detailed router's.
+
+.. list-table:: Unit layouts that count (``make pnr_unit``)
+   :header-rows: 1
+
+   * - Unit
+     - Commit
+     - Cells
+     - Unrouted nets
+     - Router violations
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Flow time
+     - Peak memory
+   * - ``shn_csr``
+     - 19f5255
+     - 26,624
+     - 0
+     - 0
+     - 267.7 / 1,000.6
+     - 67.1 / 54.0
+     - 64 min
+     - 3.6 GB
+   * - ``shn_io``
+     - 19f5255
+     - 14,340
+     - 0
+     - 0
+     - 623.7 / 1,333.7
+     - 34.4 / 51.6
+     - 39 min
+     - 5.9 GB
+   * - ``shn_rty``
+     - 19f5255
+     - 22,691
+     - 0
+     - 0
+     - 757.2 / 1,404.6
+     - 72.3 / 51.5
+     - 20 min
+     - 3.3 GB
+   * - ``shn_fmp``
+     - e740158
+     - 31,439
+     - 0
+     - 0
+     - 471.6 / 827.4
+     - 29.2 / 50.6
+     - 52 min
+     - 4.1 GB
+   * - ``shn_amo``, 128 trackers
+     - e740158
+     - 54,837
+     - 0
+     - 0
+     - 242.3 / 655.5
+     - 46.9 / 9.6
+     - 75 min
+     - 6.6 GB
+
+Each of these meets every routed check. The logs of the three layouts on
+commit 19f5255 were lost when the machine restarted, and their figures are
+taken from the flow's printed result lines as they were copied then.
+``shn_fmp`` and ``shn_amo`` ran side by side, beside testbench builds.
+
+The layouts below met every routed check too, but the package or the
+unit's files have changed since their commits, so they no longer count and
+must be run again before a release. Their RTL is that of commit 30b9ca7.
+The commit column gives the commit that each layout ran on, which differs
+from 30b9ca7 only in the port latencies and the latency targets.
 
 .. list-table:: Unit layouts with the port clock (``make pnr_unit``)
    :header-rows: 1
@@ -815,8 +885,8 @@ The 120 ps of the present layout is taken from that routed tree.
 
 The five units below were laid out before the port clock was added, on the
 constraint file of release 1.0, whose port delays count from the clock port
-with no latency. Their figures have not been taken again on the present
-constraint file. They were printed by ``make pnr PNR_UNIT=...`` on a shared
+with no latency. Each of them has since been laid out again on the present
+constraint file (the first table). They were printed by ``make pnr PNR_UNIT=...`` on a shared
 8-core machine at the layout sizes, each with ``SYN_CORES=2`` beside another
 layout, except ``shn_fmp``, which ran alone with ``SYN_CORES=3``. The RTL
 column gives the commit that each layout ran on. ``shn_csr`` and ``shn_io``
