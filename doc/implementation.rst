@@ -481,9 +481,10 @@ Results
 =======
 
 The full-size figures below were printed by ``make synth`` on commit
-53dc181, which adds cache stashing to release 1.0 (release 1.0 itself gave
-797,519 cells, 219,035 um2 and 74.0 ps of setup slack, and commit e014adc,
-the first with stashing, 846,423 cells and 124.8 ps), and the gate-test
+a2efee3, which has cache stashing and the refusal order of the set
+reservation (release 1.0 itself gave 797,519 cells, 219,035 um2 and 74.0 ps
+of setup slack, commit e014adc, the first with stashing, 846,423 cells and
+124.8 ps, and commit 53dc181 848,225 cells and 124.8 ps), and the gate-test
 figures by ``make pnr_netlist`` (see
 Gate-level tests). The layout figures are in Unit layout results.
 
@@ -497,15 +498,15 @@ Gate-level tests). The layout figures are in Unit layout results.
    * - Cells, full size, macros included
      - ``make synth``
      - none
-     - 848,225
+     - 858,354
    * - Area, full size, macros included
      - ``make synth``
      - none
-     - 224,496 um2
+     - 225,805.7 um2
    * - Worst setup slack at WC, full size
      - ``make synth``
      - 0 ps or more
-     - 124.8 ps
+     - 120.8 ps
    * - Worst hold slack at BC, full size
      - ``make synth``
      - 0 ps or more

@@ -173,9 +173,9 @@ of `dv/scale_tests.txt` in the list.
 | RTL line points covered by the top-level tests | at least 90% | 95.5% | `make coverage` |
 | RTL branch points covered by the top-level tests | at least 90% | 96.2% | `make coverage` |
 | Cover points of the test plan reached | all 72 | 69 (two unreachable and one not reached, see Known issues) | `make coverage` |
-| Cells at full size, macros included, stashing included (commit 53dc181) | none | 848,225 | `make synth` |
-| Area at full size, macros included, same run | none | 224,496 um2 | `make synth` |
-| Worst setup slack at WC, 360 MHz, before placement, same run | 0 ps or more | 124.8 ps | `make synth` |
+| Cells at full size, macros included, stashing included (commit a2efee3) | none | 858,354 | `make synth` |
+| Area at full size, macros included, same run | none | 225,805.7 um2 | `make synth` |
+| Worst setup slack at WC, 360 MHz, before placement, same run | 0 ps or more | 120.8 ps | `make synth` |
 | Worst hold slack at BC, before placement, same run | 0 ps or more | -2.0 ps (missed) | `make synth` |
 | Units laid out with every net routed and no router violation | every unit | `shn_csr`, `shn_io`, `shn_rty`, `shn_fmp`, `shn_amo` on the constraint file of release 1.0, and `shn_mem` and `shn_dbuf` with the port clock (7 of 11) | `make pnr`, `make pnr_unit` (`shn_mem`, `shn_dbuf`) |
 | Worst setup slack at WC and BC of the laid-out units | 0 ps or more | 318.2 / 995.5 ps (`shn_csr`), 623.7 / 1,333.7 ps (`shn_io`), 687.9 / 1,310.9 ps (`shn_rty`), 477.4 / 833.0 ps (`shn_fmp`), 242.3 / 655.5 ps (`shn_amo`), 585.4 / 840.6 ps (`shn_mem`), 85.8 / 625.3 ps (`shn_dbuf`) | `make pnr`, `make pnr_unit` (`shn_mem`, `shn_dbuf`) |
@@ -266,8 +266,8 @@ describe. The release has these open points:
   to pin edge 4 um apart, and whether that removes its router violations is
   not yet shown. `shn_trk` and `shn_sf` have not been laid out whole or by
   sub-module (`doc/implementation.rst`, Unit layout results).
-- Setup is met at full size before placement with 131.2 ps of slack at WC
-  (`make synth` on commit 71f164e, 849,301 cells, 224,461.2 um2). Hold
+- Setup is met at full size before placement with 120.8 ps of slack at WC
+  (`make synth` on commit a2efee3, 858,354 cells, 225,805.7 um2). Hold
   misses by 2.0 ps at BC before placement, at the snoop queue's target RAM,
   whose write data comes straight from a flop. The layout flow's hold repair
   is left to pad it, which has been seen to work only in the units laid out.
