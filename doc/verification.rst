@@ -925,8 +925,13 @@ each 48 to 88 cycles after the one before and at most five outstanding. With
 one way every miss must pass through the set reservation, so the test checks
 at the ports that the misses get their first data beat in the order they were
 sent, each within 200 cycles of the last acknowledgment of the older requests
-on the set, and that their lines are evicted in the same order. It fails on
-this tree and is listed in ``dv/known_issues.txt``.
+on the set, and that their lines are evicted in the same order. It was
+written from the specification alone. On commit 138e237, whose filter gave a
+freed reservation to the first all-busy lookup to reach HP4, it failed on
+seeds 162 to 167 (seed 162: 39 pairs of misses out of order, seven more than
+200 cycles behind, worst 1,231 cycles). With the refusal order of commit
+a2efee3 it passed in ``make test`` (32 of 32 misses refused, none out of
+order or over the bound).
 
 Stash tests
 ~~~~~~~~~~~
@@ -1581,7 +1586,9 @@ request waits for every miss ahead of it in its line's chain. No cycle bound
 is specified for either, and the 2,000-cycle figure is measured with the
 reset way masks (Measured figures). The test therefore holds this run to
 the reservation order and not to 2,000 cycles (see Cancels in the random
-stash runs).
+stash runs). In ``make test`` on commit a2efee3, with the changes of this
+section, the run passed with a worst latency of 1,970 cycles and 268
+reservations taken after a wait, with at most five lookups ahead.
 
 A copy of the tree whose filter gives a freed reservation to any refused
 lookup failed the ``sf`` unit test on ``a_resv_oldest`` in its reservation

@@ -221,20 +221,20 @@ five minutes (the longest, `msg_races`, took 127 s, `doc/models.rst`).
 Tests listed in `dv/known_issues.txt` run in every `make test` and do not
 fail CI, and each line there gives the reason. Cover points listed there are
 counted by `make coverage` and likewise do not fail it. No data corruption
-is known. Two waits have no bound, which the first two points below
-describe. The release has these open points:
+is known. The release has these open points:
 
-- The set reservation goes to the first all-busy lookup that reaches HP4
-  once it is free, not to the oldest as the specification (Set reservation)
-  says, so a lookup that does not hold it can be overtaken without bound.
-  `rand_stash_cancel_narrow`, a random stash run on two masked ways, holds
-  three reads for up to 2,205 cycles this way, about 930 of them spent in
-  the request buffer while the home initializes. A change that hands the
-  reservation in turn to the refused trackers passed its own unit case and
-  five top-level tests, but made that run's worst wait 2,657 cycles, which
-  was not traced, so it was not merged. The same run also fails its check
-  for a cancel that only a filter error explains, which two ways cannot
-  show (`doc/verification.rst`, Traced stalls and faults).
+- The set reservation is given in the order in which lookups were first
+  refused on busy ways (`doc/interface.rst`, Set reservation), so a lookup
+  waits for at most one reservation for each lookup ahead of it. Each
+  reservation lasts until the chain on its line ends, so on a mask of a few
+  ways that order is the only bound and a request can take longer than the
+  2,000 cycles of the coherent-sharing figure, which is measured with the
+  reset way masks (`resv_wait_no_cycle_bound`). `rand_stash_cancel_narrow`,
+  a random stash run on two masked ways, is held to that order and had a
+  worst latency of 1,970 cycles, and a traced copy of the tree had one of
+  2,401 cycles (`doc/verification.rst`, Traced stalls and faults). It skips
+  its check for a cancel that only a filter error explains, which two ways
+  cannot show.
 - A miss whose masked ways in its set are all poisoned has no way to take
   until software runs the poisoned-way clear. The home serves it in state I
   without a filter entry after its sweep victim (`doc/interface.rst`,
