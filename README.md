@@ -119,9 +119,9 @@ that takes many minutes to compile.
 
 The rows without a make target were printed by `make test` (fixed seeds)
 in a rehearsal of `.ci/run` on a clean clone of commit a8b65a7, which has
-stashing, and the `make coverage` rows by that target in the same run
-(see Known issues for how that rehearsal ran). A second rehearsal on commit
-472a520 gave the same coverage figures. The rows
+stashing, and the `make coverage` rows by that target in a rehearsal on a
+clean clone of commit a2efee3, which has the set reservation in refusal
+order (see Known issues for how those rehearsals ran). The rows
 marked `make scale`, `make synth` and `make pnr` by those targets
 (`doc/verification.rst`, Results, and `doc/implementation.rst`). At the
 layout sizes the block keeps most of its cells, far more than routes on
@@ -170,9 +170,9 @@ of `dv/scale_tests.txt` in the list.
 | Partition A's fewest trackers while A waits, same run | at least its minimum (48) | 56 | uc_isolation_stash |
 | Stashes taken, declined, dropped and cancelled in the same run (327 stashing writes) | none given | 48.6%, 51.4%, 0%, 0% | uc_isolation_stash |
 | Cycles from a stashing write's admission to the first stash beat, idle | none given | 29 (14 to the offer, 10 from the take to the first beat) | perf_stash_latency |
-| RTL line points covered by the top-level tests | at least 90% | 95.5% | `make coverage` |
-| RTL branch points covered by the top-level tests | at least 90% | 96.2% | `make coverage` |
-| Cover points of the test plan reached | all 72 | 69 (two unreachable and one not reached, see Known issues) | `make coverage` |
+| RTL line points covered by the top-level tests | at least 90% | 95.6% | `make coverage` |
+| RTL branch points covered by the top-level tests | at least 90% | 96.0% | `make coverage` |
+| Cover points of the test plan reached | all 73 | 71 (two unreachable, see Known issues) | `make coverage` |
 | Cells at full size, macros included, stashing included (commit a2efee3) | none | 858,354 | `make synth` |
 | Area at full size, macros included, same run | none | 225,805.7 um2 | `make synth` |
 | Worst setup slack at WC, 360 MHz, before placement, same run | 0 ps or more | 120.8 ps | `make synth` |
@@ -209,8 +209,9 @@ violation, no filter-superset violation and no reference-model report. They
 make no back-invalidation, because the random pool fits the filter. All five
 unit tests pass. In the rehearsal on commit a8b65a7 `make test` ended with
 116 passed and 0 failed, of which 111 are top-level tests, and
-`rand_stash_cancel` failed as then listed. In the one on commit 472a520 it
-passed too, and `make test` ended with 117 passed and 0 failed.
+`rand_stash_cancel` failed as then listed. In the one on commit a2efee3
+`make test` ended with 124 passed and 0 failed, of which 119 are top-level
+tests, with no listed test failing.
 
 `make model` was run once on this release's specification with rumur
 v2025.02.02, and all fifteen runs gave their expected verdicts, each within
@@ -388,7 +389,11 @@ is known. The release has these open points:
   lint and elab 0.9 minutes, `make test` 26.7 minutes with no failure, `make
   coverage` 2 s, `make mutants` 16.2 minutes (29 of 31 unit rows killed, m11
   and m18 waived or proved equivalent as below) and `make formal` 23 s. Its
-  largest process peaked at 13.4 GB.
+  largest process peaked at 13.4 GB. Since then `make mutants` has grown to
+  43 unit rows, and `.ci/run` has not been timed again on two cores. A run
+  on a clean clone of commit a2efee3 with an empty HOME on all eight cores,
+  beside layouts and another testbench build, passed in 30.6 minutes, with
+  41 of 43 unit rows killed and m11 and m18 waived or proved equivalent.
 - Mutants: 52 rows in `dv/mutants/mutants.tsv`, and the table's header names
   the rows that left it and why (m8 and m31 do not build, the lines of m9,
   m13, m25, m29 and m30 are gone). CI runs the 43 rows of the units in
