@@ -2371,15 +2371,13 @@ line.
 Results
 -------
 
-The figures below were printed by ``make coverage`` on the build of a
-rehearsal of ``.ci/run`` on commit 274b56a, which adds cache stashing, on a
-clean clone with an empty HOME, on an 8-core machine that was also running a
-unit layout. All 108 top-level tests left their data. ``make test`` ended
-with 111 passed and 1 failed (``stash_review_s4``, which was then listed in
-``dv/known_issues.txt``), so ``make coverage`` was run after it by hand on
-the same build, with that list and with the stash cover points as this plan
-now gives them. Release 1.0 measured 95.6% of lines, 96.0% of branches and
-51 of 53 cover points.
+The figures below were printed by ``make coverage`` in a rehearsal of
+``.ci/run`` on commit a2efee3, which has the set reservation in refusal
+order, on a clean clone with an empty HOME, on an 8-core machine that was
+also running layouts and another testbench build. All 119 top-level tests
+left their data, and ``make test`` ended with 124 passed and 0 failed.
+Release 1.0 measured 95.6% of lines, 96.0% of branches and 51 of 53 cover
+points.
 
 .. list-table::
    :header-rows: 1
@@ -2391,15 +2389,15 @@ now gives them. Release 1.0 measured 95.6% of lines, 96.0% of branches and
      - Make target
    * - RTL line points covered
      - 90%
-     - 95.5% (918 of 961)
+     - 95.6% (933 of 976)
      - ``make coverage``
    * - RTL branch points covered
      - 90%
-     - 96.2% (1,175 of 1,222)
+     - 96.0% (1,185 of 1,234)
      - ``make coverage``
    * - Cover points reached
-     - all 65
-     - 63 of 65
+     - all 73
+     - 71 of 73
      - ``make coverage``
 
 The two cover points that no test reaches cannot be reached by a legal
