@@ -402,8 +402,12 @@ is known. The release has these open points:
   (`shn_rx`), m26 (`shn_snp`), m27 and m28 (`shn_mem`), m35 and m36
   (`shn_dbuf`), so `shn_rx`, `shn_snp` and `shn_mem` have no mutant in CI.
   `make mutants_top` runs them with m46 (`shn_rty`) and m53 (`shn_trk`),
-  which CI never ran. `make mutants_top` has not run since the split. In the
-  run on commit 19f5255 above, m23, m24 and m26 were killed, m36 survived,
+  which CI never ran. `make mutants_top` has not run in full since the
+  split. A run on commit 9be7e7d killed m24, m23 did not build because the
+  out-of-memory handler stopped its verilation, and the run was then
+  stopped to leave memory for the layouts and the rehearsal, so the other
+  seven rows have no result since the split. In the run on commit 19f5255
+  above, m23, m24 and m26 were killed, m36 survived,
   m27, m28 and m35 did not build because the out-of-memory handler stopped
   them, and m46 did not run, so those four rows have no result. One tracker
   survivor (m11) is waived as a reset-value fault
@@ -424,5 +428,8 @@ is known. The release has these open points:
   The rows m54 to m59 (filter, pool and tracker) are killed by the `sf` and
   `ioamo` unit tests, and m53 by `stash_drop_early_wake` in a copy with
   the fault switched by a plusarg. For m49 and m51 a bound assertion of
-  the data buffer or the tracker fires first. These 13 rows ran alone, not
-  in a full `make mutants`.
+  the data buffer or the tracker fires first. The 12 unit rows among them
+  were killed in the full `make mutants` of the rehearsal on commit
+  a2efee3. No row has been drawn over the refusal order of the set
+  reservation, the miss served in I on all-poisoned ways or the scrub of a
+  lost XOR word.
