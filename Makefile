@@ -111,7 +111,17 @@ GNU_TIME ?= /usr/bin/time
 # Units laid out one at a time, smallest first
 # The reduced top is too large to route on one machine, so each unit is laid out alone at the
 # reduced sizes. A unit with interface ports is laid out through its wrapper syn/UNIT_flat.sv.
-PNR_UNITS ?= shn_io shn_csr shn_rty shn_fmp shn_mem shn_rx shn_amo shn_snp shn_trk shn_sf shn_dbuf
+PNR_UNITS ?= shn_io shn_csr shn_rty shn_fmp shn_mem shn_rx shn_amo shn_snp shn_dbuf \
+	$(PNR_TRK_MODULES) $(PNR_SF_MODULES)
+
+# Modules laid out in place of the tracker and the filter
+# At the layout sizes shn_trk has 120,367 cells and shn_sf 216,303 and 176 macros, more than a
+# detailed router fits in memory here, so each module that synthesis keeps under them is laid out
+# alone. A module without a clock sits between the registers of its wrapper. The logic of
+# shn_trk and shn_sf outside these modules is not laid out.
+PNR_TRK_MODULES = shn_trk_stash shn_trk_out shn_trk_seq shn_trk_cam shn_trk_admit
+PNR_SF_MODULES = shn_sf_decide shn_sf_count shn_sf_match shn_sf_maint_pick shn_sf_row_dec \
+	shn_sf_bank
 PNR_UNIT ?=
 PNR_RUN_UNITS = $(if $(PNR_UNIT),$(PNR_UNIT),$(PNR_UNITS))
 PNR_DESIGN = $(if $(wildcard syn/$(PNR_UNIT)_flat.sv),$(PNR_UNIT)_flat,$(PNR_UNIT))
