@@ -138,14 +138,26 @@ PNR_UNIT_PARAMS = $(or $(PNR_PARAMS_$(PNR_UNIT)),$(PNR_PARAMS))
 # earliest register's clock latency at BC in the unit's routed tree. shn_mem's is taken from its
 # previous routed layout. A unit with no routed layout yet takes the earliest register of its
 # global route, scaled by 1.267 as shn_mem's routed tree was, and rounded down to 10 ps.
+# shn_snp and shn_rx are laid out on smaller dies than their global routes were measured on, so
+# their values are set about 20% lower, to be checked against their new global routes.
 PNR_LATENCY_shn_mem ?= 120
 PNR_LATENCY_shn_dbuf ?= 80
-PNR_LATENCY_shn_snp ?= 110
-PNR_LATENCY_shn_rx ?= 150
+PNR_LATENCY_shn_snp ?= 80
+PNR_LATENCY_shn_rx ?= 100
 PNR_UNIT_LATENCY = $(or $(PNR_LATENCY_$(PNR_UNIT)),0)
 
+# Core utilization and placement density of the units with a smaller die
+# The detailed router's memory grows with the die area that it has routed in its first pass, not
+# with the cells, so these units are packed more tightly than the configuration's 40%.
+PNR_UTILIZATION_shn_rx ?= 60
+PNR_DENSITY_shn_rx ?= 0.70
+PNR_UTILIZATION_shn_snp ?= 60
+PNR_DENSITY_shn_snp ?= 0.70
+PNR_UNIT_FLOORPLAN = $(if $(PNR_UTILIZATION_$(PNR_UNIT)),CORE_UTILIZATION=$(PNR_UTILIZATION_$(PNR_UNIT))) \
+	$(if $(PNR_DENSITY_$(PNR_UNIT)),PLACE_DENSITY=$(PNR_DENSITY_$(PNR_UNIT)))
+
 PNR_UNIT_DESIGN = DESIGN_NAME=$(PNR_DESIGN) DESIGN_NICKNAME=shn_top \
-	VERILOG_TOP_PARAMS="$(PNR_UNIT_PARAMS)"
+	VERILOG_TOP_PARAMS="$(PNR_UNIT_PARAMS)" $(PNR_UNIT_FLOORPLAN)
 PNR_UNIT_FLOW = $(SYN_FLOW) FLOW_VARIANT=$(PNR_UNIT) $(PNR_UNIT_DESIGN) \
 	SHN_CLOCK_LATENCY=$(PNR_UNIT_LATENCY)
 PNR_UNIT_LOGS = $(SYN_LOGS)/$(PNR_UNIT)
