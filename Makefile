@@ -144,6 +144,14 @@ PNR_LATENCY_shn_mem ?= 120
 PNR_LATENCY_shn_dbuf ?= 80
 PNR_LATENCY_shn_snp ?= 80
 PNR_LATENCY_shn_rx ?= 100
+
+# Port clock of the tracker and filter modules
+# With no latency, the input registers of shn_sf_match's wrapper missed hold by up to 40 ps after
+# the clock tree, and the hold repair reached the flow's buffer limit. 50 ps is below the earliest
+# register of a small tree, which the global route and the routed check confirm for each module.
+PNR_MODULE_LATENCY ?= 50
+$(foreach module,$(filter-out shn_sf_decide,$(PNR_TRK_MODULES) $(PNR_SF_MODULES)), \
+	$(eval PNR_LATENCY_$(module) ?= $(PNR_MODULE_LATENCY)))
 PNR_UNIT_LATENCY = $(or $(PNR_LATENCY_$(PNR_UNIT)),0)
 
 # Core utilization and placement density of the units with a smaller die
@@ -153,6 +161,10 @@ PNR_UTILIZATION_shn_rx ?= 60
 PNR_DENSITY_shn_rx ?= 0.70
 PNR_UTILIZATION_shn_snp ?= 60
 PNR_DENSITY_shn_snp ?= 0.70
+
+# Lower utilization of the modules with more ports than a die at 40% has room for on its edges
+PNR_UTILIZATION_shn_trk_stash ?= 25
+PNR_UTILIZATION_shn_sf_count ?= 15
 PNR_UNIT_FLOORPLAN = $(if $(PNR_UTILIZATION_$(PNR_UNIT)),CORE_UTILIZATION=$(PNR_UTILIZATION_$(PNR_UNIT))) \
 	$(if $(PNR_DENSITY_$(PNR_UNIT)),PLACE_DENSITY=$(PNR_DENSITY_$(PNR_UNIT)))
 
