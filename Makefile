@@ -150,6 +150,8 @@ PNR_LATENCY_shn_rx ?= 100
 # the clock tree, and the hold repair reached the flow's buffer limit. 50 ps is below the earliest
 # register of a small tree, which the global route and the routed check confirm for each module.
 PNR_MODULE_LATENCY ?= 50
+# shn_trk_stash's global route put its earliest register at 35.8 ps at BC, so it takes 40 ps.
+PNR_LATENCY_shn_trk_stash ?= 40
 $(foreach module,$(filter-out shn_sf_decide,$(PNR_TRK_MODULES) $(PNR_SF_MODULES)), \
 	$(eval PNR_LATENCY_$(module) ?= $(PNR_MODULE_LATENCY)))
 PNR_UNIT_LATENCY = $(or $(PNR_LATENCY_$(PNR_UNIT)),0)
