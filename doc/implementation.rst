@@ -84,6 +84,12 @@ change of sizes, so give a unit a new ``BUILD`` when you change its sizes.
    * - ``PNR_LATENCY_``\ *unit*
      - see Port clock latency
      - latency of the port clock in ps for one unit's layout, 0 when unset
+   * - ``PNR_UTILIZATION_``\ *unit*
+     - 60 for ``shn_rx`` and ``shn_snp``
+     - core utilization in percent of one unit's layout, 40 when unset
+   * - ``PNR_DENSITY_``\ *unit*
+     - 0.70 for ``shn_rx`` and ``shn_snp``
+     - placement density of one unit's layout, 0.55 when unset
    * - ``GATE_PARAMS``
      - see the sizes table
      - top-level parameters of the gate-level tests' netlist
@@ -91,8 +97,9 @@ change of sizes, so give a unit a new ``BUILD`` when you change its sizes.
      - 7,000,000
      - virtual memory limit of each Icarus compile and run, in kB
    * - ``PNR_UNITS``
-     - every unit, smallest first
-     - units that ``make pnr`` lays out
+     - every unit but ``shn_trk`` and ``shn_sf``, then the modules kept
+       under them
+     - units and modules that ``make pnr`` lays out
    * - ``PNR_UNIT``
      - none
      - lay out this unit only
@@ -225,8 +232,10 @@ Unit layouts
 ============
 
 The block is laid out unit by unit, because even at the reduced sizes it is
-too large to route on one machine (see Cells by unit). About 30,000 cells
-route in an hour on ASAP7, and 60,000 cells take 18 GB of memory. Every unit
+too large to route on one machine (see Cells by unit). The detailed router
+takes 4 GB to 14 GB of memory on a unit, and its memory follows the die and
+the routing more than the cell count (see Ingress and snoop unit
+floorplans). Every unit
 is laid out with the same configuration and constraint file as the block.
 ``PNR_UNIT`` selects the design. A unit whose ports are interfaces is laid
 out through a flat-port wrapper in ``syn/`` (``shn_sf_flat`` for
@@ -236,6 +245,17 @@ laid out as it is. The wrappers take the top-level parameter names, so
 ``PNR_PARAMS`` sets every unit, and a unit ignores the names it does not
 have. ``PNR_PARAMS_``\ *unit* gives one unit other sizes (see Sizes). The
 data buffer has one line per tracker, in the wrapper and in the block.
+
+``shn_trk`` and ``shn_sf`` are not laid out whole (see Tracker and filter
+modules). ``make pnr`` lays out each module that synthesis keeps under them
+instead, listed in ``PNR_TRK_MODULES`` and ``PNR_SF_MODULES``, with the same
+sizes, configuration and constraint file. ``shn_trk_out`` and
+``shn_trk_stash`` have interface ports and are laid out through flat-port
+wrappers. ``shn_sf_decide``, ``shn_sf_match``, ``shn_sf_maint_pick`` and
+``shn_sf_row_dec`` have no clock, so each wrapper registers every input and
+every output of the module, and adds a clock port. Their registers stand for
+the registers of the filter around them, and their cells are counted in the
+layout.
 
 The flow's macro placer places the RAM macros of a unit, unless the unit has
 a placement script ``syn/``\ *unit*\ ``_macros.tcl``, which the
@@ -773,6 +793,16 @@ is the detailed router's.
      - 76.3 / 43.1
      - 75 min
      - 11.3 GB
+   * - ``shn_rx``, 60% utilization
+     - f0c4ff4
+     - 100 ps
+     - 97,013
+     - 0
+     - 0
+     - 531.6 / 1,234.3
+     - 47.8 / 0.4
+     - 91 min
+     - 11.9 GB
 
 ``shn_mem`` meets every check. Its routed tree reaches the earliest register
 after 211.7 ps at WC and 124.0 ps at BC, both later than the 120 ps port
@@ -788,14 +818,25 @@ path at WC, with 85.8 ps of slack, runs from ``datin_flit`` to
 ``out_rd_ready`` through logic alone, so the port latency has no effect on
 it.
 
-``shn_snp`` (on commit 9ae94e6, port clock 110 ps) and ``shn_rx`` (on
-ba841e3, port clock 150 ps) have been run to their global routes, with no
-overflow. Their clock trees left 573 and 375 endpoints short of hold, fixed
-with 456 and 1,236 buffers. After global routing ``shn_snp`` has 4.2 ps of
-setup slack and 51.2 ps of hold slack, and ``shn_rx`` 392.3 ps and 11.4 ps,
-the worst over both corners in the flow's ``5_global_route`` report. With
-no port latency, the clock tree of ``shn_rx`` had left 5,203 endpoints short
-of hold, fixed with 4,321 buffers.
+``shn_rx`` ran on commit f0c4ff4, whose RTL is that of commit e740158, at
+60% core utilization (see Ingress and snoop unit floorplans). It meets every
+check. Its routed tree reaches the earliest register after 240.7 ps at WC
+and 137.6 ps at BC, against its 100 ps port clock. Its hold repair after the
+clock tree fixed 1,667 endpoints with 1,515 buffers. The detailed router
+took 62 minutes with its pin access, and converged in six iterations, from
+8,267 violations after the first pass and 450 after the second to none. Its
+worst hold path at BC, with 0.4 ps of slack, ends at a beat RAM tile's input
+from the read pointer. The layout ran beside other jobs that kept the
+8-core machine's load between 10 and 22.
+
+``shn_snp`` was run on commit f0c4ff4 at 60% utilization to its global
+route (``make pnr_route_latency``), with no overflow. Its clock tree left
+469 endpoints short of hold, fixed with 357 buffers, and after global
+routing it has 1.6 ps of setup slack, on a path inside the snoop queue from
+``job_valid`` to the target RAM's read data, and 42.8 ps of hold slack. Its
+detailed route was not run, because it could not have finished within the
+time available after ``shn_rx``'s, one router at a time. The earlier runs
+of its router, at 40% utilization, are described below.
 
 The detailed router of ``shn_snp`` was stopped by the kernel's
 out-of-memory handler at 80% of its first pass, after 13 minutes, at a peak
@@ -803,8 +844,7 @@ of 13.7 GB and with 4,539 violations so far, while another job on the
 machine held about 10 GB. A stopped router is not counted as an attempt. It
 was started again from the same global route, ended its first pass with
 8,333 violations at a peak of 13.8 GB, and stopped without a result in its
-first optimization iteration, when the job that ran the flow ended. ``shn_rx`` was not routed in detail, because
-only one router fits in memory.
+first optimization iteration, when the job that ran the flow ended.
 
 The ``shn_mem`` layout before, on commit da879c0 with the port clock at
 180 ps, was also routed with no router violation and met setup and hold at
@@ -929,14 +969,14 @@ layout at 180 ps come first.
      - 80
    * - ``shn_snp``, at ``PNR_PARAMS_shn_snp``
      - 211.9
-     - 92.8
+     - 92.8, 92.9 at 60%
      - not yet routed
-     - 110
+     - 80
    * - ``shn_rx``
      - not measured
-     - 119.5, 119.5
-     - not yet routed
-     - 150
+     - 119.5, 119.5, 111.8 at 60%
+     - 137.6
+     - 100
 
 The earliest clock pins are the RAM macros' clock pins, the latest are
 flops. The placement's wires put the earliest register of ``shn_mem`` and
@@ -1035,54 +1075,143 @@ run from an input to an output through logic alone, so they use both port
 budgets and the port latency has no effect on them. The 1.1 ps of
 ``shn_snp`` leaves no margin for the routed wires.
 
-Ingress unit floorplan
-----------------------
+Ingress and snoop unit floorplans
+---------------------------------
 
 ``shn_rx`` was laid out on commit 19e7fe4 and stopped in detailed routing
 after 110 minutes, with 4,284 violations left in the router's second pass
-and 13.6 GB in the router. Its floorplan shows the cause that was found.
+and 13.6 GB in the router. ``shn_snp`` reached 13.7 GB in its first pass.
+Both had a die of about 133 um by 133 um, set by the configuration's 40%
+core utilization and not by their macros.
 
-- The die is 132.9 um square. It is set by the 40% utilization of
-  6,660 um2 of cells, of which the seven beat RAM tiles
-  (``fakeregfile_32x46``, 6.1 um by 16.8 um) take 715 um2. The macros do not
-  set the die size, and the cells fill 39% of the core outside the macros
-  and their halos.
-- Each tile has all its 153 pins on M4 along one 16.8 um edge and blocks
-  M1 to M4 over its whole outline. The macro placer, with its 2 um halo, put
-  tiles 0 and 4 with their pin edges facing each other 4 um apart, so 306
-  nets had to leave a gap of 4 um by 16.8 um, where M4 ends at the other
-  tile and M5 has 83 tracks. The pin edge of tile 5 faced the back of tile 3,
-  also 4 um away. In ``shn_mem`` (six tiles) and ``shn_dbuf`` (fourteen) no
-  two pin edges face each other.
-- The utilization, the placement density of 0.55, the two router threads
-  and the platform's layer adjustment of 0.25 are those of the units that
-  routed, so they were left as they are.
+- The die of ``shn_rx`` is set by its cells (6,888 um2 in its netlist, of
+  which the seven beat RAM tiles take 577 um2). ``shn_snp`` has no macro at
+  its layout sizes.
+- Each ``fakeregfile_32x46`` tile of ``shn_rx`` has its 153 signal pins on
+  M4 along one 16.8 um edge and blocks M1 to M4 over its outline. The flow's
+  macro placer put two tiles pin edge to pin edge 4 um apart.
+  ``syn/shn_rx_macros.tcl`` now places the tiles in a row along the bottom
+  edge of the core, unmirrored, so that each pin edge faces a channel with
+  no tile behind it. ``place_macro`` puts every tile on the M4 track grid,
+  and 152 of the 154 pins of each tile lie on an M4 track.
+- The router runs with two threads (``SYN_CORES=2``) and the platform's
+  layer adjustment of 0.25, as in the units that routed.
 
-The router's memory grows through its first pass in every unit run here,
-so the 13.6 GB is not due to the violations alone (see Layouts to the
-global route). The report of the old run was not kept, so where its
-violations lay was not checked against the gaps above.
+The router's memory does not follow the cell count. Its size was sampled
+from the process every 20 s while ``make pnr_unit`` ran. The router of
+``shn_fmp``, on a die of 68.4 um by 68.4 um, grew from 0.7 GB to 2.8 GB in
+the first 20% of its first pass and to 3.8 GB at 90%. That of ``shn_rx`` at
+60% held 1.5 GB when the pass began and 8.6 GB at 20%, stayed there to 50%,
+and reached 11.1 GB at 80% and 11.7 GB at the end of the pass, as its
+violations grew. Its peak was 11.9 GB, in its second pass. The smaller die
+therefore took about 1.7 GB off the 13.6 GB of the run at 40%, less than its
+share of the area, and the memory is not set by the die alone.
 
-``syn/shn_rx_macros.tcl`` places the tiles in a row along the bottom edge
-of the core, unmirrored, 18.4 um apart, so that each pin edge faces a
-channel of 12.3 um with no tile behind it. The macro placer then finds every
-macro fixed and skips them.
+``shn_rx`` and ``shn_snp`` are therefore laid out at 60% core utilization
+and a placement density of 0.70 (``PNR_UTILIZATION_``\ *unit* and
+``PNR_DENSITY_``\ *unit*). The die of ``shn_rx`` is 112.2 um square, 71% of
+the area of the die at 40%, with its tiles 15.5 um apart and a channel of
+about 7.4 um before each pin edge. The die of ``shn_snp`` is 108.0 um
+square. Both global routes have no overflow (``shn_rx`` uses 40% of M2 and
+30% of M3). The port clocks were lowered to 100 ps and 80 ps before the
+layouts, because a smaller die may give a faster tree. Their global routes
+put the earliest register at BC at 111.8 ps and 92.9 ps, so the port clocks
+are below their trees.
 
-Units not laid out
-------------------
+``shn_rx`` then routed with no violation in six iterations and meets every
+check (see Unit layout results), so the tiles' channels and the denser
+placement route. Where the violations of the run on commit 19e7fe4 lay was
+not checked, because its report was not kept.
 
-``shn_snp`` (at ``PNR_PARAMS_shn_snp``) and ``shn_rx`` have been laid out
-to their global routes only (see Unit layout results).
+Tracker and filter modules
+--------------------------
 
-``shn_trk`` and ``shn_sf`` have not been laid out, whole or by sub-module.
-At the gate-test sizes their synthesized netlists have 108,906 and 219,878
-cells (``make pnr``, ``pnr_netlist``, on commit 518d6e4). The router held
-more than 8 GB in the first pass on units of 40,000 to 45,000 cells here, so
-neither unit fits whole beside the other jobs of these machines. Their kept
-sub-modules (``shn_trk_cam``, ``shn_trk_seq``, ``shn_trk_admit``,
-``shn_trk_out``, ``shn_trk_occ``, ``shn_sf_bank``, ``shn_sf_row_dec``,
-``shn_sf_maint_pick``, ``shn_sf_match`` and the rest) were not reached in
-the time available.
+``shn_trk`` and ``shn_sf`` are too large to lay out whole here. At the
+layout sizes their netlists have 120,367 cells and 216,303 cells with 176
+macros, from the synthesis step of their flows (``shn_trk_flat`` and
+``shn_sf_flat``, run as ``make pnr_unit`` runs it, on commit e740158). The
+detailed router took up to 13.8 GB on units of about 50,000 cells (see
+Ingress and snoop unit floorplans), and either unit has more than twice as
+many. ``make pnr`` lays out the modules that synthesis keeps under them
+instead. The tables give each kept module's cells in that netlist, with the
+kept modules below it.
+
+.. list-table:: Kept modules of ``shn_trk`` at the layout sizes
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Kept modules inside
+     - Laid out
+   * - ``shn_trk_admit``
+     - 31,709
+     - none
+     - ``PNR_UNIT=shn_trk_admit``
+   * - ``shn_trk_cam``
+     - 27,588
+     - none
+     - ``PNR_UNIT=shn_trk_cam``
+   * - ``shn_trk_seq``
+     - 19,467
+     - none (the 32 ``shn_trk_entry`` instances are flattened)
+     - ``PNR_UNIT=shn_trk_seq``
+   * - ``shn_trk_out``
+     - 18,140
+     - ``shn_ram_1r1w`` (8,876 cells of flops)
+     - ``PNR_UNIT=shn_trk_out``
+   * - ``shn_trk_stash``
+     - 4,254
+     - none
+     - ``PNR_UNIT=shn_trk_stash``
+   * - ``shn_trk``, own logic
+     - 19,209
+     - none (``shn_trk_occ`` and the encoders are flattened)
+     - not laid out
+
+.. list-table:: Kept modules of ``shn_sf`` at the layout sizes
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Kept modules inside
+     - Laid out
+   * - ``shn_sf_bank``, each of 4
+     - 32,064
+     - ``shn_ram_1p`` (5,208 cells with 44 ``fakeram7_64x28``),
+       ``shn_sf_row_enc`` (8,836)
+     - ``PNR_UNIT=shn_sf_bank``
+   * - ``shn_sf_row_dec``
+     - 24,620
+     - none
+     - ``PNR_UNIT=shn_sf_row_dec``
+   * - ``shn_sf_maint_pick``
+     - 8,168
+     - none
+     - ``PNR_UNIT=shn_sf_maint_pick``
+   * - ``shn_sf_match``
+     - 7,286
+     - 5 ``shn_plru16`` (419 each)
+     - ``PNR_UNIT=shn_sf_match``
+   * - ``shn_sf_count``
+     - 3,883
+     - none
+     - ``PNR_UNIT=shn_sf_count``
+   * - ``shn_sf_decide``
+     - 1,700
+     - none
+     - ``PNR_UNIT=shn_sf_decide``
+   * - ``shn_sf``, own logic
+     - 42,390
+     - none (``shn_sf_walk`` and ``shn_sf_init`` are flattened)
+     - not laid out
+
+The own logic of ``shn_trk`` (16% of its cells) and of ``shn_sf`` (20%) is
+not laid out. It is the logic of the unit's own file and of the small
+modules that synthesis flattens into it, so it exists only as part of the
+whole unit, which does not fit in memory. Its paths are checked only by the
+timing of the whole netlist in ``make synth``, before placement. The four
+banks of the filter are one module with the same parameters, so one layout
+serves all four.
 
 Gate-level tests
 ================
