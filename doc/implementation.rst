@@ -1205,6 +1205,90 @@ kept modules below it.
      - none (``shn_sf_walk`` and ``shn_sf_init`` are flattened)
      - not laid out
 
+The modules were laid out by ``make pnr_unit PNR_UNIT=... SYN_CORES=2``,
+one detailed router at a time, on the RTL of commit e740158. The commit
+column gives the clone's commit when the detailed route ran. The flow up to
+the global route ran on commit f0c4ff4 for ``shn_sf_decide`` and 2101a30 for
+``shn_sf_count`` and ``shn_sf_maint_pick`` and bcdde90 for ``shn_trk_stash``, which differ only in the
+layout settings of other units. The cells are the placed instances, with
+the wrapper's registers, buffers, tap cells and fillers.
+
+.. list-table:: Tracker and filter module layouts (``make pnr_unit``)
+   :header-rows: 1
+
+   * - Module
+     - Commit
+     - Utilization, port latency
+     - Cells
+     - Unrouted nets
+     - Router violations
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Flow time
+     - Peak memory
+   * - ``shn_sf_decide``
+     - bcdde90
+     - 40%, 0 ps
+     - 4,934
+     - 0
+     - 0
+     - 1,604.8 / 1,813.8
+     - 9.6 / 44.1
+     - 8 min
+     - 3.6 GB
+   * - ``shn_sf_count``
+     - bcdde90
+     - 15%, 50 ps
+     - 16,941
+     - 0
+     - 0
+     - 1,595.5 / 1,736.4
+     - 107.0 / 52.8
+     - 9 min
+     - 2.4 GB
+   * - ``shn_trk_stash``
+     - bcdde90
+     - 25%, 40 ps
+     - 14,449
+     - 0
+     - 0
+     - 493.1 / 842.9
+     - 101.1 / 49.4
+     - 10 min
+     - 3.5 GB
+   * - ``shn_sf_maint_pick``
+     - abb018c
+     - 40%, 50 ps
+     - 24,658
+     - 0
+     - 0
+     - 1,328.0 / 1,836.3
+     - 24.4 / 39.4
+     - 19 min
+     - 6.1 GB
+
+Each of these meets every check, and each routed tree reaches its earliest
+register at BC after its port clock (48.9 ps for ``shn_sf_decide``,
+54.6 ps for ``shn_sf_count``, 42.9 ps for ``shn_trk_stash`` and 80.9 ps for ``shn_sf_maint_pick``). The router of the
+smallest module took 3.6 GB, so a router's memory has a floor of several
+GB whatever the size of the unit.
+
+``shn_sf_count`` and ``shn_trk_stash`` have more ports than the edges of a
+die at 40% can hold (2,193 and 1,708 pins), and the flow's pin placer
+stopped. They are laid out at 15% and 25% (``PNR_UTILIZATION_``\ *unit*).
+With no port latency, the hold repair of ``shn_sf_match`` after its clock
+tree reached the flow's buffer limit, with the inputs of its wrapper's
+registers short of hold by up to 40 ps, so the modules take a port clock
+of 50 ps (``PNR_MODULE_LATENCY``). The global route of ``shn_trk_stash``
+put its earliest register at 35.8 ps at BC, so it takes 40 ps.
+
+``shn_sf_match``, ``shn_trk_out`` and ``shn_trk_seq`` were run to their
+global routes only (``make pnr_route_latency``, with no overflow), and
+``shn_trk_cam``, ``shn_trk_admit``, ``shn_sf_row_dec`` and ``shn_sf_bank``
+were not run, for lack of time with one router at a time. The global routes
+put the earliest register at BC at 64.8 ps, 72.9 ps and 69.0 ps, above the
+50 ps port clock.
+
 The own logic of ``shn_trk`` (16% of its cells) and of ``shn_sf`` (20%) is
 not laid out. It is the logic of the unit's own file and of the small
 modules that synthesis flattens into it, so it exists only as part of the
