@@ -111,7 +111,17 @@ GNU_TIME ?= /usr/bin/time
 # Units laid out one at a time, smallest first
 # The reduced top is too large to route on one machine, so each unit is laid out alone at the
 # reduced sizes. A unit with interface ports is laid out through its wrapper syn/UNIT_flat.sv.
-PNR_UNITS ?= shn_io shn_csr shn_rty shn_fmp shn_mem shn_rx shn_amo shn_snp shn_trk shn_sf shn_dbuf
+PNR_UNITS ?= shn_io shn_csr shn_rty shn_fmp shn_mem shn_rx shn_amo shn_snp shn_dbuf \
+	$(PNR_TRK_MODULES) $(PNR_SF_MODULES)
+
+# Modules laid out in place of the tracker and the filter
+# At the layout sizes shn_trk has 120,367 cells and shn_sf 216,303 and 176 macros, more than a
+# detailed router fits in memory here, so each module that synthesis keeps under them is laid out
+# alone. A module without a clock sits between the registers of its wrapper. The logic of
+# shn_trk and shn_sf outside these modules is not laid out.
+PNR_TRK_MODULES = shn_trk_stash shn_trk_out shn_trk_seq shn_trk_cam shn_trk_admit
+PNR_SF_MODULES = shn_sf_decide shn_sf_count shn_sf_match shn_sf_maint_pick shn_sf_row_dec \
+	shn_sf_bank
 PNR_UNIT ?=
 PNR_RUN_UNITS = $(if $(PNR_UNIT),$(PNR_UNIT),$(PNR_UNITS))
 PNR_DESIGN = $(if $(wildcard syn/$(PNR_UNIT)_flat.sv),$(PNR_UNIT)_flat,$(PNR_UNIT))
@@ -128,14 +138,40 @@ PNR_UNIT_PARAMS = $(or $(PNR_PARAMS_$(PNR_UNIT)),$(PNR_PARAMS))
 # earliest register's clock latency at BC in the unit's routed tree. shn_mem's is taken from its
 # previous routed layout. A unit with no routed layout yet takes the earliest register of its
 # global route, scaled by 1.267 as shn_mem's routed tree was, and rounded down to 10 ps.
+# shn_snp and shn_rx are laid out on smaller dies than their global routes were measured on, so
+# their values are set about 20% lower, to be checked against their new global routes.
 PNR_LATENCY_shn_mem ?= 120
 PNR_LATENCY_shn_dbuf ?= 80
-PNR_LATENCY_shn_snp ?= 110
-PNR_LATENCY_shn_rx ?= 150
+PNR_LATENCY_shn_snp ?= 80
+PNR_LATENCY_shn_rx ?= 100
+
+# Port clock of the tracker and filter modules
+# With no latency, the input registers of shn_sf_match's wrapper missed hold by up to 40 ps after
+# the clock tree, and the hold repair reached the flow's buffer limit. 50 ps is below the earliest
+# register of a small tree, which the global route and the routed check confirm for each module.
+PNR_MODULE_LATENCY ?= 50
+# shn_trk_stash's global route put its earliest register at 35.8 ps at BC, so it takes 40 ps.
+PNR_LATENCY_shn_trk_stash ?= 40
+$(foreach module,$(filter-out shn_sf_decide,$(PNR_TRK_MODULES) $(PNR_SF_MODULES)), \
+	$(eval PNR_LATENCY_$(module) ?= $(PNR_MODULE_LATENCY)))
 PNR_UNIT_LATENCY = $(or $(PNR_LATENCY_$(PNR_UNIT)),0)
 
+# Core utilization and placement density of the units with a smaller die
+# The detailed router's memory grows with the die area that it has routed in its first pass, not
+# with the cells, so these units are packed more tightly than the configuration's 40%.
+PNR_UTILIZATION_shn_rx ?= 60
+PNR_DENSITY_shn_rx ?= 0.70
+PNR_UTILIZATION_shn_snp ?= 60
+PNR_DENSITY_shn_snp ?= 0.70
+
+# Lower utilization of the modules with more ports than a die at 40% has room for on its edges
+PNR_UTILIZATION_shn_trk_stash ?= 25
+PNR_UTILIZATION_shn_sf_count ?= 15
+PNR_UNIT_FLOORPLAN = $(if $(PNR_UTILIZATION_$(PNR_UNIT)),CORE_UTILIZATION=$(PNR_UTILIZATION_$(PNR_UNIT))) \
+	$(if $(PNR_DENSITY_$(PNR_UNIT)),PLACE_DENSITY=$(PNR_DENSITY_$(PNR_UNIT)))
+
 PNR_UNIT_DESIGN = DESIGN_NAME=$(PNR_DESIGN) DESIGN_NICKNAME=shn_top \
-	VERILOG_TOP_PARAMS="$(PNR_UNIT_PARAMS)"
+	VERILOG_TOP_PARAMS="$(PNR_UNIT_PARAMS)" $(PNR_UNIT_FLOORPLAN)
 PNR_UNIT_FLOW = $(SYN_FLOW) FLOW_VARIANT=$(PNR_UNIT) $(PNR_UNIT_DESIGN) \
 	SHN_CLOCK_LATENCY=$(PNR_UNIT_LATENCY)
 PNR_UNIT_LOGS = $(SYN_LOGS)/$(PNR_UNIT)
