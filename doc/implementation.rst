@@ -757,7 +757,8 @@ netlist is built from (its own RTL files, the package and the includes) has
 changed between the layout's commit and the release's commit. The layouts
 below count in this way. They were run by
 ``make pnr_unit PNR_UNIT=... SYN_CORES=2`` on the shared 8-core machine, with
-the port clock and ``PNR_LATENCY_``\ *unit* at 0 ps for each of them. The
+the port clock, with ``PNR_LATENCY_``\ *unit* at 0 ps for each of them except
+``shn_rx``, whose port clock is 100 ps. The
 cells are the placed instances, with buffers, tap cells and fillers. The flow
 time is the sum of the flow's step times, and the peak memory is the largest
 of any step, which is the detailed router's.
@@ -819,11 +820,22 @@ of any step, which is the detailed router's.
      - 46.9 / 9.6
      - 75 min
      - 6.6 GB
+   * - ``shn_rx``, 60% utilization, 100 ps
+     - f0c4ff4
+     - 97,013
+     - 0
+     - 0
+     - 531.6 / 1,234.3
+     - 47.8 / 0.4
+     - 91 min
+     - 11.9 GB
 
 Each of these meets every routed check. The logs of the three layouts on
 commit 19f5255 were lost when the machine restarted, and their figures are
 taken from the flow's printed result lines as they were copied then.
 ``shn_fmp`` and ``shn_amo`` ran side by side, beside testbench builds.
+``shn_rx`` is described below. The tracker and filter modules that count are
+in Tracker and filter modules.
 
 The layouts below met every routed check too, but the package or the
 unit's files have changed since their commits, so they no longer count and
@@ -864,16 +876,6 @@ from 30b9ca7 only in the port latencies and the latency targets.
      - 76.3 / 43.1
      - 75 min
      - 11.3 GB
-   * - ``shn_rx``, 60% utilization
-     - f0c4ff4
-     - 100 ps
-     - 97,013
-     - 0
-     - 0
-     - 531.6 / 1,234.3
-     - 47.8 / 0.4
-     - 91 min
-     - 11.9 GB
 
 ``shn_mem`` meets every check. Its routed tree reaches the earliest register
 after 211.7 ps at WC and 124.0 ps at BC, both later than the 120 ps port
@@ -1277,7 +1279,11 @@ kept modules below it.
      - not laid out
 
 The modules were laid out by ``make pnr_unit PNR_UNIT=... SYN_CORES=2``,
-one detailed router at a time, on the RTL of commit e740158. The commit
+one detailed router at a time, on the RTL of commit e740158. The files of
+the four modules in the table below have not changed since, so their
+layouts count. ``shn_sf_match`` and ``shn_sf_row_dec`` have changed since
+e740158 (the miss on all-poisoned ways and the scrub of a lost XOR word),
+so a layout of either must be run on the present RTL. The commit
 column gives the clone's commit when the detailed route ran. The flow up to
 the global route ran on commit f0c4ff4 for ``shn_sf_decide`` and 2101a30 for
 ``shn_sf_count`` and ``shn_sf_maint_pick`` and bcdde90 for ``shn_trk_stash``, which differ only in the
