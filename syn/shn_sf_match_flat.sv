@@ -31,6 +31,7 @@ module shn_sf_match_flat
     output logic    [       WAY_W-1:0] error_way,
     output logic                       need_alloc,
     output logic                       no_candidate,
+    output logic                       mask_poisoned,
     output logic                       evicts,
     output logic                       target_valid,
     output logic    [       WAY_W-1:0] target_way,
@@ -71,6 +72,7 @@ module shn_sf_match_flat
   logic    [       WAY_W-1:0] error_way_d;
   logic                       need_alloc_d;
   logic                       no_candidate_d;
+  logic                       mask_poisoned_d;
   logic                       evicts_d;
   logic                       target_valid_d;
   logic    [       WAY_W-1:0] target_way_d;
@@ -133,6 +135,7 @@ module shn_sf_match_flat
       .error_way    (error_way_d),
       .need_alloc   (need_alloc_d),
       .no_candidate (no_candidate_d),
+      .mask_poisoned(mask_poisoned_d),
       .evicts       (evicts_d),
       .target_valid (target_valid_d),
       .target_way   (target_way_d),
@@ -157,6 +160,7 @@ module shn_sf_match_flat
     error_way     <= error_way_d;
     need_alloc    <= need_alloc_d;
     no_candidate  <= no_candidate_d;
+    mask_poisoned <= mask_poisoned_d;
     evicts        <= evicts_d;
     target_valid  <= target_valid_d;
     target_way    <= target_way_d;

@@ -18,6 +18,8 @@ module shn_sf_row_dec_flat
     output logic                     state_lost,
     output logic                     tag_rebuilt,
     output logic                     tag_poisoned,
+    output logic                     xor_lost,
+    output logic                     way_in_error,
     output logic    [     WAY_W-1:0] error_way
 );
 
@@ -27,6 +29,8 @@ module shn_sf_row_dec_flat
   logic                     state_lost_d;
   logic                     tag_rebuilt_d;
   logic                     tag_poisoned_d;
+  logic                     xor_lost_d;
+  logic                     way_in_error_d;
   logic    [     WAY_W-1:0] error_way_d;
 
   // Register the inputs
@@ -43,6 +47,8 @@ module shn_sf_row_dec_flat
       .state_lost  (state_lost_d),
       .tag_rebuilt (tag_rebuilt_d),
       .tag_poisoned(tag_poisoned_d),
+      .xor_lost    (xor_lost_d),
+      .way_in_error(way_in_error_d),
       .error_way   (error_way_d)
   );
 
@@ -53,6 +59,8 @@ module shn_sf_row_dec_flat
     state_lost   <= state_lost_d;
     tag_rebuilt  <= tag_rebuilt_d;
     tag_poisoned <= tag_poisoned_d;
+    xor_lost     <= xor_lost_d;
+    way_in_error <= way_in_error_d;
     error_way    <= error_way_d;
   end
 
