@@ -177,10 +177,10 @@ of `dv/scale_tests.txt` in the list.
 | Area at full size, macros included, same run | none | 225,805.7 um2 | `make synth` |
 | Worst setup slack at WC, 360 MHz, before placement, same run | 0 ps or more | 120.8 ps | `make synth` |
 | Worst hold slack at BC, before placement, same run | 0 ps or more | -2.0 ps (missed) | `make synth` |
-| Units laid out with every net routed and no router violation | every unit | `shn_csr`, `shn_io`, `shn_rty`, `shn_fmp`, `shn_amo` on the constraint file of release 1.0, and `shn_mem` and `shn_dbuf` with the port clock (7 of 11) | `make pnr`, `make pnr_unit` (`shn_mem`, `shn_dbuf`) |
-| Worst setup slack at WC and BC of the laid-out units | 0 ps or more | 318.2 / 995.5 ps (`shn_csr`), 623.7 / 1,333.7 ps (`shn_io`), 687.9 / 1,310.9 ps (`shn_rty`), 477.4 / 833.0 ps (`shn_fmp`), 242.3 / 655.5 ps (`shn_amo`), 585.4 / 840.6 ps (`shn_mem`), 85.8 / 625.3 ps (`shn_dbuf`) | `make pnr`, `make pnr_unit` (`shn_mem`, `shn_dbuf`) |
-| Worst hold slack at WC and BC of the laid-out units | 0 ps or more | 49.2 / 46.2 ps (`shn_csr`), 34.4 / 51.6 ps (`shn_io`), 86.3 / 51.5 ps (`shn_rty`), 21.9 / 49.6 ps (`shn_fmp`), 46.9 / 9.6 ps (`shn_amo`), 78.4 / 40.6 ps (`shn_mem`), 76.3 / 43.1 ps (`shn_dbuf`) | `make pnr`, `make pnr_unit` (`shn_mem`, `shn_dbuf`) |
-| Worst setup / hold slack after global routing, not yet routed in detail | 0 ps or more when routed | 392.3 / 11.4 ps (`shn_rx`, port clock 150 ps), 4.2 / 51.2 ps (`shn_snp`, port clock 110 ps) | `make pnr_route_latency`, global route report |
+| Units laid out with every net routed and no router violation, on commits whose files still hold | every unit | `shn_csr`, `shn_io`, `shn_rty`, `shn_fmp`, `shn_amo`, `shn_rx`, and the modules `shn_sf_decide`, `shn_sf_count`, `shn_sf_maint_pick` and `shn_trk_stash` (6 of 11 units) | `make pnr_unit` |
+| Worst setup slack at WC and BC of the laid-out units | 0 ps or more | 267.7 / 1,000.6 ps (`shn_csr`), 623.7 / 1,333.7 ps (`shn_io`), 757.2 / 1,404.6 ps (`shn_rty`), 471.6 / 827.4 ps (`shn_fmp`), 242.3 / 655.5 ps (`shn_amo`), 531.6 / 1,234.3 ps (`shn_rx`), 493.1 / 842.9 ps (`shn_trk_stash`), at least 1,328.0 / 1,736.4 ps (the three filter modules) | `make pnr_unit` |
+| Worst hold slack at WC and BC of the laid-out units | 0 ps or more | 67.1 / 54.0 ps (`shn_csr`), 34.4 / 51.6 ps (`shn_io`), 72.3 / 51.5 ps (`shn_rty`), 29.2 / 50.6 ps (`shn_fmp`), 46.9 / 9.6 ps (`shn_amo`), 47.8 / 0.4 ps (`shn_rx`), 101.1 / 49.4 ps (`shn_trk_stash`), at least 9.6 / 39.4 ps (the three filter modules) | `make pnr_unit` |
+| Worst setup / hold slack after global routing, not yet routed in detail | 0 ps or more when routed | 1.6 / 42.8 ps (`shn_snp`, commit f0c4ff4, port clock 80 ps) | `make pnr_route_latency`, global route report |
 | Control outputs known after reset, netlist at the gate-test sizes (568,111 cells) | all | all, in each of 64 cycles | `make pnr` (`pnr_netlist`) |
 | Line test on the netlist at the gate-test sizes | pass | pass | `make pnr` (`pnr_netlist`) |
 
@@ -246,27 +246,23 @@ is known. The release has these open points:
 - Layout. `make pnr` lays out the block unit by unit at reduced sizes, from
   one configuration and one constraint file, because the reduced top has far
   more cells than routes on these machines. Port delays count from a virtual
-  clock with the unit's clock tree latency. `shn_csr`, `shn_io` and
-  `shn_rty` were laid out with it on commit 19f5255 (`make pnr_unit`), their
-  files have not changed since, so those layouts count, and each meets every
-  routed check with no unrouted net and no router violation (setup slack at
-  WC 267.7, 623.7 and 757.2 ps, hold slack at BC 54.0, 51.6 and 51.5 ps).
-  `shn_fmp` and `shn_amo` have layouts only on the constraint file of
-  release 1.0. Their runs with the port clock were lost when the machine
-  restarted and have not been rerun. `shn_mem` and
-  `shn_dbuf` met every routed check with the port clock, but the package
-  and the data buffer have changed since, so both must be laid out again
-  before a release. The detailed router grows past 8 GB in its first pass
-  (10.5 GB for `shn_mem`, 11.3 GB for `shn_dbuf`), so one router runs at a
-  time beside small jobs. `shn_snp` and `shn_rx` take their port clocks from
-  their global routes and have no routed result yet. The router of `shn_snp`
-  grew to 13.7 GB in its first pass and was stopped by the out-of-memory
-  handler beside another job, and its second run stopped without a result
-  in its first optimization iteration. `shn_rx` places its beat RAM tiles
-  from its own script, because the macro placer had put two tiles pin edge
-  to pin edge 4 um apart, and whether that removes its router violations is
-  not yet shown. `shn_trk` and `shn_sf` have not been laid out whole or by
-  sub-module (`doc/implementation.rst`, Unit layout results).
+  clock with the unit's clock tree latency. A layout counts while the unit's
+  own files, the package and the includes are unchanged since its commit.
+  `shn_csr`, `shn_io` and `shn_rty` (commit 19f5255), `shn_fmp` and
+  `shn_amo` (e740158), `shn_rx` (f0c4ff4, at 60% utilization) and the
+  filter and tracker modules `shn_sf_decide`, `shn_sf_count`,
+  `shn_sf_maint_pick` and `shn_trk_stash` count, each with no unrouted net,
+  no router violation and slack of zero or more at WC and BC. `shn_rx` holds
+  hold at BC by only 0.4 ps. `shn_mem` and `shn_dbuf` met every check on
+  earlier commits, but the package and the data buffer have changed since,
+  so both must be laid out again. `shn_snp` has a global route only, with
+  1.6 ps of setup slack there. `shn_trk` and `shn_sf` do not fit in memory
+  whole, so they are laid out by kept module, and of those only the four
+  above have routed. Their own logic (19,209 and 42,390 cells) exists only
+  inside the whole unit and is not laid out. One detailed router (up to
+  13.7 GB) or one testbench verilation (near 14 GB) fits at a time, which
+  limits how many layouts run in a session (`pnr_units_not_run`,
+  `pnr_router_memory`, and `doc/implementation.rst`, Unit layout results).
 - Setup is met at full size before placement with 120.8 ps of slack at WC
   (`make synth` on commit a2efee3, 858,354 cells, 225,805.7 um2). Hold
   misses by 2.0 ps at BC before placement, at the snoop queue's target RAM,
