@@ -269,8 +269,9 @@ is known. The release has these open points:
   whose write data comes straight from a flop. The layout flow's hold repair
   is left to pad it, which has been seen to work only in the units laid out.
 - Stashing is built and its directed tests pass, but it is not yet release
-  1.1, because of the set reservation above, which its two-way random run
-  showed, and because these points are open:
+  1.1, because `make scale` (the 200,000-transaction runs with stashing) and
+  `make mutants_top` have not run on the tree with the reservation order and
+  the miss served in I, and because these points are open:
   - `stash_review_s7` passes because the home offers the later write only
     after the first one has ended, so the target's decline in its transient
     state is checked only by `make model`.
