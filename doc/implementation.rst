@@ -758,7 +758,7 @@ changed between the layout's commit and the release's commit. The layouts
 below count in this way. They were run by
 ``make pnr_unit PNR_UNIT=... SYN_CORES=2`` on the shared 8-core machine, with
 the port clock, with ``PNR_LATENCY_``\ *unit* at 0 ps for each of them except
-``shn_rx``, whose port clock is 100 ps. The
+``shn_mem`` and ``shn_rx``, whose port clocks are 120 ps and 100 ps. The
 cells are the placed instances, with buffers, tap cells and fillers. The flow
 time is the sum of the flow's step times, and the peak memory is the largest
 of any step, which is the detailed router's.
@@ -820,6 +820,15 @@ of any step, which is the detailed router's.
      - 46.9 / 9.6
      - 75 min
      - 6.6 GB
+   * - ``shn_mem``, 120 ps
+     - e740158
+     - 89,520
+     - 0
+     - 0
+     - 585.4 / 840.6
+     - 78.4 / 40.6
+     - 37 min
+     - 11.0 GB
    * - ``shn_rx``, 60% utilization, 100 ps
      - f0c4ff4
      - 97,013
@@ -834,7 +843,10 @@ Each of these meets every routed check. The logs of the three layouts on
 commit 19f5255 were lost when the machine restarted, and their figures are
 taken from the flow's printed result lines as they were copied then.
 ``shn_fmp`` and ``shn_amo`` ran side by side, beside testbench builds.
-``shn_rx`` is described below. The tracker and filter modules that count are
+``shn_mem`` came out with the same figures as its layout on commit c6d6530
+below, from the same netlist, and its flow time counts its steps up to the
+global route, which ran beside other layouts. ``shn_rx`` is described below.
+The tracker and filter modules that count are
 in Tracker and filter modules.
 
 The layouts below met every routed check too, but the package or the

@@ -177,9 +177,9 @@ of `dv/scale_tests.txt` in the list.
 | Area at full size, macros included, same run | none | 225,805.7 um2 | `make synth` |
 | Worst setup slack at WC, 360 MHz, before placement, same run | 0 ps or more | 120.8 ps | `make synth` |
 | Worst hold slack at BC, before placement, same run | 0 ps or more | -2.0 ps (missed) | `make synth` |
-| Units laid out with every net routed and no router violation, on commits whose files still hold | every unit | `shn_csr`, `shn_io`, `shn_rty`, `shn_fmp`, `shn_amo`, `shn_rx`, and the modules `shn_sf_decide`, `shn_sf_count`, `shn_sf_maint_pick` and `shn_trk_stash` (6 of 11 units) | `make pnr_unit` |
-| Worst setup slack at WC and BC of the laid-out units | 0 ps or more | 267.7 / 1,000.6 ps (`shn_csr`), 623.7 / 1,333.7 ps (`shn_io`), 757.2 / 1,404.6 ps (`shn_rty`), 471.6 / 827.4 ps (`shn_fmp`), 242.3 / 655.5 ps (`shn_amo`), 531.6 / 1,234.3 ps (`shn_rx`), 493.1 / 842.9 ps (`shn_trk_stash`), at least 1,328.0 / 1,736.4 ps (the three filter modules) | `make pnr_unit` |
-| Worst hold slack at WC and BC of the laid-out units | 0 ps or more | 67.1 / 54.0 ps (`shn_csr`), 34.4 / 51.6 ps (`shn_io`), 72.3 / 51.5 ps (`shn_rty`), 29.2 / 50.6 ps (`shn_fmp`), 46.9 / 9.6 ps (`shn_amo`), 47.8 / 0.4 ps (`shn_rx`), 101.1 / 49.4 ps (`shn_trk_stash`), at least 9.6 / 39.4 ps (the three filter modules) | `make pnr_unit` |
+| Units laid out with every net routed and no router violation, on commits whose files still hold | every unit | `shn_csr`, `shn_io`, `shn_rty`, `shn_fmp`, `shn_amo`, `shn_mem`, `shn_rx`, and the modules `shn_sf_decide`, `shn_sf_count`, `shn_sf_maint_pick` and `shn_trk_stash` (7 of 11 units) | `make pnr_unit` |
+| Worst setup slack at WC and BC of the laid-out units | 0 ps or more | 267.7 / 1,000.6 ps (`shn_csr`), 623.7 / 1,333.7 ps (`shn_io`), 757.2 / 1,404.6 ps (`shn_rty`), 471.6 / 827.4 ps (`shn_fmp`), 242.3 / 655.5 ps (`shn_amo`), 585.4 / 840.6 ps (`shn_mem`), 531.6 / 1,234.3 ps (`shn_rx`), 493.1 / 842.9 ps (`shn_trk_stash`), at least 1,328.0 / 1,736.4 ps (the three filter modules) | `make pnr_unit` |
+| Worst hold slack at WC and BC of the laid-out units | 0 ps or more | 67.1 / 54.0 ps (`shn_csr`), 34.4 / 51.6 ps (`shn_io`), 72.3 / 51.5 ps (`shn_rty`), 29.2 / 50.6 ps (`shn_fmp`), 46.9 / 9.6 ps (`shn_amo`), 78.4 / 40.6 ps (`shn_mem`), 47.8 / 0.4 ps (`shn_rx`), 101.1 / 49.4 ps (`shn_trk_stash`), at least 9.6 / 39.4 ps (the three filter modules) | `make pnr_unit` |
 | Worst setup / hold slack after global routing, not yet routed in detail | 0 ps or more when routed | 1.6 / 42.8 ps (`shn_snp`, commit f0c4ff4, port clock 80 ps) | `make pnr_route_latency`, global route report |
 | Control outputs known after reset, netlist at the gate-test sizes (568,111 cells) | all | all, in each of 64 cycles | `make pnr` (`pnr_netlist`) |
 | Line test on the netlist at the gate-test sizes | pass | pass | `make pnr` (`pnr_netlist`) |
@@ -249,13 +249,13 @@ is known. The release has these open points:
   clock with the unit's clock tree latency. A layout counts while the unit's
   own files, the package and the includes are unchanged since its commit.
   `shn_csr`, `shn_io` and `shn_rty` (commit 19f5255), `shn_fmp` and
-  `shn_amo` (e740158), `shn_rx` (f0c4ff4, at 60% utilization) and the
+  `shn_amo` and `shn_mem` (e740158), `shn_rx` (f0c4ff4, at 60% utilization) and the
   filter and tracker modules `shn_sf_decide`, `shn_sf_count`,
   `shn_sf_maint_pick` and `shn_trk_stash` count, each with no unrouted net,
   no router violation and slack of zero or more at WC and BC. `shn_rx` holds
-  hold at BC by only 0.4 ps. `shn_mem` and `shn_dbuf` met every check on
-  earlier commits, but the package and the data buffer have changed since,
-  so both must be laid out again. `shn_snp` has a global route only, with
+  hold at BC by only 0.4 ps. `shn_dbuf` met every check on an earlier
+  commit, but the package and the data buffer have changed since, so it
+  must be laid out again. `shn_snp` has a global route only, with
   1.6 ps of setup slack there. `shn_trk` and `shn_sf` do not fit in memory
   whole, so they are laid out by kept module, and of those only the four
   above have routed. Their own logic (19,209 and 42,390 cells) exists only
