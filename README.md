@@ -240,9 +240,9 @@ is known. The release has these open points:
   until software runs the poisoned-way clear. The home serves it in state I
   without a filter entry after its sweep victim (`doc/interface.rst`,
   Poisoned way mask), so a CA that wanted to write gets no ownership and
-  must ask again after the clear (`err_poison_mask`). Its new top-level
-  test was run only on the design with the change, and its unit case failed
-  on the filter without it.
+  must ask again after the clear (`err_poison_mask`). That test passes on
+  the design with the change and hit its 100,000-cycle watchdog on the RTL
+  of commit e740158, and its unit case failed on the filter without it.
 - Layout. `make pnr` lays out the block unit by unit at reduced sizes, from
   one configuration and one constraint file, because the reduced top has far
   more cells than routes on these machines. Port delays count from a virtual
