@@ -1502,7 +1502,9 @@ clean set with a second way and checks that a read, a read unique and an
 upgrade of partition 2 there are each served in I within 200 cycles, with no
 entry, victim or reservation, before the clear, and that a read of partition
 2 takes way 12 in E after it. With the filter of the tree before that change,
-seeds 1 to 3 failed those checks with the miss replayed as all-busy.
+seeds 1 to 3 failed those checks with the miss replayed as all-busy, and the
+top-level test ``err_poison_mask`` hit its 100,000-cycle watchdog on the RTL
+of commit e740158.
 
 With that fixed, seed 9 showed a fault of the filter. At cycle 21,313 a read
 in HP4 made an idle way with a lost state word of set 12 an error victim and
