@@ -919,9 +919,9 @@ module shn_sf
   // A lookup that replays for another cause keeps its place. One that finds no way to reserve
   // gives it up, so that it cannot hold back the lookups behind it.
   assign queue_push = queue_refused && !resv_take && !queued && !queue_holder;
-  assign queue_remove = queued && (resv_take || (queue_lookup && !replay)
-                                   || (queue_lookup && replay && replay_cause == RPL_ALL_BUSY
-                                       && !hp4_reserve_valid));
+  assign queue_remove = queued && (resv_take
+                                   || (queue_lookup && (!replay || (replay_cause == RPL_ALL_BUSY
+                                                                    && !hp4_reserve_valid))));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

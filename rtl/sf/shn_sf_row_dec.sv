@@ -33,6 +33,7 @@ module shn_sf_row_dec
   logic [   SF_WAYS-1:0]                      tag_double;
   logic [   SF_WAYS-1:0]                      state_single;
   logic [   SF_WAYS-1:0]                      state_double;
+  logic [   SF_WAYS-1:0]                      ways_in_error;
   logic [TAG_DATA_W-1:0]                      xor_data;
   logic                                       xor_single;
   logic                                       xor_double;
@@ -171,8 +172,9 @@ module shn_sf_row_dec
   end
 
   // Name the lowest way with an error
-  assign way_in_error = (tag_single | tag_double | state_single | state_double) != '0;
-  assign error_way = lowest_way(tag_single | tag_double | state_single | state_double);
+  assign ways_in_error = tag_single | tag_double | state_single | state_double;
+  assign way_in_error = ways_in_error != '0;
+  assign error_way = lowest_way(ways_in_error);
 
   // Report
   // A lost tag XOR word alone is reported with the rebuilt tags, and the next row write
