@@ -264,6 +264,10 @@ module shn_mem_tb;
   int r_wait = 0;
   int b_wait = 0;
 
+  // Directed issue and cancel, set at the falling edge for the next cycle
+  int directed_issue = -1;
+  int directed_cancel = -1;
+
   // Counts that show each check ran
   int unsigned fills_checked = 0;
   int unsigned read_dones = 0;
@@ -290,6 +294,9 @@ module shn_mem_tb;
   int unsigned write_ids_full = 0;
   int unsigned interleaved_r = 0;
   int unsigned flow_checked = 0;
+  int unsigned sweep_reissues = 0;
+  int unsigned reissues_at_pop = 0;
+  int unsigned reissues_in_stage = 0;
   int last_r_id = -1;
 
   // Clear the model on reset
@@ -756,7 +763,12 @@ module shn_mem_tb;
     // Speculative reads and cancels
     issue_now  = 1'b0;
     cancel_now = 1'b0;
-    if (!quiet && (first || chance(p_cancel))) begin
+    if (directed_cancel >= 0) begin
+      if (!reads[directed_cancel].wanted) fail($sformatf("directed cancel of idle tracker %0d", directed_cancel));
+      cancel_now = 1'b1;
+      cancel_trk_now = directed_cancel;
+      directed_cancel = -1;
+    end else if (!quiet && (first || chance(p_cancel))) begin
       list.delete();
       for (int index = 0; index < TRACKERS; index++) if (reads[index].wanted) list.push_back(index);
       trk = pick(list);
@@ -765,12 +777,20 @@ module shn_mem_tb;
         cancel_trk_now = trk;
       end
     end
-    if (!quiet && (first || chance(p_issue))) begin
+    if (directed_issue >= 0 || (!quiet && (first || chance(p_issue)))) begin
       list.delete();
       for (int index = 0; index < TRACKERS; index++) begin
-        if (!reads[index].wanted && !writes[index].busy && trk_request != index) list.push_back(index);
+        if (!reads[index].wanted && !writes[index].busy && trk_request != index
+            && !(cancel_now && cancel_trk_now == index)) begin
+          list.push_back(index);
+        end
       end
       trk = pick(list);
+      if (directed_issue >= 0) begin
+        trk = directed_issue;
+        if (reads[trk].wanted || writes[trk].busy) fail($sformatf("directed issue of busy tracker %0d", trk));
+        directed_issue = -1;
+      end
       line = free_line();
       if (trk >= 0 && line >= 0) begin
         issue_now = 1'b1;
@@ -995,6 +1015,14 @@ module shn_mem_tb;
   endtask
 
   task automatic reset_for(input int count);
+    int reads_open;
+    int writes_open;
+    reads_open = 0;
+    writes_open = 0;
+    for (int index = 0; index < TRACKERS; index++) reads_open += int'(reads[index].wanted);
+    for (int index = 0; index < KEYS; index++) writes_open += int'(writes[index].busy);
+    $display("reset for %0d cycles at cycle %0d with %0d reads and %0d writes open", count, cycle, reads_open,
+             writes_open);
     reset_hold = 1'b1;
     run_cycles(count);
     reset_hold = 1'b0;
@@ -1002,12 +1030,9 @@ module shn_mem_tb;
   endtask
 
   // Wait until every read and write has finished
-  task automatic drain(input string what);
+  task automatic wait_idle(input int limit);
     int busy;
-    quiet = 1'b1;
-    mix(0, 0, 0, 100, 100, 100, 100, 1, 4, 1, 4);
-    p_dbuf_ready = 100;
-    for (int wait_cycles = 0; wait_cycles < 4000; wait_cycles++) begin
+    for (int wait_cycles = 0; wait_cycles < limit; wait_cycles++) begin
       @(posedge clk);
       busy = 0;
       for (int index = 0; index < TRACKERS; index++) busy += int'(reads[index].wanted);
@@ -1017,6 +1042,13 @@ module shn_mem_tb;
       if (busy == 0 && trk_done_queue.size() == 0 && vic_done_queue.size() == 0) break;
     end
     run_cycles(8);
+  endtask
+
+  task automatic drain(input string what);
+    quiet = 1'b1;
+    mix(0, 0, 0, 100, 100, 100, 100, 1, 4, 1, 4);
+    p_dbuf_ready = 100;
+    wait_idle(4000);
     for (int index = 0; index < TRACKERS; index++) begin
       if (reads[index].wanted) fail($sformatf("%s: read of tracker %0d left", what, index));
     end
@@ -1032,6 +1064,35 @@ module shn_mem_tb;
     end
     $display("%s: drained at cycle %0d, %0d fills and %0d write beats checked so far", what, cycle,
              fills_checked, w_beats_checked);
+    quiet = 1'b0;
+  endtask
+
+  // Issue a tracker again at every delay after its cancel
+  // Every tracker reads while AR stalls, so the cancelled read waits in the queue, and the new
+  // issue meets the old entry in the queue, at its pop, in the stage or after its AR.
+  task automatic reissue_sweep(input int target);
+    quiet = 1'b1;
+    for (int delay = 0; delay < 32; delay++) begin
+      mix(0, 0, 0, 100, 0, 100, 100, 1, 6, 1, 4);
+      for (int trk = 0; trk < TRACKERS; trk++) begin
+        @(negedge clk);
+        directed_issue = trk;
+      end
+      @(negedge clk);
+      directed_cancel = target;
+      @(negedge clk);
+      p_arready = 100;
+      repeat (delay) @(negedge clk);
+      directed_issue = target;
+      sweep_reissues++;
+      @(negedge clk);
+      if (u_mem.u_rd.queue_pop && u_mem.u_rd.queue_head == TRK_W'(target)) reissues_at_pop++;
+      if (u_mem.u_rd.stage_valid && u_mem.u_rd.stage_trk == TRK_W'(target)) reissues_in_stage++;
+      wait_idle(600);
+      for (int index = 0; index < TRACKERS; index++) begin
+        if (reads[index].wanted) fail($sformatf("reissue sweep delay %0d: read of tracker %0d left", delay, index));
+      end
+    end
     quiet = 1'b0;
   endtask
 
@@ -1106,6 +1167,11 @@ module shn_mem_tb;
     run_cycles(1500);
     drain("after second reset");
 
+    $display("phase issue again after a cancel at every delay");
+    reissue_sweep(TRACKERS / 2);
+    reissue_sweep(2);
+    drain("after reissue sweep");
+
     $display("phase mixed traffic with errors");
     p_read_error = 30;
     p_write_error = 30;
@@ -1123,6 +1189,8 @@ module shn_mem_tb;
              read_error_events, write_error_events, data_error_events, stray_read_events, stray_write_events);
     $display("DAT_IN beats: %0d stored, %0d dropped, %0d held; %0d resets, %0d first-cycle accesses",
              datin_stored, datin_dropped, datin_held, resets, first_cycle_accesses);
+    $display("%0d directed issues after a cancel, %0d of them at the old entry's pop and %0d in its stage",
+             sweep_reissues, reissues_at_pop, reissues_in_stage);
     $display("%0d cycles with every read ID busy, %0d with every write ID busy, %0d interleaved R beats",
              read_ids_full, write_ids_full, interleaved_r);
     if (fills_checked == 0 || read_dones == 0 || read_done_errors == 0 || cancels == 0
