@@ -13,8 +13,9 @@ task in ``dv/tests/`` that runs on a fixed seed and passes only when it
 prints ``PASS`` with no error from the scoreboard, the reference model, the
 testbench checker or an assertion, within its cycle watchdog.
 
-The filter and pool, the tracker, the I/O and atomic units, the registers and
-the common cells also have unit testbenches in ``dv/unit/``.
+The filter and pool, the tracker, the I/O and atomic units, the memory
+master, the registers and the common cells also have unit testbenches in
+``dv/unit/``.
 
 Running the tests
 -----------------
@@ -1658,6 +1659,10 @@ Unit tests
        atomics, byte-enable merge, stashing writes, wrong, stray and late
        answers to a stash offer, fills that come after the line is final and
        must leave it unchanged, an uncorrectable stash beat)
+   * - ``mem``
+     - the memory master against an AXI4 memory model, with speculative
+       reads, cancels, tracker and victim writes, write-back buffer beats,
+       AXI error responses and stray IDs (see Memory master unit test)
 
 Before it builds, the ``csr`` unit test runs ``dv/unit/csr/check_regs.py``,
 which reads the register map, the ``STATUS`` fields, the interrupt bits and
@@ -1691,6 +1696,73 @@ Each mutant of ``make mutants`` runs in a copy of ``rtl/``, ``dv/``,
 fails this check, so every register mutant would count as killed. Run in a
 copy of ``rtl/`` and ``dv/`` alone, the equivalent mutant m18 was reported as
 killed by ``unit:csr``, and in the full copy it survives as it should.
+
+Memory master unit test
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``mem`` unit test (``dv/unit/mem/run.sh BUILD [SEED]``) builds
+``shn_mem`` with 16 trackers, 4 victim slots and 8 read and 8 write IDs, so
+that the ID tables and the read queue fill within a few hundred cycles. The
+testbench plays the home pipeline, the tracker, the snoop unit and the data
+buffer on the unit's interface ports, and an AXI4 memory model on its AXI
+ports. The memory model returns the beats of different read IDs interleaved,
+with random latency and backpressure on every channel, and answers with
+OKAY, EXOKAY, SLVERR and DECERR. Like ``shn_top``, the testbench gates the
+AXI valid and ready signals with ``rst_n``.
+
+Speculative reads and cancels are drawn per tracker over a pool of 24
+lines. A cancel can come at any time after the issue: while the read is
+queued, in the cycle of its AR, after the AR, or while its beats wait for
+the data buffer. The stimulus keeps the rules that the tracker keeps
+(AXI4 master, lines): at most one read whose data is used and no write on a
+line at a time, while a cancelled read may still be outstanding beside a
+write of its line. DAT_IN beats go to the victim slots, some of them dropped
+or held by the snoop unit, and beats for trackers pass by the buffer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Port
+     - What the testbench checks
+   * - fill and read completion
+     - every fill beat names a tracker whose read is owed, comes once and
+       carries the memory line. The completion follows both beats, carries
+       the error flag of the burst, and never comes after a cancel.
+   * - AR, AW, W
+     - burst shape, cache and protection fields, line-aligned addresses of
+       owed reads and accepted writes, IDs below the table size and unique
+       while outstanding, W in AW order and never valid ahead of its AW, all
+       strobes set, ``axi_wlast`` on the second beat, and the data of the
+       data buffer or of the write-back buffer slot as written through
+       DAT_IN
+   * - R and B
+     - ``axi_rready`` and ``axi_bready`` high in the first cycle after
+       reset. While AR, AW and W stall and the data buffer takes every fill,
+       R and B are taken within eight cycles.
+   * - write completions
+     - the ``htid`` and error flag of each B, in order, within three cycles.
+       A tracker write's flag also carries an uncorrectable data buffer
+       beat.
+   * - ``err_events``
+     - one read error per failed burst with its line, also for a cancelled
+       read, one write error per failed B with its line, a data error for
+       each uncorrectable data buffer beat, and one unexpected ID event for
+       each R or B beat with an ID that has nothing outstanding
+   * - reset
+     - valid outputs, completions, events and ``ready_wbb`` low in reset
+
+The run passes through mixed traffic, read ID exhaustion with every tracker
+queued, a cancel storm under fill backpressure, write backpressure with
+every write ID busy, the R and B flow check, and two resets in mid-traffic
+with an issue, a tracker write, a DAT_IN beat and a stray R and B in the
+first cycle after each. A directed sweep issues every tracker while AR
+stalls, cancels one, and issues it again 0 to 31 cycles after the cancel, so
+that the new issue meets the old entry in the queue, at its pop, in the
+stage and after its AR. Every read and write must finish within 6,000
+cycles, and the run drains to idle twice. The test fails when any of these
+cases is not reached. It builds and runs in under 30 s on one core with the
+``-O0`` build of ``make test``, and it passed on seeds 1 to 30.
 
 Mutants
 -------
@@ -1932,6 +2004,57 @@ and ``err_owner_ack_slot``, where the owner answered without its line. The
 specification leaves that line undefined (Errors, ``RSPI_SNP_ACK`` from the
 owner), so m36 is waived in ``dv/mutants/waivers.txt`` as the second of the
 two waivers.
+
+The rows m27 and m28 of the memory master, first top-level rows, name the
+``mem`` unit test since it was added. The rows m70 to m74 were written by
+hand over the memory master for that test. The seven rows ran with
+``MUTANT_IDS="m27 m28 m70 m71 m72 m73 m74" MUTANT_JOBS=2 MUTANT_ROWS=unit
+bash dv/mutants/run.sh build/mutants mem``, which gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 50 32
+
+   * - Row
+     - Class
+     - Fault
+     - Result
+   * - m27
+     - control
+     - the write beat reads are reset only out of reset
+     - killed (writes not finished within 6,000 cycles)
+   * - m28
+     - data
+     - the beat queue room subtracts the read in flight
+     - killed (FIFO checker assertion)
+   * - m70
+     - control
+     - a cancel marks the read ID for discard only when the issued tracker
+       has a read out
+     - killed (fill data, fill of a cancelled read)
+   * - m71
+     - control
+     - an R beat with an ID above the table size aliases a read ID in use
+     - killed (read ID reused)
+   * - m72
+     - data
+     - the completion's error flag takes the last beat's response alone
+     - killed (read completion error flag)
+   * - m73
+     - control
+     - W is valid before its AW has been accepted
+     - killed (W ahead of AW, W data)
+   * - m74
+     - control
+     - the write-back buffer stores beats that the snoop unit drops
+     - killed (victim W data)
+
+m28 and m71 stopped on a bound checker assertion first. In one-off builds
+without the checkers, run on copies outside the repository, the test failed
+m28 on the W data and ``axi_wlast`` and m71 on a reused read ID, fill data
+and an early read completion. Every other check of the table above was seen
+to fail on at least one further one-line fault, each run once on a copy
+outside the repository and not kept in the table.
 
 Gate-level tests
 ----------------

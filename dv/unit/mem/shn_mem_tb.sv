@@ -316,7 +316,7 @@ module shn_mem_tb;
       writes[key].accepted = 1'b0;
     end
     for (int id = 0; id < IDS; id++) begin
-      read_ids[id].busy = 1'b0;
+      read_ids[id].busy  = 1'b0;
       write_ids[id].busy = 1'b0;
     end
     slot_known = '0;
@@ -363,8 +363,8 @@ module shn_mem_tb;
   endtask
 
   // Pop one expected report and compare it
-  function automatic void take_report(ref report_t queue[$], input string what, input int value,
-                                      input bit err, input bit compare_err);
+  function automatic void take_report(ref report_t queue[$], input string what, input int value, input bit err,
+                                      input bit compare_err);
     if (queue.size() == 0) begin
       fail($sformatf("%s reported with none owed", what));
       return;
@@ -400,9 +400,8 @@ module shn_mem_tb;
   endfunction
 
   // Check the fixed fields of an address handshake
-  function automatic int address_line(input logic [AXI_ADDR_W-1:0] addr, input logic [7:0] len,
-                                      input logic [2:0] size, input logic [1:0] burst,
-                                      input logic [3:0] cache, input logic [2:0] prot,
+  function automatic int address_line(input logic [AXI_ADDR_W-1:0] addr, input logic [7:0] len, input logic [2:0] size,
+                                      input logic [1:0] burst, input logic [3:0] cache, input logic [2:0] prot,
                                       input string what);
     logic [LINE_W-1:0] line;
     if (len != 8'd1 || size != 3'd5 || burst != 2'b01) begin
@@ -430,7 +429,7 @@ module shn_mem_tb;
 
     // Fill beats
     if (fill.valid && fill.ready) begin
-      trk = int'(fill.line);
+      trk  = int'(fill.line);
       beat = int'(fill.beat);
       if (trk >= TRACKERS) begin
         fail($sformatf("fill for tracker %0d out of range", trk));
@@ -440,8 +439,14 @@ module shn_mem_tb;
         fail($sformatf("fill beat %0d for tracker %0d written twice", beat, trk));
       end else begin
         if (fill.data != memory[reads[trk].line][beat]) begin
-          fail($sformatf("fill beat %0d for tracker %0d line %h carries %h, memory holds %h", beat, trk,
-                         line_value[reads[trk].line], fill.data, memory[reads[trk].line][beat]));
+          fail($sformatf(
+               "fill beat %0d for tracker %0d line %h carries %h, memory holds %h",
+               beat,
+               trk,
+               line_value[reads[trk].line],
+               fill.data,
+               memory[reads[trk].line][beat]
+               ));
         end
         reads[trk].filled[beat] = 1'b1;
         fills_checked++;
@@ -457,12 +462,11 @@ module shn_mem_tb;
         fail($sformatf("read completion for tracker %0d, which owes no read", trk));
       end else begin
         if (reads[trk].filled != 2'b11) begin
-          fail($sformatf("read completion for tracker %0d before both fill beats (%b)", trk,
-                         reads[trk].filled));
+          fail($sformatf("read completion for tracker %0d before both fill beats (%b)", trk, reads[trk].filled));
         end
         if (mrd.done_err != reads[trk].err) begin
-          fail($sformatf("read completion for tracker %0d error flag %0d, expected %0d", trk, mrd.done_err,
-                         reads[trk].err));
+          fail($sformatf(
+               "read completion for tracker %0d error flag %0d, expected %0d", trk, mrd.done_err, reads[trk].err));
         end
         reads[trk].wanted = 1'b0;
         line_reader[reads[trk].line] = -1;
@@ -488,7 +492,7 @@ module shn_mem_tb;
 
     // Read address
     if (axi_arvalid && axi_arready) begin
-      id = int'(axi_arid);
+      id   = int'(axi_arid);
       line = address_line(axi_araddr, axi_arlen, axi_arsize, axi_arburst, axi_arcache, axi_arprot, "AR");
       ars_checked++;
       if (id >= READ_IDS) fail($sformatf("read ID %0d beyond the %0d in use", id, READ_IDS));
@@ -547,31 +551,31 @@ module shn_mem_tb;
     end
     dbuf_rsp_now = 1'b0;
     if (mem_rd.valid && mem_rd.ready) begin
-      trk = int'(mem_rd.line);
+      trk  = int'(mem_rd.line);
       beat = int'(mem_rd.beat);
       if (trk >= TRACKERS || !writes[trk].accepted || writes[trk].w_done) begin
         fail($sformatf("data buffer read of line %0d, which has no memory write waiting", trk));
         mem_rd.rsp_data <= random_beat();
-        mem_rd.rsp_err <= 1'b0;
+        mem_rd.rsp_err  <= 1'b0;
       end else begin
         mem_rd.rsp_data <= writes[trk].data[beat];
-        mem_rd.rsp_err <= writes[trk].dbuf_error[beat];
+        mem_rd.rsp_err  <= writes[trk].dbuf_error[beat];
       end
       mem_rd.rsp_valid <= 1'b1;
       dbuf_rsp_now = 1'b1;
     end else begin
       mem_rd.rsp_valid <= 1'b0;
-      mem_rd.rsp_data <= random_beat();
-      mem_rd.rsp_err <= chance(50);
+      mem_rd.rsp_data  <= random_beat();
+      mem_rd.rsp_err   <= chance(50);
     end
 
     // Write address
     if (axi_awvalid && axi_awready) begin
-      id = int'(axi_awid);
+      id   = int'(axi_awid);
       line = address_line(axi_awaddr, axi_awlen, axi_awsize, axi_awburst, axi_awcache, axi_awprot, "AW");
       if (id >= WRITE_IDS) fail($sformatf("write ID %0d beyond the %0d in use", id, WRITE_IDS));
       if (write_ids[id].busy) fail($sformatf("write ID %0d reused while outstanding", id));
-      key = -1;
+      key   = -1;
       count = 0;
       for (int index = 0; index < KEYS; index++) begin
         if (writes[index].accepted && !writes[index].aw_seen && writes[index].line == line) begin
@@ -594,13 +598,21 @@ module shn_mem_tb;
     // Write data, in address order and never ahead of its address
     if (axi_wvalid && aw_order.size() == 0) fail("W valid before its AW");
     if (axi_wvalid && axi_wready && aw_order.size() != 0) begin
-      id = aw_order[0];
+      id  = aw_order[0];
       key = write_ids[id].key;
       if (axi_wstrb != '1) fail($sformatf("W strobes %h not all set", axi_wstrb));
       if (axi_wlast != (w_beat == 1)) fail($sformatf("WLAST %0d on beat %0d", axi_wlast, w_beat));
       if (axi_wdata != writes[key].data[w_beat]) begin
-        fail($sformatf("W beat %0d of htid %0d line %h carries %h, expected %h", w_beat, key_htid(key),
-                       line_value[writes[key].line], axi_wdata, writes[key].data[w_beat]));
+        fail($sformatf(
+             "W beat %0d of htid %0d line %h carries %h, expected %h",
+             w_beat,
+             key_htid(
+                 key
+             ),
+             line_value[writes[key].line],
+             axi_wdata,
+             writes[key].data[w_beat]
+             ));
       end
       memory[writes[key].line][w_beat] = axi_wdata;
       w_beats_checked++;
@@ -608,8 +620,8 @@ module shn_mem_tb;
         void'(aw_order.pop_front());
         write_ids[id].w_done = 1'b1;
         write_ids[id].ready_cycle = cycle + longint'($urandom_range(b_latency_max, b_latency_min));
-        write_ids[id].resp = chance(p_write_error) ? (chance(50) ? RESP_SLVERR : RESP_DECERR)
-                                                   : (chance(50) ? RESP_OKAY : RESP_EXOKAY);
+        write_ids[id].resp = chance(p_write_error) ?
+            (chance(50) ? RESP_SLVERR : RESP_DECERR) : (chance(50) ? RESP_OKAY : RESP_EXOKAY);
         writes[key].w_done = 1'b1;
         w_beat = 0;
       end else begin
@@ -663,7 +675,7 @@ module shn_mem_tb;
     if (datin.hold && datin.ready_wbb) fail("write-back buffer ready while the beat is held");
     if (datin_busy && datin.valid && datin.ready_wbb && htid_is_victim(datin.flit.htid)) begin
       if (!datin.discard) begin
-        slot_data[int'(datin.flit.htid)-NUM_TRK][datin.flit.beat] = datin.flit.data;
+        slot_data[int'(datin.flit.htid)-NUM_TRK][datin.flit.beat]  = datin.flit.data;
         slot_known[int'(datin.flit.htid)-NUM_TRK][datin.flit.beat] = 1'b1;
         datin_stored++;
       end else begin
@@ -677,8 +689,8 @@ module shn_mem_tb;
     // Error events
     if (err_events[EVENT_READ_ERROR]) begin
       logged = err_read_line;
-      take_report(read_error_queue, "read error event", line_of_value.exists(logged) ? line_of_value[logged] : -1,
-                  1'b0, 1'b0);
+      take_report(read_error_queue, "read error event", line_of_value.exists(logged) ? line_of_value[logged] : -1, 1'b0,
+                  1'b0);
       read_error_events++;
     end
     if (err_events[EVENT_WRITE_ERROR]) begin
@@ -736,7 +748,7 @@ module shn_mem_tb;
   // Pick a random entry of a candidate list
   function automatic int pick(ref int list[$]);
     if (list.size() == 0) return -1;
-    return list[$urandom_range(list.size() - 1)];
+    return list[$urandom_range(list.size()-1)];
   endfunction
 
   function automatic int free_line();
@@ -818,7 +830,7 @@ module shn_mem_tb;
           list.push_back(index);
         end
       end
-      trk = pick(list);
+      trk  = pick(list);
       line = free_line();
       if (trk >= 0 && line >= 0) begin
         writes[trk] = '{1'b1, 1'b0, 1'b0, 1'b0, line, {random_beat(), random_beat()}, '0, cycle};
@@ -829,8 +841,8 @@ module shn_mem_tb;
       end
     end
     trk_wr.valid <= trk_request >= 0;
-    trk_wr.htid <= HTID_W'((trk_request >= 0) ? trk_request : $urandom_range(255));
-    trk_wr.line <= (trk_request >= 0) ? line_value[writes[trk_request].line] : LINE_W'($urandom());
+    trk_wr.htid  <= HTID_W'((trk_request >= 0) ? trk_request : $urandom_range(255));
+    trk_wr.line  <= (trk_request >= 0) ? line_value[writes[trk_request].line] : LINE_W'($urandom());
 
     // Victim writes
     if (vic_request < 0 && !quiet && chance(p_vic_write)) begin
@@ -850,8 +862,8 @@ module shn_mem_tb;
       end
     end
     vic_wr.valid <= vic_request >= 0;
-    vic_wr.htid <= HTID_W'((vic_request >= 0) ? key_htid(vic_request) : $urandom_range(255));
-    vic_wr.line <= (vic_request >= 0) ? line_value[writes[vic_request].line] : LINE_W'($urandom());
+    vic_wr.htid  <= HTID_W'((vic_request >= 0) ? key_htid(vic_request) : $urandom_range(255));
+    vic_wr.line  <= (vic_request >= 0) ? line_value[writes[vic_request].line] : LINE_W'($urandom());
 
     // Data buffer read port
     mem_rd.ready <= chance(p_dbuf_ready);
@@ -880,11 +892,11 @@ module shn_mem_tb;
       datin.discard <= 1'b0;
       if (!first && chance(20)) begin
         // A tracker beat with the low bits of a slot
-        flit.htid = HTID_W'($urandom_range(TRACKERS - 1));
-        flit.kind = dat_in_kind_e'($urandom_range(1));
+        flit.htid  = HTID_W'($urandom_range(TRACKERS - 1));
+        flit.kind  = dat_in_kind_e'($urandom_range(1));
         datin_busy = 1'b1;
       end else if (slot >= 0) begin
-        flit.htid = HTID_W'(NUM_TRK + slot);
+        flit.htid  = HTID_W'(NUM_TRK + slot);
         datin_busy = 1'b1;
         if (!first && chance(15)) begin
           datin.discard <= 1'b1;
@@ -892,7 +904,7 @@ module shn_mem_tb;
           // Hold a second dirty beat, then keep or drop it
           datin.hold <= 1'b1;
           datin.discard <= 1'b1;
-          datin_hold_cycles = int'($urandom_range(4, 1));
+          datin_hold_cycles   = int'($urandom_range(4, 1));
           datin_final_discard = chance(50);
           datin_held++;
         end
@@ -931,8 +943,11 @@ module shn_mem_tb;
         axi_rvalid <= 1'b1;
         axi_rid <= AXI_ID_W'(id);
         axi_rdata <= memory[read_ids[id].line][read_ids[id].sent];
-        axi_rresp <= read_ids[id].err[read_ids[id].sent] ? (chance(50) ? RESP_SLVERR : RESP_DECERR)
-                                                         : (chance(50) ? RESP_OKAY : RESP_EXOKAY);
+        axi_rresp <= read_ids[id].err[read_ids[id].sent] ? (chance(
+            50
+        ) ? RESP_SLVERR : RESP_DECERR) : (chance(
+            50
+        ) ? RESP_OKAY : RESP_EXOKAY);
         axi_rlast <= read_ids[id].sent == 1;
       end else begin
         axi_rvalid <= 1'b0;
@@ -993,9 +1008,9 @@ module shn_mem_tb;
 
   // Set a traffic mix
   task automatic mix(input int unsigned issue, input int unsigned cancel, input int unsigned writes_percent,
-                     input int unsigned fill_ready, input int unsigned ar, input int unsigned aw,
-                     input int unsigned w, input int unsigned r_min, input int unsigned r_max,
-                     input int unsigned b_min, input int unsigned b_max);
+                     input int unsigned fill_ready, input int unsigned ar, input int unsigned aw, input int unsigned w,
+                     input int unsigned r_min, input int unsigned r_max, input int unsigned b_min,
+                     input int unsigned b_max);
     p_issue = issue;
     p_cancel = cancel;
     p_trk_write = writes_percent;
@@ -1017,7 +1032,7 @@ module shn_mem_tb;
   task automatic reset_for(input int count);
     int reads_open;
     int writes_open;
-    reads_open = 0;
+    reads_open  = 0;
     writes_open = 0;
     for (int index = 0; index < TRACKERS; index++) reads_open += int'(reads[index].wanted);
     for (int index = 0; index < KEYS; index++) writes_open += int'(writes[index].busy);
@@ -1062,8 +1077,8 @@ module shn_mem_tb;
         || stray_read_queue.size() || stray_write_queue.size()) begin
       fail($sformatf("%s: error events still owed", what));
     end
-    $display("%s: drained at cycle %0d, %0d fills and %0d write beats checked so far", what, cycle,
-             fills_checked, w_beats_checked);
+    $display("%s: drained at cycle %0d, %0d fills and %0d write beats checked so far", what, cycle, fills_checked,
+             w_beats_checked);
     quiet = 1'b0;
   endtask
 
@@ -1173,22 +1188,22 @@ module shn_mem_tb;
     drain("after reissue sweep");
 
     $display("phase mixed traffic with errors");
-    p_read_error = 30;
+    p_read_error  = 30;
     p_write_error = 30;
-    p_dbuf_error = 30;
+    p_dbuf_error  = 30;
     mix(40, 15, 30, 80, 70, 70, 70, 2, 30, 1, 20);
     run_cycles(3000);
     drain("end");
 
     // Show that every check ran
-    $display("%0d fill beats, %0d read completions (%0d flagged), %0d cancels (%0d after AR), %0d ARs",
-             fills_checked, read_dones, read_done_errors, cancels, cancels_after_ar, ars_checked);
+    $display("%0d fill beats, %0d read completions (%0d flagged), %0d cancels (%0d after AR), %0d ARs", fills_checked,
+             read_dones, read_done_errors, cancels, cancels_after_ar, ars_checked);
     $display("%0d W beats, %0d tracker and %0d victim write completions (%0d flagged)", w_beats_checked,
              trk_write_dones, vic_write_dones, write_done_errors);
     $display("events: %0d read error, %0d write error, %0d data error, %0d unexpected R, %0d unexpected B",
              read_error_events, write_error_events, data_error_events, stray_read_events, stray_write_events);
-    $display("DAT_IN beats: %0d stored, %0d dropped, %0d held; %0d resets, %0d first-cycle accesses",
-             datin_stored, datin_dropped, datin_held, resets, first_cycle_accesses);
+    $display("DAT_IN beats: %0d stored, %0d dropped, %0d held; %0d resets, %0d first-cycle accesses", datin_stored,
+             datin_dropped, datin_held, resets, first_cycle_accesses);
     $display("%0d directed issues after a cancel, %0d of them at the old entry's pop and %0d in its stage",
              sweep_reissues, reissues_at_pop, reissues_in_stage);
     $display("%0d cycles with every read ID busy, %0d with every write ID busy, %0d interleaved R beats",
