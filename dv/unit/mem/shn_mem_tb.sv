@@ -427,7 +427,7 @@ module shn_mem_tb;
     int count;
     logic [LINE_W-1:0] logged;
 
-    // Fill beats
+    // Check fill beats
     if (fill.valid && fill.ready) begin
       trk  = int'(fill.line);
       beat = int'(fill.beat);
@@ -453,7 +453,7 @@ module shn_mem_tb;
       end
     end
 
-    // Read completions
+    // Check read completions
     if (mrd.done) begin
       trk = int'(mrd.done_trk);
       if (trk >= TRACKERS) begin
@@ -475,7 +475,7 @@ module shn_mem_tb;
       end
     end
 
-    // Cancel, then issue, as driven this cycle
+    // Apply the cancel, then the issue, driven this cycle
     if (cancel_now && reads[cancel_trk_now].wanted) begin
       reads[cancel_trk_now].wanted = 1'b0;
       line_reader[reads[cancel_trk_now].line] = -1;
@@ -490,7 +490,7 @@ module shn_mem_tb;
       ar_owed[reads[issue_trk_now].line]++;
     end
 
-    // Read address
+    // Check the read address
     if (axi_arvalid && axi_arready) begin
       id   = int'(axi_arid);
       line = address_line(axi_araddr, axi_arlen, axi_arsize, axi_arburst, axi_arcache, axi_arprot, "AR");
@@ -512,7 +512,7 @@ module shn_mem_tb;
       end
     end
 
-    // Read data
+    // Take read data
     if (axi_rvalid && axi_rready) begin
       id = int'(axi_rid);
       if (r_stray_now) begin
@@ -535,7 +535,7 @@ module shn_mem_tb;
     else r_wait = 0;
     if (check_flow && r_wait > 8) fail("R held off for more than 8 cycles while only AR, AW and W stall");
 
-    // Write requests
+    // Take write requests
     if (trk_wr.valid && trk_wr.ready) begin
       writes[trk_request].accepted = 1'b1;
       trk_request = -1;
@@ -545,7 +545,7 @@ module shn_mem_tb;
       vic_request = -1;
     end
 
-    // Data buffer reads
+    // Answer data buffer reads
     if (dbuf_rsp_now && mem_rd.rsp_err) begin
       data_error_queue.push_back('{0, 1'b0, cycle + REPORT_LIMIT});
     end
@@ -569,7 +569,7 @@ module shn_mem_tb;
       mem_rd.rsp_err   <= chance(50);
     end
 
-    // Write address
+    // Check the write address
     if (axi_awvalid && axi_awready) begin
       id   = int'(axi_awid);
       line = address_line(axi_awaddr, axi_awlen, axi_awsize, axi_awburst, axi_awcache, axi_awprot, "AW");
@@ -595,7 +595,7 @@ module shn_mem_tb;
       end
     end
 
-    // Write data, in address order and never ahead of its address
+    // Check write data, in address order and never ahead of its address
     if (axi_wvalid && aw_order.size() == 0) fail("W valid before its AW");
     if (axi_wvalid && axi_wready && aw_order.size() != 0) begin
       id  = aw_order[0];
@@ -629,7 +629,7 @@ module shn_mem_tb;
       end
     end
 
-    // Write completions, owed from an earlier B
+    // Check write completions, owed from an earlier B
     if (trk_wr.done) begin
       take_report(trk_done_queue, "tracker write completion", int'(trk_wr.done_htid), trk_wr.done_err, 1'b1);
       key = int'(trk_wr.done_htid);
@@ -651,7 +651,7 @@ module shn_mem_tb;
       if (vic_wr.done_err) write_done_errors++;
     end
 
-    // Write responses
+    // Take write responses
     if (axi_bvalid && axi_bready) begin
       id = int'(axi_bid);
       if (b_stray_now) begin
@@ -671,7 +671,7 @@ module shn_mem_tb;
     else b_wait = 0;
     if (check_flow && b_wait > 8) fail("B held off for more than 8 cycles while only AR, AW and W stall");
 
-    // Write-back buffer beats
+    // Track write-back buffer beats
     if (datin.hold && datin.ready_wbb) fail("write-back buffer ready while the beat is held");
     if (datin_busy && datin.valid && datin.ready_wbb && htid_is_victim(datin.flit.htid)) begin
       if (!datin.discard) begin
@@ -686,7 +686,7 @@ module shn_mem_tb;
       datin_busy = 1'b0;
     end
 
-    // Error events
+    // Check error events
     if (err_events[EVENT_READ_ERROR]) begin
       logged = err_read_line;
       take_report(read_error_queue, "read error event", line_of_value.exists(logged) ? line_of_value[logged] : -1, 1'b0,
@@ -772,7 +772,7 @@ module shn_mem_tb;
     int id;
     logic [1:0] plan;
 
-    // Speculative reads and cancels
+    // Draw speculative reads and cancels
     issue_now  = 1'b0;
     cancel_now = 1'b0;
     if (directed_cancel >= 0) begin
@@ -822,7 +822,7 @@ module shn_mem_tb;
     mrd.cancel_trk <= TRK_W'(cancel_trk_now);
     fill.ready <= chance(p_fill_ready);
 
-    // Tracker writes
+    // Draw tracker writes
     if (trk_request < 0 && !quiet && (first || chance(p_trk_write))) begin
       list.delete();
       for (int index = 0; index < TRACKERS; index++) begin
@@ -844,7 +844,7 @@ module shn_mem_tb;
     trk_wr.htid  <= HTID_W'((trk_request >= 0) ? trk_request : $urandom_range(255));
     trk_wr.line  <= (trk_request >= 0) ? line_value[writes[trk_request].line] : LINE_W'($urandom());
 
-    // Victim writes
+    // Draw victim writes
     if (vic_request < 0 && !quiet && chance(p_vic_write)) begin
       list.delete();
       for (int index = 0; index < VICTIMS; index++) begin
@@ -865,10 +865,10 @@ module shn_mem_tb;
     vic_wr.htid  <= HTID_W'((vic_request >= 0) ? key_htid(vic_request) : $urandom_range(255));
     vic_wr.line  <= (vic_request >= 0) ? line_value[writes[vic_request].line] : LINE_W'($urandom());
 
-    // Data buffer read port
+    // Drive the data buffer read port
     mem_rd.ready <= chance(p_dbuf_ready);
 
-    // DAT_IN beats: victim data, dropped or held beats, and beats for trackers
+    // Send DAT_IN beats to victims, some dropped or held, and to trackers
     if (datin_busy && datin_hold_cycles > 0) begin
       datin_hold_cycles--;
       if (datin_hold_cycles == 0) begin
@@ -891,7 +891,7 @@ module shn_mem_tb;
       datin.hold <= 1'b0;
       datin.discard <= 1'b0;
       if (!first && chance(20)) begin
-        // A tracker beat with the low bits of a slot
+        // Send a tracker beat with the low bits of a slot
         flit.htid  = HTID_W'($urandom_range(TRACKERS - 1));
         flit.kind  = dat_in_kind_e'($urandom_range(1));
         datin_busy = 1'b1;
@@ -917,12 +917,12 @@ module shn_mem_tb;
     datin.valid <= datin_busy;
     datin.ready_dbuf <= chance(60);
 
-    // Memory model: address and data ready
+    // Drive the memory model's address and data ready
     axi_arready <= chance(p_arready);
     axi_awready <= chance(p_awready);
     axi_wready <= chance(p_wready);
 
-    // Memory model: read data, held until taken
+    // Offer read data, held until taken
     if (!(axi_rvalid && !axi_rready) || first) begin
       r_stray_now = 1'b0;
       list.delete();
@@ -957,7 +957,7 @@ module shn_mem_tb;
       end
     end
 
-    // Memory model: write responses, held until taken
+    // Offer write responses, held until taken
     if (!(axi_bvalid && !axi_bready) || first) begin
       b_stray_now = 1'b0;
       list.delete();
@@ -985,7 +985,7 @@ module shn_mem_tb;
     end
   endtask
 
-  // Cycle loop: check the cycle that ends, then drive the next one
+  // Check the cycle that ends, then drive the next one
   always @(posedge clk) begin
     bit in_reset;
     in_reset = !rst_n;
@@ -1101,6 +1101,7 @@ module shn_mem_tb;
       directed_issue = target;
       sweep_reissues++;
       @(negedge clk);
+      // Count the meetings from the unit's own queue and stage, for the printout only
       if (u_mem.u_rd.queue_pop && u_mem.u_rd.queue_head == TRK_W'(target)) reissues_at_pop++;
       if (u_mem.u_rd.stage_valid && u_mem.u_rd.stage_trk == TRK_W'(target)) reissues_in_stage++;
       wait_idle(600);
@@ -1111,7 +1112,7 @@ module shn_mem_tb;
     quiet = 1'b0;
   endtask
 
-  // Watchdog
+  // Stop a run that hangs
   initial begin
     repeat (60000) @(posedge clk);
     $display("FAIL shn_mem unit test: watchdog expired at cycle %0d", cycle);
