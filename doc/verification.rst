@@ -1740,6 +1740,10 @@ or held by the snoop unit, and beats for trackers pass by the buffer.
      - ``axi_rready`` and ``axi_bready`` high in the first cycle after
        reset. While AR, AW and W stall and the data buffer takes every fill,
        R and B are taken within eight cycles.
+   * - write requests
+     - while the memory and the data buffer are always ready and tracker
+       and victim writes are offered together, neither waits more than 64
+       cycles to be accepted
    * - write completions
      - the ``htid`` and error flag of each B, in order, within three cycles.
        A tracker write's flag also carries an uncorrectable data buffer
@@ -1754,7 +1758,8 @@ or held by the snoop unit, and beats for trackers pass by the buffer.
 
 The run passes through mixed traffic, read ID exhaustion with every tracker
 queued, a cancel storm under fill backpressure, write backpressure with
-every write ID busy, the R and B flow check, and two resets in mid-traffic
+every write ID busy, the R and B flow check, tracker and victim writes
+offered in every cycle, and two resets in mid-traffic
 with an issue, a tracker write, a DAT_IN beat and a stray R and B in the
 first cycle after each. A directed sweep issues every tracker while AR
 stalls, cancels one, and issues it again 0 to 31 cycles after the cancel, so

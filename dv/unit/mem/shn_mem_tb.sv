@@ -174,6 +174,7 @@ module shn_mem_tb;
   int unsigned b_latency_min = 1;
   int unsigned b_latency_max = 20;
   bit check_flow = 1'b0;
+  bit check_accept = 1'b0;
 
   // Line pool
   logic [LINE_W-1:0] line_value[LINES];
@@ -263,6 +264,8 @@ module shn_mem_tb;
   bit datin_final_discard = 1'b0;
   int r_wait = 0;
   int b_wait = 0;
+  int trk_wait = 0;
+  int vic_wait = 0;
 
   // Directed issue and cancel, set at the falling edge for the next cycle
   int directed_issue = -1;
@@ -294,6 +297,7 @@ module shn_mem_tb;
   int unsigned write_ids_full = 0;
   int unsigned interleaved_r = 0;
   int unsigned flow_checked = 0;
+  int unsigned both_offered = 0;
   int unsigned sweep_reissues = 0;
   int unsigned reissues_at_pop = 0;
   int unsigned reissues_in_stage = 0;
@@ -543,6 +547,14 @@ module shn_mem_tb;
     if (vic_wr.valid && vic_wr.ready) begin
       writes[vic_request].accepted = 1'b1;
       vic_request = -1;
+    end
+    if (check_accept && trk_wr.valid && vic_wr.valid) both_offered++;
+    trk_wait = (trk_wr.valid && !trk_wr.ready) ? trk_wait + 1 : 0;
+    vic_wait = (vic_wr.valid && !vic_wr.ready) ? vic_wait + 1 : 0;
+    if (check_accept && (trk_wait > 64 || vic_wait > 64)) begin
+      fail($sformatf(
+           "write request waits %0d (tracker) and %0d (victim) cycles while memory is always ready", trk_wait, vic_wait
+           ));
     end
 
     // Answer data buffer reads
@@ -1176,6 +1188,18 @@ module shn_mem_tb;
     p_dbuf_ready = 80;
     flow_checked++;
 
+    $display("phase tracker and victim writes offered in every cycle");
+    mix(0, 0, 100, 100, 100, 100, 100, 1, 4, 1, 4);
+    p_dbuf_ready = 100;
+    p_datin = 100;
+    run_cycles(100);
+    check_accept = 1'b1;
+    run_cycles(1000);
+    check_accept = 1'b0;
+    p_dbuf_ready = 80;
+    p_datin = 50;
+    $display("%0d cycles offered a tracker and a victim write together", both_offered);
+
     $display("phase second reset in mid-traffic");
     mix(50, 20, 40, 60, 60, 60, 60, 2, 30, 1, 30);
     run_cycles(700);
@@ -1214,7 +1238,8 @@ module shn_mem_tb;
         || write_done_errors == 0 || read_error_events == 0 || write_error_events == 0
         || data_error_events == 0 || stray_read_events == 0 || stray_write_events == 0 || datin_stored == 0
         || datin_dropped == 0 || datin_held == 0 || resets < 3 || first_cycle_accesses == 0
-        || read_ids_full == 0 || write_ids_full == 0 || interleaved_r == 0 || flow_checked == 0) begin
+        || read_ids_full == 0 || write_ids_full == 0 || interleaved_r == 0 || flow_checked == 0
+        || both_offered == 0) begin
       fail("a check or corner case was never reached");
     end
     $display("%0d cycles", cycle);
