@@ -160,7 +160,10 @@ cycles after a change of ``TRK_MIN`` or ``PART_MAP``.
        reservation at a time.
      - dir_busy_way_starve (passes, worst miss 294 cycles on seed 63 in
        ``make test``. Run against a copy without the reservation, its first
-       miss did not finish within 2,000 cycles.)
+       miss did not finish within 2,000 cycles.), dir_resv_oldest (the
+       reservation given in the order of first refusal, passed in
+       ``make test`` on commit a2efee3 and failed on a filter that gave it
+       to the first all-busy lookup to reach HP4)
    * - 13
      - A tag word of a line held in M by one CA loses two bits while the
        line's way is busy with a chained read. The way is not yet poisoned,
@@ -346,9 +349,11 @@ cycles after a change of ``TRK_MIN`` or ``PART_MAP``.
        row has an uncorrectable error or a poisoned way, the install is
        cancelled. The target gets both beats with state I, the line is
        written to memory, and the write completes as after a decline.
-     - stash_review_s1 (passes), ``make model`` (run
-       ``stash_stream``, and ``stash_install_waits``, which waits instead
-       of cancelling and ends in a deadlock)
+     - stash_review_s1 (passes), stash_outcomes and stash_install_dbe
+       (cancel on a busy way, a lost tag or state word and poisoned ways),
+       rand_stash_cancel, the filter unit test (cancel on a reserved way),
+       ``make model`` (run ``stash_stream``, and ``stash_install_waits``,
+       which waits instead of cancelling and ends in a deadlock)
    * - S2
      - A stashing partial write of line A has CA 5's read chained behind
        it. Its line is final, so the early wake of release 1.0 wakes the
@@ -359,9 +364,9 @@ cycles after a change of ``TRK_MIN`` or ``PART_MAP``.
      - No successor is woken early while the stash is offered or taken. The
        early wake applies only after a decline, drop or cancel, and a
        successor behind a taken stash is woken when the write ends.
-     - stash_review_s2 (passes), ``make model`` (run
-       ``stash_target``, and ``stash_wake_behind_taken``, which wakes as
-       in release 1.0 and fails)
+     - stash_review_s2 (passes), stash_drop_early_wake (early wake after a
+       drop), ``make model`` (run ``stash_target``, and
+       ``stash_wake_behind_taken``, which wakes as in release 1.0 and fails)
    * - S3
      - CA 5 holds line A in S and its ``SNP_INV`` waits behind a broadcast
        victim's snoops. The stash offer goes out once the line is merged,

@@ -72,6 +72,11 @@ Top-level tests
      - ``rand_sharing_stash`` on four ways of partition 0, with every IO
        write stashing and tag words of unused ways lost at stash takes, so
        that installs are cancelled, 4,000 transactions
+   * - ``rand_stash_cancel_narrow``
+     - 204
+     - ``rand_stash_cancel`` on two masked ways and two sets of five lines,
+       with request latency held to the reservation order instead of 2,000
+       cycles, 4,000 transactions
    * - ``reset_mid_traffic``
      - 21
      - reset in mid-traffic, then a request, AXI responses and an APB access
@@ -143,6 +148,10 @@ Top-level tests
    * - ``uc_isolation``
      - 65
      - partition B streams four times its ways while A is measured
+   * - ``uc_isolation_stash``
+     - 140
+     - ``uc_isolation`` with two IO agents of partition B stashing full
+       writes of the sets that A shares into B's CAs
    * - ``uc_cas_counter``
      - 66
      - twenty workers increment one counter by compare-and-swap
@@ -405,6 +414,18 @@ Top-level tests
      - 159
      - a target that answers its stash offer with another response, takes
        it twice or takes it after declining, and a take from another CA
+   * - ``stash_pool_empty_full``
+     - 159
+     - stashes taken with one pool vector left and with the pool empty,
+       each installed as a pointer entry with the target as sole owner
+   * - ``stash_snp_credit_wait``
+     - 160
+     - a stash offer held while only the SNP credit kept for forwarding
+       snoops is left, then sent once the credits return
+   * - ``stash_drop_early_wake``
+     - 161
+     - a partial write whose stash is dropped on a lost tag word wakes the
+       read behind it before its memory write
 
 ``make scale`` runs ``rand_sharing`` and ``rand_sharing_stash`` at 200,000
 transactions and ``perf_stream_share`` over 100,000 cycles, outside CI. For
