@@ -598,6 +598,13 @@ list the target failed "filter lists every holder" after 889 states.
      - 1 s
      - counterexample, as expected
 
+All 23 runs of ``model/run.sh`` were later run together in one ``make
+model``, on commit d478298, whose models are those of the runs above, with
+the same rumur and gcc. Every run gave its expected verdict, the
+longest (``stash_target``) took 75 s of checking, and the target printed
+``model: PASS`` after 33 minutes, most of them in the translations and
+compiles, while a testbench build ran beside it.
+
 Counterexamples
 ---------------
 
