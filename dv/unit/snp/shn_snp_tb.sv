@@ -156,6 +156,8 @@ module shn_snp_tb;
   int                   stat_beat_first;
   int                   stat_clean_stored;
   int                   stat_first_cycle;
+  int                   stat_burst_jobs;
+  int                   stat_fwd_behind;
 
   function automatic int random_range(int low, int high);
     return low + int'($urandom_range(high - low));
@@ -690,6 +692,7 @@ module shn_snp_tb;
         fwd_flit[entry].fwd_agent = job.req_agent;
         fwd_flit[entry].fwd_txn   = job.req_txn;
         owed[entry][job.fwd_target] = 1'b1;
+        stat_fwd_behind += int'(fwd_order.size() >= 2);
         fwd_order.push_back(entry);
       end
       if ((job.inv_mask | job.home_mask) != '0) begin
@@ -847,9 +850,9 @@ module shn_snp_tb;
       if (job.fwd_op == SNP_FWD_UNIQUE) begin
         job.inv_mask = random_mask(random_range(0, 1) ? 20 : 90, NUM_CA'(1) << target);
       end
-    end else if (kind < 7) begin
+    end else if ((kind < 7) || (kind == 11)) begin
       // Invalidations, every CA but one on a broadcast entry
-      job.inv_mask = random_range(0, 3) == 0 ? ~(NUM_CA'(1) << target)
+      job.inv_mask = (kind == 11) || (random_range(0, 3) == 0) ? ~(NUM_CA'(1) << target)
           : random_mask(30, '0);
       if (job.inv_mask == '0) begin
         job.inv_mask[target] = 1'b1;
@@ -1104,6 +1107,33 @@ module shn_snp_tb;
     drain("full victim buffer");
   endtask
 
+  // Send forwarding jobs on back-to-back cycles behind broadcast invalidations
+  // The lane alternates with the multicast queues, so its backlog fills and drains while jobs
+  // keep arriving.
+  task automatic forward_burst();
+    $display("forwarding and stash bursts: one job or offer a cycle behind broadcast invalidations");
+    for (int round = 0; round < 6; round++) begin
+      for (int tracker = 0; tracker < 3; tracker++) begin
+        next_cycle();
+        drive_job(tracker, 11);
+      end
+      for (int tracker = 3; tracker < TRACKERS; tracker++) begin
+        next_cycle();
+        if (round % 2 == 0) begin
+          drive_job(tracker, 0);
+          stat_burst_jobs++;
+        end else begin
+          // Offer stashes back to back, each as soon as the one before is taken
+          while (stash.valid) begin
+            next_cycle();
+          end
+          drive_offer_now(tracker);
+        end
+      end
+      drain("forwarding burst");
+    end
+  endtask
+
   // Protocol faults the unit reports
   task automatic faults();
     rsp_event_t event_rsp;
@@ -1188,7 +1218,7 @@ module shn_snp_tb;
     // Jobs, a victim and an offer in the first cycle after reset
     drive_job(0, 7);
     drive_victim(2, 1'b1);
-    drive_offer_now();
+    drive_offer_now(1);
     stat_first_cycle = int'(snpjob.valid) + int'(vic.alloc) + int'(stash.valid);
     traffic_on = 1'b1;
 
@@ -1200,6 +1230,7 @@ module shn_snp_tb;
     drain("phase 2");
 
     victim_reserve();
+    forward_burst();
     faults();
 
     $display("phase 3: light traffic after the directed cases");
@@ -1211,12 +1242,12 @@ module shn_snp_tb;
     report();
   end
 
-  task automatic drive_offer_now();
+  task automatic drive_offer_now(int tracker);
     stash.valid   = 1'b1;
-    stash.tracker = TRK_W'(1);
-    stash.target  = CA_W'(9);
+    stash.tracker = TRK_W'(tracker);
+    stash.target  = CA_W'(random_range(0, NUM_CA - 1));
     stash.line    = {$urandom, $urandom};
-    stash_pending[1] = 1'b1;
+    stash_pending[tracker] = 1'b1;
   endtask
 
   task automatic report();
@@ -1229,7 +1260,9 @@ module shn_snp_tb;
         "corners: %0d cycles with every victim entry held, %0d offer waits, %0d write stalls, %0d beats ahead of their answer, %0d clean victim beats stored, %0d inputs in the first cycle after reset",
         stat_victims_full, stat_offer_wait, stat_write_stall, stat_beat_first, stat_clean_stored,
         stat_first_cycle);
-    if ((stat_no_credit == 0) || (stat_last_credit == 0) || (stat_victims_full == 0)
+    $display("forwarding: %0d burst jobs, %0d jobs behind two or more unsent forwarding snoops",
+             stat_burst_jobs, stat_fwd_behind);
+    if ((stat_fwd_behind == 0) || (stat_no_credit == 0) || (stat_last_credit == 0) || (stat_victims_full == 0)
         || (stat_offer_wait == 0) || (stat_write_stall == 0) || (stat_beat_first == 0)
         || (stat_writes == 0) || (stat_first_cycle != 3)) begin
       fail("the run missed a corner: credits run out, the last credit, a full victim buffer, an offer wait, a write stall, an early beat or the first cycle after reset");
