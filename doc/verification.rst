@@ -13,8 +13,9 @@ task in ``dv/tests/`` that runs on a fixed seed and passes only when it
 prints ``PASS`` with no error from the scoreboard, the reference model, the
 testbench checker or an assertion, within its cycle watchdog.
 
-The filter and pool, the tracker, the I/O and atomic units, the registers and
-the common cells also have unit testbenches in ``dv/unit/``.
+The filter and pool, the tracker, the I/O and atomic units, the snoop unit,
+the registers and the common cells also have unit testbenches in
+``dv/unit/``.
 
 Running the tests
 -----------------
@@ -1658,6 +1659,9 @@ Unit tests
        atomics, byte-enable merge, stashing writes, wrong, stray and late
        answers to a stash offer, fills that come after the line is final and
        must leave it unchanged, an uncorrectable stash beat)
+   * - ``snp``
+     - the snoop unit alone (forwarding lane, multicast queues, response
+       collection, victim buffer, stash offers), see Snoop unit test
 
 Before it builds, the ``csr`` unit test runs ``dv/unit/csr/check_regs.py``,
 which reads the register map, the ``STATUS`` fields, the interrupt bits and
@@ -1691,6 +1695,83 @@ Each mutant of ``make mutants`` runs in a copy of ``rtl/``, ``dv/``,
 fails this check, so every register mutant would count as killed. Run in a
 copy of ``rtl/`` and ``dv/`` alone, the equivalent mutant m18 was reported as
 killed by ``unit:csr``, and in the full copy it survives as it should.
+
+Snoop unit test
+~~~~~~~~~~~~~~~
+
+``dv/unit/snp/run.sh BUILD [SEED]`` builds ``shn_snp`` with 16 trackers and 8
+victim entries and its bound checkers. The testbench plays HP4, the CAs, the
+fabric, the data buffer, the write-back buffer and the memory master. It
+issues tracker jobs (forwarding snoops with or without invalidations,
+invalidations of a few CAs or of every CA but one, and owner data to the
+home), victims (sharers with an owner that answers clean or dirty, broadcast
+victims with at most one dirty answer and clean copies from eviction
+buffers, and victims with nothing to snoop), and stash offers. Every snoop
+is answered after a random delay, with the beats of a data answer ahead of
+it or behind it, and SNP credits come back after a random delay. The data
+buffer, the write-back buffer and the memory master apply random
+back-pressure.
+
+A model of every tracker and victim entry checks the following:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Check
+   * - snoop flits
+     - each flit is one that a job owes, with its opcode, CA, ``htid`` and
+       line, and the forwarding fields only on a forwarding snoop.
+       Forwarding snoops leave in job order, and the multicast flits of one
+       partition leave job by job in job order.
+   * - SNP credits
+     - no flit without a credit, and no multicast or stash flit on the last
+       credit
+   * - stash offers
+     - each accepted offer leaves once, in order, with its target, tracker
+       and line
+   * - tracker completion
+     - one ``snpdone`` per job, only after every answer and both beats of a
+       data answer, with ``data``, ``dirty`` and ``lost`` as answered, and
+       within 200 cycles of the last of them
+   * - victim buffer
+     - ``avail`` of each partition is set exactly while more entries are
+       free than other partitions hold none, ``next_vic`` is a free entry,
+       and a victim is released once, after every answer, its beats and,
+       when an answer was dirty, the write response
+   * - victim data
+     - a dirty victim writes its own line once, after the dirty beats,
+       with both halves of the dirty answer in the write-back buffer. A
+       clean victim writes nothing, and no owed tracker beat is discarded.
+   * - error events
+     - none in normal traffic, and one each for an excess credit return, an
+       answer and two beats that no job owes, and an owner that answers
+       ``SNP_INV_HOME`` without data (``lost`` set)
+
+The run has a light random phase, a reset in mid-traffic followed by a job,
+a victim and a stash offer in the first cycle after it, a heavy random phase
+in which the credits and the victim entries run out, a directed fill of the
+victim buffer (a victim of partition 1 ends, partition 0 then gets exactly
+the entries that leave one for each other partition, and each other
+partition still gets its own), bursts of one forwarding job or stash offer a
+cycle behind broadcast invalidations, the faults above and a light phase. It
+fails if it misses a corner it counts (credits run out, the last credit
+used, a full victim buffer, an offer that waits, a stalled write, a beat
+ahead of its answer, forwarding jobs queued behind others). The partition
+fairness bound is asserted only by the bound checker.
+
+The mutant rows m26 and m75 to m79 name this test. Every check of the table
+was also seen to fire in copies of the tree, each with one planted fault and
+without the bound checkers, so that the testbench and not an assertion
+caught it (a stored beat replacing a kept dirty beat, a multicast flit on the
+last credit, a forwarding flit without a credit, a clean victim written, a
+victim or tracker finished with answers owed, a write of the wrong line, a
+victim released before its write response, a busy entry offered, a stash
+flit to the wrong CA, a multicast flit with line zero, no excess-credit
+event, an owed beat discarded, a stray beat kept, ``snp_valid`` set in
+reset, no ``snpdone``, ``lost`` never set, and a victim linked behind the
+wrong job of its partition).
 
 Mutants
 -------

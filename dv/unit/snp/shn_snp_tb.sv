@@ -14,7 +14,7 @@ module shn_snp_tb;
   localparam int unsigned DRAIN_CYCLES = 4000;
   localparam int unsigned DONE_BOUND = 200;
 
-  // Planned answers of a snooped CA
+  // Name the answers a snooped CA can give
   localparam int ANSWER_ACK = 1;
   localparam int ANSWER_CLEAN = 2;
   localparam int ANSWER_DIRTY = 3;
@@ -31,7 +31,7 @@ module shn_snp_tb;
   } beat_event_t;
 
   typedef struct {
-    int          due;
+    int                due;
     logic [HTID_W-1:0] htid;
   } write_event_t;
 
@@ -53,10 +53,10 @@ module shn_snp_tb;
   shn_stash_if stash ();
   shn_mwr_if mwr ();
 
-  logic                   snp_valid;
-  snp_flit_t              snp_flit;
-  logic                   snp_crd_rtn;
-  logic       [ERR_W-1:0] err_events;
+  logic                  snp_valid;
+  snp_flit_t             snp_flit;
+  logic                  snp_crd_rtn;
+  logic      [ERR_W-1:0] err_events;
 
   shn_snp #(
       .TRACKERS(TRACKERS),
@@ -90,74 +90,77 @@ module shn_snp_tb;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // Entry model, trackers first, then victims
-  bit                   busy            [ENTRIES];
-  logic    [LINE_W-1:0] model_line      [ENTRIES];
-  int                   model_part      [ENTRIES];
-  logic    [NUM_CA-1:0] want_inv        [ENTRIES];
-  logic    [NUM_CA-1:0] want_home       [ENTRIES];
-  bit                   want_fwd        [ENTRIES];
-  snp_flit_t            fwd_flit        [ENTRIES];
-  logic    [NUM_CA-1:0] owed            [ENTRIES];
-  int                   answer          [ENTRIES]             [NUM_CA];
-  int                   beats_due       [ENTRIES];
-  bit                   got_data        [ENTRIES];
-  bit                   got_dirty       [ENTRIES];
-  bit                   got_lost        [ENTRIES];
-  int                   dirty_ca        [ENTRIES];
-  int                   write_state     [ENTRIES];
-  int                   ready_since     [ENTRIES];
-  int                   salt            [ENTRIES];
-  bit                   stash_pending   [TRACKERS];
-  logic    [NUM_CA-1:0] home_target     [TRACKERS];
-  logic    [BEAT_W-1:0] wbb_data        [VICTIMS]             [2];
-  logic    [BEAT_W-1:0] dirty_data      [VICTIMS]             [2];
-  bit                   dirty_taken     [VICTIMS]             [2];
+  // Model the entries, trackers first, then victims
+  bit                        busy               [  ENTRIES];
+  logic         [LINE_W-1:0] model_line         [  ENTRIES];
+  int                        model_part         [  ENTRIES];
+  logic         [NUM_CA-1:0] want_inv           [  ENTRIES];
+  logic         [NUM_CA-1:0] want_home          [  ENTRIES];
+  bit                        want_fwd           [  ENTRIES];
+  snp_flit_t                 fwd_flit           [  ENTRIES];
+  logic         [NUM_CA-1:0] owed               [  ENTRIES];
+  int                        answer             [  ENTRIES] [NUM_CA];
+  int                        beats_due          [  ENTRIES];
+  bit                        got_data           [  ENTRIES];
+  bit                        got_dirty          [  ENTRIES];
+  bit                        got_lost           [  ENTRIES];
+  int                        dirty_ca           [  ENTRIES];
+  int                        write_state        [  ENTRIES];
+  int                        ready_since        [  ENTRIES];
+  int                        salt               [  ENTRIES];
+  bit                        stash_pending      [ TRACKERS];
+  logic         [NUM_CA-1:0] home_target        [ TRACKERS];
+  logic         [BEAT_W-1:0] wbb_data           [  VICTIMS] [     2];
+  logic         [BEAT_W-1:0] dirty_data         [  VICTIMS] [     2];
+  bit                        dirty_taken        [  VICTIMS] [     2];
 
-  // Port order
-  int                   part_order      [NUM_PARTS]           [$];
-  int                   fwd_order       [$];
-  offer_t               offers_sent     [$];
+  // Keep the port order
+  int                        part_order         [NUM_PARTS] [     $];
+  int                        fwd_order          [        $];
+  int                        mc_sent            [  ENTRIES];
+  int                        others_since       [NUM_PARTS];
+  offer_t                    offers_sent        [        $];
 
-  // Channels of the agent and memory models
-  rsp_event_t           rsp_pending     [$];
-  rsp_event_t           rsp_parked      [$];
-  beat_event_t          beat_pending    [$];
-  beat_event_t          beat_parked     [$];
-  dat_in_flit_t         rx_fifo         [$];
-  write_event_t         write_pending   [$];
-  int                   credit_due      [$];
-  bit                   answers_paused;
+  // Queue the traffic of the agent and memory models
+  rsp_event_t                rsp_pending        [        $];
+  rsp_event_t                rsp_parked         [        $];
+  beat_event_t               beat_pending       [        $];
+  beat_event_t               beat_parked        [        $];
+  dat_in_flit_t              rx_fifo            [        $];
+  write_event_t              write_pending      [        $];
+  int                        credit_due         [        $];
+  bit                        answers_paused;
 
-  // Credit model of the home
-  int                   home_credits;
-  bit                   credit_return_last;
+  // Count the credits of the home
+  int                        home_credits;
+  bit                        credit_return_last;
 
-  // Run control and counts
-  int                   cyc;
-  int                   errors;
-  bit                   traffic_on;
-  int                   job_percent;
-  int                   victim_percent;
-  int                   credit_delay;
-  int                   seen_err        [ERR_W];
-  int                   want_err        [ERR_W];
-  int                   stat_flits;
-  int                   stat_pool_flits;
-  int                   stat_jobs;
-  int                   stat_victims;
-  int                   stat_writes;
-  int                   stat_offers;
-  int                   stat_no_credit;
-  int                   stat_last_credit;
-  int                   stat_victims_full;
-  int                   stat_offer_wait;
-  int                   stat_write_stall;
-  int                   stat_beat_first;
-  int                   stat_clean_stored;
-  int                   stat_first_cycle;
-  int                   stat_burst_jobs;
-  int                   stat_fwd_behind;
+  // Control the run and count its corners
+  int                        cyc;
+  int                        errors;
+  bit                        traffic_on;
+  int                        job_percent;
+  int                        victim_percent;
+  int                        credit_delay;
+  int                        seen_err           [    ERR_W];
+  int                        want_err           [    ERR_W];
+  int                        stat_flits;
+  int                        stat_pool_flits;
+  int                        stat_jobs;
+  int                        stat_victims;
+  int                        stat_writes;
+  int                        stat_offers;
+  int                        stat_no_credit;
+  int                        stat_last_credit;
+  int                        stat_victims_full;
+  int                        stat_offer_wait;
+  int                        stat_write_stall;
+  int                        stat_beat_first;
+  int                        stat_clean_stored;
+  int                        stat_first_cycle;
+  int                        stat_burst_jobs;
+  int                        stat_turn_wait;
+  int                        stat_fwd_behind;
 
   function automatic int random_range(int low, int high);
     return low + int'($urandom_range(high - low));
@@ -210,6 +213,7 @@ module shn_snp_tb;
     end
     for (int part = 0; part < NUM_PARTS; part++) begin
       part_order[part].delete();
+      others_since[part] = 0;
     end
     fwd_order.delete();
     offers_sent.delete();
@@ -254,7 +258,7 @@ module shn_snp_tb;
       check_quiet_in_reset();
     end else begin
       cyc++;
-      sample();
+      sample ();
     end
   end
 
@@ -268,7 +272,7 @@ module shn_snp_tb;
     reset_seen = 1'b1;
   endtask
 
-  task automatic sample();
+  task automatic sample ();
     check_victim_offer();
     check_port();
     take_response();
@@ -312,8 +316,16 @@ module shn_snp_tb;
       end
       want_avail = free_count > empty_others;
       if (vic.avail[part] != want_avail) begin
-        fail($sformatf("avail[%0d] is %0d with %0d free entries and holdings %0d %0d %0d %0d",
-                       part, vic.avail[part], free_count, held[0], held[1], held[2], held[3]));
+        fail($sformatf(
+             "avail[%0d] is %0d with %0d free entries and holdings %0d %0d %0d %0d",
+             part,
+             vic.avail[part],
+             free_count,
+             held[0],
+             held[1],
+             held[2],
+             held[3]
+             ));
       end
     end
     if ((free_count != 0) && ((int'(vic.next_vic) >= VICTIMS) || busy[TRACKERS+int'(vic.next_vic)])) begin
@@ -329,7 +341,7 @@ module shn_snp_tb;
     bit taken;
     snp_flit_t flit;
 
-    // Credits as the home sees them in the cycle of the send
+    // Judge the send by the credits the home had in its cycle
     taken = credit_return_last && ((home_credits != SNP_CREDITS) || snp_valid);
     if (snp_valid) begin
       flit = snp_flit;
@@ -356,7 +368,7 @@ module shn_snp_tb;
       return;
     end
 
-    // Stash offers in the order accepted
+    // Match stash snoops to the offers in the order accepted
     if (flit.opcode == SNP_STASH) begin
       if (offers_sent.size() == 0) begin
         fail("a stash snoop was sent with no offer accepted");
@@ -372,12 +384,12 @@ module shn_snp_tb;
       return;
     end
 
-    // Snoops of a job
+    // Match the snoops of a job
     entry = entry_of(flit.htid);
     ca = int'(flit.dst);
     if ((entry < 0) || !busy[entry] || (ca >= NUM_CA)) begin
-      fail($sformatf("snoop opcode %0d htid %0d dst %0d names no job", flit.opcode, flit.htid,
-                     flit.dst));
+      fail($sformatf(
+           "snoop opcode %0d htid %0d dst %0d names no job", flit.opcode, flit.htid, flit.dst));
       return;
     end
     if (flit.line != model_line[entry]) begin
@@ -402,14 +414,17 @@ module shn_snp_tb;
           fail($sformatf("snoop htid %0d sends forwarding fields", flit.htid));
         end
         if (flit.opcode == SNP_INV ? !want_inv[entry][ca] : !want_home[entry][ca]) begin
-          fail($sformatf("snoop opcode %0d htid %0d dst %0d is not owed", flit.opcode, flit.htid,
-                         ca));
+          fail($sformatf("snoop opcode %0d htid %0d dst %0d is not owed", flit.opcode, flit.htid, ca
+               ));
           return;
         end
         if ((part_order[model_part[entry]].size() == 0)
             || (part_order[model_part[entry]][0] != entry)) begin
-          fail($sformatf("snoop htid %0d left ahead of an older job of partition %0d", flit.htid,
-                         model_part[entry]));
+          fail($sformatf(
+               "snoop htid %0d left ahead of an older job of partition %0d",
+               flit.htid,
+               model_part[entry]
+               ));
         end
         if (flit.opcode == SNP_INV) begin
           want_inv[entry][ca] = 1'b0;
@@ -423,9 +438,36 @@ module shn_snp_tb;
             && (part_order[model_part[entry]][0] == entry)) begin
           void'(part_order[model_part[entry]].pop_front());
         end
+        mc_sent[entry]++;
+        check_turns(model_part[entry]);
       end
       default: fail($sformatf("snoop opcode %0d is reserved", flit.opcode));
     endcase
+  endtask
+
+  // Serve the partitions one flit at a time
+  // A partition in the middle of a job waits for at most one flit of each other partition.
+  task automatic check_turns(int sender);
+    int head;
+    others_since[sender] = 0;
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      if (part == sender) begin
+        continue;
+      end
+      head = (part_order[part].size() != 0) ? part_order[part][0] : -1;
+      if ((head < 0) || (mc_sent[head] == 0)) begin
+        others_since[part] = 0;
+      end else begin
+        others_since[part]++;
+        if (others_since[part] > stat_turn_wait) begin
+          stat_turn_wait = others_since[part];
+        end
+        if (others_since[part] > NUM_PARTS - 1) begin
+          fail($sformatf(
+               "partition %0d waited for %0d flits of other partitions", part, others_since[part]));
+        end
+      end
+    end
   endtask
 
   // Send an answer, with beats ahead of it or behind it
@@ -623,14 +665,23 @@ module shn_snp_tb;
     end
     if ((owed[entry] != '0) || (beats_due[entry] != 0) || want_fwd[entry]
         || ((want_inv[entry] | want_home[entry]) != '0)) begin
-      fail($sformatf("tracker %0d done with answers %h or %0d beats owed", entry, owed[entry],
-                     beats_due[entry]));
+      fail(
+          $sformatf(
+          "tracker %0d done with answers %h or %0d beats owed", entry, owed[entry], beats_due[entry]
+          ));
     end
     if ((snpdone.data != got_data[entry]) || (snpdone.dirty != got_dirty[entry])
         || (snpdone.lost != got_lost[entry])) begin
-      fail($sformatf("tracker %0d done with data %0d dirty %0d lost %0d, want %0d %0d %0d", entry,
-                     snpdone.data, snpdone.dirty, snpdone.lost, got_data[entry], got_dirty[entry],
-                     got_lost[entry]));
+      fail($sformatf(
+           "tracker %0d done with data %0d dirty %0d lost %0d, want %0d %0d %0d",
+           entry,
+           snpdone.data,
+           snpdone.dirty,
+           snpdone.lost,
+           got_data[entry],
+           got_dirty[entry],
+           got_lost[entry]
+           ));
     end
     busy[entry] = 1'b0;
   endtask
@@ -648,12 +699,20 @@ module shn_snp_tb;
     end
     if ((owed[entry] != '0) || (beats_due[entry] != 0)
         || ((want_inv[entry] | want_home[entry]) != '0)) begin
-      fail($sformatf("victim %0d released with answers %h or %0d beats owed", vic.done_vic,
-                     owed[entry], beats_due[entry]));
+      fail($sformatf(
+           "victim %0d released with answers %h or %0d beats owed",
+           vic.done_vic,
+           owed[entry],
+           beats_due[entry]
+           ));
     end
     if (write_state[entry] != ((dirty_ca[entry] >= 0) ? 2 : 0)) begin
-      fail($sformatf("victim %0d released in write state %0d, dirty CA %0d", vic.done_vic,
-                     write_state[entry], dirty_ca[entry]));
+      fail($sformatf(
+           "victim %0d released in write state %0d, dirty CA %0d",
+           vic.done_vic,
+           write_state[entry],
+           dirty_ca[entry]
+           ));
     end
     busy[entry] = 1'b0;
   endtask
@@ -675,7 +734,7 @@ module shn_snp_tb;
     victim_t victim;
     logic [NUM_CA-1:0] owner_bit;
     if (snpjob.valid) begin
-      job = snpjob.job;
+      job   = snpjob.job;
       entry = int'(job.htid);
       start_entry(entry, job.line, int'(job.part));
       want_inv[entry]    = job.inv_mask;
@@ -684,13 +743,13 @@ module shn_snp_tb;
       want_fwd[entry]    = job.fwd_valid;
       owed[entry]        = job.inv_mask | job.home_mask;
       if (job.fwd_valid) begin
-        fwd_flit[entry]           = '0;
-        fwd_flit[entry].opcode    = job.fwd_op;
-        fwd_flit[entry].dst       = AGENT_W'(job.fwd_target);
-        fwd_flit[entry].htid      = job.htid;
-        fwd_flit[entry].line      = job.line;
-        fwd_flit[entry].fwd_agent = job.req_agent;
-        fwd_flit[entry].fwd_txn   = job.req_txn;
+        fwd_flit[entry]             = '0;
+        fwd_flit[entry].opcode      = job.fwd_op;
+        fwd_flit[entry].dst         = AGENT_W'(job.fwd_target);
+        fwd_flit[entry].htid        = job.htid;
+        fwd_flit[entry].line        = job.line;
+        fwd_flit[entry].fwd_agent   = job.req_agent;
+        fwd_flit[entry].fwd_txn     = job.req_txn;
         owed[entry][job.fwd_target] = 1'b1;
         stat_fwd_behind += int'(fwd_order.size() >= 2);
         fwd_order.push_back(entry);
@@ -702,9 +761,9 @@ module shn_snp_tb;
     end
     if (vic.alloc) begin
       victim = vic.victim;
-      entry = TRACKERS + int'(victim.vic);
+      entry  = TRACKERS + int'(victim.vic);
       start_entry(entry, victim.line, int'(victim.part));
-      owner_bit = victim.owner.valid ? (NUM_CA'(1) << victim.owner.ca) : '0;
+      owner_bit        = victim.owner.valid ? (NUM_CA'(1) << victim.owner.ca) : '0;
       want_inv[entry]  = victim.broadcast ? '0 : (victim.holders & ~owner_bit);
       want_home[entry] = victim.broadcast ? '1 : owner_bit;
       owed[entry]      = want_inv[entry] | want_home[entry];
@@ -733,6 +792,7 @@ module shn_snp_tb;
     got_lost[entry]    = 1'b0;
     write_state[entry] = 0;
     ready_since[entry] = -1;
+    mc_sent[entry]     = 0;
   endtask
 
   // Bound the wait of an entry whose answers are all in
@@ -842,7 +902,9 @@ module shn_snp_tb;
       job.fwd_target = CA_W'(target);
       job.req_agent  = AGENT_W'(random_range(0, NUM_AGENTS - 1));
       job.req_txn    = TXN_W'($urandom);
-      case (random_range(0, 2))
+      case (random_range(
+          0, 2
+      ))
         0: job.fwd_op = SNP_FWD_SHARED;
         1: job.fwd_op = SNP_FWD_UNIQUE;
         default: job.fwd_op = SNP_FWD_ONCE;
@@ -852,15 +914,15 @@ module shn_snp_tb;
       end
     end else if ((kind < 7) || (kind == 11)) begin
       // Invalidations, every CA but one on a broadcast entry
-      job.inv_mask = (kind == 11) || (random_range(0, 3) == 0) ? ~(NUM_CA'(1) << target)
-          : random_mask(30, '0);
+      job.inv_mask = (kind == 11) || (random_range(0, 3) == 0) ? ~(NUM_CA'(1) << target) :
+          random_mask(30, '0);
       if (job.inv_mask == '0) begin
         job.inv_mask[target] = 1'b1;
       end
     end else begin
       // Owner's data to the home, the other holders invalidated
       job.home_mask = NUM_CA'(1) << target;
-      job.inv_mask  = random_mask(25, NUM_CA'(1) << target);
+      job.inv_mask = random_mask(25, NUM_CA'(1) << target);
       answer[tracker][target] = random_range(0, 1) ? ANSWER_DIRTY : ANSWER_CLEAN;
       if (kind == 10) begin
         answer[tracker][target] = ANSWER_ACK;
@@ -883,18 +945,20 @@ module shn_snp_tb;
     if (!vic.avail[part]) begin
       return;
     end
-    victim          = '0;
-    victim.vic      = vic.next_vic;
-    victim.line     = {$urandom, $urandom};
-    victim.part     = PART_W'(part);
+    victim               = '0;
+    victim.vic           = vic.next_vic;
+    victim.line          = {$urandom, $urandom};
+    victim.part          = PART_W'(part);
     victim.behind_lookup = $urandom_range(1);
-    entry           = TRACKERS + int'(vic.next_vic);
-    dirty_ca[entry] = -1;
-    owner           = random_range(0, NUM_CA - 1);
+    entry                = TRACKERS + int'(vic.next_vic);
+    dirty_ca[entry]      = -1;
+    owner                = random_range(0, NUM_CA - 1);
     for (int ca = 0; ca < NUM_CA; ca++) begin
       answer[entry][ca] = ANSWER_ACK;
     end
-    case (holders_only ? 1 : random_range(0, 19))
+    case (holders_only ? 1 : random_range(
+        0, 19
+    ))
       0: begin
         // Nothing to snoop
       end
@@ -919,7 +983,7 @@ module shn_snp_tb;
       default: begin
         // Broadcast, at most one dirty answer and clean copies from eviction buffers
         victim.broadcast = 1'b1;
-        victim.holders = random_mask(50, '0);
+        victim.holders   = random_mask(50, '0);
         for (int ca = 0; ca < NUM_CA; ca++) begin
           answer[entry][ca] = (random_range(0, 3) == 0) ? ANSWER_CLEAN : ANSWER_ACK;
         end
@@ -953,7 +1017,7 @@ module shn_snp_tb;
   // Deliver answers and beats, one of each a cycle
   task automatic drive_answers();
     int index;
-    dbuf_open   = random_range(0, 99) < 70;
+    dbuf_open = random_range(0, 99) < 70;
     wbb_running = random_range(0, 99) < 70;
     index = -1;
     for (int item = 0; item < rsp_pending.size(); item++) begin
@@ -1092,8 +1156,8 @@ module shn_snp_tb;
       taken += int'(vic.alloc);
     end
     if (taken != VICTIMS - (NUM_PARTS - 1)) begin
-      fail($sformatf("partition 0 took %0d victim entries, want %0d", taken,
-                     VICTIMS - (NUM_PARTS - 1)));
+      fail($sformatf(
+           "partition 0 took %0d victim entries, want %0d", taken, VICTIMS - (NUM_PARTS - 1)));
     end
     for (int part = 1; part < NUM_PARTS; part++) begin
       next_cycle();
@@ -1111,7 +1175,8 @@ module shn_snp_tb;
   // The lane alternates with the multicast queues, so its backlog fills and drains while jobs
   // keep arriving.
   task automatic forward_burst();
-    $display("forwarding and stash bursts: one job or offer a cycle behind broadcast invalidations");
+    $display(
+        "forwarding and stash bursts: one job or offer a cycle behind broadcast invalidations");
     for (int round = 0; round < 6; round++) begin
       for (int tracker = 0; tracker < 3; tracker++) begin
         next_cycle();
@@ -1136,7 +1201,7 @@ module shn_snp_tb;
 
   // Protocol faults the unit reports
   task automatic faults();
-    rsp_event_t event_rsp;
+    rsp_event_t  event_rsp;
     beat_event_t event_beat;
     $display("faults: excess credit, stray answer, stray beat, owner without data");
 
@@ -1262,15 +1327,22 @@ module shn_snp_tb;
         stat_first_cycle);
     $display("forwarding: %0d burst jobs, %0d jobs behind two or more unsent forwarding snoops",
              stat_burst_jobs, stat_fwd_behind);
-    if ((stat_fwd_behind == 0) || (stat_no_credit == 0) || (stat_last_credit == 0) || (stat_victims_full == 0)
+    $display("partitions: at most %0d flits of other partitions sent while one was in mid-job",
+             stat_turn_wait);
+    if ((stat_turn_wait != NUM_PARTS - 1) || (stat_fwd_behind == 0) || (stat_no_credit == 0) || (stat_last_credit == 0) || (stat_victims_full == 0)
         || (stat_offer_wait == 0) || (stat_write_stall == 0) || (stat_beat_first == 0)
         || (stat_writes == 0) || (stat_first_cycle != 3)) begin
-      fail("the run missed a corner: credits run out, the last credit, a full victim buffer, an offer wait, a write stall, an early beat or the first cycle after reset");
+      fail(
+          "the run missed a corner: credits run out, the last credit, a full victim buffer, an offer wait, a write stall, an early beat or the first cycle after reset");
     end
     for (int bit_index = 0; bit_index < ERR_W; bit_index++) begin
       if (seen_err[bit_index] != want_err[bit_index]) begin
-        fail($sformatf("err_events[%0d]: %0d pulses, %0d expected", bit_index,
-                       seen_err[bit_index], want_err[bit_index]));
+        fail($sformatf(
+             "err_events[%0d]: %0d pulses, %0d expected",
+             bit_index,
+             seen_err[bit_index],
+             want_err[bit_index]
+             ));
       end
     end
     if (errors == 0) begin
