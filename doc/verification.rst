@@ -1725,6 +1725,9 @@ A model of every tracker and victim entry checks the following:
        line, and the forwarding fields only on a forwarding snoop.
        Forwarding snoops leave in job order, and the multicast flits of one
        partition leave job by job in job order.
+   * - partition turns
+     - a partition in the middle of a job waits for at most three multicast
+       flits of the other partitions
    * - SNP credits
      - no flit without a credit, and no multicast or stash flit on the last
        credit
@@ -1758,8 +1761,8 @@ partition still gets its own), bursts of one forwarding job or stash offer a
 cycle behind broadcast invalidations, the faults above and a light phase. It
 fails if it misses a corner it counts (credits run out, the last credit
 used, a full victim buffer, an offer that waits, a stalled write, a beat
-ahead of its answer, forwarding jobs queued behind others). The partition
-fairness bound is asserted only by the bound checker.
+ahead of its answer, forwarding jobs queued behind others, three flits of
+other partitions sent while one was in mid-job).
 
 The mutant rows m26 and m75 to m79 name this test. Every check of the table
 was also seen to fire in copies of the tree, each with one planted fault and
@@ -1770,8 +1773,8 @@ victim or tracker finished with answers owed, a write of the wrong line, a
 victim released before its write response, a busy entry offered, a stash
 flit to the wrong CA, a multicast flit with line zero, no excess-credit
 event, an owed beat discarded, a stray beat kept, ``snp_valid`` set in
-reset, no ``snpdone``, ``lost`` never set, and a victim linked behind the
-wrong job of its partition).
+reset, no ``snpdone``, ``lost`` never set, a victim linked behind the
+wrong job of its partition, and partitions served in fixed priority).
 
 Mutants
 -------
