@@ -1764,10 +1764,18 @@ used, a full victim buffer, an offer that waits, a stalled write, a beat
 ahead of its answer, forwarding jobs queued behind others, three flits of
 other partitions sent while one was in mid-job).
 
-The mutant rows m26 and m75 to m79 name this test. Every check of the table
-was also seen to fire in copies of the tree, each with one planted fault and
-without the bound checkers, so that the testbench and not an assertion
-caught it (a stored beat replacing a kept dirty beat, a multicast flit on the
+The mutant rows m26 and m75 to m79 name this test. m26 was a top-level row
+before. The rows m75 to m79 were written by hand over the multicast flit
+opcode, the lane's backlog bypass, the store of a victim beat beside a kept
+dirty beat, the credit kept for the lane, and the ``dirty`` flag of a tracker
+completion. All six were killed by
+``MUTANT_IDS="m26 m75 m76 m77 m78 m79" MUTANT_JOBS=2 MUTANT_ROWS=unit bash
+dv/mutants/run.sh BUILD snp``. The bound checker caught m77
+(``a_victim_dirty_kept``) and m78 (``a_lane_credit_kept``) first, and the
+testbench caught the other four. At least one check of each row of the
+table was also seen to fire in copies of the tree, each with one planted
+fault and without the bound checkers, so that the testbench and not an
+assertion caught it (a stored beat replacing a kept dirty beat, a multicast flit on the
 last credit, a forwarding flit without a credit, a clean victim written, a
 victim or tracker finished with answers owed, a write of the wrong line, a
 victim released before its write response, a busy entry offered, a stash
