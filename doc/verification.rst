@@ -1745,12 +1745,15 @@ A model of every tracker and victim entry checks the following:
        when an answer was dirty, the write response
    * - victim data
      - a dirty victim writes its own line once, after the dirty beats,
-       with both halves of the dirty answer in the write-back buffer. A
-       clean victim writes nothing, and no owed tracker beat is discarded.
+       with both halves of the dirty answer in the write-back buffer, also
+       when its beats came while another CA's dirty beats were kept and that
+       CA then acknowledged. A clean victim writes nothing, and no owed
+       tracker beat is discarded.
    * - error events
      - none in normal traffic, and one each for an excess credit return, an
-       answer and two beats that no job owes, and an owner that answers
-       ``SNP_INV_HOME`` without data (``lost`` set)
+       answer and two beats that no job owes, an owner that answers
+       ``SNP_INV_HOME`` without data (``lost`` set), and each beat taken
+       ahead of an acknowledgment
 
 The run has a light random phase, a reset in mid-traffic followed by a job,
 a victim and a stash offer in the first cycle after it, a heavy random phase
@@ -1758,7 +1761,10 @@ in which the credits and the victim entries run out, a directed fill of the
 victim buffer (a victim of partition 1 ends, partition 0 then gets exactly
 the entries that leave one for each other partition, and each other
 partition still gets its own), bursts of one forwarding job or stash offer a
-cycle behind broadcast invalidations, the faults above and a light phase. It
+cycle behind broadcast invalidations, the faults above, beats ahead of an
+acknowledgment (from a tracker's owner, and from a CA of a broadcast victim
+whose kept dirty beats hold back another CA's dirty beats) and a light
+phase. It
 fails if it misses a corner it counts (credits run out, the last credit
 used, a full victim buffer, an offer that waits, a stalled write, a beat
 ahead of its answer, forwarding jobs queued behind others, three flits of
@@ -1782,7 +1788,8 @@ victim released before its write response, a busy entry offered, a stash
 flit to the wrong CA, a multicast flit with line zero, no excess-credit
 event, an owed beat discarded, a stray beat kept, ``snp_valid`` set in
 reset, no ``snpdone``, ``lost`` never set, a victim linked behind the
-wrong job of its partition, and partitions served in fixed priority).
+wrong job of its partition, partitions served in fixed priority, a second
+dirty beat never held, and no event for beats ahead of an acknowledgment).
 
 Mutants
 -------

@@ -10,6 +10,7 @@ module shn_snp_tb;
   localparam int unsigned ERR_RSP_UNMATCHED = 0;
   localparam int unsigned ERR_BEAT_UNMATCHED = 1;
   localparam int unsigned ERR_CREDIT_EXCESS = 3;
+  localparam int unsigned ERR_BEATS_DISOWNED = 4;
   localparam int unsigned PHASE_CYCLES = 8000;
   localparam int unsigned DRAIN_CYCLES = 4000;
   localparam int unsigned DONE_BOUND = 200;
@@ -19,6 +20,7 @@ module shn_snp_tb;
   localparam int ANSWER_CLEAN = 2;
   localparam int ANSWER_DIRTY = 3;
   localparam int ANSWER_FWD = 4;
+  localparam int ANSWER_DISOWN = 5;
 
   typedef struct {
     int           due;
@@ -117,6 +119,7 @@ module shn_snp_tb;
   // Keep the port order
   int                        part_order         [NUM_PARTS] [     $];
   int                        fwd_order          [        $];
+  bit                        early_beat         [  ENTRIES] [NUM_CA] [2];
   int                        mc_sent            [  ENTRIES];
   int                        others_since       [NUM_PARTS];
   offer_t                    offers_sent        [        $];
@@ -159,6 +162,8 @@ module shn_snp_tb;
   int                        stat_clean_stored;
   int                        stat_first_cycle;
   int                        stat_burst_jobs;
+  int                        stat_disowned;
+  int                        stat_hold;
   int                        stat_turn_wait;
   int                        stat_fwd_behind;
 
@@ -474,7 +479,7 @@ module shn_snp_tb;
   task automatic schedule_answer(int entry, int ca, int kind);
     rsp_event_t  event_rsp;
     beat_event_t event_beat;
-    event_rsp.due        = cyc + random_range(1, 30);
+    event_rsp.due        = cyc + ((kind == ANSWER_DISOWN) ? 80 : random_range(1, 30));
     event_rsp.flit       = '0;
     event_rsp.flit.src   = AGENT_W'(ca);
     event_rsp.flit.htid  = htid_of(entry);
@@ -490,16 +495,16 @@ module shn_snp_tb;
     end else begin
       rsp_pending.push_back(event_rsp);
     end
-    if ((kind == ANSWER_CLEAN) || (kind == ANSWER_DIRTY)) begin
+    if ((kind == ANSWER_CLEAN) || (kind == ANSWER_DIRTY) || (kind == ANSWER_DISOWN)) begin
       salt[entry]++;
       for (int beat = 0; beat < 2; beat++) begin
-        event_beat.due        = cyc + random_range(1, 30);
+        event_beat.due        = cyc + ((kind == ANSWER_DISOWN) ? beat + 1 : random_range(1, 30));
         event_beat.flit       = '0;
         event_beat.flit.src   = AGENT_W'(ca);
         event_beat.flit.htid  = htid_of(entry);
         event_beat.flit.beat  = beat[0];
         event_beat.flit.kind  = DATI_SNOOP;
-        event_beat.flit.dirty = kind == ANSWER_DIRTY;
+        event_beat.flit.dirty = (kind == ANSWER_DIRTY) || (kind == ANSWER_DISOWN);
         event_beat.flit.be    = '1;
         event_beat.flit.data  = pattern(entry, ca, beat, salt[entry]);
         if ((kind == ANSWER_DIRTY) && (entry >= TRACKERS)) begin
@@ -544,6 +549,16 @@ module shn_snp_tb;
       return;
     end
     owed[entry][ca] = 1'b0;
+
+    // Report the beats taken ahead of an acknowledgment, one event a beat
+    if (rspin.flit.opcode == RSPI_SNP_ACK) begin
+      for (int half = 0; half < 2; half++) begin
+        if (early_beat[entry][ca][half]) begin
+          want_err[ERR_BEATS_DISOWNED+half]++;
+          stat_disowned++;
+        end
+      end
+    end
     if (rspin.flit.opcode == RSPI_SNP_DATA) begin
       got_data[entry]  = 1'b1;
       got_dirty[entry] = got_dirty[entry] || rspin.flit.dirty;
@@ -565,6 +580,7 @@ module shn_snp_tb;
     if (!datin.valid) begin
       return;
     end
+    stat_hold += int'(datin.hold);
     beat  = datin.flit;
     entry = entry_of(beat.htid);
     ca    = int'(beat.src);
@@ -581,6 +597,9 @@ module shn_snp_tb;
       return;
     end
     beats_due[entry]--;
+    if (owed[entry][ca]) begin
+      early_beat[entry][ca][beat.beat] = 1'b1;
+    end
     if (entry < TRACKERS) begin
       if (datin.discard) begin
         fail($sformatf("a snoop beat owed to tracker %0d was discarded", entry));
@@ -793,6 +812,7 @@ module shn_snp_tb;
     write_state[entry] = 0;
     ready_since[entry] = -1;
     mc_sent[entry]     = 0;
+    early_beat[entry]  = '{default: '{default: 1'b0}};
   endtask
 
   // Bound the wait of an entry whose answers are all in
@@ -926,6 +946,8 @@ module shn_snp_tb;
       answer[tracker][target] = random_range(0, 1) ? ANSWER_DIRTY : ANSWER_CLEAN;
       if (kind == 10) begin
         answer[tracker][target] = ANSWER_ACK;
+      end else if (kind == 12) begin
+        answer[tracker][target] = ANSWER_DISOWN;
       end
     end
     snpjob.valid = 1'b1;
@@ -933,7 +955,7 @@ module shn_snp_tb;
   endtask
 
   // Allocate a victim entry as HP4 does
-  task automatic drive_victim(int chosen_part = -1, bit holders_only = 1'b0);
+  task automatic drive_victim(int chosen_part = -1, int shape = 0);
     int part;
     int entry;
     int owner;
@@ -956,9 +978,9 @@ module shn_snp_tb;
     for (int ca = 0; ca < NUM_CA; ca++) begin
       answer[entry][ca] = ANSWER_ACK;
     end
-    case (holders_only ? 1 : random_range(
+    case ((shape == 0) ? random_range(
         0, 19
-    ))
+    ) : ((shape == 1) ? 1 : 19))
       0: begin
         // Nothing to snoop
       end
@@ -976,7 +998,7 @@ module shn_snp_tb;
             answer[entry][owner] = ANSWER_CLEAN;
           end
         end
-        if (holders_only && (victim.holders == '0)) begin
+        if ((shape == 1) && (victim.holders == '0)) begin
           victim.holders[owner] = 1'b1;
         end
       end
@@ -1199,6 +1221,32 @@ module shn_snp_tb;
     end
   endtask
 
+  // Send an owner's beats ahead of its acknowledgment
+  // On the broadcast victim, the dirty beats of CA 5 must wait behind the kept ones of CA 2 and
+  // take their place once CA 2 acknowledges.
+  task automatic disowned_beats();
+    int entry;
+    $display(
+        "disowned beats: an owner's beats ahead of its acknowledgment, then a dirty beat held");
+    next_cycle();
+    drive_job(7, 12);
+    drain("tracker beats ahead of an acknowledgment");
+    next_cycle();
+    drive_victim(3, 2);
+    entry = TRACKERS + int'(vic.victim.vic);
+    for (int ca = 0; ca < NUM_CA; ca++) begin
+      answer[entry][ca] = ANSWER_ACK;
+    end
+    answer[entry][2] = ANSWER_DISOWN;
+    answer[entry][5] = ANSWER_DIRTY;
+    dirty_ca[entry]  = 5;
+    drain("dirty beats held behind disowned ones");
+    if ((stat_disowned != 4) || (stat_hold == 0)) begin
+      fail($sformatf(
+           "%0d disowned beats and %0d held cycles, want 4 and some", stat_disowned, stat_hold));
+    end
+  endtask
+
   // Protocol faults the unit reports
   task automatic faults();
     rsp_event_t  event_rsp;
@@ -1297,6 +1345,7 @@ module shn_snp_tb;
     victim_reserve();
     forward_burst();
     faults();
+    disowned_beats();
 
     $display("phase 3: light traffic after the directed cases");
     job_percent = 15;
