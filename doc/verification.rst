@@ -1770,6 +1770,11 @@ used, a full victim buffer, an offer that waits, a stalled write, a beat
 ahead of its answer, forwarding jobs queued behind others, three flits of
 other partitions sent while one was in mid-job).
 
+With ``TB_PLUSARGS=+fwd_ack`` the run also sends ``RSPI_SNP_ACK`` from the
+target of a forwarding snoop, which the specification drops and logs (code
+13) and whose snoop stays owed. The design takes it as the answer, so that
+run fails, and ``dv/known_issues.txt`` lists it as ``snp_fwd_ack_taken``.
+
 The mutant rows m26 and m75 to m79 name this test. m26 was a top-level row
 before. The rows m75 to m79 were written by hand over the multicast flit
 opcode, the lane's backlog bypass, the store of a victim beat beside a kept

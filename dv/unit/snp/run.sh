@@ -1,5 +1,5 @@
 #!/bin/sh
-# Build and run the snoop unit testbench: run.sh <build folder> [seed]
+# Build and run the snoop unit testbench: run.sh <build folder> [seed], with TB_PLUSARGS passed to the run
 set -e
 build=${1:?usage: run.sh <build folder> [seed]}
 seed=${2:-1}
@@ -18,5 +18,5 @@ verilator --binary --timing --assert -j ${JOBS:-2} -CFLAGS -O1 --output-split 80
   "$rtl/common/shn_fifo_order_checker.sv" "$rtl/common/shn_rr_arb_checker.sv" \
   "$here/shn_snp_tb.sv" > "$build/build.log" 2>&1 || { grep -E "%Error" "$build/build.log" | head -30; exit 1; }
 echo "running seed $seed"
-"$build/shn_snp_tb" +seed="$seed" | tee "$build/run_$seed.log"
+"$build/shn_snp_tb" +seed="$seed" ${TB_PLUSARGS:-} | tee "$build/run_$seed.log"
 grep -q "^PASS" "$build/run_$seed.log"

@@ -21,6 +21,7 @@ module shn_snp_tb;
   localparam int ANSWER_DIRTY = 3;
   localparam int ANSWER_FWD = 4;
   localparam int ANSWER_DISOWN = 5;
+  localparam int ANSWER_FWD_ACK = 6;
 
   typedef struct {
     int           due;
@@ -120,6 +121,7 @@ module shn_snp_tb;
   int                        part_order         [NUM_PARTS] [     $];
   int                        fwd_order          [        $];
   bit                        early_beat         [  ENTRIES] [NUM_CA] [2];
+  int                        fwd_ca             [  ENTRIES];
   int                        mc_sent            [  ENTRIES];
   int                        others_since       [NUM_PARTS];
   offer_t                    offers_sent        [        $];
@@ -164,6 +166,7 @@ module shn_snp_tb;
   int                        stat_burst_jobs;
   int                        stat_disowned;
   int                        stat_hold;
+  int                        stat_fwd_acked;
   int                        stat_turn_wait;
   int                        stat_fwd_behind;
 
@@ -412,7 +415,8 @@ module shn_snp_tb;
           void'(fwd_order.pop_front());
         end
         want_fwd[entry] = 1'b0;
-        schedule_answer(entry, ca, ANSWER_FWD);
+        schedule_answer(entry, ca,
+                        (answer[entry][ca] == ANSWER_FWD_ACK) ? ANSWER_FWD_ACK : ANSWER_FWD);
       end
       SNP_INV, SNP_INV_HOME: begin
         if ((flit.fwd_agent != '0) || (flit.fwd_txn != '0)) begin
@@ -490,6 +494,14 @@ module shn_snp_tb;
       ANSWER_CLEAN, ANSWER_DIRTY: event_rsp.flit.opcode = RSPI_SNP_DATA;
       default: event_rsp.flit.opcode = RSPI_SNP_ACK;
     endcase
+    if (kind == ANSWER_FWD_ACK) begin
+      // Acknowledge the forwarding snoop first, which the home must drop, then answer it
+      event_rsp.flit.opcode = RSPI_SNP_ACK;
+      event_rsp.due = cyc + 5;
+      rsp_pending.push_back(event_rsp);
+      event_rsp.flit.opcode = RSPI_SNP_FWD;
+      event_rsp.due = cyc + 60;
+    end
     if (answers_paused) begin
       rsp_parked.push_back(event_rsp);
     end else begin
@@ -546,6 +558,12 @@ module shn_snp_tb;
     ca = int'(rspin.flit.src);
     if ((entry < 0) || (ca >= NUM_CA) || !busy[entry] || !owed[entry][ca]) begin
       want_err[ERR_RSP_UNMATCHED]++;
+      return;
+    end
+    if ((entry < TRACKERS) && (fwd_ca[entry] == ca) && (rspin.flit.opcode == RSPI_SNP_ACK)) begin
+      // Drop an acknowledgment of a forwarding snoop
+      want_err[ERR_RSP_UNMATCHED]++;
+      stat_fwd_acked++;
       return;
     end
     owed[entry][ca] = 1'b0;
@@ -770,6 +788,7 @@ module shn_snp_tb;
         fwd_flit[entry].fwd_agent   = job.req_agent;
         fwd_flit[entry].fwd_txn     = job.req_txn;
         owed[entry][job.fwd_target] = 1'b1;
+        fwd_ca[entry]               = int'(job.fwd_target);
         stat_fwd_behind += int'(fwd_order.size() >= 2);
         fwd_order.push_back(entry);
       end
@@ -812,6 +831,7 @@ module shn_snp_tb;
     write_state[entry] = 0;
     ready_since[entry] = -1;
     mc_sent[entry]     = 0;
+    fwd_ca[entry]      = -1;
     early_beat[entry]  = '{default: '{default: 1'b0}};
   endtask
 
@@ -916,7 +936,7 @@ module shn_snp_tb;
     for (int ca = 0; ca < NUM_CA; ca++) begin
       answer[tracker][ca] = ANSWER_ACK;
     end
-    if (kind < 4) begin
+    if ((kind < 4) || (kind == 13)) begin
       // Forwarding snoop, with invalidations for a unique read
       job.fwd_valid  = 1'b1;
       job.fwd_target = CA_W'(target);
@@ -929,6 +949,9 @@ module shn_snp_tb;
         1: job.fwd_op = SNP_FWD_UNIQUE;
         default: job.fwd_op = SNP_FWD_ONCE;
       endcase
+      if (kind == 13) begin
+        answer[tracker][target] = ANSWER_FWD_ACK;
+      end
       if (job.fwd_op == SNP_FWD_UNIQUE) begin
         job.inv_mask = random_mask(random_range(0, 1) ? 20 : 90, NUM_CA'(1) << target);
       end
@@ -1275,6 +1298,18 @@ module shn_snp_tb;
     event_beat.flit.htid = HTID_W'(5);
     beat_pending.push_back(event_beat);
     drain("stray answer and beats");
+
+    // A forwarding snoop acknowledged without data, run only with +fwd_ack
+    // The design takes the acknowledgment as the answer, which dv/known_issues.txt lists.
+    if ($test$plusargs("fwd_ack")) begin
+      $display("faults: a forwarding snoop acknowledged without data");
+      next_cycle();
+      drive_job(8, 13);
+      drain("acknowledged forwarding snoop");
+      if (stat_fwd_acked != 1) begin
+        fail($sformatf("%0d acknowledged forwarding snoops, want 1", stat_fwd_acked));
+      end
+    end
 
     // An owner that acknowledges the SNP_INV_HOME of a tracker
     next_cycle();
