@@ -14,7 +14,8 @@ prints ``PASS`` with no error from the scoreboard, the reference model, the
 testbench checker or an assertion, within its cycle watchdog.
 
 The filter and pool, the tracker, the I/O and atomic units, the memory
-master, the registers and the common cells also have unit testbenches in
+master, the snoop unit, the registers and the common cells also have unit
+testbenches in
 ``dv/unit/``.
 
 Running the tests
@@ -1684,6 +1685,9 @@ Unit tests
      - the memory master against an AXI4 memory model, with speculative
        reads, cancels, tracker and victim writes, write-back buffer beats,
        AXI error responses and stray IDs (see Memory master unit test)
+   * - ``snp``
+     - the snoop unit alone (forwarding lane, multicast queues, response
+       collection, victim buffer, stash offers), see Snoop unit test
 
 Before it builds, the ``csr`` unit test runs ``dv/unit/csr/check_regs.py``,
 which reads the register map, the ``STATUS`` fields, the interrupt bits and
@@ -1739,6 +1743,23 @@ the data buffer. The stimulus keeps the rules that the tracker keeps
 line at a time, while a cancelled read may still be outstanding beside a
 write of its line. DAT_IN beats go to the victim slots, some of them dropped
 or held by the snoop unit, and beats for trackers pass by the buffer.
+Snoop unit test
+~~~~~~~~~~~~~~~
+
+``dv/unit/snp/run.sh BUILD [SEED]`` builds ``shn_snp`` with 16 trackers and 8
+victim entries and its bound checkers. The testbench plays HP4, the CAs, the
+fabric, the data buffer, the write-back buffer and the memory master. It
+issues tracker jobs (forwarding snoops with or without invalidations,
+invalidations of a few CAs or of every CA but one, and owner data to the
+home), victims (sharers with an owner that answers clean or dirty, broadcast
+victims with at most one dirty answer and clean copies from eviction
+buffers, and victims with nothing to snoop), and stash offers. Every snoop
+is answered after a random delay, with the beats of a data answer ahead of
+it or behind it, and SNP credits come back after a random delay. The data
+buffer, the write-back buffer and the memory master apply random
+back-pressure.
+
+A model of every tracker and victim entry checks the following:
 
 .. list-table::
    :header-rows: 1
@@ -1789,6 +1810,83 @@ stage and after its AR. Every read and write must finish within 6,000
 cycles, and the run drains to idle twice. The test fails when any of these
 cases is not reached. It builds and runs in under 30 s on one core with the
 ``-O0`` build of ``make test``, and it passed on seeds 1 to 30.
+   * - Item
+     - Check
+   * - snoop flits
+     - each flit is one that a job owes, with its opcode, CA, ``htid`` and
+       line, and the forwarding fields only on a forwarding snoop.
+       Forwarding snoops leave in job order, and the multicast flits of one
+       partition leave job by job in job order.
+   * - partition turns
+     - a partition in the middle of a job waits for at most three multicast
+       flits of the other partitions
+   * - SNP credits
+     - no flit without a credit, and no multicast or stash flit on the last
+       credit
+   * - stash offers
+     - each accepted offer leaves once, in order, with its target, tracker
+       and line
+   * - tracker completion
+     - one ``snpdone`` per job, only after every answer and both beats of a
+       data answer, with ``data``, ``dirty`` and ``lost`` as answered, and
+       within 200 cycles of the last of them
+   * - victim buffer
+     - ``avail`` of each partition is set exactly while more entries are
+       free than other partitions hold none, ``next_vic`` is a free entry,
+       and a victim is released once, after every answer, its beats and,
+       when an answer was dirty, the write response
+   * - victim data
+     - a dirty victim writes its own line once, after the dirty beats,
+       with both halves of the dirty answer in the write-back buffer, also
+       when its beats came while another CA's dirty beats were kept and that
+       CA then acknowledged. A clean victim writes nothing, and no owed
+       tracker beat is discarded.
+   * - error events
+     - none in normal traffic, and one each for an excess credit return, an
+       answer and two beats that no job owes, an owner that answers
+       ``SNP_INV_HOME`` without data (``lost`` set), and each beat taken
+       ahead of an acknowledgment
+
+The run has a light random phase, a reset in mid-traffic followed by a job,
+a victim and a stash offer in the first cycle after it, a heavy random phase
+in which the credits and the victim entries run out, a directed fill of the
+victim buffer (a victim of partition 1 ends, partition 0 then gets exactly
+the entries that leave one for each other partition, and each other
+partition still gets its own), bursts of one forwarding job or stash offer a
+cycle behind broadcast invalidations, the faults above, beats ahead of an
+acknowledgment (from a tracker's owner, and from a CA of a broadcast victim
+whose kept dirty beats hold back another CA's dirty beats) and a light
+phase. It
+fails if it misses a corner it counts (credits run out, the last credit
+used, a full victim buffer, an offer that waits, a stalled write, a beat
+ahead of its answer, forwarding jobs queued behind others, three flits of
+other partitions sent while one was in mid-job).
+
+With ``TB_PLUSARGS=+fwd_ack`` the run also sends ``RSPI_SNP_ACK`` from the
+target of a forwarding snoop, which the specification drops and logs (code
+13) and whose snoop stays owed. The design takes it as the answer, so that
+run fails, and ``dv/known_issues.txt`` lists it as ``snp_fwd_ack_taken``.
+
+The mutant rows m26 and m75 to m79 name this test. m26 was a top-level row
+before. The rows m75 to m79 were written by hand over the multicast flit
+opcode, the lane's backlog bypass, the store of a victim beat beside a kept
+dirty beat, the credit kept for the lane, and the ``dirty`` flag of a tracker
+completion. All six were killed by
+``MUTANT_IDS="m26 m75 m76 m77 m78 m79" MUTANT_JOBS=2 MUTANT_ROWS=unit bash
+dv/mutants/run.sh BUILD snp``. The bound checker caught m77
+(``a_victim_dirty_kept``) and m78 (``a_lane_credit_kept``) first, and the
+testbench caught the other four. At least one check of each row of the
+table was also seen to fire in copies of the tree, each with one planted
+fault and without the bound checkers, so that the testbench and not an
+assertion caught it (a stored beat replacing a kept dirty beat, a multicast flit on the
+last credit, a forwarding flit without a credit, a clean victim written, a
+victim or tracker finished with answers owed, a write of the wrong line, a
+victim released before its write response, a busy entry offered, a stash
+flit to the wrong CA, a multicast flit with line zero, no excess-credit
+event, an owed beat discarded, a stray beat kept, ``snp_valid`` set in
+reset, no ``snpdone``, ``lost`` never set, a victim linked behind the
+wrong job of its partition, partitions served in fixed priority, a second
+dirty beat never held, and no event for beats ahead of an acknowledgment).
 
 Mutants
 -------
