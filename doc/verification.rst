@@ -1862,10 +1862,10 @@ used, a full victim buffer, an offer that waits, a stalled write, a beat
 ahead of its answer, forwarding jobs queued behind others, three flits of
 other partitions sent while one was in mid-job).
 
-With ``TB_PLUSARGS=+fwd_ack`` the run also sends ``RSPI_SNP_ACK`` from the
-target of a forwarding snoop, which the specification drops and logs (code
-13) and whose snoop stays owed. The design takes it as the answer, so that
-run fails, and ``dv/known_issues.txt`` lists it as ``snp_fwd_ack_taken``.
+The run also sends ``RSPI_SNP_ACK`` from the target of a forwarding snoop,
+which the specification drops and logs (code 13) and whose snoop stays owed.
+The snoop unit once took it as the answer and logged nothing; on that RTL the
+test fails with the tracker's job ended early and one code 13 event missing.
 
 The mutant rows m26 and m75 to m79 name this test. m26 was a top-level row
 before. The rows m75 to m79 were written by hand over the multicast flit

@@ -150,6 +150,10 @@ module shn_snp_collect
       response_match = response_match && !response_victim && fwd_valid[TRACKER_W'(response.htid)]
           && (fwd_target[TRACKER_W'(response.htid)] == response_agent);
     end
+    if ((response.opcode == RSPI_SNP_ACK) && !response_victim) begin
+      response_match = response_match && !(fwd_valid[TRACKER_W'(response.htid)]
+          && (fwd_target[TRACKER_W'(response.htid)] == response_agent));
+    end
     if (response.opcode == RSPI_SNP_DATA) begin
       response_match = response_match && (response_victim
           ? data_allowed[response_slot][response_agent]

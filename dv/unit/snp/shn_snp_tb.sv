@@ -1299,16 +1299,13 @@ module shn_snp_tb;
     beat_pending.push_back(event_beat);
     drain("stray answer and beats");
 
-    // A forwarding snoop acknowledged without data, run only with +fwd_ack
-    // The design takes the acknowledgment as the answer, which dv/known_issues.txt lists.
-    if ($test$plusargs("fwd_ack")) begin
-      $display("faults: a forwarding snoop acknowledged without data");
-      next_cycle();
-      drive_job(8, 13);
-      drain("acknowledged forwarding snoop");
-      if (stat_fwd_acked != 1) begin
-        fail($sformatf("%0d acknowledged forwarding snoops, want 1", stat_fwd_acked));
-      end
+    // A forwarding snoop acknowledged without data
+    $display("faults: a forwarding snoop acknowledged without data");
+    next_cycle();
+    drive_job(8, 13);
+    drain("acknowledged forwarding snoop");
+    if (stat_fwd_acked != 1) begin
+      fail($sformatf("%0d acknowledged forwarding snoops, want 1", stat_fwd_acked));
     end
 
     // An owner that acknowledges the SNP_INV_HOME of a tracker
