@@ -1782,6 +1782,9 @@ module tb_sf;
     wait_line(held);
     wait_line(other);
     if (!in_f[held] || way_of[held] != 12) fail("line of partition 2 not in way 12");
+
+    // Pick the first miss now, because a write that makes a line absent would write the row
+    absent_line(set, held, other, reader);
     repeat (12) @(negedge clk);
 
     // Lose both tag words, which poisons both ways
@@ -1795,11 +1798,25 @@ module tb_sf;
     in_f[other] = 1'b0;
 
     // Send a read, a read unique and an upgrade of partition 2
+    // The first miss finds the poisoning and logs it as code 4. A miss served in I logs nothing
+    // (Poisoned way mask), so the later misses log no row error.
+    watch_set = set;
+    watch_log.delete();
     foreach (misses[index]) begin
-      absent_line(set, held, other, reader);
+      if (index > 0) absent_line(set, held, other, reader);
       served_before = uncached_reads;
       started = cycle;
+      if (index > 0) watch_log.delete();
       lookup_once(reader, 13, misses[index], 1'b0, -1);
+      if (index == 0) begin
+        if (watch_log.size() == 0 || watch_log[0].code != 4) begin
+          fail("poisoning of the masked way not logged as code 4");
+        end
+      end else if (watch_log.size() != 0) begin
+        fail($sformatf("%s of line %0d served in I logged %0d row errors, first as code %0d",
+                       misses[index].name(), reader, watch_log.size(), watch_log[0].code));
+      end
+      $display("cycle %0d: %0d row errors logged for set %0d", cycle, watch_log.size(), set);
       $display("cycle %0d: %s of line %0d ended as %s %s after %0d cycles", cycle,
                misses[index].name(), reader, last_kind[reader].name(), last_grant[reader].name(),
                cycle - started);
@@ -1819,6 +1836,7 @@ module tb_sf;
       end
       wait_line(reader);
     end
+    watch_set = -1;
 
     // Let a miss of partition 0 in the same set still take a way
     absent_line(set, held, other, reader);
@@ -2366,6 +2384,198 @@ module tb_sf;
     new_traffic  = 1'b1;
   endtask
 
+  // Send a miss of partition 2 that is refused, and hold back its replays
+  task automatic refuse_held(input int line);
+    directed.push_back(directed_look(line, 13, REQ_RD_SHARED, 1'b0, 0));
+    for (int wait_cycles = 0; wait_cycles < 400 && !wait_replay[line]; wait_cycles++) begin
+      @(negedge clk);
+    end
+    if (!wait_replay[line]) fail($sformatf("line %0d was not refused", line));
+    replay_at[line] = FOREVER;
+  endtask
+
+  // Replay a waiting lookup once and hold back its next replay
+  task automatic replay_held(input int line);
+    replay_at[line] = cycle;
+    for (int wait_cycles = 0; wait_cycles < 400 && wait_replay[line]; wait_cycles++) begin
+      @(negedge clk);
+    end
+    for (int wait_cycles = 0; wait_cycles < 400 && replaying(line) && !wait_replay[line];
+         wait_cycles++) begin
+      @(negedge clk);
+    end
+    if (wait_replay[line]) replay_at[line] = FOREVER;
+    repeat (4) @(negedge clk);
+  endtask
+
+  // Check the refusal order of the reference against the expected lines
+  task automatic check_refused(input int first, input int second, input int third,
+                               input string when);
+    int expected[$];
+    if (first != NO_LINE) expected.push_back(first);
+    if (second != NO_LINE) expected.push_back(second);
+    if (third != NO_LINE) expected.push_back(third);
+    if (refused != expected) begin
+      fail($sformatf("refusal order %p %s, expected %p", refused, when, expected));
+    end
+  endtask
+
+  // Keep refused lookups in refusal order through held and freed reservations
+  // Partition 2 has the single way 12. The first of three refused lookups is refused again while
+  // the reservation is held and keeps its place. Once the reservation is free, the later two
+  // replay first and are refused. A fourth is refused while the first holds the reservation, and
+  // each freed reservation goes to the head of the order in turn (Set reservation).
+  task automatic reservation_queue();
+    int set;
+    int chosen[$];
+    int held;
+    int reserving;
+    int first;
+    int second;
+    int third;
+    $display("cycle %0d: reservation queue", cycle);
+    new_traffic = 1'b0;
+    avail_steady = 1'b1;
+    avail_hold = 0;
+    drain();
+    set = clean_set(-1);
+    for (int line = 0; line < LINES && chosen.size() < 5; line++) begin
+      if (line_set[line] == set && line_free(line) && !state_lost[line] && !tag_lost[line]) begin
+        if (in_f[line]) begin
+          lookup_once(line, NUM_CA, REQ_WR_FULL, 1'b0, -1);
+          drain();
+        end
+        if (!in_f[line]) chosen.push_back(line);
+      end
+    end
+    if (chosen.size() < 5) begin
+      fail($sformatf("only %0d absent lines in set %0d", chosen.size(), set));
+      return;
+    end
+    held = chosen[0];
+    reserving = chosen[1];
+    first = chosen[2];
+    second = chosen[3];
+    third = chosen[4];
+    $display("cycle %0d: set %0d, held line %0d, reserving %0d, refused %0d, %0d, %0d", cycle, set,
+             held, reserving, first, second, third);
+
+    // Hold way 12, reserve it and refuse three lookups behind the reservation
+    long_hold = 1'b1;
+    lookup_once(held, 12, REQ_RD_SHARED, 1'b0, 0);
+    long_hold = 1'b0;
+    if (!in_f[held] || way_of[held] != 12) fail("held line not in way 12");
+    lookup_once(reserving, 12, REQ_RD_SHARED, 1'b0, 0, 1'b0);
+    if (!resv[0].valid || resv[0].trk != reserving) fail("no reservation taken for the busy set");
+    refuse_held(first);
+    refuse_held(second);
+    refuse_held(third);
+    check_refused(first, second, third, "after three refusals");
+
+    // Refuse the first again while the reservation is held; it keeps its place
+    replay_held(first);
+    if (!wait_replay[first]) fail("first refused lookup proceeded while way 12 was held");
+    check_refused(first, second, third, "after the first was refused again");
+
+    // Let the reserving lookup take way 12 and hold it, which frees the reservation
+    long_hold = 1'b1;
+    end_at[held] = cycle + 1;
+    for (int wait_cycles = 0; wait_cycles < 400 && !in_f[reserving]; wait_cycles++) begin
+      @(negedge clk);
+    end
+    long_hold = 1'b0;
+    if (!in_f[reserving] || way_of[reserving] != 12) fail("reserving lookup did not take way 12");
+    repeat (4) @(negedge clk);
+    if (busy.resv_valid) fail("reservation still held after its lookup proceeded");
+
+    // Replay the third, then the second; neither may take the free reservation
+    replay_held(third);
+    if (!wait_replay[third] || busy.resv_valid) fail("third refused lookup took the reservation");
+    replay_held(second);
+    if (!wait_replay[second] || busy.resv_valid) fail("second refused lookup took the reservation");
+    check_refused(first, second, third, "after the later two were refused again");
+
+    // Give the free reservation to the first, then way 12 once the reserving lookup ends
+    replay_held(first);
+    if (!resv[0].valid || resv[0].trk != first || resv[0].end_at >= 0) begin
+      fail("first refused lookup did not take the free reservation");
+    end
+    if (!busy.resv_valid || busy.resv_line != line_addr[reserving]) begin
+      fail("filter does not hold the reservation for the first refused lookup");
+    end
+    check_refused(second, third, NO_LINE, "after the first reserved");
+
+    // Refuse the held line's new miss behind the later two while the first holds the reservation
+    refuse_held(held);
+    check_refused(second, third, held, "after a fourth refusal");
+    long_hold = 1'b1;
+    end_at[reserving] = cycle + 1;
+    replay_at[first] = cycle;
+    for (int wait_cycles = 0; wait_cycles < 400 && !in_f[first]; wait_cycles++) begin
+      @(negedge clk);
+    end
+    long_hold = 1'b0;
+    if (!in_f[first] || way_of[first] != 12) fail("first refused lookup did not take way 12");
+    repeat (4) @(negedge clk);
+    if (busy.resv_valid) fail("reservation still held after the first refused lookup proceeded");
+
+    // Replay the third first again; the second still reserves ahead of it
+    replay_held(third);
+    if (!wait_replay[third] || busy.resv_valid) fail("third refused lookup took the reservation");
+    replay_held(second);
+    if (!resv[0].valid || resv[0].trk != second || resv[0].end_at >= 0 || !busy.resv_valid
+        || busy.resv_line != line_addr[first]) begin
+      fail("second refused lookup did not take the free reservation");
+    end
+    check_refused(third, held, NO_LINE, "after the second reserved");
+    long_hold = 1'b1;
+    end_at[first] = cycle + 1;
+    replay_at[second] = cycle;
+    for (int wait_cycles = 0; wait_cycles < 400 && !in_f[second]; wait_cycles++) begin
+      @(negedge clk);
+    end
+    long_hold = 1'b0;
+    if (!in_f[second] || way_of[second] != 12) fail("second refused lookup did not take way 12");
+
+    // Let the third reserve and take way 12, then the fourth
+    replay_at[third] = cycle;
+    for (int wait_cycles = 0; wait_cycles < 400 && !(resv[0].valid && resv[0].trk == third);
+         wait_cycles++) begin
+      @(negedge clk);
+    end
+    repeat (2) @(negedge clk);
+    if (!resv[0].valid || resv[0].trk != third) fail("third refused lookup did not reserve");
+    if (!busy.resv_valid || busy.resv_line != line_addr[second]) begin
+      fail("filter does not hold the reservation for the third refused lookup");
+    end
+    check_refused(held, NO_LINE, NO_LINE, "after the third reserved");
+    long_hold = 1'b1;
+    end_at[second] = cycle + 1;
+    for (int wait_cycles = 0; wait_cycles < 400 && !in_f[third]; wait_cycles++) begin
+      @(negedge clk);
+    end
+    long_hold = 1'b0;
+    if (!in_f[third] || way_of[third] != 12) fail("third refused lookup did not take way 12");
+    replay_at[held] = cycle;
+    for (int wait_cycles = 0; wait_cycles < 400 && !(resv[0].valid && resv[0].trk == held);
+         wait_cycles++) begin
+      @(negedge clk);
+    end
+    repeat (2) @(negedge clk);
+    if (!resv[0].valid || resv[0].trk != held) fail("fourth refused lookup did not reserve last");
+    if (!busy.resv_valid || busy.resv_line != line_addr[third]) begin
+      fail("filter does not hold the reservation for the fourth refused lookup");
+    end
+    end_at[third] = cycle + 1;
+    drain();
+    if (!in_f[held] || way_of[held] != 12) fail("fourth refused lookup did not take way 12");
+    if (busy.resv_valid) fail("reservation held after the queue emptied");
+    check_refused(NO_LINE, NO_LINE, NO_LINE, "after the queue emptied");
+    $display("cycle %0d: four refused lookups reserved in refusal order", cycle);
+    avail_steady = 1'b0;
+    new_traffic  = 1'b1;
+  endtask
+
   // Measure hit lookups over a bank sequence
   task automatic measure_hits(input bit spread, output real rate);
     int chosen[SF_BANKS][$];
@@ -2532,6 +2742,7 @@ module tb_sf;
     stash_corners();
     scrub_xor_words();
     reservation_order();
+    reservation_queue();
 
     // Stash checks and install outcomes
     $display("stash checks: %0d go, refused %0d disabled, %0d other partition, %0d filter error, %0d behind an error or sweep victim",
