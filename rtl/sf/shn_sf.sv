@@ -752,6 +752,8 @@ module shn_sf
         release_part               = hit_state.part;
       end
     end else if (!hp4_hit && hp4_any_poison && !hp4.look.swept) begin
+      // Record a newly poisoned way, so the replay does not log it again
+      write_row        = hp4_poison_found;
       victim.line      = hp4.look.line;
       victim.holders   = '0;
       victim.owner     = '0;

@@ -1798,8 +1798,9 @@ module tb_sf;
     in_f[other] = 1'b0;
 
     // Send a read, a read unique and an upgrade of partition 2
-    // The first miss finds the poisoning and logs it as code 4. A miss served in I logs nothing
-    // (Poisoned way mask), so the later misses log no row error.
+    // The first miss finds the poisoning and logs it once as code 4, and its replay after the
+    // sweep logs nothing. A miss served in I logs nothing (Poisoned way mask), so the later
+    // misses log no row error.
     watch_set = set;
     watch_log.delete();
     foreach (misses[index]) begin
@@ -1809,8 +1810,9 @@ module tb_sf;
       if (index > 0) watch_log.delete();
       lookup_once(reader, 13, misses[index], 1'b0, -1);
       if (index == 0) begin
-        if (watch_log.size() == 0 || watch_log[0].code != 4) begin
-          fail("poisoning of the masked way not logged as code 4");
+        if (watch_log.size() != 1 || watch_log[0].code != 4) begin
+          fail($sformatf("poisoning of the masked way logged %0d times, want once as code 4",
+                         watch_log.size()));
         end
       end else if (watch_log.size() != 0) begin
         fail($sformatf("%s of line %0d served in I logged %0d row errors, first as code %0d",
