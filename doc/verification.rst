@@ -13,8 +13,8 @@ task in ``dv/tests/`` that runs on a fixed seed and passes only when it
 prints ``PASS`` with no error from the scoreboard, the reference model, the
 testbench checker or an assertion, within its cycle watchdog.
 
-The filter and pool, the tracker, the I/O and atomic units, the registers and
-the common cells also have unit testbenches in ``dv/unit/``.
+The filter and pool, the tracker, the I/O and atomic units, the ingress, the
+registers and the common cells also have unit testbenches in ``dv/unit/``.
 
 Running the tests
 -----------------
@@ -1658,6 +1658,9 @@ Unit tests
        atomics, byte-enable merge, stashing writes, wrong, stray and late
        answers to a stash offer, fills that come after the line is final and
        must leave it unchanged, an uncorrectable stash beat)
+   * - ``rx``
+     - the ingress against a reference model of its credits, request
+       buffers, arbitration and beat steering (see Ingress unit test)
 
 Before it builds, the ``csr`` unit test runs ``dv/unit/csr/check_regs.py``,
 which reads the register map, the ``STATUS`` fields, the interrupt bits and
@@ -1691,6 +1694,85 @@ Each mutant of ``make mutants`` runs in a copy of ``rtl/``, ``dv/``,
 fails this check, so every register mutant would count as killed. Run in a
 copy of ``rtl/`` and ``dv/`` alone, the equivalent mutant m18 was reported as
 killed by ``unit:csr``, and in the full copy it survives as it should.
+
+Ingress unit test
+~~~~~~~~~~~~~~~~~
+
+``dv/unit/rx/run.sh BUILD [SEED ...]`` builds ``shn_rx`` with its bound
+checkers and ``dv/unit/rx/shn_rx_tb.sv``, and runs each seed you give, or
+seed 1. The unit is built with 24 trackers and 6 victim entries, so that
+every steering range has htid values beyond it that must be dropped. The
+testbench is the fabric and the agents on REQ, RSP_IN and DAT_IN, the
+pipeline input's ready, the two sinks' readies of the beat broadcast and the
+QoS registers. Its reference model follows Channels and credits, Encodings,
+Atomics and Errors of the specification and checks the outputs in every
+cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Area
+     - Checks
+   * - Requests
+     - A request that has a credit and obeys the request rules reaches the
+       pipeline input in its agent's order with every field unchanged and
+       ``src`` set to its agent. It is held while the input stalls. A request
+       is picked in every cycle in which a head waits and the input is free,
+       and never in the cycle in which it arrives.
+   * - Credits
+     - A CRD pulse names the agent one cycle after each pick. The credit of a
+       dropped request comes back once, in a cycle without a pick, and no
+       agent gets more than four back. The RSP_IN credit follows each flit
+       by one cycle, and the DAT_IN credit follows by one cycle each beat
+       that leaves or is dropped.
+   * - Arbitration
+     - Aged heads are picked first, by round-robin among them, and heads of
+       one class by round-robin. While both classes wait and no head is aged,
+       each class is picked in runs of exactly its weight, except the first
+       and last run of such a stretch, which may be shorter. No head waits
+       through more than ``AGING_LIMIT`` + 19 picks of others.
+   * - Responses
+     - A response with opcode 1 to 6 is passed on unchanged one cycle later,
+       and a reserved opcode is dropped.
+   * - Beats
+     - Beats leave in arrival order. A beat for trackers 0 to 23 waits for
+       the data buffer's ready, one for entries 128 to 133 for the write-back
+       buffer's ready, and one with any other htid is dropped without being
+       offered. The broadcast shows the dropped beat in the cycle before its
+       event. A stream of 120 beats into ready sinks must pass within 136
+       cycles.
+   * - Errors
+     - Each of the six event bits is set one cycle after its flit, and never
+       otherwise.
+   * - Reset
+     - No output or credit return is active in the cycle after a reset
+       cycle, flits sent in reset are ignored, and flits on all three
+       channels in the first cycle after reset are taken.
+
+The directed cases fill every request buffer behind a stalled input and
+send five flits beyond (without a credit, and from agents 20 and 31), send
+broken requests of each kind, fill the beat buffer behind stalled sinks and
+overflow it, stream 120 beats, run six weighted phases with full buffers
+(weights 3 and 2, 1 and 7, 15 and 1 at the largest aging limit, then limits
+0, 5 and 60 with backpressure), and reset for one and for three cycles with
+every buffer full. Then 24 random phases of 3,000 cycles draw the weights,
+the limit, the rates, the broken flits, the backpressure and resets in
+mid-traffic. After each phase the test drains and checks that every credit
+is back. It prints ``PASS`` only without errors and when each of 21 counted
+events, such as aged picks, class runs checked at their weight, beats
+dropped for their htid and resets in mid-traffic, happened at least once.
+
+The specification gives no latency for the RSP_IN credit and broadcast and
+no order for the beats, so the test expects one cycle and arrival order, as
+of one inbound FIFO. The model lets a sender use a credit in the cycle in
+which its return pulse arrives, so a flit lacks a credit only when its
+sender's count is zero after that cycle's pulse.
+
+Each check of the table failed on at least one of 32 small faults planted
+in copies of the tree outside the repository. The aged round-robin check and
+the wait bound were seen failing only in builds without the arbiter's bound
+checker, whose assertions stop the run first on those faults.
 
 Mutants
 -------
@@ -1909,6 +1991,70 @@ plusarg on the design itself, so a top-level row must name a test that passes
 with it. The tests of six of the seven top-level rows were run with it on the
 design (on commit 30b9ca7) and passed. The seventh, ``rand_sharing`` for m27,
 was not run that way.
+
+The rows m65 to m69 were written by hand over the ingress logic for the
+``rx`` unit test. With that test, the two ingress rows m23 and m24, which
+named the top-level tests ``err_req_no_credit`` and ``dir_dat_in_stall``,
+now name ``unit:rx``. The seven rows ran with ``MUTANT_IDS="m23 m24 m65 m66
+m67 m68 m69" MUTANT_JOBS=2 MUTANT_ROWS=unit bash dv/mutants/run.sh
+build/mutants rx``, which gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 8 10 44 12 18
+
+   * - Row
+     - Unit
+     - Class
+     - Fault
+     - Test
+     - Result
+   * - m23
+     - rx
+     - control
+     - a request from a known agent always has a credit
+     - ``rx``
+     - killed (error event check)
+   * - m24
+     - rx
+     - data
+     - the read-ahead counts only the low bit of the stage count
+     - ``rx``
+     - killed (checker assertion)
+   * - m65
+     - rx
+     - control
+     - a dropped request's credit is taken off its count in a pick cycle
+     - ``rx``
+     - killed (drain and pick checks)
+   * - m66
+     - rx
+     - data
+     - a beat for the entry after the last victim is passed on
+     - ``rx``
+     - killed (beat steering check)
+   * - m67
+     - rx
+     - data
+     - a compare-and-swap is judged on address bit 4 instead of bit 3
+     - ``rx``
+     - killed (error event check)
+   * - m68
+     - rx
+     - control
+     - each class is served once more than its weight
+     - ``rx``
+     - killed (class run check)
+   * - m69
+     - rx
+     - control
+     - a response with a reserved opcode gets no credit back
+     - ``rx``
+     - killed (RSP_IN credit check)
+
+For m24 the bound checker of the beat stage stopped the run first. In a
+one-off build without any checker, run on a copy outside the repository, the
+test failed m24 on the beat order.
 
 A top-level row rebuilds the testbench in its copy of the tree. The builds
 share a compiler cache with the build of ``make test``, so only the changed

@@ -5,7 +5,7 @@ here=$(cd "$(dirname "$0")" && pwd)
 build=${1:?usage: run_all.sh BUILD_DIR}
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
-units=(common csr sf trk ioamo)
+units=(common csr sf trk ioamo rx)
 
 # Start the unit tests
 # Their builds are not optimized, because each test runs for seconds. A unit script that names its
