@@ -838,7 +838,9 @@ module shn_rx_tb;
     drain("beat stream");
   endtask
 
-  // Keep every buffer full with fixed classes and check the class runs
+  // Fill every buffer, then keep it full with fixed classes
+  // A request is sent for each one picked, so every buffer stays nearly full while the input
+  // takes one a cycle.
   task automatic test_weights(input int weight0, input int weight1, input int limit, input int ready,
                               input int cycles);
     $display("weights %0d and %0d, aging limit %0d, ready %0d%%", weight0, weight1, limit, ready);
@@ -847,6 +849,8 @@ module shn_rx_tb;
     aging_limit = 10'(limit);
     class_by_agent = 1'b1;
     saturate = 1'b1;
+    ready_percent = 0;
+    while (agent_with_credit() >= 0) @(posedge clk);
     ready_percent = ready;
     repeat (cycles) @(posedge clk);
     drain("weighted traffic");
