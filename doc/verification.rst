@@ -1755,11 +1755,12 @@ send five flits beyond (without a credit, and from agents 20 and 31), send
 broken requests of each kind, fill the beat buffer behind stalled sinks and
 overflow it, stream 120 beats, run six weighted phases with full buffers
 (weights 3 and 2, 1 and 7, 15 and 1 at the largest aging limit, then limits
-0, 5 and 60 with backpressure), and reset for one and for three cycles with
-every buffer full. Then 24 random phases of 3,000 cycles draw the weights,
+0, 5 and 60 with backpressure), reset for one and for three cycles with
+every buffer full, and reset while the credit of a dropped request is still
+owed. Then 24 random phases of 3,000 cycles draw the weights,
 the limit, the rates, the broken flits, the backpressure and resets in
 mid-traffic. After each phase the test drains and checks that every credit
-is back. It prints ``PASS`` only without errors and when each of 21 counted
+is back. It prints ``PASS`` only without errors and when each of 22 counted
 events, such as aged picks, class runs checked at their weight, beats
 dropped for their htid and resets in mid-traffic, happened at least once.
 
@@ -2052,9 +2053,9 @@ build/mutants rx``, which gave:
      - ``rx``
      - killed (RSP_IN credit check)
 
-For m24 the bound checker of the beat stage stopped the run first. In a
-one-off build without any checker, run on a copy outside the repository, the
-test failed m24 on the beat order.
+For m24 the ingress checker's assertion ``a_data_stage_room`` stopped the
+run first. In a one-off build without any checker, run on a copy outside the
+repository, the test failed m24 on the beat order.
 
 A top-level row rebuilds the testbench in its copy of the tree. The builds
 share a compiler cache with the build of ``make test``, so only the changed

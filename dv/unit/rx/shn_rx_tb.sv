@@ -104,6 +104,7 @@ module shn_rx_tb;
   int sink_percent = 100;
   int reset_per_million = 0;
   int reset_cycles = 0;
+  bit break_next = 1'b0;
   req_flit_t req_script[$];
   dat_in_flit_t dat_script[$];
   logic [3:0] weight[2] = '{4'd1, 4'd1};
@@ -296,6 +297,7 @@ module shn_rx_tb;
   int req_held_cycles;
   int beat_held_cycles;
   int first_cycle_after_reset;
+  int resets_with_credit_owed;
 
   function automatic void clear_model();
     for (int agent = 0; agent < NUM_AGENTS; agent++) begin
@@ -486,6 +488,9 @@ module shn_rx_tb;
         end
       end
     end
+    // Count a returned credit at once
+    // A sender may use a credit in the cycle of its return pulse, so the count rises before this
+    // cycle's flit is driven.
     if (crd_valid && int'(crd_agent) < NUM_AGENTS) begin
       agent_credits[crd_agent]++;
       if (agent_credits[crd_agent] > REQ_CREDITS) fail($sformatf("agent %0d given a credit too many", crd_agent));
@@ -593,7 +598,11 @@ module shn_rx_tb;
   // Drive the request channel
   function automatic void drive_request(input bit first_cycle);
     int agent;
-    if (req_script.size() != 0) begin
+    agent = agent_with_credit();
+    if (break_next && !first_cycle && agent >= 0) begin
+      send_request(broken_request(agent));
+      break_next = 1'b0;
+    end else if (req_script.size() != 0) begin
       send_request(req_script.pop_front());
     end else if (first_cycle || saturate || $urandom_range(1, 100) <= req_percent) begin
       if (!first_cycle && $urandom_range(1, 100) <= req_error_percent) begin
@@ -684,6 +693,12 @@ module shn_rx_tb;
     if (reset_cycles != 0) begin
       in_traffic = !model_idle();
       if (in_traffic && rst_n) resets_in_traffic++;
+      for (int agent = 0; agent < NUM_AGENTS; agent++) begin
+        if (rst_n && drop_owed[agent] != 0) begin
+          resets_with_credit_owed++;
+          break;
+        end
+      end
       rst_n = 1'b0;
       reset_cycles--;
       drive_junk();
@@ -874,6 +889,24 @@ module shn_rx_tb;
     drain("reset with full buffers");
   endtask
 
+  // Reset while a dropped request's credit is owed
+  // With every buffer full and the input taking a request each cycle, the credit waits for a
+  // cycle without a pick, so the reset finds it owed.
+  task automatic test_reset_owed();
+    $display("reset with a dropped request's credit owed");
+    saturate = 1'b1;
+    ready_percent = 0;
+    while (agent_with_credit() >= 0) @(posedge clk);
+    ready_percent = 100;
+    repeat (50) @(posedge clk);
+    break_next = 1'b1;
+    while (break_next) @(posedge clk);
+    repeat (3) @(posedge clk);
+    pulse_reset(2);
+    repeat (50) @(posedge clk);
+    drain("reset with a credit owed");
+  endtask
+
   // Random traffic with random knobs
   task automatic test_random(input int phase, input int cycles);
     weight[0] = 4'($urandom_range(1, 15));
@@ -937,6 +970,7 @@ module shn_rx_tb;
     test_weights(1, 3, 60, 20, 2000);
     test_reset_full(1);
     test_reset_full(3);
+    test_reset_owed();
     for (int phase = 0; phase < 24; phase++) test_random(phase, 3000);
 
     $display("counts");
@@ -955,6 +989,7 @@ module shn_rx_tb;
     require("beats without a credit", dat_no_credit_sent);
     require("beats dropped for their htid", beats_discarded);
     require("resets in mid-traffic", resets_in_traffic);
+    require("resets with a dropped request's credit owed", resets_with_credit_owed);
     require("cycles first after a reset", first_cycle_after_reset);
     require("requests in the first cycle after reset", first_cycle_flits);
     require("request buffers filled", buffers_full_seen);
