@@ -1770,10 +1770,11 @@ of one inbound FIFO. The model lets a sender use a credit in the cycle in
 which its return pulse arrives, so a flit lacks a credit only when its
 sender's count is zero after that cycle's pulse.
 
-Each check of the table failed on at least one of 32 small faults planted
-in copies of the tree outside the repository. The aged round-robin check and
-the wait bound were seen failing only in builds without the arbiter's bound
-checker, whose assertions stop the run first on those faults.
+Each check of the table failed on at least one of 34 small faults planted
+in copies of the tree outside the repository. Four of them (aged heads
+first, the round-robin among aged heads, the wait bound and no pick in the
+arrival cycle) were seen failing only in builds without the bound checkers,
+whose assertions stop the run first on those faults.
 
 Mutants
 -------
