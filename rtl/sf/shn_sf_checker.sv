@@ -85,6 +85,8 @@ module shn_sf_checker
     input logic                    hp4_blocked,
     input logic                    stash_enabled,
     input logic                    target_in_part,
+    input logic    [  SF_WAYS-1:0] hp3_way_mask,
+    input logic                    hp3_reserved,
     input logic                    write_row,
     input logic    [  SF_WAYS-1:0] row_written,
     input logic    [  SF_WAYS-1:0] row_freed,
@@ -129,6 +131,15 @@ module shn_sf_checker
   int unsigned                   waiting_count;
   longint unsigned               waits_bounded;
   int unsigned                   worst_ahead;
+  logic                          stash_drop;
+  logic                          cancel_now;
+  logic                          cancel_way;
+  logic            [SF_WAYS-1:0] idle_ways;
+  logic                          hp4_enabled;
+  logic                          hp4_in_part;
+  logic            [SF_WAYS-1:0] hp4_way_mask;
+  logic                          hp4_reserved;
+  logic            [  WAY_W-1:0] hp4_resv_way;
 
   // List the sharer pointers of the installed entry
   always_comb begin
@@ -374,6 +385,37 @@ module shn_sf_checker
     act_valid && act_stash_go |-> $past(stash_enabled) && $past(target_in_part))
   else $error("shn_sf let a stash go that its registers refuse");
 
+  // Split drops and cancels by cause
+  // A drop or cancel counts under every cause that holds for it. The way mask and the set
+  // reservation are taken as HP3 saw them, one cycle earlier. With no row error and no poisoned
+  // way, an install finds no lost or poisoned way, so it is cancelled either on a mask whose ways
+  // are all busy or on a mask whose only idle way is reserved for another lookup.
+  always_ff @(posedge clk) begin
+    hp4_enabled  <= stash_enabled;
+    hp4_in_part  <= target_in_part;
+    hp4_way_mask <= hp3_way_mask;
+    hp4_reserved <= hp3_reserved;
+    hp4_resv_way <= resv_way;
+  end
+
+  assign stash_drop = act_valid && act_kind == ACT_WRITE && hp4_stash && !act_stash_go;
+  assign cancel_now = act_valid && act_kind == ACT_CANCEL;
+  assign idle_ways  = hp4_way_mask & ~busy_ways;
+  assign cancel_way = cancel_now && !row_error && !any_poison;
+
+  // Drop a stash only for a cause that the specification names
+  a_stash_drop_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stash_drop |-> !hp4_enabled || !hp4_in_part || row_error || any_poison || hp4_blocked)
+  else $error("shn_sf dropped a stash without a cause");
+
+  // Cancel on an idle way only when it is reserved for another lookup
+  a_cancel_reserved_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cancel_way && idle_ways != '0 |-> hp4_reserved
+        && idle_ways == (SF_WAYS'(1) << hp4_resv_way))
+  else $error("shn_sf cancelled an install with an idle way that is not reserved");
+
   // Install, cancel and check stashes
   cov_sf_install :
   cover property (@(posedge clk) disable iff (!rst_n) act_valid && act_kind == ACT_INSTALL);
@@ -384,16 +426,25 @@ module shn_sf_checker
   cover property (@(posedge clk) disable iff (!rst_n)
     act_valid && install && act_kind == ACT_REPLAY && act_replay == RPL_NO_VICTIM);
   cov_sf_cancel_busy :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    act_valid && act_kind == ACT_CANCEL && !row_error && !any_poison);
+  cover property (@(posedge clk) disable iff (!rst_n) cancel_way && idle_ways == '0);
+  cov_sf_cancel_reserved :
+  cover property (@(posedge clk) disable iff (!rst_n) cancel_way && idle_ways != '0);
   cov_sf_cancel_error :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    act_valid && act_kind == ACT_CANCEL && (row_error || any_poison));
+  cover property (@(posedge clk) disable iff (!rst_n) cancel_now && row_error);
+  cov_sf_cancel_poison :
+  cover property (@(posedge clk) disable iff (!rst_n) cancel_now && any_poison);
   cov_sf_stash_go :
   cover property (@(posedge clk) disable iff (!rst_n) act_valid && act_stash_go);
-  cov_sf_stash_refused :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    act_valid && act_kind == ACT_WRITE && hp4_stash && !act_stash_go);
+  cov_sf_stash_drop_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n) stash_drop && !hp4_enabled);
+  cov_sf_stash_drop_partition :
+  cover property (@(posedge clk) disable iff (!rst_n) stash_drop && !hp4_in_part);
+  cov_sf_stash_drop_error :
+  cover property (@(posedge clk) disable iff (!rst_n) stash_drop && row_error);
+  cov_sf_stash_drop_poison :
+  cover property (@(posedge clk) disable iff (!rst_n) stash_drop && any_poison);
+  cov_sf_stash_drop_barred :
+  cover property (@(posedge clk) disable iff (!rst_n) stash_drop && hp4_blocked);
 
   // Take the newest row from the same-set bypass
   cov_sf_bypass_hp4 :
@@ -518,6 +569,8 @@ bind shn_sf shn_sf_checker u_checker (
     .hp4_blocked   (hp4.look.stash_blocked),
     .stash_enabled (cfg.stash_enable[hp3.look.part]),
     .target_in_part(cfg.agent_part[hp3.look.stash_target] == hp3.look.part),
+    .hp3_way_mask  (cfg.way_mask[hp3.look.part]),
+    .hp3_reserved  (resv_valid && resv_set == hp3.set),
     .write_row     (write_row),
     .row_written   (row_written),
     .row_freed     (row_freed),

@@ -102,6 +102,14 @@ module shn_trk_checker
     input dat_out_flit_t                                     dat_out_flit,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // Stash causes
+    input logic             fill_valid,
+    input logic [TRK_W-1:0] fill_trk,
+    input logic             fill_err,
+    input logic             snoop_lost,
+    input logic             field_refused,
+    input logic             field_write,
+
     // Cover points
     input logic grant_accept,
     input logic retried,
@@ -475,6 +483,35 @@ module shn_trk_checker
     end
   end
 
+  // Record why a tracker's line may be flagged
+  // A memory fill with an error or an owner's lost line flags the merged line. Each tracker keeps
+  // which of the two it has seen since admission, so that a flagged drop is counted by cause.
+  logic [TRACKERS-1:0] fill_error_seen;
+  logic [TRACKERS-1:0] owner_lost_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_error_seen <= '0;
+      owner_lost_seen <= '0;
+    end else begin
+      if (fill_valid && fill_err && (32'(fill_trk) < TRACKERS)) begin
+        fill_error_seen[fill_trk[TRK_INDEX_W-1:0]] <= 1'b1;
+      end
+      if (snoop_done && snoop_lost && (32'(snoop_done_trk) < TRACKERS)) begin
+        owner_lost_seen[snoop_done_trk[TRK_INDEX_W-1:0]] <= 1'b1;
+      end
+      if (admitted) begin
+        fill_error_seen[alloc_trk] <= 1'b0;
+        owner_lost_seen[alloc_trk] <= 1'b0;
+      end
+    end
+  end
+
+  // Drop a flagged line only after a fill error or a lost owner line
+  stash_flagged_drop_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_drop |-> (fill_error_seen[slot_trk] || owner_lost_seen[slot_trk]));
+
   // Count one outcome per stashing write and none for any other tracker
   stash_one_outcome :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -555,13 +592,25 @@ module shn_trk_checker
   cov_trk_stash_offer :
   cover property (@(posedge clk) disable iff (!rst_n) offer_go);
   cov_trk_stash_decline :
-  cover property (@(posedge clk) disable iff (!rst_n) decline);
+  cover property (@(posedge clk) disable iff (!rst_n)
+    decline && (rspin_flit.opcode == RSPI_STASH_DECLINE));
+  cov_trk_stash_decline_other :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    decline && (rspin_flit.opcode != RSPI_STASH_DECLINE));
   cov_trk_stash_install :
   cover property (@(posedge clk) disable iff (!rst_n) act_outcome && (act.kind == ACT_INSTALL));
   cov_trk_stash_cancel :
   cover property (@(posedge clk) disable iff (!rst_n) act_outcome && (act.kind == ACT_CANCEL));
-  cov_trk_stash_flagged_drop :
-  cover property (@(posedge clk) disable iff (!rst_n) slot_drop);
+  cov_trk_stash_drop_fill_error :
+  cover property (@(posedge clk) disable iff (!rst_n) slot_drop && fill_error_seen[slot_trk]);
+  cov_trk_stash_drop_owner_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) slot_drop && owner_lost_seen[slot_trk]);
+
+  // Refuse a stash field on a request that is not a write, or that names no CA
+  cov_trk_stash_field_opcode :
+  cover property (@(posedge clk) disable iff (!rst_n) field_refused && !field_write);
+  cov_trk_stash_field_target :
+  cover property (@(posedge clk) disable iff (!rst_n) field_refused && field_write);
 
   // Retry a fresh request, grant a credit and admit the resent request
   cov_trk_retry :
@@ -677,6 +726,14 @@ bind shn_trk shn_trk_checker #(
     .rsp_out_flit(rsp_out_flit),
     .dat_out_valid(dat_out_valid),
     .dat_out_flit(dat_out_flit),
+
+    // Stash causes
+    .fill_valid(mrd.done),
+    .fill_trk(mrd.done_trk),
+    .fill_err(mrd.done_err),
+    .snoop_lost(snpdone.lost),
+    .field_refused(stash_refused),
+    .field_write(stash_write),
 
     // Cover points
     .grant_accept(grant_accept),
