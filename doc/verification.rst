@@ -2208,7 +2208,7 @@ are a subset of the cycles that the point counts.
    * - ``cov_sf_poisoned_mask``
      - a swept miss whose masked ways are all poisoned is served in I
      - ``err_poison_mask`` (its DAT_OUT beats in I come only from this
-       case), not yet counted by a coverage run
+       case)
    * - ``cov_sf_replay_victim_ahead``
      - a lookup is replayed behind a victim of its line
      - ``dir_poison_clear``, ``evict_buffer_sweep_written_back``,
@@ -2422,62 +2422,147 @@ before its data has arrived.
 
    * - Cover point
      - Case
-     - Hits over all top-level tests
+     - Tests that reach it (hits)
    * - ``cov_sf_stash_go``
      - a stashing write's lookup lets its stash go ahead
-     - 652
-   * - ``cov_sf_stash_refused``
-     - a stashing write's lookup drops its stash
-     - 3
+     - ``rand_stash_cancel_narrow``, ``uc_isolation_stash``,
+       ``rand_stash_cancel`` and 20 more (1,268)
+   * - ``cov_sf_stash_drop_disabled``
+     - a stashing write's lookup drops its stash because ``STASH_CTRL.ENABLE``
+       is clear for the write's partition
+     - ``stash_outcomes``, ``stash_review_s6`` (2)
+   * - ``cov_sf_stash_drop_partition``
+     - a stashing write's lookup drops its stash because the target is in
+       another partition
+     - ``stash_outcomes`` (1)
+   * - ``cov_sf_stash_drop_error``
+     - a stashing write's lookup drops its stash because its filter row has an
+       uncorrectable error
+     - ``rand_stash_cancel_narrow``, ``stash_drop_early_wake``,
+       ``stash_outcomes`` (3)
+   * - ``cov_sf_stash_drop_poison``
+     - a stashing write's lookup drops its stash because its set holds a
+       poisoned way
+     - ``err_poison_mask`` (1)
+   * - ``cov_sf_stash_drop_barred``
+     - a stashing write's lookup drops its stash because the write was replayed
+       behind an error or sweep victim of its own line
+     - ``err_poison_mask`` (1)
    * - ``cov_sf_install``
      - an install lookup allocates the line for the target
-     - 322
+     - ``uc_isolation_stash``, ``rand_sharing_stash``, ``rand_stash_cancel``
+       and 18 more (394)
    * - ``cov_sf_install_victim``
      - an install lookup evicts a valid way of the target's partition
-     - 156
+     - ``uc_isolation_stash``, ``rand_stash_cancel``, ``stash_victim`` and 2
+       more (179)
    * - ``cov_sf_install_no_victim``
      - an install lookup that needs a victim finds no victim entry and is
        replayed
-     - 1
+     - ``stash_victim`` (1)
    * - ``cov_sf_cancel_busy``
-     - an install lookup finds every way of the mask busy or reserved and
-       is cancelled
-     - 2
+     - an install lookup finds every way of the mask busy and is cancelled
+     - ``rand_stash_cancel_narrow``, ``rand_stash_cancel``, ``stash_review_s7``
+       and 2 more (124)
+   * - ``cov_sf_cancel_reserved``
+     - an install lookup finds the only idle way of the mask reserved by
+       another lookup's set reservation and is cancelled
+     - ``rand_stash_cancel_narrow`` (3)
    * - ``cov_sf_cancel_error``
-     - an install lookup finds a filter error or a poisoned way and is
+     - an install lookup finds an uncorrectable error in its filter row and is
        cancelled
-     - 4
+     - ``rand_stash_cancel_narrow``, ``rand_stash_cancel``,
+       ``stash_install_dbe`` and 1 more (63)
+   * - ``cov_sf_cancel_poison``
+     - an install lookup finds a poisoned way in its set and is cancelled
+     - ``stash_install_dbe`` (1)
    * - ``cov_trk_stash_offer``
      - a tracker offers its line to the target
-     - 651
+     - ``rand_stash_cancel_narrow``, ``uc_isolation_stash``,
+       ``rand_stash_cancel`` and 20 more (1,267)
    * - ``cov_trk_stash_decline``
-     - a target declines an offer
-     - 322
+     - a target declines an offer with ``RSPI_STASH_DECLINE``
+     - ``rand_stash_cancel_narrow``, ``uc_isolation_stash``,
+       ``rand_stash_cancel`` and 8 more (678)
+   * - ``cov_trk_stash_decline_other``
+     - a target answers an offer with another response, which settles the stash
+       as a decline
+     - ``stash_wrong_answer`` (4)
    * - ``cov_trk_stash_install``
      - a tracker takes an install outcome
-     - 322
+     - ``uc_isolation_stash``, ``rand_sharing_stash``, ``rand_stash_cancel``
+       and 18 more (394)
    * - ``cov_trk_stash_cancel``
      - a tracker takes a cancel outcome
-     - 6
-   * - ``cov_trk_stash_flagged_drop``
-     - a stash is dropped because its merged line is flagged
-     - 1
+     - ``rand_stash_cancel_narrow``, ``rand_stash_cancel``,
+       ``stash_install_dbe`` and 3 more (190)
+   * - ``cov_trk_stash_drop_fill_error``
+     - a stash is dropped because its merged line is flagged, and its tracker
+       took a memory fill with an error
+     - none (known issue)
+   * - ``cov_trk_stash_drop_owner_lost``
+     - a stash is dropped because its merged line is flagged, and the line's
+       owner answered with the line lost
+     - ``stash_outcomes`` (1)
+   * - ``cov_trk_stash_field_opcode``
+     - a stash field on a request other than ``REQ_WR_FULL`` or
+       ``REQ_WR_PARTIAL`` is refused (code 11 with ``STASH``)
+     - ``stash_review_s5`` (4)
+   * - ``cov_trk_stash_field_target``
+     - a stash field of a write whose ``stash_target`` is not a CA is refused
+       (code 11 with ``STASH``)
+     - ``stash_review_s5`` (2)
    * - ``cov_snp_stash_sent``
      - the snoop unit sends ``SNP_STASH``
-     - 651
+     - ``rand_stash_cancel_narrow``, ``uc_isolation_stash``,
+       ``rand_stash_cancel`` and 20 more (1,267)
    * - ``cov_snp_stash_credit_wait``
      - a stash offer waits while at most the SNP credit kept for forwarding
        snoops is left
-     - 391 (``stash_snp_credit_wait``)
+     - ``stash_snp_credit_wait`` (391)
 
-The hits were counted by ``make coverage`` on the build of the rehearsal of
-``.ci/run`` on commit 274b56a, except those of the two snoop unit points,
-which were added later. Their hits were read from the coverage data of one
-``COVERAGE=1`` build of ``dv/run_tests.sh`` that ran the 15 stash tests,
-``rand_sharing_stash``, ``uc_isolation_stash`` and six other tests. An offer
-waits for a pool credit only while the fabric holds back 15 SNP credits,
-which ``stash_snp_credit_wait`` does. Its 391 hits were read from that
-test's coverage data file in one ``COVERAGE=1`` build.
+A drop or cancel counts under every cause that holds for it, so one stash
+can count under two causes. The drop causes at the lookup are those of
+Stashing writes in the interface specification, with ``STASH_CTRL.ENABLE``
+and the partition map as the write's lookup read them. ``a_stash_drop_cause``
+in ``shn_sf_checker`` asserts that every stash dropped at the lookup has one
+of the five causes. Without a row error or a poisoned way, an install finds
+no lost or poisoned way, so it is cancelled either because every way of its
+mask is busy or because the only idle way is reserved for another lookup.
+``a_cancel_reserved_way`` asserts that an install cancelled with an idle way
+in its mask has a set reservation in its set on exactly that way. A flagged
+line is dropped at the offer, and each tracker keeps which of the two causes
+of a flag it has seen since its admission: a memory fill with an error, or an
+owner's answer with the line lost. ``stash_flagged_drop_cause`` in
+``shn_trk_checker`` asserts that every flagged drop has seen one of them.
+Each of the three assertions failed once on a copy of the tree with a fault
+planted for it, in the unit test that binds its checker: a stash dropped on
+bit 0 of the line address (``sf`` unit test, seed 1), installs cancelled
+while an invalid way was free (``sf``, seed 1), and every offered line
+dropped as flagged (``ioamo``, seed 1). The unit tests pass on the tree as it
+is.
+
+The tests and hits were read from the coverage data of one ``COVERAGE=1``
+build of ``dv/run_tests.sh`` on commit 1c2466c, each test's data file read on
+its own. It ran the 27 tests that send stashing writes, with their seeds and
+arguments of ``dv/run_tests.sh``: ``rand_sharing_stash``,
+``rand_stash_cancel``, ``rand_stash_cancel_narrow``, ``uc_isolation_stash``,
+``perf_stash_latency``, every ``stash_`` test, and, with ``REUSE_BUILD=1`` on
+the same build, ``err_poison_mask``. All 27 passed. No other test sends a
+stashing write. An offer waits for a pool credit only while the fabric holds
+back 15 SNP credits, which ``stash_snp_credit_wait`` does.
+
+``err_poison_mask`` sends a stashing partial write to a lost line of a set
+with two poisoned ways. The write misses, so it is first replayed behind its
+own sweep victim, and its one drop counts under both
+``cov_sf_stash_drop_poison`` and ``cov_sf_stash_drop_barred``. The
+``sf`` unit test also checks a drop behind the write's own error victim and a
+drop in a poisoned set.
+
+``cov_trk_stash_drop_fill_error`` is reached by no test, and
+``dv/known_issues.txt`` lists it: no top-level test gives a stashing partial
+write a memory fill with an error response. The ``ioamo`` unit test checks
+the drop of a line flagged that way.
 
 The points below are in the testbench (``dv/tests/shn_stash_tests.svh``).
 Each one counts the cycles in which the reference model settles a stash of a
@@ -2547,12 +2632,17 @@ points.
      - 96.0% (1,185 of 1,234)
      - ``make coverage``
    * - Cover points reached
-     - all 73
+     - all 83
      - 71 of 73
      - ``make coverage``
 
 The two cover points that no test reaches cannot be reached by a legal
-stimulus (see Cover points), and are listed in ``dv/known_issues.txt``.
+stimulus (see Cover points), and are listed in ``dv/known_issues.txt``. The
+plan had 73 points in that run. The stash cause points added since, which
+make 83, were counted by a ``COVERAGE=1`` run of the tests that send
+stashing writes (see Cover points), not yet by ``make coverage``, and
+``cov_trk_stash_drop_fill_error`` is the only one of them that no test
+reaches.
 
 Least covered files
 ~~~~~~~~~~~~~~~~~~~

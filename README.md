@@ -172,7 +172,7 @@ of `dv/scale_tests.txt` in the list.
 | Cycles from a stashing write's admission to the first stash beat, idle | none given | 29 (14 to the offer, 10 from the take to the first beat) | perf_stash_latency |
 | RTL line points covered by the top-level tests | at least 90% | 95.6% | `make coverage` |
 | RTL branch points covered by the top-level tests | at least 90% | 96.0% | `make coverage` |
-| Cover points of the test plan reached | all 73 | 71 (two unreachable, see Known issues) | `make coverage` |
+| Cover points of the test plan reached | all 83 | 71 of the 73 points then in the plan (two unreachable, see Known issues); the stash cause points added since were counted in a `COVERAGE=1` run of the stashing tests, where one is not reached (`doc/verification.rst`, Cover points) | `make coverage` |
 | Cells at full size, macros included, stashing included (commit a2efee3) | none | 858,354 | `make synth` |
 | Area at full size, macros included, same run | none | 225,805.7 um2 | `make synth` |
 | Worst setup slack at WC, 360 MHz, before placement, same run | 0 ps or more | 120.8 ps | `make synth` |
@@ -356,6 +356,9 @@ is known. The release has these open points:
   merge into it is in flight, but DAT_OUT reads only lines into which nothing
   is merged, and memory reads a write's line at least two cycles after its
   last merge (`doc/verification.rst`, Cover points).
+- `cov_trk_stash_drop_fill_error` is reached by no top-level test, because
+  none gives a stashing partial write a memory fill with an error response.
+  The `ioamo` unit test checks that drop.
 - `make formal` proves the FIFO, the round-robin arbiter, the weighted
   arbiter's bound in grants, the retry engine's queues, its FIFO stay bound
   and its grant wait bound with 3 agents and aging limits up to 31, the pool
