@@ -903,6 +903,19 @@ path at WC, with 85.8 ps of slack, runs from ``datin_flit`` to
 ``out_rd_ready`` through logic alone, so the port latency has no effect on
 it.
 
+``shn_dbuf`` was run again on commit d478298 to its global route
+(``make pnr_route_latency``), with its 80 ps port clock and no overflow. Its
+netlist has 36,414 cells after synthesis. Its hold repair after the clock
+tree fixed 819 endpoints with 659 buffers. After global routing it has
+3.6 ps of setup slack, on a path from ``fill_line`` to ``fill_ready``
+through logic alone, so the routed wires may leave it short of setup. The
+global route puts the earliest register at 109.5 ps at WC and 60.0 ps at
+BC, below the 80 ps port clock. The rule for a unit without a routed layout
+would give 70 ps (60.0 ps scaled by 1.267 is 76.0 ps), and the routed tree
+of commit ca35b77 reached 120.0 ps at BC. The port clock was left at 80 ps,
+and the routed check decides it. Its detailed route was not run, because
+the router of this unit took 11.3 GB on commit ca35b77.
+
 ``shn_rx`` ran on commit f0c4ff4, whose RTL is that of commit e740158, at
 60% core utilization (see Ingress and snoop unit floorplans). It meets every
 check. Its routed tree reaches the earliest register after 240.7 ps at WC
@@ -1049,7 +1062,7 @@ layout at 180 ps come first.
      - 120
    * - ``shn_dbuf``
      - 194.3
-     - 66.9
+     - 66.9, 60.0 on d478298
      - 120.0
      - 80
    * - ``shn_snp``, at ``PNR_PARAMS_shn_snp``
@@ -1291,16 +1304,18 @@ kept modules below it.
      - not laid out
 
 The modules were laid out by ``make pnr_unit PNR_UNIT=... SYN_CORES=2``,
-one detailed router at a time, on the RTL of commit e740158. The files of
-the four modules in the table below have not changed since, so their
-layouts count. ``shn_sf_match`` and ``shn_sf_row_dec`` have changed since
-e740158 (the miss on all-poisoned ways and the scrub of a lost XOR word),
-so a layout of either must be run on the present RTL. The commit
-column gives the clone's commit when the detailed route ran. The flow up to
-the global route ran on commit f0c4ff4 for ``shn_sf_decide`` and 2101a30 for
-``shn_sf_count`` and ``shn_sf_maint_pick`` and bcdde90 for ``shn_trk_stash``, which differ only in the
-layout settings of other units. The cells are the placed instances, with
-the wrapper's registers, buffers, tap cells and fillers.
+one detailed router at a time. ``shn_sf_decide``, ``shn_sf_count``,
+``shn_trk_stash`` and ``shn_sf_maint_pick`` ran on the RTL of commit
+e740158, and their files have not changed since, so their layouts count.
+For these four the commit column gives the clone's commit when the detailed
+route ran. The flow up to the global route ran on commit f0c4ff4 for
+``shn_sf_decide`` and 2101a30 for ``shn_sf_count`` and
+``shn_sf_maint_pick`` and bcdde90 for ``shn_trk_stash``, which differ only
+in the layout settings of other units. ``shn_sf_match`` and
+``shn_sf_row_dec`` changed after e740158 (the miss on all-poisoned ways and
+the scrub of a lost XOR word), and were run again on commit d478298, the
+whole flow on that commit. The cells are the placed instances, with the
+wrapper's registers, buffers, tap cells and fillers.
 
 .. list-table:: Tracker and filter module layouts (``make pnr_unit``)
    :header-rows: 1
@@ -1355,12 +1370,26 @@ the wrapper's registers, buffers, tap cells and fillers.
      - 24.4 / 39.4
      - 19 min
      - 6.1 GB
+   * - ``shn_sf_match``
+     - d478298
+     - 40%, 50 ps
+     - 22,744
+     - 0
+     - 0
+     - 311.3 / 1,682.3
+     - 21.1 / 47.8
+     - 25 min
+     - 3.4 GB
 
 Each of these meets every check, and each routed tree reaches its earliest
 register at BC after its port clock (48.9 ps for ``shn_sf_decide``,
-54.6 ps for ``shn_sf_count``, 42.9 ps for ``shn_trk_stash`` and 80.9 ps for ``shn_sf_maint_pick``). The router of the
+54.6 ps for ``shn_sf_count``, 42.9 ps for ``shn_trk_stash``, 80.9 ps for
+``shn_sf_maint_pick`` and 79.8 ps for ``shn_sf_match``). The router of the
 smallest module took 3.6 GB, so a router's memory has a floor of several
-GB whatever the size of the unit.
+GB whatever the size of the unit. The netlist of ``shn_sf_match`` on commit
+d478298 has 8,695 cells after synthesis, its hold repair after the clock
+tree fixed 364 endpoints with 364 buffers, and its global route put the
+earliest register at 64.8 ps at BC. Its detailed router took 18 minutes.
 
 ``shn_sf_count`` and ``shn_trk_stash`` have more ports than the edges of a
 die at 40% can hold (2,193 and 1,708 pins), and the flow's pin placer
