@@ -1314,7 +1314,7 @@ route ran. The flow up to the global route ran on commit f0c4ff4 for
 in the layout settings of other units. ``shn_sf_match`` and
 ``shn_sf_row_dec`` changed after e740158 (the miss on all-poisoned ways and
 the scrub of a lost XOR word), and were run again on commit d478298, the
-whole flow on that commit. The cells are the placed instances, with the
+whole flow on that commit, as was ``shn_trk_out``. The cells are the placed instances, with the
 wrapper's registers, buffers, tap cells and fillers.
 
 .. list-table:: Tracker and filter module layouts (``make pnr_unit``)
@@ -1380,16 +1380,31 @@ wrapper's registers, buffers, tap cells and fillers.
      - 21.1 / 47.8
      - 25 min
      - 3.4 GB
+   * - ``shn_trk_out``
+     - d478298
+     - 40%, 50 ps
+     - 48,272
+     - 0
+     - 0
+     - 413.9 / 801.2
+     - 57.4 / 49.8
+     - 30 min
+     - 5.7 GB
 
 Each of these meets every check, and each routed tree reaches its earliest
 register at BC after its port clock (48.9 ps for ``shn_sf_decide``,
 54.6 ps for ``shn_sf_count``, 42.9 ps for ``shn_trk_stash``, 80.9 ps for
-``shn_sf_maint_pick`` and 79.8 ps for ``shn_sf_match``). The router of the
+``shn_sf_maint_pick``, 79.8 ps for ``shn_sf_match`` and 89.6 ps for
+``shn_trk_out``). The router of the
 smallest module took 3.6 GB, so a router's memory has a floor of several
 GB whatever the size of the unit. The netlist of ``shn_sf_match`` on commit
 d478298 has 8,695 cells after synthesis, its hold repair after the clock
 tree fixed 364 endpoints with 364 buffers, and its global route put the
 earliest register at 64.8 ps at BC. Its detailed router took 18 minutes.
+``shn_trk_out`` has 18,140 cells after synthesis and had no endpoint short
+of hold after its clock tree. Its global route put the earliest register at
+72.9 ps at BC, and its detailed router took 21 minutes and converged from
+2,936 violations after the first pass to none.
 
 ``shn_sf_count`` and ``shn_trk_stash`` have more ports than the edges of a
 die at 40% can hold (2,193 and 1,708 pins), and the flow's pin placer
@@ -1400,12 +1415,21 @@ registers short of hold by up to 40 ps, so the modules take a port clock
 of 50 ps (``PNR_MODULE_LATENCY``). The global route of ``shn_trk_stash``
 put its earliest register at 35.8 ps at BC, so it takes 40 ps.
 
-``shn_sf_match``, ``shn_trk_out`` and ``shn_trk_seq`` were run to their
-global routes only (``make pnr_route_latency``, with no overflow), and
-``shn_trk_cam``, ``shn_trk_admit``, ``shn_sf_row_dec`` and ``shn_sf_bank``
-were not run, for lack of time with one router at a time. The global routes
-put the earliest register at BC at 64.8 ps, 72.9 ps and 69.0 ps, above the
-50 ps port clock.
+``shn_sf_row_dec`` was run on commit d478298 to its global route
+(``make pnr_route_latency``), with no overflow. Its netlist has 26,895 cells
+after synthesis, and its hold repair after the clock tree fixed 1,222
+endpoints with 3,677 buffers. After global routing it has 212.4 ps of setup
+slack, and the global route puts the earliest register at 75.9 ps at BC,
+above the 50 ps port clock. The flow to the global route took 15 minutes
+and 1.1 GB. Its detailed router was run under a memory limit of 6 GB and
+was stopped at that limit after 11 minutes, 3 minutes into its first pass
+at 20%, with no violation so far, so it has no routed result yet.
+``make pnr_unit`` goes on from the same global route.
+
+``shn_sf_bank``, ``shn_trk_admit``, ``shn_trk_seq`` and ``shn_trk_cam``
+have no layout on the present files. ``shn_trk_seq`` was run to its global
+route on an earlier commit, which put the earliest register at 69.0 ps at
+BC, above the 50 ps port clock.
 
 The own logic of ``shn_trk`` (16% of its cells) and of ``shn_sf`` (20%) is
 not laid out. It is the logic of the unit's own file and of the small
