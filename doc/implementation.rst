@@ -1426,8 +1426,16 @@ was stopped at that limit after 11 minutes, 3 minutes into its first pass
 at 20%, with no violation so far, so it has no routed result yet.
 ``make pnr_unit`` goes on from the same global route.
 
-``shn_sf_bank``, ``shn_trk_admit``, ``shn_trk_seq`` and ``shn_trk_cam``
-have no layout on the present files. ``shn_trk_seq`` was run to its global
+``shn_sf_bank`` was run on commit d478298 to its global route, with no
+overflow. Its netlist has 32,065 cells after synthesis, with 44
+``fakeram7_64x28`` macros, and its hold repair after the clock tree fixed
+2,015 endpoints with 6,976 buffers. After global routing it has 267.6 ps of
+setup slack, and the global route puts the earliest register at 87.5 ps at
+BC, above the 50 ps port clock. The flow to the global route took 15
+minutes and 1.3 GB. Its detailed route was not run, for lack of time.
+
+``shn_trk_admit``, ``shn_trk_seq`` and ``shn_trk_cam`` have no layout on
+the present files. ``shn_trk_seq`` was run to its global
 route on an earlier commit, which put the earliest register at 69.0 ps at
 BC, above the 50 ps port clock.
 
