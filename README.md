@@ -84,7 +84,7 @@ make lint elab test coverage mutants formal
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the design, with and without checkers; waivers in `rtl/shn_lint.vlt` and in the sources, each with its reason |
 | `make elab` | Yosys (`read_slang`) elaborates `shn_top` and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make test` | the unit tests (common cells, registers, filter, tracker, I/O and atomics) and the top-level tests, ending with `N passed, N failed` |
+| `make test` | the unit tests (common cells, registers, filter, tracker, I/O and atomics, memory master, snoop unit, ingress) and the top-level tests, ending with `N passed, N failed` |
 | `make coverage` | merges the coverage that `make test` wrote in its top-level testbench, prints the RTL's line and branch coverage against 90% and checks the cover points of `doc/verification.rst` (see that document) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` that a unit test catches, for the units in `dv/mutants/ci_units.txt`, each applied to a copy of the tree |
 | `make mutants_top` | the deliberate test bugs that a top-level test catches, each a rebuild of the testbench in a copy of the tree (outside CI, every release) |
@@ -128,10 +128,10 @@ layout sizes the block keeps most of its cells, far more than routes on
 these machines, so `make pnr` lays it out unit by unit from one
 configuration and one constraint file. Each unit's layout ran on the commit
 named in `doc/implementation.rst`, Unit layout results. The `make scale`
-rows of `rand_sharing` and `perf_stream_share` were taken on the RTL of
-release 1.0 and have not been run again. The `make scale` rows of
-`rand_sharing_stash` were taken on commit e7f40ff, with only those two rows
-of `dv/scale_tests.txt` in the list.
+rows were taken in one run of that target on commit d478298. The RTL has
+changed since in two error paths that random traffic does not reach (a
+forwarding snoop's target that answers without data, and the sweep of a
+newly poisoned way).
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -145,11 +145,11 @@ of `dv/scale_tests.txt` in the list.
 | Worst miss in a set whose four masked ways are held by hot lines | at most 2,000 cycles | 243 cycles | dir_busy_way_starve |
 | Data mismatches in random sharing, seeds 11 and 12 of 30,000 transactions each | 0 over 200,000 transactions | 0 in 48,178 checked loads | rand_sharing |
 | Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,253 cycles | rand_sharing |
-| Data mismatches in random sharing, seeds 101 and 102 of 200,000 transactions each | 0 over 200,000 transactions | 0 in 320,748 checked loads | rand_sharing (`make scale`) |
-| Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,255 cycles | rand_sharing (`make scale`) |
+| Data mismatches in random sharing, seeds 101 and 102 of 200,000 transactions each | 0 over 200,000 transactions | 0 in 320,694 checked loads | rand_sharing (`make scale`) |
+| Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,256 cycles | rand_sharing (`make scale`) |
 | Data mismatches with the 1,024 pool vectors running empty three times, all 20 agents | 0 | 0 | cc_pool_empty |
 | Victim p99 wait from retry to grant, 15 agents saturating one class | at most 256 cycles | 12 cycles | perf_retry_fairness |
-| Largest deviation of a streaming agent's share from one sixteenth, 100,000 cycles | at most 10% | 0.7% | perf_stream_share (`make scale`) |
+| Largest deviation of a streaming agent's share from one sixteenth, 100,000 cycles | at most 10% | 0.5% | perf_stream_share (`make scale`) |
 | Largest deviation of a streaming agent's share from one sixteenth, 40,000 cycles | at most 10% | 1.0% | perf_stream_share |
 | Class 0 share of ingress picks, weights 3 to 1 and 1 to 4 | 75% and 20%, within 5 points | 75.0% and 20.0% | qos_weights |
 | Class 0 share of credit grants, weights 3 to 1 and 1 to 4 | 75% and 20%, within 5 points | 77.1% and 20.8% | qos_weights |
@@ -163,9 +163,9 @@ of `dv/scale_tests.txt` in the list.
 | Stashes taken, declined, dropped and cancelled in the same run (252 stashing writes) | none given | 44.8%, 55.2%, 0%, 0% | rand_sharing_stash |
 | Stashes taken, declined, dropped and cancelled on four masked ways with lost tag words, seed 205, 4,000 transactions (269 stashing writes) | none given | 23.8%, 55.0%, 0.4%, 20.8% | rand_stash_cancel |
 | Cancels of the same run allowed by busy ways, and by a filter error alone | none given | 53 and 3 | rand_stash_cancel |
-| Data mismatches in random sharing with half the IO writes stashing, seeds 103 and 104 of 200,000 transactions each | 0 over 200,000 transactions | 0 in 311,679 checked loads | rand_sharing_stash (`make scale`) |
+| Data mismatches in random sharing with half the IO writes stashing, seeds 103 and 104 of 200,000 transactions each | 0 over 200,000 transactions | 0 in 311,607 checked loads | rand_sharing_stash (`make scale`) |
 | Worst request latency in the same runs | at most 2,000 cycles | 1,229 cycles | rand_sharing_stash (`make scale`) |
-| Stashes taken, declined, dropped and cancelled in the same runs (10,871 stashing writes) | none given | 46.6%, 53.4%, 0%, 0% | rand_sharing_stash (`make scale`) |
+| Stashes taken, declined, dropped and cancelled in the same runs (10,825 stashing writes) | none given | 45.6%, 54.4%, 0%, 0% | rand_sharing_stash (`make scale`) |
 | Back-invalidations of partition A's lines while B streams four times its ways and B's IO agents stash into B's CAs | 0 | 0 | uc_isolation_stash |
 | Partition A's fewest trackers while A waits, same run | at least its minimum (48) | 56 | uc_isolation_stash |
 | Stashes taken, declined, dropped and cancelled in the same run (327 stashing writes) | none given | 48.6%, 51.4%, 0%, 0% | uc_isolation_stash |
@@ -173,9 +173,9 @@ of `dv/scale_tests.txt` in the list.
 | RTL line points covered by the top-level tests | at least 90% | 95.6% | `make coverage` |
 | RTL branch points covered by the top-level tests | at least 90% | 96.0% | `make coverage` |
 | Cover points of the test plan reached | all 83 | 71 of the 73 points then in the plan (two unreachable, see Known issues); the stash cause points added since were counted in a `COVERAGE=1` run of the stashing tests, where one is not reached (`doc/verification.rst`, Cover points) | `make coverage` |
-| Cells at full size, macros included, stashing included (commit a2efee3) | none | 858,354 | `make synth` |
-| Area at full size, macros included, same run | none | 225,805.7 um2 | `make synth` |
-| Worst setup slack at WC, 360 MHz, before placement, same run | 0 ps or more | 120.8 ps | `make synth` |
+| Cells at full size, macros included, stashing included (commit 90b11c5) | none | 858,357 | `make synth` |
+| Area at full size, macros included, same run | none | 225,800.9 um2 | `make synth` |
+| Worst setup slack at WC, 360 MHz, before placement, same run | 0 ps or more | 128.6 ps | `make synth` |
 | Worst hold slack at BC, before placement, same run | 0 ps or more | -2.0 ps (missed) | `make synth` |
 | Units laid out with every net routed and no router violation, on commits whose files still hold | every unit | `shn_csr`, `shn_io`, `shn_rty`, `shn_fmp`, `shn_amo`, `shn_mem`, `shn_rx`, and the modules `shn_sf_decide`, `shn_sf_count`, `shn_sf_maint_pick` and `shn_trk_stash` (7 of 11 units) | `make pnr_unit` |
 | Worst setup slack at WC and BC of the laid-out units | 0 ps or more | 267.7 / 1,000.6 ps (`shn_csr`), 623.7 / 1,333.7 ps (`shn_io`), 757.2 / 1,404.6 ps (`shn_rty`), 471.6 / 827.4 ps (`shn_fmp`), 242.3 / 655.5 ps (`shn_amo`), 585.4 / 840.6 ps (`shn_mem`), 531.6 / 1,234.3 ps (`shn_rx`), 493.1 / 842.9 ps (`shn_trk_stash`), at least 1,328.0 / 1,736.4 ps (the three filter modules) | `make pnr_unit` |
@@ -213,9 +213,9 @@ unit tests pass. In the rehearsal on commit a8b65a7 `make test` ended with
 `make test` ended with 124 passed and 0 failed, of which 119 are top-level
 tests, with no listed test failing.
 
-`make model` was run once on this release's specification with rumur
-v2025.02.02, and all fifteen runs gave their expected verdicts, each within
-five minutes (the longest, `msg_races`, took 127 s, `doc/models.rst`).
+`make model` was run on commit d478298 with rumur, and all 23 runs gave
+their expected verdicts in about 33 minutes (the longest check,
+`stash_target`, took 75 s over 827,711 states, `doc/models.rst`).
 
 ## Known issues
 
@@ -263,8 +263,8 @@ is known. The release has these open points:
   13.7 GB) or one testbench verilation (near 14 GB) fits at a time, which
   limits how many layouts run in a session (`pnr_units_not_run`,
   `pnr_router_memory`, and `doc/implementation.rst`, Unit layout results).
-- Setup is met at full size before placement with 120.8 ps of slack at WC
-  (`make synth` on commit a2efee3, 858,354 cells, 225,805.7 um2). Hold
+- Setup is met at full size before placement with 128.6 ps of slack at WC
+  (`make synth` on commit 90b11c5, 858,357 cells, 225,800.9 um2). Hold
   misses by 2.0 ps at BC before placement, at the snoop queue's target RAM,
   whose write data comes straight from a flop. The layout flow's hold repair
   is left to pad it, which has been seen to work only in the units laid out.
