@@ -838,6 +838,15 @@ of any step, which is the detailed router's.
      - 47.8 / 0.4
      - 91 min
      - 11.9 GB
+   * - ``shn_dbuf``, 80 ps
+     - d478298
+     - 91,457
+     - 0
+     - 0
+     - 26.3 / 593.2
+     - 78.3 / 43.4
+     - 85 min
+     - 11.5 GB
 
 Each of these meets every routed check. The logs of the three layouts on
 commit 19f5255 were lost when the machine restarted, and their figures are
@@ -913,8 +922,13 @@ global route puts the earliest register at 109.5 ps at WC and 60.0 ps at
 BC, below the 80 ps port clock. The rule for a unit without a routed layout
 would give 70 ps (60.0 ps scaled by 1.267 is 76.0 ps), and the routed tree
 of commit ca35b77 reached 120.0 ps at BC. The port clock was left at 80 ps,
-and the routed check decides it. Its detailed route was not run, because
-the router of this unit took 11.3 GB on commit ca35b77.
+and the routed check decides it. ``make pnr_unit`` then went on from that
+global route, and the unit meets every check on commit d478298 (in the
+table above). Its routed tree reaches the earliest register after 181.0 ps
+at WC and 111.9 ps at BC, later than the 80 ps port clock, and the routed
+wires left 26.3 ps of setup slack at WC. The detailed router took 68 minutes
+and 11.5 GB (12.0 GB by its own count), and went from 9,200 violations
+after the first pass to none.
 
 ``shn_rx`` ran on commit f0c4ff4, whose RTL is that of commit e740158, at
 60% core utilization (see Ingress and snoop unit floorplans). It meets every
