@@ -903,8 +903,42 @@ task automatic test_stash_review_s2();
   check_occupancy("stash_review_s2");
 endtask
 
+// Cycles that the write's order ack is held at the home after the slow answer, for want of an RSP_OUT
+// credit
+localparam int unsigned STASH_S3_RSP_HOLD = 200;
+
+logic stash_rsp_hold;
+
+initial stash_rsp_hold = 1'b0;
+
+// Push every waiting RSP_OUT credit return past the next edge while the hold is on
+always @(negedge clk) begin
+  if (stash_rsp_hold) begin
+    foreach (u_fabric.rsp_out_return_queue[index]) u_fabric.rsp_out_return_queue[index] = u_fabric.cycle + 10;
+  end
+end
+
+// Keep every RSP_OUT credit of the home but one, with full writes of other lines of a set
+task automatic stash_hold_rsp_credits(input string what, input int unsigned set);
+  for (int unsigned waited = 0; waited < STASH_WAIT_LIMIT && u_fabric.rsp_out_used != 0; waited++) @(posedge clk);
+  if (u_fabric.rsp_out_used != 0) begin
+    test_error($sformatf("setup: %s: %0d RSP_OUT credits in use before the hold", what, u_fabric.rsp_out_used));
+  end
+  stash_rsp_hold = 1'b1;
+  for (int index = 0; index < int'(RSP_OUT_CREDITS) && u_fabric.rsp_out_used < RSP_OUT_CREDITS - 1; index++) begin
+    io_write(NUM_CA + 1, addr_of(line_in_set(set, index), 0), 64'h5320_0000 + 64'(index), '1, 6, 1'b0);
+  end
+  if (u_fabric.rsp_out_used != RSP_OUT_CREDITS - 1) begin
+    test_error($sformatf("setup: %s: %0d RSP_OUT credits held, expected %0d", what, u_fabric.rsp_out_used,
+                         RSP_OUT_CREDITS - 1));
+  end
+  $display("INFO %s: %0d RSP_OUT credits held at cycle %0d", what, u_fabric.rsp_out_used, cycle);
+endtask
+
 // A sharer slow to answer its invalidation and a target that held the line itself. The offer waits
-// for every invalidation answer, so the target's copy is gone before its stash beats.
+// for every invalidation answer, so the target's copy is gone before its stash beats. The write's
+// grant takes the home's last RSP_OUT credit, so its order ack also waits until well after the slow
+// answer, and the offer must wait for the order ack as well.
 task automatic stash_s3_round(input string what, input logic partial, input logic [LINE_W-1:0] line);
   localparam int TARGET = 3;
   localparam int SLOW = 5;
@@ -932,12 +966,39 @@ task automatic stash_s3_round(input string what, input logic partial, input logi
   expect_state(TARGET, line, 3'd1);
   memory_before = u_mem.read_line(line);
   expected = stash_after_write(line, 64'h5310_0000 | 64'(set_of(line)), partial ? STASH_WORD3_MASK : '1);
+  stash_hold_rsp_credits(what, set_of(line) + 4);
   stash_snapshot_counts();
   stash_clear_logs();
 
   // The slow CA's answers wait in the fabric
   u_fabric.rsp_in_last[SLOW] = u_fabric.cycle + STASH_SLOW_ANSWER;
-  stash_io_write(WRITER, line, 64'h5310_0000 | 64'(set_of(line)), partial ? STASH_WORD3_MASK : '1, 5, partial, TARGET);
+  fork
+    stash_io_write(WRITER, line, 64'h5310_0000 | 64'(set_of(line)), partial ? STASH_WORD3_MASK : '1, 5, partial,
+                   TARGET);
+
+    // Give the RSP_OUT credits back a while after the slow answer
+    begin
+      stash_wait_admitted(WRITER, line, htid);
+      slow_at = -1;
+      for (int unsigned waited = 0; waited < STASH_WAIT_LIMIT && slow_at < 0; waited++) begin
+        slow_at = stash_answer_cycle(SLOW, htid, RSPI_SNP_ACK, RSPI_SNP_DATA, admitted, answer);
+        @(posedge clk);
+      end
+      repeat (STASH_S3_RSP_HOLD) @(posedge clk);
+      if (stash_response_cycle(RSPO_ORDER_ACK, WRITER, htid, admitted) >= 0) begin
+        test_error($sformatf("setup: %s: RSPO_ORDER_ACK sent while the home had no RSP_OUT credit", what));
+      end
+      if (stash_offer_count(line, admitted, cycle) != 0) begin
+        test_error($sformatf("%s: SNP_STASH at %0d while the order ack waited for an RSP_OUT credit", what,
+                             stash_offer_cycle(line, admitted)));
+      end
+      @(negedge clk);
+      stash_rsp_hold = 1'b0;
+      foreach (u_fabric.rsp_out_return_queue[index]) u_fabric.rsp_out_return_queue[index] = u_fabric.cycle;
+      $display("INFO %s: slow answer at %0d, RSP_OUT credits given back at %0d", what, slow_at, cycle);
+    end
+  join
+  stash_rsp_hold = 1'b0;
   htid = stash_write_htid(WRITER, line, admitted);
   offer_at = stash_offer_cycle(line, admitted);
 
