@@ -993,7 +993,12 @@ memory read.
 
 ``stash_review_s3`` makes the target a sharer of the line and holds another
 sharer's answers in the fabric for 300 cycles. ``SNP_STASH`` must follow
-every invalidation answer, for a full and for a partial write.
+every invalidation answer, for a full and for a partial write. Before each
+write, the fabric keeps back every RSP_OUT credit that the home returns
+while full writes of other lines use 15 of the 16 credits, so the write's
+grant takes the last one. Its ``RSPO_ORDER_ACK`` then waits at the home
+until the credits are given back, 200 cycles after the slow answer, and
+``SNP_STASH`` must not come before it.
 
 ``stash_review_s4`` keeps three reads of the target (``txn`` 0 to 2)
 waiting 700 cycles for memory, while two writers with ``txn`` 0 and 1
@@ -2000,6 +2005,65 @@ design and killed m48. ``ioamo`` sends no successor behind a stashing
 write, so m53 is a top-level row of ``make mutants_top``, and ``fmp`` joined
 ``dv/mutants/ci_units.txt`` for m57. m53 was run only in the copy with the
 plusarg switch, not by ``dv/mutants/run.sh``.
+The rows m80 to m84 were written by hand, each removing the fix of one of
+the design review rows S1 to S5 (see Design Review), with the review test
+of that row as its test. m82 removes only the offer's wait for
+``RSPO_ORDER_ACK``. The offer also waits for its line to be final, which
+needs the same invalidation answers as the order ack, so
+``stash_review_s3`` holds the order ack for want of an RSP_OUT credit to
+tell the two apart. The rows run one build at a time, with the build lock
+in ``TB_VERILATE_LOCK`` and a compiler cache in ``TB_CCACHE_DIR``::
+
+    MUTANT_IDS="m80 m81 m82 m83 m84" MUTANT_JOBS=2 MUTANT_TOP_JOBS=1 MUTANT_TOP_WALL=10000 \
+      COVERAGE=0 MUTANT_ROWS=top bash dv/mutants/run.sh build/mutants trk sf csr
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 8 10 44 12 18
+
+   * - Row
+     - Unit
+     - Class
+     - Fault
+     - Test
+     - Result
+   * - m80
+     - sf
+     - control
+     - an install that finds every way of its mask busy replays instead of
+       being cancelled (row S1)
+     - ``stash_review_s1``
+     - not recorded
+   * - m81
+     - trk
+     - control
+     - a partial write hands its line to an early successor while its stash
+       is offered (row S2)
+     - ``stash_review_s2``
+     - not recorded
+   * - m82
+     - trk
+     - control
+     - the offer does not wait for the write's ``RSPO_ORDER_ACK`` (row S3)
+     - ``stash_review_s3``
+     - not recorded
+   * - m83
+     - trk
+     - data
+     - stash beats carry the writer's ``txn`` instead of the take
+       answer's (row S4)
+     - ``stash_review_s4``
+     - not recorded
+   * - m84
+     - trk
+     - control
+     - a refused stash field is not logged (row S5)
+     - ``stash_review_s5``
+     - not recorded
+
+``stash_review_s1`` to ``stash_review_s5`` passed on the design with these
+rows in the table.
+
 The top-level mutant runs pass ``+stop_on_error``, whose watcher in the
 testbench starts counting errors at the first clock edge. An error test that
 counts expected errors, such as ``err_snoop_beat_extra``, fails under that
