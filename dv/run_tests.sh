@@ -130,6 +130,10 @@ tests=(
   "stash_snp_credit_wait 160"
   "stash_drop_early_wake 161"
   "err_poison_mask 162"
+  "stash_order_ack 163 +fab_lat=0 +crd_lat=0 +axi_pace_pct=0 +axi_stall_pct=0"
+  "stash_target_evict 164"
+  "stash_reset_phases 165"
+  "rand_stash_take_mix 206 +txns=8000 +stash_percent=100 +stash_take=100,0,35,100,0,65,100,0,50,100,0,20,100,0,80,50 +filter_backdoor"
 )
 if [ $# -gt 0 ]; then
   selected=()

@@ -750,6 +750,37 @@ module shn_tb
     end
   endfunction
 
+  // Set each CA's take rate from +stash_take=P0,P1,... (percentages); a shorter list repeats over the CAs
+  // Returns 0 without the plusarg, and -1 for a list that does not parse.
+  function automatic int ca_stash_rates_from_plusarg();
+    string list;
+    int unsigned rates[$];
+    int unsigned value;
+    logic digits;
+    if (!$value$plusargs("stash_take=%s", list)) return 0;
+    value  = 0;
+    digits = 1'b0;
+    for (int index = 0; index <= list.len(); index++) begin
+      byte character;
+      character = index < list.len() ? list[index] : 8'h2c;
+      if (character >= "0" && character <= "9") begin
+        value  = value * 10 + int'(character - "0");
+        digits = 1'b1;
+      end else if (character == 8'h2c && digits && value <= 100) begin
+        rates.push_back(value);
+        value  = 0;
+        digits = 1'b0;
+      end else begin
+        return -1;
+      end
+    end
+    for (int agent = 0; agent < NUM_CA; agent++) begin
+      ca_stash_mode[agent] = STASH_BY_RATE;
+      ca_stash_take_percent[agent] = rates[agent % rates.size()];
+    end
+    return rates.size();
+  endfunction
+
   // Stash events at the home's ports, one record per stashing write
   typedef enum int {
     STASH_OPEN,
@@ -995,6 +1026,7 @@ module shn_tb
   `include "shn_stash_tests.svh"
   `include "shn_answer_tests.svh"
   `include "shn_stash_more_tests.svh"
+  `include "shn_stash_race_tests.svh"
 
   // Finish with a verdict
   task automatic finish_test(input string reason);

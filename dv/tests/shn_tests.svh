@@ -480,7 +480,7 @@ task automatic test_rand_sharing();
   logic two_ways;
   if (!$value$plusargs("txns=%d", target)) target = 20000;
   stash_on = test_name == "rand_sharing_stash" || test_name == "rand_stash_cancel" ||
-             test_name == "rand_stash_cancel_narrow";
+             test_name == "rand_stash_cancel_narrow" || test_name == "rand_stash_take_mix";
   if (!$value$plusargs("stash_percent=%d", stash_percent)) stash_percent = 50;
   if (!$value$plusargs("pool_sets=%d", pool_sets)) pool_sets = 4;
   if (!$value$plusargs("pool_lines=%d", pool_lines)) pool_lines = 6;
@@ -505,6 +505,7 @@ task automatic test_rand_sharing();
     if (stash_ways < SF_WAYS) rand_stash_narrow_ways(stash_ways);
     reg_write(REG_STASH_CTRL, 32'hF);
     $display("INFO rand_sharing: IO agents mixed in, %0d%% of their writes stash", stash_percent);
+    rand_stash_take_rates();
   end
   start_random(target, 2);
   if (stash_on) begin
@@ -532,6 +533,7 @@ task automatic test_rand_sharing();
     if (stash_ways < SF_WAYS || error_percent != 0) begin
       rand_stash_check_cancels(error_percent != 0, stash_ways);
     end
+    rand_stash_check_rates();
   end
   if (two_ways) begin
     $display("INFO rand_sharing: worst request latency %0d cycles on two masked ways, bounded by the reservation order only",
@@ -827,7 +829,7 @@ task automatic run_test(input string name);
     "retry_storm": fork
       run_retry_storm();
     join
-    "rand_sharing", "rand_sharing_stash", "rand_stash_cancel", "rand_stash_cancel_narrow": begin
+    "rand_sharing", "rand_sharing_stash", "rand_stash_cancel", "rand_stash_cancel_narrow", "rand_stash_take_mix": begin
       watchdog_cycles = 3000000;
       fork
         test_rand_sharing();
@@ -1028,6 +1030,9 @@ task automatic run_test(input string name);
     join
     "stash_pool_empty_full", "stash_snp_credit_wait", "stash_drop_early_wake": fork
       run_stash_more_test(name);
+    join
+    "stash_order_ack", "stash_target_evict", "stash_reset_phases": fork
+      run_stash_race_test(name);
     join
     default: run_err_test(name);
   endcase
