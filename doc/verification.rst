@@ -78,6 +78,11 @@ Top-level tests
      - ``rand_stash_cancel`` on two masked ways and two sets of five lines,
        with request latency held to the reservation order instead of 2,000
        cycles, 4,000 transactions
+   * - ``rand_stash_take_mix``
+     - 206
+     - ``rand_sharing_stash`` with every IO write stashing and a take rate
+       given per CA (``+stash_take``): CAs that always take, never take, or
+       take at 20% to 80%, 8,000 transactions
    * - ``reset_mid_traffic``
      - 21
      - reset in mid-traffic, then a request, AXI responses and an APB access
@@ -427,6 +432,22 @@ Top-level tests
      - 161
      - a partial write whose stash is dropped on a lost tag word wakes the
        read behind it before its memory write
+   * - ``stash_order_ack``
+     - 163
+     - five writes from one state each, run plain, with the stash dropped,
+       taken and declined, with fixed fabric and memory latency. The order
+       ack must never come later with the stash.
+   * - ``stash_target_evict``
+     - 164
+     - the target's evict of the line admitted before the stashing write,
+       with its answer delivered or held, and sent after the write's
+       admission, and the target's write-back of the installed line while the
+       write waits for an older write of its stream
+   * - ``stash_reset_phases``
+     - 165
+     - reset during the install lookup, between the two stash beats, and
+       between the beats and ``RSPI_COMP_ACK``, each followed by a stashing
+       write in the first cycle after reset
 
 ``make scale`` runs ``rand_sharing`` and ``rand_sharing_stash`` at 200,000
 transactions and ``perf_stream_share`` over 100,000 cycles, outside CI. For
@@ -1089,6 +1110,50 @@ that the IO model arms into a write. ``perf_stash_latency`` prints the
 cycles from the write's admission (its ``RSPO_DBUF_GRANT``) to the first
 stash beat, with the home idle and no fabric latency. The specification
 gives no target for it.
+
+``stash_order_ack`` runs five cases (a full write of an invalid line, of a
+line the target shares with two CAs and of a line the target holds in E, and
+a partial write of an invalid line and of a line another CA holds dirty). Each
+case brings its line to the same state five times and sends one write of one
+stream: without a stash, with a stash while ``STASH_CTRL`` is off (a drop),
+with a stash the target takes, with one it declines, and without a stash
+again. The run uses ``+fab_lat=0 +crd_lat=0 +axi_pace_pct=0
++axi_stall_pct=0``, so the cycles from the write's acceptance at the port to
+its ``RSPO_ORDER_ACK`` repeat exactly. The two plain writes must take the same
+number of cycles, or the comparison is void and the test fails, and no stash
+variant may take more. Only one write is in flight at a time, so that no other
+write's stash shares the pipeline with the write measured, because the
+specification bounds the order ack only against the write's own stash.
+
+``stash_target_evict`` races the target's ``REQ_EVICT`` with a stashing write.
+An evict admitted first must get ``RSPO_COMP`` before the write's order ack,
+and the write must send the target no snoop. The target then takes, or, when
+the fabric holds the evict's ``RSPO_COMP`` for 150 cycles, declines because
+its evict is outstanding. An evict sent after the write's admission, with the
+target's snoops slowed by 100 cycles, must get one ``SNP_INV`` from the write,
+make the target decline, and get ``RSPO_COMP`` only after the write's
+``RSPO_WRITE_COMP``. An installed line is in M, so the target gives it up with
+a write-back. The last case holds the AXI response of an older write of the
+stream for 400 cycles, so that the taken write waits with its line installed,
+and the target writes the line back meanwhile. The write-back must be granted
+only after the taken write's completion, which follows the older write's, and
+memory must end with the stashed line.
+
+``stash_reset_phases`` resets the home three times in a stash that the target
+takes: three cycles after the take reaches the port, before any beat; in the
+cycle after the first stash beat; and after both beats while the fabric holds
+the target's ``RSPI_COMP_ACK``. A stashing write from another IO agent is
+armed for the first cycle after each reset. Nothing of the cut stash may
+appear after reset, ``STASH_CTRL`` and the four counts must read 0, and the
+armed write must be dropped when software leaves stashing off (first reset)
+and taken when software enables partition 0 during the initialization (the
+other two).
+
+``rand_stash_take_mix`` gives the CAs take rates with ``+stash_take``, a list of
+percentages separated by commas that repeats over the 16 CAs. Besides the
+checks of ``rand_sharing_stash``, each CA must have been offered a stash. A CA
+at 0% must never take and never get stash beats, a CA at 100% must have a
+stash installed, and a CA in between must have both.
 
 Each stash test was first run on a copy of the tree whose RTL has no
 stashing, the tree of the specification's change. Every one failed:
