@@ -1155,6 +1155,21 @@ checks of ``rand_sharing_stash``, each CA must have been offered a stash. A CA
 at 0% must never take and never get stash beats, a CA at 100% must have a
 stash installed, and a CA in between must have both.
 
+The four tests passed on a build of a copy of commit 3d564cd whose testbench
+differs only by a port shim between the home's RSP_OUT and DAT_OUT outputs and
+the testbench, which passes every flit through unless a ``+fault`` plusarg of
+the copy is given. ``stash_order_ack`` measured the same cycles in every
+variant (8, 23, 25, 21 and 8 for the five cases). ``rand_stash_take_mix`` had
+425 stashing writes, 187 taken and 238 declined. With a planted fault in that
+copy, three tests failed on their own checks: ``stash_order_ack`` when the
+shim held the order ack of a stashing write for four cycles,
+``stash_target_evict`` (the later and installed cases) when it held the
+``RSPO_WRITE_COMP`` of a stashing write for 60 cycles, and
+``rand_stash_take_mix`` when the CA models ignored the take rates. When the
+shim sent a stash beat again after reset, ``stash_reset_phases`` failed on the
+reference model and an RTL credit assertion before its own check of the
+beats after reset ran, so that check has not been seen to fire.
+
 Each stash test was first run on a copy of the tree whose RTL has no
 stashing, the tree of the specification's change. Every one failed:
 ``STASH_CTRL`` and the counts answered PSLVERR, no ``SNP_STASH`` was sent,
