@@ -1155,7 +1155,7 @@ checks of ``rand_sharing_stash``, each CA must have been offered a stash. A CA
 at 0% must never take and never get stash beats, a CA at 100% must have a
 stash installed, and a CA in between must have both.
 
-The four tests passed on a build of a copy of commit 3d564cd whose testbench
+The four tests passed on a build of a copy of commit 73a4ec8 whose testbench
 differs only by a port shim between the home's RSP_OUT and DAT_OUT outputs and
 the testbench, which passes every flit through unless a ``+fault`` plusarg of
 the copy is given. ``stash_order_ack`` measured the same cycles in every
