@@ -177,10 +177,10 @@ newly poisoned way).
 | Area at full size, macros included, same run | none | 225,800.9 um2 | `make synth` |
 | Worst setup slack at WC, 360 MHz, before placement, same run | 0 ps or more | 128.6 ps | `make synth` |
 | Worst hold slack at BC, before placement, same run | 0 ps or more | -2.0 ps (missed) | `make synth` |
-| Units laid out with every net routed and no router violation, on commits whose files still hold | every unit | `shn_csr`, `shn_io`, `shn_rty`, `shn_fmp`, `shn_amo`, `shn_mem`, `shn_rx`, and the modules `shn_sf_decide`, `shn_sf_count`, `shn_sf_maint_pick` and `shn_trk_stash` (7 of 11 units) | `make pnr_unit` |
-| Worst setup slack at WC and BC of the laid-out units | 0 ps or more | 267.7 / 1,000.6 ps (`shn_csr`), 623.7 / 1,333.7 ps (`shn_io`), 757.2 / 1,404.6 ps (`shn_rty`), 471.6 / 827.4 ps (`shn_fmp`), 242.3 / 655.5 ps (`shn_amo`), 585.4 / 840.6 ps (`shn_mem`), 531.6 / 1,234.3 ps (`shn_rx`), 493.1 / 842.9 ps (`shn_trk_stash`), at least 1,328.0 / 1,736.4 ps (the three filter modules) | `make pnr_unit` |
-| Worst hold slack at WC and BC of the laid-out units | 0 ps or more | 67.1 / 54.0 ps (`shn_csr`), 34.4 / 51.6 ps (`shn_io`), 72.3 / 51.5 ps (`shn_rty`), 29.2 / 50.6 ps (`shn_fmp`), 46.9 / 9.6 ps (`shn_amo`), 78.4 / 40.6 ps (`shn_mem`), 47.8 / 0.4 ps (`shn_rx`), 101.1 / 49.4 ps (`shn_trk_stash`), at least 9.6 / 39.4 ps (the three filter modules) | `make pnr_unit` |
-| Worst setup / hold slack after global routing, not yet routed in detail | 0 ps or more when routed | 1.6 / 42.8 ps (`shn_snp`, commit f0c4ff4, port clock 80 ps) | `make pnr_route_latency`, global route report |
+| Units laid out with every net routed and no router violation, on commits whose files still hold | every unit | `shn_csr`, `shn_io`, `shn_rty`, `shn_fmp`, `shn_amo`, `shn_mem`, `shn_rx`, `shn_dbuf`, and the modules `shn_sf_decide`, `shn_sf_count`, `shn_sf_maint_pick`, `shn_sf_match`, `shn_trk_stash` and `shn_trk_out` (8 of 11 units) | `make pnr_unit` |
+| Worst setup slack at WC and BC of the laid-out units | 0 ps or more | 267.7 / 1,000.6 ps (`shn_csr`), 623.7 / 1,333.7 ps (`shn_io`), 757.2 / 1,404.6 ps (`shn_rty`), 471.6 / 827.4 ps (`shn_fmp`), 242.3 / 655.5 ps (`shn_amo`), 585.4 / 840.6 ps (`shn_mem`), 531.6 / 1,234.3 ps (`shn_rx`), 26.3 / 593.2 ps (`shn_dbuf`), 493.1 / 842.9 ps (`shn_trk_stash`), 413.9 / 801.2 ps (`shn_trk_out`), 311.3 / 1,682.3 ps (`shn_sf_match`), at least 1,328.0 / 1,736.4 ps (the other three filter modules) | `make pnr_unit` |
+| Worst hold slack at WC and BC of the laid-out units | 0 ps or more | 67.1 / 54.0 ps (`shn_csr`), 34.4 / 51.6 ps (`shn_io`), 72.3 / 51.5 ps (`shn_rty`), 29.2 / 50.6 ps (`shn_fmp`), 46.9 / 9.6 ps (`shn_amo`), 78.4 / 40.6 ps (`shn_mem`), 47.8 / 0.4 ps (`shn_rx`), 78.3 / 43.4 ps (`shn_dbuf`), 101.1 / 49.4 ps (`shn_trk_stash`), 57.4 / 49.8 ps (`shn_trk_out`), 21.1 / 47.8 ps (`shn_sf_match`), at least 9.6 / 39.4 ps (the other three filter modules) | `make pnr_unit` |
+| Worst setup / hold slack after global routing, not yet routed in detail | 0 ps or more when routed | 1.6 / 42.8 ps (`shn_snp`, commit f0c4ff4, port clock 80 ps, RTL before the fix of its response collection) | `make pnr_route_latency`, global route report |
 | Control outputs known after reset, netlist at the gate-test sizes (568,111 cells) | all | all, in each of 64 cycles | `make pnr` (`pnr_netlist`) |
 | Line test on the netlist at the gate-test sizes | pass | pass | `make pnr` (`pnr_netlist`) |
 
@@ -249,16 +249,18 @@ is known. The release has these open points:
   clock with the unit's clock tree latency. A layout counts while the unit's
   own files, the package and the includes are unchanged since its commit.
   `shn_csr`, `shn_io` and `shn_rty` (commit 19f5255), `shn_fmp` and
-  `shn_amo` and `shn_mem` (e740158), `shn_rx` (f0c4ff4, at 60% utilization) and the
-  filter and tracker modules `shn_sf_decide`, `shn_sf_count`,
-  `shn_sf_maint_pick` and `shn_trk_stash` count, each with no unrouted net,
-  no router violation and slack of zero or more at WC and BC. `shn_rx` holds
-  hold at BC by only 0.4 ps. `shn_dbuf` met every check on an earlier
-  commit, but the package and the data buffer have changed since, so it
-  must be laid out again. `shn_snp` has a global route only, with
-  1.6 ps of setup slack there. `shn_trk` and `shn_sf` do not fit in memory
-  whole, so they are laid out by kept module, and of those only the four
-  above have routed. Their own logic (19,209 and 42,390 cells) exists only
+  `shn_amo` and `shn_mem` (e740158), `shn_rx` (f0c4ff4, at 60% utilization),
+  `shn_dbuf` (d478298) and the filter and tracker modules `shn_sf_decide`,
+  `shn_sf_count`, `shn_sf_maint_pick`, `shn_sf_match`, `shn_trk_stash` and
+  `shn_trk_out` count, each with no unrouted net, no router violation and
+  slack of zero or more at WC and BC. `shn_rx` holds hold at BC by only
+  0.4 ps. `shn_snp` has no layout on its present files: its global route
+  (commit f0c4ff4, 1.6 ps of setup slack there) predates the fix of its
+  response collection, and its detailed route was stopped when that fix
+  was found. `shn_trk` and `shn_sf` do not fit in memory whole, so they are
+  laid out by kept module. Of those, `shn_sf_row_dec` and `shn_sf_bank` have
+  global routes only, and `shn_trk_admit`, `shn_trk_seq` and `shn_trk_cam`
+  have not run. The units' own logic (19,209 and 42,390 cells) exists only
   inside the whole unit and is not laid out. One detailed router (up to
   13.7 GB) or one testbench verilation (near 14 GB) fits at a time, which
   limits how many layouts run in a session (`pnr_units_not_run`,
