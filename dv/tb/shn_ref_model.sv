@@ -211,6 +211,10 @@ module shn_ref_model
     grant_e                     stash_state;
     bit                         stash_ack_seen;
     stash_outcome_e             stash_outcome;
+    // Most other lines of the set in flight from the take answer to the first beat
+    longint unsigned            stash_take_cycle;
+    int                         stash_peak_lines;
+    longint unsigned            stash_peak_cycle;
 
     function new();
       serial = 0;
@@ -271,6 +275,9 @@ module shn_ref_model
       stash_state = ST_I;
       stash_ack_seen = 1'b0;
       stash_outcome = SO_NONE;
+      stash_take_cycle = 0;
+      stash_peak_lines = -1;
+      stash_peak_cycle = 0;
     endfunction
 
     // Return every CA snooped so far
@@ -571,12 +578,10 @@ module shn_ref_model
     end
   endfunction
 
-  // Tell whether an install could have found every way of its mask busy
-  // A filter error placed by the test in the set since the write arrived allows a cancel as well.
-  function automatic bit cancel_possible(txn_c txn, output string detail);
+  // Count the other lines of a stash's set that are in flight
+  function automatic int set_lines_in_flight(txn_c txn);
     logic [SET_W-1:0] set;
     bit lines[line_t];
-    int unsigned ways;
     set = set_of(txn.line);
     foreach (requests[key]) begin
       if (requests[key] != txn && requests[key].state != TS_DONE && set_of(requests[key].line) == set &&
@@ -587,12 +592,38 @@ module shn_ref_model
     foreach (open_victims[htid]) begin
       if (set_of(open_victims[htid].line) == set && open_victims[htid].line != txn.line) lines[open_victims[htid].line] = 1'b1;
     end
+    return lines.num();
+  endfunction
+
+  // Keep the busiest cycle of a taken stash's set
+  function automatic void note_set_lines(txn_c txn);
+    int lines;
+    lines = set_lines_in_flight(txn);
+    if (lines > txn.stash_peak_lines) begin
+      txn.stash_peak_lines = lines;
+      txn.stash_peak_cycle = cycle;
+    end
+  endfunction
+
+  // Follow a taken stash's set until its first beat
+  // The install lookup runs at some cycle between the take answer and the first beat, and lines of
+  // the set can end before the beat shows its outcome.
+  function automatic void watch_install(txn_c txn);
+    if (txn.stash_answer == 1 && txn.stash_beats == '0) note_set_lines(txn);
+  endfunction
+
+  // Tell whether an install could have found every way of its mask busy
+  // A filter error placed by the test in the set since the write arrived allows a cancel as well.
+  function automatic bit cancel_possible(txn_c txn, output string detail);
+    int unsigned ways;
+    note_set_lines(txn);
     ways = $countones(way_mask[agent_part[txn.stash_target]]);
 
     // One more way may be held by a set reservation
-    detail = $sformatf("%0d other lines of set %0d in flight, %0d ways in ca%0d's mask", lines.num(), set, ways,
-                       txn.stash_target);
-    if (lines.num() + 1 >= ways) begin
+    detail = $sformatf({"at most %0d other lines of set %0d in flight (cycle %0d) from the take answer at cycle %0d ",
+                        "to the beat, %0d ways in ca%0d's mask"}, txn.stash_peak_lines, set_of(txn.line),
+                       txn.stash_peak_cycle, txn.stash_take_cycle, ways, txn.stash_target);
+    if (txn.stash_peak_lines + 1 >= int'(ways)) begin
       stash_busy_cancels++;
       return 1'b1;
     end
@@ -666,6 +697,8 @@ module shn_ref_model
     end
     txn.stash_answer = 1;
     txn.stash_txn = int'(flit.txn);
+    txn.stash_take_cycle = cycle;
+    watch_install(txn);
     key = key_of(flit.src, flit.txn);
 
     // The target reserves a txn of its own and holds no request for the line
@@ -2346,6 +2379,9 @@ module shn_ref_model
         dat_in_taken--;
         if (dat_in_taken < 0) fail('0, "DAT_IN credits returned only for taken beats", "an extra return");
       end
+
+      // Follow the sets of taken stashes
+      foreach (stash_keys[key]) watch_install(stash_keys[key]);
 
       // Apply a register write after this cycle's decisions
       if (write_pending) take_pool_limit_write(write_addr, write_data);
