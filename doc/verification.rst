@@ -1151,9 +1151,12 @@ Only ways outside the mask are damaged. They stay invalid, so the error
 makes no victim and leaves every held line listed, and the reference model's
 victim checks and the filter monitor's read of the filter RAM stay as they
 are. The reference model keeps its exact stash checks. It accepts a cancel
-only while at least as many other lines of the set are in flight as the
-target's partition has ways, less one for a set reservation, or when the test
-placed a filter error in the set at some time since the write arrived. An
+only when, at some cycle from the take answer to the first stash beat, at
+least as many other lines of the set were in flight as the target's partition
+has ways, less one for a set reservation, or when the test placed a filter
+error in the set at some time since the write arrived. The install lookup
+runs somewhere in that window, so the model cannot judge the set at the beat
+alone. An
 error counts from the flip until the test reads the row clean again. A drop
 is accepted for the same filter errors, beyond the drops that the model
 predicts. The model counts each cancel by the cause that allows it, busy
@@ -1619,6 +1622,19 @@ A copy of the tree whose filter gives a freed reservation to any refused
 lookup failed the ``sf`` unit test on ``a_resv_oldest`` in its reservation
 order case. A copy that also left out ``a_resv_oldest`` and ran the previous
 reference model failed it on ``a_resv_wait_bound``.
+
+``rand_stash_cancel`` with the plusargs of seed 205 failed on seeds 1000
+and 1001 with a reference-model report of a cancelled install that had a free
+way. On seed 1000 the IO agent 18 wrote line 0x866 of set 103 with a stash to
+CA 5, which took it at cycle 11,730. The cancel beat followed at cycle 11,740.
+Until cycle 11,738 three or four other lines of the set were in flight, and
+only two remained at the beat, where the model judged the cancel. A copy of
+the tree with a probe at the install lookup in HP4 showed that lookup at cycle
+11,736 with all four masked ways busy, none reserved, so it was cancelled as
+Stashing writes requires, and seed 1001 showed the same for line 0x2061 of
+set 101 at cycle 13,687. The design was right and the model judged too late.
+The model now keeps the most other lines of the set in flight at any cycle
+from the take answer to the first beat and judges the cancel against that.
 
 Test helpers that fork
 ----------------------
