@@ -1635,6 +1635,12 @@ Stashing writes requires, and seed 1001 showed the same for line 0x2061 of
 set 101 at cycle 13,687. The design was right and the model judged too late.
 The model now keeps the most other lines of the set in flight at any cycle
 from the take answer to the first beat and judges the cancel against that.
+On a build of the probe copy, which carries that model, seeds 1000 and 1001
+passed, and seeds 1002 to 1040 passed except 1016, 1017 and 1031, which
+failed the test's check for a cancel that only a filter error explains
+(listed in ``dv/known_issues.txt``). Seed 1016 failed that check with the
+earlier model as well. The model change has not yet been run against a copy
+with a planted install fault.
 
 Test helpers that fork
 ----------------------
