@@ -396,42 +396,32 @@ is known. The release has these open points:
   on a clean clone of commit a2efee3 with an empty HOME on all eight cores,
   beside layouts and another testbench build, passed in 30.6 minutes, with
   41 of 43 unit rows killed and m11 and m18 waived or proved equivalent.
-- Mutants: 52 rows in `dv/mutants/mutants.tsv`, and the table's header names
-  the rows that left it and why (m8 and m31 do not build, the lines of m9,
-  m13, m25, m29 and m30 are gone). CI runs the 43 rows of the units in
-  `dv/mutants/ci_units.txt` that a unit test catches (`make mutants`). It
-  no longer runs the rows that a top-level test catches, m23 and m24
-  (`shn_rx`), m26 (`shn_snp`), m27 and m28 (`shn_mem`), m35 and m36
-  (`shn_dbuf`), so `shn_rx`, `shn_snp` and `shn_mem` have no mutant in CI.
-  `make mutants_top` runs them with m46 (`shn_rty`) and m53 (`shn_trk`),
-  which CI never ran. `make mutants_top` has not run in full since the
-  split. A run on commit 9be7e7d killed m24, m23 did not build because the
-  out-of-memory handler stopped its verilation, and the run was then
-  stopped to leave memory for the layouts and the rehearsal, so the other
-  seven rows have no result since the split. In the run on commit 19f5255
-  above, m23, m24 and m26 were killed, m36 survived,
-  m27, m28 and m35 did not build because the out-of-memory handler stopped
-  them, and m46 did not run, so those four rows have no result. One tracker
-  survivor (m11) is waived as a reset-value fault
-  that cannot be observed, one register survivor (m18) is proved equivalent
-  by eqy, and m36, a zero byte mask written with an atomic result, is waived
-  because that mask is read only for a beat that was never filled, which an
-  atomic meets only when its line's owner lost the line, where the
-  specification leaves the line undefined. For m23, m24, m28, m37, m38 and
-  m42 a bound assertion stops the simulation before the test's own checks
-  are reached, and in one-off builds without the checkers those tests still
-  failed. The eight rows m38 to m45 were drawn over the lines that cache
-  stashing added to the filter, register and tracker units, and all are
-  killed by the `sf`, `csr` and `ioamo` unit tests. The six rows m47 to m52
-  were written by hand over the lines of the decline on a wrong stash
-  answer, the late fill gate and the filter's lost-word fix, and all are
-  killed by the `sf` and `ioamo` unit tests, m48 only after the `sf` test
-  gained a case with a lost way left in a row that the HP4 update writes.
-  The rows m54 to m59 (filter, pool and tracker) are killed by the `sf` and
-  `ioamo` unit tests, and m53 by `stash_drop_early_wake` in a copy with
-  the fault switched by a plusarg. For m49 and m51 a bound assertion of
-  the data buffer or the tracker fires first. The 12 unit rows among them
-  were killed in the full `make mutants` of the rehearsal on commit
-  a2efee3. No row has been drawn over the refusal order of the set
-  reservation, the miss served in I on all-poisoned ways or the scrub of a
-  lost XOR word.
+- Mutants: 84 rows in `dv/mutants/mutants.tsv`, all deliberate test bugs
+  applied to copies of the tree. The table's header names the rows that
+  left it and why (m8 and m31 do not build, the lines of m9, m13, m25, m29
+  and m30 are gone) and how each group was written. CI runs the 75 rows of
+  the units in `dv/mutants/ci_units.txt` that a unit test catches (`make
+  mutants`). The ingress, the memory master and the snoop unit now have unit
+  tests, so their rows m23, m24, m26, m27 and m28 moved from top-level tests
+  to the `rx`, `mem` and `snp` unit tests, which kill them, and the
+  hand-written rows m70 to m79 and m90 to m95 over those units are killed by
+  the same tests. The rows m60 to m69 over the set reservation's refusal
+  order, the miss served in I on all-poisoned ways and the scrub of a lost
+  XOR word, and m96 over the sweep's write-back of a newly poisoned way, are
+  killed by the `sf` unit test. `make mutants_top` runs the nine rows that
+  only a top-level test catches: m35 and m36 (`shn_dbuf`), m46 (`shn_rty`),
+  m53 (`shn_trk`) and m80 to m84, each of which removes the fix of one of
+  the design review rows S1 to S5 for its `stash_review` test. In a run of
+  `make mutants_top` on commit d478298, m35, m46 and m53 were killed and
+  m36 survived, waived as below; m23 and m24 were still top-level rows
+  there and were killed too. RESULT_M80
+  One tracker survivor (m11) is waived as a reset-value fault that cannot
+  be observed, one register survivor (m18) is proved equivalent by eqy, and
+  m36, a zero byte mask written with an atomic result, is waived because
+  that mask is read only for a beat that was never filled, which an atomic
+  meets only when its line's owner lost the line, where the specification
+  leaves the line undefined. For m24, m28, m37, m38, m42, m49, m51, m60
+  to m63, m67, m71, m77 and m78 a bound assertion stops the simulation
+  before the test's own checks are reached. In one-off builds without the
+  checkers, or run past the assertions, those tests still failed, except
+  for m67, which was not run that way.
