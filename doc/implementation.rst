@@ -1437,8 +1437,12 @@ slack, and the global route puts the earliest register at 75.9 ps at BC,
 above the 50 ps port clock. The flow to the global route took 15 minutes
 and 1.1 GB. Its detailed router was run under a memory limit of 6 GB and
 was stopped at that limit after 11 minutes, 3 minutes into its first pass
-at 20%, with no violation so far, so it has no routed result yet.
-``make pnr_unit`` goes on from the same global route.
+at 20%, with no violation so far. A second detailed route from the same
+global route ran alone under the shared memory lock, finished its first
+pass with 2,803 violations, and reached 8.8 GB in its first optimization
+pass, where it was stopped after 25 minutes to leave the machine to the CI
+rehearsal. So it has no routed result yet. ``make pnr_unit`` goes on from
+the same global route.
 
 ``shn_sf_bank`` was run on commit d478298 to its global route, with no
 overflow. Its netlist has 32,065 cells after synthesis, with 44
