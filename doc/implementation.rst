@@ -1439,8 +1439,8 @@ and 1.1 GB. Its detailed router was run under a memory limit of 6 GB and
 was stopped at that limit after 11 minutes, 3 minutes into its first pass
 at 20%, with no violation so far. A second detailed route from the same
 global route ran alone under the shared memory lock, finished its first
-pass with 2,803 violations, and reached 8.8 GB in its first optimization
-pass, where it was stopped after 25 minutes to leave the machine to the CI
+pass with 5,164 violations, and reached 8.8 GB in the next pass, where it
+was stopped after 25 minutes to leave the machine to the CI
 rehearsal. So it has no routed result yet. ``make pnr_unit`` goes on from
 the same global route.
 
