@@ -270,31 +270,42 @@ is known. The release has these open points:
   misses by 2.0 ps at BC before placement, at the snoop queue's target RAM,
   whose write data comes straight from a flop. The layout flow's hold repair
   is left to pad it, which has been seen to work only in the units laid out.
-- Stashing is built and its directed tests pass, but it is not yet release
-  1.1, because `make scale` (the 200,000-transaction runs with stashing) and
-  `make mutants_top` have not run on the tree with the reservation order and
-  the miss served in I, and because these points are open:
+- Stashing is built and its directed tests pass, and `make scale` (the
+  200,000-transaction runs with stashing) passed on commit d478298, but it
+  is not yet release 1.1, because these points of the request are still
+  open:
+  - An uncorrectable data-buffer error found while a stash beat is read
+    sends the beat with `err`, and the target takes the line in M, where the
+    request drops and counts such a stash; the specification drops only a
+    line already flagged when the offer is due. Only the `ioamo` unit test
+    checks this path, because the top-level CA model fails on a stash beat
+    with `err` (`stash_beat_err_unit_only`).
+  - A drop on a flagged memory fill is checked only by the `ioamo` unit
+    test, and its cover point is not reached at the top level
+    (`stash_causes_unit_only`, `cov_trk_stash_drop_fill_error`).
+  - `stash_order_ack` compares the order ack of a write with and without
+    its stash only with one write in flight (`stash_order_ack_idle_only`).
+  - The rows m80 to m84 that remove the fixes of design review rows S1 to S5
+    RESULT_S
+  - Two checks of `stash_pool_empty_full`, the forward by the target and
+    the target's invalid copy after the next unique request, were not seen
+    to fire on a planted fault, because the one fault that reached them hung
+    that request first.
   - `stash_review_s7` passes because the home offers the later write only
     after the first one has ended, so the target's decline in its transient
     state is checked only by `make model`.
-  - A wrong response to a stash offer is logged by the snoop unit or by the
-    trackers, by its opcode, as the specification now states. Beats that a
-    target sends long after its write has ended, once the tracker number is
-    reused by a new snoop of that CA, cannot be told from real data.
-  - The checks of `stash_pool_empty_full` and the data-before-memory-write
-    check of `stash_drop_early_wake` were run against seven faults planted
-    one at a time in a copy of the tree, and each fault was caught by the
-    check it was planted for (mutants m53 to m59, and the fault of m43).
-    Two checks of `stash_pool_empty_full`, the forward by the target and
-    the target's invalid copy after the next unique request, were not seen
-    to fire, because the one fault that reached them hung that request
-    first.
-  - `stash_no_memory_write_held` fired once on commit 574d9c2 because the
-    assertion cleared its record of a held stash a cycle late. The RTL was
-    right. With only the assertion's fix applied to that RTL (commit
-    261a72b), `stash_outcomes` on seed 146 ran with no assertion firing,
-    and failed only in its two filter error cases, the fault that commit
-    2697f83 later fixed.
+  - Beats that a target sends long after its write has ended, once the
+    tracker number is reused by a new snoop of that CA, cannot be told from
+    real data.
+  - A seed sweep of `rand_stash_cancel` found the reference model judging a
+    cancel at the first stash beat, after the install lookup that decided
+    it. A probe in a copy of the tree showed that lookup finding all four
+    masked ways busy, as the specification requires, and the model now
+    judges a cancel over the window from the take answer to the first beat
+    (`doc/verification.rst`, Traced stalls and faults). The test's check for
+    a cancel that only a filter error explains fails on some other seeds,
+    because busy ways explain every cancel there
+    (`rand_stash_cancel_error_only`). RESULT_A11
 - A double-bit error in a row's state XOR word alone is neither counted nor
   logged, because no error code is free for it. The scrub writes the row
   back, as it does for a lost tag XOR word, which is logged once as code 3
