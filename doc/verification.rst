@@ -1726,8 +1726,12 @@ On a build of the probe copy, which carries that model, seeds 1000 and 1001
 passed, and seeds 1002 to 1040 passed except 1016, 1017 and 1031, which
 failed the test's check for a cancel that only a filter error explains
 (listed in ``dv/known_issues.txt``). Seed 1016 failed that check with the
-earlier model as well. The model change has not yet been run against a copy
-with a planted install fault.
+earlier model as well. A copy whose install lookup cancels whenever any
+masked way is busy, with the filter checker's cancel assertion widened to
+match, was built with the new model: ``rand_stash_cancel`` failed on seeds
+205, 1000 and 1001 with reference-model reports of a cancelled install that
+had a free way, so the check still catches a cancel that the busy ways do
+not explain.
 
 Test helpers that fork
 ----------------------
