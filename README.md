@@ -305,7 +305,9 @@ is known. The release has these open points:
     (`doc/verification.rst`, Traced stalls and faults). The test's check for
     a cancel that only a filter error explains fails on some other seeds,
     because busy ways explain every cancel there
-    (`rand_stash_cancel_error_only`). RESULT_A11
+    (`rand_stash_cancel_error_only`). With the new model, a copy whose install
+    lookup cancels whenever any masked way is busy still failed seeds 205,
+    1000 and 1001.
 - A double-bit error in a row's state XOR word alone is neither counted nor
   logged, because no error code is free for it. The scrub writes the row
   back, as it does for a lost tag XOR word, which is logged once as code 3
