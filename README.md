@@ -117,11 +117,9 @@ that takes many minutes to compile.
 
 ## Measured results
 
-The rows without a make target were printed by `make test` (fixed seeds)
-in a rehearsal of `.ci/run` on a clean clone of commit a8b65a7, which has
-stashing, and the `make coverage` rows by that target in a rehearsal on a
-clean clone of commit a2efee3, which has the set reservation in refusal
-order (see Known issues for how those rehearsals ran). The rows
+The rows without a make target were printed by `make test` (fixed seeds),
+and the `make coverage` rows by that target, in a rehearsal of `.ci/run` on
+a clean clone of commit a2247d6 (see Known issues for how it ran). The rows
 marked `make scale`, `make synth` and `make pnr` by those targets
 (`doc/verification.rst`, Results, and `doc/implementation.rst`). At the
 layout sizes the block keeps most of its cells, far more than routes on
@@ -158,11 +156,11 @@ newly poisoned way).
 | Longest grant wait of ten class 1 agents behind 138 class 0 retries, aging limit 1 | at most 132 cycles | 21 cycles | qos_grant_wait |
 | Back-invalidations of partition A's lines while B streams four times its ways | 0 | 0 | uc_isolation |
 | Partition A's fewest trackers (held, reserved or held for A) while A waits | at least its minimum (48) | 56 | uc_isolation |
-| Data mismatches in random sharing with IO agents mixed in and half their writes stashing, seed 13, 10,035 transactions | 0 | 0 in 7,729 checked loads | rand_sharing_stash |
+| Data mismatches in random sharing with IO agents mixed in and half their writes stashing, seed 13, 10,035 transactions | 0 | 0 in 7,747 checked loads | rand_sharing_stash |
 | Worst request latency in the same run | at most 2,000 cycles | 1,301 cycles | rand_sharing_stash |
-| Stashes taken, declined, dropped and cancelled in the same run (252 stashing writes) | none given | 44.8%, 55.2%, 0%, 0% | rand_sharing_stash |
-| Stashes taken, declined, dropped and cancelled on four masked ways with lost tag words, seed 205, 4,000 transactions (269 stashing writes) | none given | 23.8%, 55.0%, 0.4%, 20.8% | rand_stash_cancel |
-| Cancels of the same run allowed by busy ways, and by a filter error alone | none given | 53 and 3 | rand_stash_cancel |
+| Stashes taken, declined, dropped and cancelled in the same run (258 stashing writes) | none given | 46.1%, 53.9%, 0%, 0% | rand_sharing_stash |
+| Stashes taken, declined, dropped and cancelled on four masked ways with lost tag words, seed 205, 4,000 transactions (274 stashing writes) | none given | 24.1%, 55.1%, 0%, 20.8% | rand_stash_cancel |
+| Cancels of the same run allowed by busy ways, and by a filter error alone | none given | 54 and 3 | rand_stash_cancel |
 | Data mismatches in random sharing with half the IO writes stashing, seeds 103 and 104 of 200,000 transactions each | 0 over 200,000 transactions | 0 in 311,607 checked loads | rand_sharing_stash (`make scale`) |
 | Worst request latency in the same runs | at most 2,000 cycles | 1,229 cycles | rand_sharing_stash (`make scale`) |
 | Stashes taken, declined, dropped and cancelled in the same runs (10,825 stashing writes) | none given | 45.6%, 54.4%, 0%, 0% | rand_sharing_stash (`make scale`) |
@@ -172,7 +170,7 @@ newly poisoned way).
 | Cycles from a stashing write's admission to the first stash beat, idle | none given | 29 (14 to the offer, 10 from the take to the first beat) | perf_stash_latency |
 | RTL line points covered by the top-level tests | at least 90% | 95.6% | `make coverage` |
 | RTL branch points covered by the top-level tests | at least 90% | 96.0% | `make coverage` |
-| Cover points of the test plan reached | all 83 | 71 of the 73 points then in the plan (two unreachable, see Known issues); the stash cause points added since were counted in a `COVERAGE=1` run of the stashing tests, where one is not reached (`doc/verification.rst`, Cover points) | `make coverage` |
+| Cover points of the test plan reached | all 83 | 80 (three unreached, see Known issues) | `make coverage` |
 | Cells at full size, macros included, stashing included (commit 90b11c5) | none | 858,357 | `make synth` |
 | Area at full size, macros included, same run | none | 225,800.9 um2 | `make synth` |
 | Worst setup slack at WC, 360 MHz, before placement, same run | 0 ps or more | 128.6 ps | `make synth` |
@@ -206,12 +204,10 @@ model's default of withholding R on 20% of cycles an earlier design measured
 
 The random sharing runs pass with no data mismatch, no single-writer
 violation, no filter-superset violation and no reference-model report. They
-make no back-invalidation, because the random pool fits the filter. All five
-unit tests pass. In the rehearsal on commit a8b65a7 `make test` ended with
-116 passed and 0 failed, of which 111 are top-level tests, and
-`rand_stash_cancel` failed as then listed. In the one on commit a2efee3
-`make test` ended with 124 passed and 0 failed, of which 119 are top-level
-tests, with no listed test failing.
+make no back-invalidation, because the random pool fits the filter. All eight
+unit tests pass. In the rehearsal on commit a2247d6 `make test` ended with
+131 passed and 0 failed, of which 123 are top-level tests, with no listed
+test failing.
 
 `make model` was run on commit d478298 with rumur, and all 23 runs gave
 their expected verdicts in about 33 minutes (the longest check,
@@ -386,29 +382,16 @@ is known. The release has these open points:
 - The message model leaves out some combinations (retry with victims or
   errors, races between requests with pool exhaustion), checks no liveness,
   and does not hold the admission rules of design review rows 19 to 22.
-- CI on two cores. A run of `.ci/run` on a clean clone of commit 19f5255
-  with an empty HOME under `taskset -c 0,1`, on the 8-core machine while
-  other jobs ran on the other six cores, failed after 102.7 minutes: lint
-  and elab 1.1 minutes, `make test` 41.7 minutes (117 passed, 0 failed, with
-  a testbench build of 1,006 s), `make coverage` 3 s, and `make mutants`
-  59.9 minutes, which failed because three top-level mutant builds (m27,
-  m28, m35) were stopped by the out-of-memory handler while other jobs held
-  memory. Its two top-level builds also waited about 20 minutes on a
-  verilation lock that another job held. `make formal` did not run. The unit
-  rows of `make mutants` took 23.4 minutes beside the top-level rows. Because
-  every top-level row is a full testbench build near 11 GB, those rows moved
-  to `make mutants_top`, which every release runs, and `make mutants` in CI
-  runs the unit rows alone. A second run of `.ci/run` on a clean clone of
-  commit 71f164e with an empty HOME under `taskset -c 0,1`, with only a
-  synthesis on the other cores, passed in 44.2 minutes: package install,
-  lint and elab 0.9 minutes, `make test` 26.7 minutes with no failure, `make
-  coverage` 2 s, `make mutants` 16.2 minutes (29 of 31 unit rows killed, m11
-  and m18 waived or proved equivalent as below) and `make formal` 23 s. Its
-  largest process peaked at 13.4 GB. Since then `make mutants` has grown to
-  43 unit rows, and `.ci/run` has not been timed again on two cores. A run
-  on a clean clone of commit a2efee3 with an empty HOME on all eight cores,
-  beside layouts and another testbench build, passed in 30.6 minutes, with
-  41 of 43 unit rows killed and m11 and m18 waived or proved equivalent.
+- CI time. A run of `.ci/run` on a clean clone of commit 71f164e with an
+  empty HOME under `taskset -c 0,1` passed in 44.2 minutes, when `make
+  mutants` had 31 unit rows (16.2 minutes of it). `make mutants` now has 75
+  unit rows, and `.ci/run` has not been timed on two cores since; the 27
+  filter rows alone took 30 minutes on two jobs, so a two-core run may now
+  take over an hour. On all eight cores, beside other builds and a layout,
+  a run on a clean clone of commit a2247d6 with an empty HOME took 46.3
+  minutes: `make test` (131 passed, 0 failed) and `make coverage` passed,
+  and `make mutants` failed because the line of row m66 had moved and
+  matched three places (since corrected). CI_RERUN
 - Mutants: 84 rows in `dv/mutants/mutants.tsv`, all deliberate test bugs
   applied to copies of the tree. The table's header names the rows that
   left it and why (m8 and m31 do not build, the lines of m9, m13, m25, m29
