@@ -1710,6 +1710,16 @@ lookup failed the ``sf`` unit test on ``a_resv_oldest`` in its reservation
 order case. A copy that also left out ``a_resv_oldest`` and ran the previous
 reference model failed it on ``a_resv_wait_bound``.
 
+A seed sweep on commit d478298 ran seeds 1000 to 1012 of
+``rand_sharing_stash``, ``rand_stash_cancel``, ``rand_stash_cancel_narrow``,
+``uc_isolation_stash``, ``rand_sharing``, ``rand_cfg_rewrite`` and
+``reset_mid_traffic``, each with its plusargs from ``dv/run_tests.sh``: 89 of
+the 91 runs passed, with no hang, no data mismatch in 830,739 checked loads
+and no superset error. In 8 of the 13 runs of ``rand_stash_cancel_narrow`` a
+request took more than 2,000 cycles (worst 2,306 cycles, seed 1007), which
+that test allows on two masked ways (``resv_wait_no_cycle_bound``). The two
+failures follow.
+
 ``rand_stash_cancel`` with the plusargs of seed 205 failed on seeds 1000
 and 1001 with a reference-model report of a cancelled install that had a free
 way. On seed 1000 the IO agent 18 wrote line 0x866 of set 103 with a stash to
