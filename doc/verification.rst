@@ -2332,36 +2332,40 @@ in ``TB_VERILATE_LOCK`` and a compiler cache in ``TB_CCACHE_DIR``::
      - an install that finds every way of its mask busy replays instead of
        being cancelled (row S1)
      - ``stash_review_s1``
-     - not recorded
+     - killed (checker assertion ``a_install_no_busy_replay``)
    * - m81
      - trk
      - control
      - a partial write hands its line to an early successor while its stash
        is offered (row S2)
      - ``stash_review_s2``
-     - not recorded
+     - killed (checker assertion ``stash_no_pass_held``)
    * - m82
      - trk
      - control
      - the offer does not wait for the write's ``RSPO_ORDER_ACK`` (row S3)
      - ``stash_review_s3``
-     - not recorded
+     - killed (checker assertion ``stash_offer_once``)
    * - m83
      - trk
      - data
      - stash beats carry the writer's ``txn`` instead of the take
        answer's (row S4)
      - ``stash_review_s4``
-     - not recorded
+     - killed (checker assertion ``stash_beats_after_take``)
    * - m84
      - trk
      - control
      - a refused stash field is not logged (row S5)
      - ``stash_review_s5``
-     - not recorded
+     - killed (the test's error log check)
 
 ``stash_review_s1`` to ``stash_review_s5`` passed on the design with these
-rows in the table.
+rows in the table. The rows ran with ``make mutants_top`` on commit 304e245
+(``MUTANT_IDS="m80 m81 m82 m83 m84"``, ``COVERAGE=0``, two rows at a time),
+and each review test failed on its copy. For m80 to m83 a bound assertion of
+the filter or the tracker stopped the run before the test's own checks were
+reached; those tests were not run on copies without the checkers.
 
 The top-level mutant runs pass ``+stop_on_error``, whose watcher in the
 testbench starts counting errors at the first clock edge. An error test that

@@ -281,8 +281,12 @@ is known. The release has these open points:
     (`stash_causes_unit_only`, `cov_trk_stash_drop_fill_error`).
   - `stash_order_ack` compares the order ack of a write with and without
     its stash only with one write in flight (`stash_order_ack_idle_only`).
-  - The rows m80 to m84 that remove the fixes of design review rows S1 to S5
-    RESULT_S
+  - The rows m80 to m84 each remove the fix of one of the design review
+    rows S1 to S5, and each review test failed on its copy (`make
+    mutants_top` on commit 304e245), but for m80 to m83 a bound assertion
+    fired before the test's own checks, which have not been run on copies
+    without the checkers, and m82 cannot show the check that the offer
+    follows every invalidation answer failing (`stash_review_fix_copies`).
   - Two checks of `stash_pool_empty_full`, the forward by the target and
     the target's invalid copy after the next unique request, were not seen
     to fire on a planted fault, because the one fault that reached them hung
@@ -410,7 +414,8 @@ is known. The release has these open points:
   the design review rows S1 to S5 for its `stash_review` test. In a run of
   `make mutants_top` on commit d478298, m35, m46 and m53 were killed and
   m36 survived, waived as below; m23 and m24 were still top-level rows
-  there and were killed too. RESULT_M80
+  there and were killed too. In a run of `make mutants_top` on commit
+  304e245 with only m80 to m84, all five were killed.
   One tracker survivor (m11) is waived as a reset-value fault that cannot
   be observed, one register survivor (m18) is proved equivalent by eqy, and
   m36, a zero byte mask written with an atomic result, is waived because
