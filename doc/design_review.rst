@@ -349,8 +349,8 @@ cycles after a change of ``TRK_MIN`` or ``PART_MAP``.
        row has an uncorrectable error or a poisoned way, the install is
        cancelled. The target gets both beats with state I, the line is
        written to memory, and the write completes as after a decline.
-     - stash_review_s1 (passes, mutant m80 removes the cancel on busy
-       ways), stash_outcomes and stash_install_dbe
+     - stash_review_s1 (passes, and fails on mutant m80, which removes the
+       cancel on busy ways), stash_outcomes and stash_install_dbe
        (cancel on a busy way, a lost tag or state word and poisoned ways),
        rand_stash_cancel, the filter unit test (cancel on a reserved way),
        ``make model`` (run ``stash_stream``, and ``stash_install_waits``,
@@ -365,8 +365,8 @@ cycles after a change of ``TRK_MIN`` or ``PART_MAP``.
      - No successor is woken early while the stash is offered or taken. The
        early wake applies only after a decline, drop or cancel, and a
        successor behind a taken stash is woken when the write ends.
-     - stash_review_s2 (passes, mutant m81 removes the hold on the early
-       wake), stash_drop_early_wake (early wake after a
+     - stash_review_s2 (passes, and fails on mutant m81, which removes the
+       hold on the early wake), stash_drop_early_wake (early wake after a
        drop), ``make model`` (run ``stash_target``, and
        ``stash_wake_behind_taken``, which wakes as in release 1.0 and fails)
    * - S3
@@ -378,7 +378,8 @@ cycles after a change of ``TRK_MIN`` or ``PART_MAP``.
      - The offer waits until the write has sent ``RSPO_ORDER_ACK``, that
        is until every CA that the write invalidated has answered.
      - stash_review_s3 (passes, and holds the order ack for want of an
-       RSP_OUT credit, mutant m82 removes the offer's wait for it),
+       RSP_OUT credit, and fails on mutant m82, which removes the offer's
+       wait for it),
        ``make model`` (run
        ``stash_target``, and ``stash_offer_before_order_ack``, which
        offers once the line is merged and fails)
@@ -390,8 +391,8 @@ cycles after a change of ``TRK_MIN`` or ``PART_MAP``.
      - The take answer names a ``txn`` that the target keeps for the stash.
        RSP_IN carries it in a new ``txn`` field, and the stash beats carry
        it.
-     - stash_review_s4 (passes, mutant m83 gives the stash beats the
-       writer's ``txn``). The model leaves out ``txn`` values.
+     - stash_review_s4 (passes, and fails on mutant m83, which gives the
+       stash beats the writer's ``txn``). The model leaves out ``txn`` values.
    * - S5
      - A stash field on a read once must be logged, but every value of the
        4-bit code field is in use, and a new count would move release 1.0
@@ -400,7 +401,8 @@ cycles after a change of ``TRK_MIN`` or ``PART_MAP``.
      - No release 1.0 field moves. The case is logged as code 11 with the
        new ``ERR_LOG_INFO.STASH`` bit set, counted in ``ERR_COUNT6`` and
        ``STASH_DROPPED``, and the request runs without the stash.
-     - stash_review_s5 (passes, mutant m84 removes the logged event), the
+     - stash_review_s5 (passes, and fails on mutant m84, which removes the
+       logged event), the
        register header check of the CSR unit test
    * - S6
      - Found while modelling the stash. CA 0 holds line A in O and CA 1 in
