@@ -308,6 +308,11 @@ is known. The release has these open points:
     (`rand_stash_cancel_error_only`). With the new model, a copy whose install
     lookup cancels whenever any masked way is busy still failed seeds 205,
     1000 and 1001.
+- The ingress returns the credit of a request dropped for a broken rule
+  only in a cycle in which it picks no request. The specification gives no
+  bound for that return, and in a copy of the `rx` unit test with every
+  buffer full and the input always ready the credit came back 3,079 cycles
+  later, once traffic stopped (`rx_drop_credit_wait`).
 - A double-bit error in a row's state XOR word alone is neither counted nor
   logged, because no error code is free for it. The scrub writes the row
   back, as it does for a lost tag XOR word, which is logged once as code 3
