@@ -3040,12 +3040,11 @@ Results
 -------
 
 The figures below were printed by ``make coverage`` in a rehearsal of
-``.ci/run`` on commit a2efee3, which has the set reservation in refusal
-order, on a clean clone with an empty HOME, on an 8-core machine that was
-also running layouts and another testbench build. All 119 top-level tests
-left their data, and ``make test`` ended with 124 passed and 0 failed.
-Release 1.0 measured 95.6% of lines, 96.0% of branches and 51 of 53 cover
-points.
+``.ci/run`` on commit a2247d6, on a clean clone with an empty HOME, on an
+8-core machine that was also running a layout and other testbench builds.
+All 123 top-level tests left their data, and ``make test`` ended with 131
+passed and 0 failed. Release 1.0 measured 95.6% of lines, 96.0% of branches
+and 51 of 53 cover points.
 
 .. list-table::
    :header-rows: 1
@@ -3061,20 +3060,17 @@ points.
      - ``make coverage``
    * - RTL branch points covered
      - 90%
-     - 96.0% (1,185 of 1,234)
+     - 96.0% (1,187 of 1,236)
      - ``make coverage``
    * - Cover points reached
      - all 83
-     - 71 of 73
+     - 80 of 83
      - ``make coverage``
 
-The two cover points that no test reaches cannot be reached by a legal
-stimulus (see Cover points), and are listed in ``dv/known_issues.txt``. The
-plan had 73 points in that run. The stash cause points added since, which
-make 83, were counted by a ``COVERAGE=1`` run of the tests that send
-stashing writes (see Cover points), not yet by ``make coverage``, and
-``cov_trk_stash_drop_fill_error`` is the only one of them that no test
-reaches.
+The three cover points that no test reaches are listed in
+``dv/known_issues.txt``. Two cannot be reached by a legal stimulus (see
+Cover points). ``cov_trk_stash_drop_fill_error`` needs a stashing partial
+write whose memory read returns an error, which no top-level test sends.
 
 Least covered files
 ~~~~~~~~~~~~~~~~~~~
