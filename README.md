@@ -119,7 +119,8 @@ that takes many minutes to compile.
 
 The rows without a make target were printed by `make test` (fixed seeds),
 and the `make coverage` rows by that target, in a rehearsal of `.ci/run` on
-a clean clone of commit a2247d6 (see Known issues for how it ran). The rows
+a clean clone of commit a2247d6, and the same figures came out of the one on
+commit 24844c3 (see Known issues for how they ran). The rows
 marked `make scale`, `make synth` and `make pnr` by those targets
 (`doc/verification.rst`, Results, and `doc/implementation.rst`). At the
 layout sizes the block keeps most of its cells, far more than routes on
@@ -400,7 +401,12 @@ is known. The release has these open points:
   a run on a clean clone of commit a2247d6 with an empty HOME took 46.3
   minutes: `make test` (131 passed, 0 failed) and `make coverage` passed,
   and `make mutants` failed because the line of row m66 had moved and
-  matched three places (since corrected). CI_RERUN
+  matched three places. With that row corrected, a run on a clean clone of
+  commit 24844c3 with an empty HOME on all eight cores, beside one mutant
+  build at its start, passed in 31.9 minutes: `make test` 131 passed and 0
+  failed, `make coverage` 95.6% of lines, 96.0% of branches and 80 of 83
+  cover points, `make mutants` 73 of 75 unit rows killed with m11 and m18
+  waived or proved equivalent, and `make formal` passed.
 - Mutants: 84 rows in `dv/mutants/mutants.tsv`, all deliberate test bugs
   applied to copies of the tree. The table's header names the rows that
   left it and why (m8 and m31 do not build, the lines of m9, m13, m25, m29
