@@ -379,17 +379,7 @@ module shn_sf_checker
     act_valid && act_stash_go |-> !hp4_blocked && !row_error && !any_poison)
   else $error("shn_sf let a stash go past a filter error");
 
-  // Take the registers as they stood in HP3, one cycle earlier
-  a_stash_go_registers :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    act_valid && act_stash_go |-> $past(stash_enabled) && $past(target_in_part))
-  else $error("shn_sf let a stash go that its registers refuse");
-
-  // Split drops and cancels by cause
-  // A drop or cancel counts under every cause that holds for it. The way mask and the set
-  // reservation are taken as HP3 saw them, one cycle earlier. With no row error and no poisoned
-  // way, an install finds no lost or poisoned way, so it is cancelled either on a mask whose ways
-  // are all busy or on a mask whose only idle way is reserved for another lookup.
+  // Keep the registers, way mask and set reservation as HP3 saw them, one cycle earlier
   always_ff @(posedge clk) begin
     hp4_enabled  <= stash_enabled;
     hp4_in_part  <= target_in_part;
@@ -397,6 +387,17 @@ module shn_sf_checker
     hp4_reserved <= hp3_reserved;
     hp4_resv_way <= resv_way;
   end
+
+  // Take the registers as they stood in HP3
+  a_stash_go_registers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    act_valid && act_stash_go |-> hp4_enabled && hp4_in_part)
+  else $error("shn_sf let a stash go that its registers refuse");
+
+  // Split drops and cancels by cause
+  // A drop or cancel counts under every cause that holds for it. With no row error and no poisoned
+  // way, an install finds no lost or poisoned way, so it is cancelled either on a mask whose ways
+  // are all busy or on a mask whose only idle way is reserved for another lookup.
 
   assign stash_drop = act_valid && act_kind == ACT_WRITE && hp4_stash && !act_stash_go;
   assign cancel_now = act_valid && act_kind == ACT_CANCEL;
