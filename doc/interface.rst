@@ -676,7 +676,7 @@ answers ``RSPI_SNP_ACK``, which the home logs as a protocol error.
 The same holds for the ``SNP_INV_HOME`` that a request sends to the owner
 (for a partial write, an atomic, or an upgrade under a broadcast entry with
 an owner). The owner must answer it with ``RSPI_SNP_DATA``, because the home
-does not read memory for that request. An ``RSPI_SNP_ACK`` from the owner is
+does not use memory data for that request. An ``RSPI_SNP_ACK`` from the owner is
 logged as code 13 and still ends its snoop. The request then completes as
 after a failed memory read, with the error flags given in Errors, and never
 waits for the missing line. Every byte of the line that the requester did not
@@ -1050,7 +1050,7 @@ Upgrade covered only by a broadcast entry with an owner
   on their way. The home therefore never forwards to such an upgrade. It
   sends ``SNP_INV_HOME`` to the owner and ``SNP_INV`` to every other CA, then
   two DAT_OUT beats with state M from the home once every CA has answered.
-  The data is the owner's line, and memory is not read. The message model
+  The data is the owner's line, and memory data is not used. The message model
   found this case (see Protocol Models, Counterexamples).
 
 Stale write-back
