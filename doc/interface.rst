@@ -2524,10 +2524,11 @@ from the snoops and answers of the line's next unique request, write or
 victim, as near a pool limit.
 
 A write that changes ``TRK_MIN`` or ``PART_MAP`` also pauses admission in
-cycles T + 1 to T + 4. The home takes no request from its request buffers and
-gives no credit grant in those cycles, while it forms its tracker counts under
-the new value. Requests wait in the request buffers, so none is refused or
-lost.
+cycles T + 1 to T + 4. The home admits no request and gives no credit grant in
+those cycles, while it forms its tracker counts under the new value. At most
+one request moves from the request buffers to the pipeline input in them, with
+its CRD pulse, and waits there. Other requests wait in the request buffers, so
+none is refused or lost.
 
 Maintenance
 -----------
