@@ -331,11 +331,10 @@ is known. The release has these open points:
   the 2,000-cycle bound: 1,651 cycles in `perf_retry_fairness`, and 1,719
   cycles in `perf_stream_share` in both `make test` and `make scale`. The
   requests wait in same-line chains of up to 16 requests.
-- Random memory reads return 0.458 lines per cycle, close to the 0.45
-  target, and the forwarding snoop leaves 8 cycles after acceptance under
-  load, at the bound. The worst loaded case is a read that arrives as the
-  owner's acknowledgment does and chains behind the owner's ending tracker,
-  whose end is registered for timing. No further cycle fits on that path.
+- Random memory reads and the forwarding snoop under load come close to
+  their targets (see Measured results). The worst loaded case is a read that
+  arrives as the owner's acknowledgment does and chains behind the owner's
+  ending tracker, whose end is registered for timing.
 - An owner that answers a request's `SNP_INV_HOME` with `RSPI_SNP_ACK`
   breaks the snoop rules, and the home logs code 13 and ends the request with
   `err` set. Bytes of the line that no agent, fill or snoop wrote then read as
