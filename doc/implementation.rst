@@ -757,8 +757,7 @@ netlist is built from (its own RTL files, the package and the includes) has
 changed between the layout's commit and the release's commit. The layouts
 below count in this way. They were run by
 ``make pnr_unit PNR_UNIT=... SYN_CORES=2`` on the shared 8-core machine, with
-the port clock, with ``PNR_LATENCY_``\ *unit* at 0 ps for each of them except
-``shn_mem`` and ``shn_rx``, whose port clocks are 120 ps and 100 ps. The
+the port clock at the ``PNR_LATENCY_``\ *unit* value that each table gives. The
 cells are the placed instances, with buffers, tap cells and fillers. The flow
 time is the sum of the flow's step times, and the peak memory is the largest
 of any step, which is the detailed router's.
@@ -768,6 +767,7 @@ of any step, which is the detailed router's.
 
    * - Unit
      - Commit
+     - Port latency
      - Cells
      - Unrouted nets
      - Router violations
@@ -777,6 +777,7 @@ of any step, which is the detailed router's.
      - Peak memory
    * - ``shn_csr``
      - 19f5255
+     - 0 ps
      - 26,624
      - 0
      - 0
@@ -786,6 +787,7 @@ of any step, which is the detailed router's.
      - 3.6 GB
    * - ``shn_io``
      - 19f5255
+     - 0 ps
      - 14,340
      - 0
      - 0
@@ -795,6 +797,7 @@ of any step, which is the detailed router's.
      - 5.9 GB
    * - ``shn_rty``
      - 19f5255
+     - 0 ps
      - 22,691
      - 0
      - 0
@@ -804,6 +807,7 @@ of any step, which is the detailed router's.
      - 3.3 GB
    * - ``shn_fmp``
      - e740158
+     - 0 ps
      - 31,439
      - 0
      - 0
@@ -813,6 +817,7 @@ of any step, which is the detailed router's.
      - 4.1 GB
    * - ``shn_amo``, 128 trackers
      - e740158
+     - 0 ps
      - 54,837
      - 0
      - 0
@@ -820,8 +825,9 @@ of any step, which is the detailed router's.
      - 46.9 / 9.6
      - 75 min
      - 6.6 GB
-   * - ``shn_mem``, 120 ps
+   * - ``shn_mem``
      - e740158
+     - 120 ps
      - 89,520
      - 0
      - 0
@@ -829,8 +835,9 @@ of any step, which is the detailed router's.
      - 78.4 / 40.6
      - 37 min
      - 11.0 GB
-   * - ``shn_rx``, 60% utilization, 100 ps
+   * - ``shn_rx``, 60% utilization
      - f0c4ff4
+     - 100 ps
      - 97,013
      - 0
      - 0
@@ -838,8 +845,9 @@ of any step, which is the detailed router's.
      - 47.8 / 0.4
      - 91 min
      - 11.9 GB
-   * - ``shn_dbuf``, 80 ps
+   * - ``shn_dbuf``
      - d478298
+     - 80 ps
      - 91,457
      - 0
      - 0
