@@ -779,7 +779,10 @@ can compare it with the agents' caches. The entry has an owner field and a
 sharer set. The owner field names the one CA that may hold the line in M, E or
 O, which is the CA that supplies data. It is exact in every mode. The sharer
 set lists the other holders and never includes the owner. A CA counts as
-listed only when the owner field or the sharer set names it.
+listed only when the owner field or the sharer set names it. A line's set is
+line address bits [10:0] XOR bits [21:11], and its tag is bits [41:11]. For
+another ``SETS`` value, the set is the low log2(``SETS``) bits XOR the next
+log2(``SETS``) bits, and the tag is every bit above the low log2(``SETS``).
 
 .. list-table:: Entry modes
    :header-rows: 1
