@@ -858,7 +858,12 @@ In the table R is the requester, X the owner and "sharers" the sharer set
 without R. "Every other CA" means all 16 CAs except R and X, and applies when
 the entry is broadcast. A tracker's end frees it and wakes the next request on
 its line. Snoops, the speculative memory read and the filter update are all
-decided at lookup.
+decided at lookup. Every ``REQ_RD_SHARED``, ``REQ_RD_UNIQUE``,
+``REQ_UPGRADE``, ``REQ_RD_ONCE``, ``REQ_WR_PARTIAL`` and ``REQ_ATOMIC``
+lookup whose line is not already in the data buffer issues a speculative
+memory read before the filter state is known. It is cancelled, possibly after
+its AR has been sent, when the state needs no memory data or the lookup is
+replayed.
 
 .. list-table:: Home actions by request and filter state
    :header-rows: 1
