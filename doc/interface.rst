@@ -611,7 +611,8 @@ a checker in the testbench should flag any breach.
    mask). It uses the data once, keeps no copy and answers
    ``RSPI_COMP_ACK``.
 #. An IO agent sends the next write of a stream only after
-   ``RSPO_ORDER_ACK`` for the previous write of that stream.
+   ``RSPO_ORDER_ACK`` for the previous write of that stream, whichever IO
+   agent sent it.
 #. After ``RSPO_RETRY`` an agent keeps the request and resends it only after
    a ``RSPO_CREDIT_GRANT`` of the same class. For each credit grant it sends
    exactly one retried request of that class, with ``allow_retry`` clear,
