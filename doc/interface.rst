@@ -1875,15 +1875,17 @@ Every error in the table below is counted and written to the first-error log
 
 .. list-table:: Error events
    :header-rows: 1
-   :widths: 30 50 10 10
+   :widths: 26 42 8 14 10
 
    * - Event
      - Action
      - Code
+     - Source
      - Interrupt
    * - filter single-bit error
      - corrected in the pipeline, the row written back
      - 1
+     - 3
      - ``SF_SBE``
    * - filter double-bit error in a state word
      - the entry is made broadcast and moved to the victim buffer once the
@@ -1891,6 +1893,7 @@ Every error in the table below is counted and written to the first-error log
        memory. The state word is rebuilt from the state XOR word only to
        release a full-map entry's pool vector.
      - 2
+     - 3
      - ``SF_DBE``
    * - filter double-bit error in one tag word of a row, or in the row's tag
        XOR word
@@ -1898,24 +1901,29 @@ Every error in the table below is counted and written to the first-error log
        as for a state-word error once the way is idle. A lost XOR word is
        recomputed from the 16 tag words when the row is next written.
      - 3
+     - 3
      - ``SF_DBE``
    * - filter double-bit error in two or more tag words of a row, or in a
        tag word and the XOR word together
      - each lost way becomes poisoned, keeping the partition from its state
        word (see Poisoned way)
      - 4
+     - 3
      - ``SF_DBE``
    * - pool double-bit error
      - the entry is made broadcast and the vector released
      - 5
+     - 4
      - ``FMP_DBE``
    * - data buffer single-bit error
      - corrected
      - 15
+     - 6
      - none
    * - data buffer double-bit error
      - outbound data flagged (``err`` in DAT_OUT or ``RSPO_WRITE_COMP``), the
        memory write proceeds
+     - 6
      - 6
      - ``DBUF_DBE``
    * - AXI read response SLVERR or DECERR
@@ -1923,38 +1931,47 @@ Every error in the table below is counted and written to the first-error log
        read's error is only logged. A burst counts as one event, however
        many of its beats carry the error.
      - 7
+     - 7
      - ``AXI_ERR``
    * - AXI write response SLVERR or DECERR
      - ``RSPO_WRITE_COMP`` flagged for an I/O write, otherwise only logged
      - 8
+     - 7
      - ``AXI_ERR``
    * - AXI R or B with an ID that has nothing outstanding
      - ignored
      - 9
+     - 7
      - ``AXI_ERR``
    * - flit without a credit, or a credit return beyond the initial count
      - the flit or the return is dropped
      - 10
+     - 0 for a REQ or DAT_IN flit, 1 for an RSP_OUT or DAT_OUT credit
+       return, 5 for an SNP credit return
      - ``PROTOCOL``
    * - REQ with a reserved opcode or atomic operation, from the wrong kind
        of agent, or with a misaligned address
      - dropped, the request credit returned on CRD, no answer
      - 11
+     - 0
      - ``PROTOCOL``
    * - REQ with ``stash`` set on an opcode other than ``REQ_WR_FULL`` and
        ``REQ_WR_PARTIAL``, or with a ``stash_target`` that is not a CA
      - the request runs as if it named no target, and ``STASH_DROPPED``
        counts it. The log entry has ``ERR_LOG_INFO.STASH`` set.
      - 11
+     - 1
      - ``PROTOCOL``
    * - fresh REQ refused while its agent's pending retry count of its class
        is 255
      - dropped, the request credit returned on CRD, no answer
      - 11
+     - 2
      - ``PROTOCOL``
    * - REQ with ``allow_retry`` clear from an agent with no reservation
      - dropped, the request credit returned, no answer
      - 12
+     - 1
      - ``PROTOCOL``
    * - unexpected RSP_IN (reserved opcode, no snoop or completion waiting
        for it, ``RSPI_SNP_ACK`` to a forwarding snoop, a stash answer for
@@ -1965,6 +1982,8 @@ Every error in the table below is counted and written to the first-error log
        from the target of a stash offer settles the stash as a decline (see
        Stashing writes).
      - 13
+     - 0 for a reserved opcode, 1 for ``RSPI_COMP_ACK`` or a stash
+       answer, 5 for a snoop answer
      - ``PROTOCOL``
    * - ``RSPI_SNP_ACK`` from the owner to a request's ``SNP_INV_HOME``
      - taken as the answer, and the owner's line is lost. A partial write
@@ -1973,6 +1992,7 @@ Every error in the table below is counted and written to the first-error log
        gets both DAT_OUT beats with ``err``. Only the bytes that a partial
        write sent are defined in the line afterwards.
      - 13
+     - 5
      - ``PROTOCOL``
    * - memory fill that reaches its tracker after the line is final (the
        owner's line, the memory fill or a predecessor's line merged, or a
@@ -1981,6 +2001,7 @@ Every error in the table below is counted and written to the first-error log
        the transaction goes on as if the fill had not come. It is an event
        inside the tracker and is logged with no flit.
      - 13
+     - 1
      - ``PROTOCOL``
    * - unexpected DAT_IN (no grant or ``RSPI_SNP_DATA`` for it, a beat sent
        twice, wrong ``kind``), byte enables that break the rules of a full
@@ -1990,6 +2011,9 @@ Every error in the table below is counted and written to the first-error log
        beat with wrong byte enables is used as described in I/O requests
        and Atomics.
      - 14
+     - 0 for an ``htid`` that names no tracker or victim entry, 1 for a
+       write beat to a tracker and for wrong byte enables, 5 for a snoop
+       beat or any beat to a victim entry
      - ``PROTOCOL``
 
 A double-bit error in the way of the lookup's own line is handled by that
