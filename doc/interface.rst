@@ -122,7 +122,9 @@ for it, inbound data never waits for an outbound channel.
 
 The home keeps one of its 16 SNP credits for forwarding snoops. The fabric
 must return SNP, RSP_OUT and DAT_OUT credits without waiting for anything on
-the inbound channels.
+the inbound channels. The fabric may deliver home-to-agent flits in any
+order, except that ``RSPO_RETRY`` flits to one agent arrive in the order the
+home sent them.
 
 Flit formats
 ------------
