@@ -1991,8 +1991,8 @@ Every error in the table below is counted and written to the first-error log
      - taken as the answer, and the owner's line is lost. A partial write
        writes memory and gets ``RSPO_WRITE_COMP`` with ``err``, an atomic
        executes and returns its DAT_OUT beat with ``err``, and an upgrade
-       gets both DAT_OUT beats with ``err``. Only the bytes that a partial
-       write sent are defined in the line afterwards.
+       gets both DAT_OUT beats with ``err``. Bytes that the requester did not
+       send read as zero (see Agent rules).
      - 13
      - 5
      - ``PROTOCOL``
