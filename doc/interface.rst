@@ -2653,8 +2653,8 @@ by ``make synth`` and ``make pnr``.
        requests are retried. The victim sends a fresh request with a 5%
        chance in each of 30,000 cycles and must be retried and granted at
        least 200 times. The wait runs from ``RSPO_RETRY`` to the next
-       ``RSPO_CREDIT_GRANT`` to the victim. A request counts as accepted
-       when its first answer is not ``RSPO_RETRY``.
+       ``RSPO_CREDIT_GRANT`` to the victim. Every admitted request counts as
+       accepted, fresh or resent.
      - ``make test`` (the wait, and the shares over a 40,000-cycle window),
        ``make scale`` (the shares over 100,000 cycles)
    * - isolation
