@@ -2490,7 +2490,9 @@ The counts take every event, so events of one unit in one cycle are each
 counted. The stash counts in ``STASH_TAKEN`` to ``STASH_CANCELLED`` follow
 each outcome within four cycles, and ``ERR_CTRL.CLEAR_COUNTS`` does not
 clear them. The log keeps one of them, the event of the lowest source and, within
-a source, its lowest event. ``OVERFLOW`` is set when an error arrives that the
+a source, its lowest event. Events that reach the log in different cycles are
+kept first come, so which of the events caused by one cycle's flits is kept is
+free. ``OVERFLOW`` is set when an error arrives that the
 log does not keep, either while the log holds one or together with the error
 that it takes. Clearing the log clears ``OVERFLOW`` too.
 
