@@ -1718,7 +1718,7 @@ freed tracker to a request that lowers what is owed, in the order such
 requests arrive, and the other requests wait. The rule then refuses a request
 that counts towards a partition below its minimum only while F is 0. While
 the home forms its counts under a new ``TRK_MIN`` or ``PART_MAP`` value, it
-takes no request and gives no credit grant for four cycles (see Registers).
+admits no request and gives no credit grant for four cycles (see Registers).
 
 A fresh request of class c from an agent in partition p is also retried in
 two further cases, so that freed trackers go to waiting agents first and one
