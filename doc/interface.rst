@@ -2702,7 +2702,8 @@ write or a merge. A write of the whole beat replaces it.
 A byte of a line that, since the line's tracker was admitted, was neither
 written by the agent nor filled from memory, a snoop or a predecessor's line
 reads as zero. A codeword none of whose bytes was written that way reports no
-error when it is read for an outbound beat, a memory write or an atomic.
+error when it is read for an outbound beat, a memory write, a merge or an
+atomic.
 
 These arrays, like the filter array, exist in simulation builds only. With
 ``SHN_ASAP7`` defined the RAM wrapper maps them to RAM macros, which have no

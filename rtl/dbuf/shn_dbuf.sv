@@ -428,11 +428,11 @@ module shn_dbuf
     // Keep only the written bytes of a read
     // A byte that no agent, fill, snoop or copy wrote since the line was cleared reads as
     // zero, and a word with no such byte reports no error, so a line left without its data
-    // never shows what an earlier transaction left in the row. A merge reads the row whole.
+    // never shows what an earlier transaction left in the row. A merge counts only the valid
+    // bytes that it keeps, because it overwrites the others or they were never written.
     always_ff @(posedge clk) begin
       if (read_enable) begin
-        read_filled[bank] <= read_grant[bank][USER_MERGE]
-            || (read_grant[bank][USER_OUT] && filled[LINE_INDEX_W'(out_rd.line)][bank])
+        read_filled[bank] <= (read_grant[bank][USER_OUT] && filled[LINE_INDEX_W'(out_rd.line)][bank])
             || (read_grant[bank][USER_MEM] && filled[LINE_INDEX_W'(mem_rd.line)][bank])
             || (read_grant[bank][USER_AMO] && filled[LINE_INDEX_W'(amo.rd_line)][bank])
             || (read_grant[bank][USER_COPY] && filled[copy_source][bank]);
@@ -472,7 +472,9 @@ module shn_dbuf
         single   = bank_single[bank];
         double   = bank_double[bank];
       end
-      if (read_filled[bank]) begin
+      if (merge_active[bank]) begin
+        read_bytes[bank] = merge_keeps_valid[bank];
+      end else if (read_filled[bank]) begin
         read_bytes[bank] = '1;
       end else if (read_masked[bank]) begin
         read_bytes[bank] = row_mask;

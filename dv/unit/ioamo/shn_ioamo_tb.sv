@@ -597,6 +597,7 @@ module shn_ioamo_tb;
   int unsigned late_fills_reported;
   int unsigned beat_errors_sent;
   int unsigned beat_errors_reported;
+  int unsigned corrected_reported;
   int unsigned ack_errors_sent;
   int unsigned ack_errors_reported;
   int unsigned unmatched_sent;
@@ -610,6 +611,7 @@ module shn_ioamo_tb;
     if (rst_n && trk_err_events[ERR_WRITE_DATA]) stray_reported++;
     if (rst_n && trk_err_events[ERR_EVENT]) late_fills_reported++;
     if (rst_n && dbuf_err_events[1]) beat_errors_reported++;
+    if (rst_n && dbuf_err_events[0]) corrected_reported++;
     if (rst_n && trk_err_events[ERR_ACK]) ack_errors_reported++;
     if (rst_n && collect_response_unmatched) unmatched_reported++;
     if (rst_n && collect_beat_unmatched) snoop_strays_reported++;
@@ -789,6 +791,61 @@ module shn_ioamo_tb;
   endfunction
 
   // Tests
+
+  // Partial writes into fresh data buffer slots report no corrected error
+  // The buffer RAM starts with random content, in which about a quarter of the codewords hold a
+  // single-bit error. Each of 32 streams sends three writes in turn, so that up to 96 slots are
+  // in use at once. Two rounds of partial writes and a round of full writes follow one another.
+  task automatic test_fresh_slots();
+    localparam int unsigned STREAMS = 32;
+    localparam int unsigned DEPTH = 3;
+    logic [LINE_BITS-1:0] data[STREAMS*DEPTH];
+    logic [LINE_BITS-1:0] expected[STREAMS*DEPTH];
+    logic [LINE_BYTES-1:0] be[STREAMS*DEPTH];
+    logic [LINE_W-1:0] line[STREAMS*DEPTH];
+    $display("test: partial writes into fresh data buffer slots");
+    for (int round = 0; round < 3; round++) begin
+      int unsigned corrected_before;
+      corrected_before = corrected_reported;
+      for (int index = 0; index < STREAMS * DEPTH; index++) begin
+        line[index] = LINE_W'(32'hd000 + round * 256 + index);
+        data[index] = random_line();
+        be[index] = {$urandom(), $urandom()};
+        if (round == 2) be[index] = '1;
+        if (round < 2) begin
+          be[index][0] = 1'b0;
+          be[index][1] = 1'b1;
+          be[index][BEAT_BYTES] = 1'b1;
+          be[index][BEAT_BYTES+1] = 1'b0;
+        end
+        expected[index] = merge(memory_of(line[index]), data[index], be[index]);
+      end
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        fork
+          automatic int number = stream;
+          begin
+            int key;
+            for (int depth = 0; depth < DEPTH; depth++) begin
+              int index;
+              index = number * DEPTH + depth;
+              io_write(16 + index % 4, line[index], data[index], be[index], number, key);
+            end
+          end
+        join_none
+      end
+      wait fork;
+      wait_idle();
+      for (int index = 0; index < STREAMS * DEPTH; index++) begin
+        if (memory[line[index]] != expected[index]) fail($sformatf("fresh slot round %0d write %0d lost", round, index));
+      end
+      $display("round %0d: %0d corrected data buffer errors", round, corrected_reported - corrected_before);
+      if (corrected_reported != corrected_before) begin
+        fail($sformatf("fresh slot round %0d: %0d corrected errors reported with no bit flipped", round,
+                       corrected_reported - corrected_before));
+      end
+    end
+  endtask
+
   task automatic test_writes();
     int key;
     logic [LINE_BITS-1:0] data;
@@ -1712,6 +1769,7 @@ module shn_ioamo_tb;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
+    test_fresh_slots();
     test_writes();
     test_stream_order();
     test_same_line();
@@ -1730,6 +1788,7 @@ module shn_ioamo_tb;
     if (offers_seen == 0 || install_lookups == 0) fail("no stash was offered or installed");
     $display("%0d lookups took their line from the data buffer", buffered_lookups);
     if (buffered_lookups == 0) fail("no successor was woken early");
+    if (corrected_reported != 0) fail($sformatf("%0d corrected data buffer errors with no bit flipped", corrected_reported));
     $display("%0d cycles", cycle);
     if (errors == 0) $display("PASS shn_ioamo unit test");
     else $display("FAIL shn_ioamo unit test: %0d errors", errors);
