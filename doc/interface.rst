@@ -2471,7 +2471,7 @@ that it takes. Clearing the log clears ``OVERFLOW`` too.
      - 10, 11, 13, 14
    * - 1
      - trackers, I/O writes and atomics
-     - 11, 12, 13, 14
+     - 10, 11, 12, 13, 14
    * - 2
      - retry engine (pending retry count full)
      - 11

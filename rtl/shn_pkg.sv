@@ -381,7 +381,7 @@ package shn_pkg;
 
   localparam int unsigned NUM_ERR_SOURCES = 8;
   localparam int unsigned NUM_ERR_CLASSES = 7;
-  localparam int unsigned ERR_HITS_W = 3;
+  localparam int unsigned ERR_HITS_W = 4;
 
   // Events of one source in one cycle, counted by class
   typedef logic [NUM_ERR_CLASSES-1:0][ERR_HITS_W-1:0] err_hits_t;

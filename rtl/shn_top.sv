@@ -154,7 +154,7 @@ module shn_top
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic [5:0] rx_err_events;
-  logic [6:0] trk_err_events;
+  logic [8:0] trk_err_events;
   logic [0:0] rty_err_events;
   logic [5:0] snp_err_events;
   logic [2:0] dbuf_err_events;
@@ -425,7 +425,7 @@ module shn_top
     .clk                (clk),
     .rst_n              (rst_n),
     .rx_events          (rx_err_events),
-    .trk_events         (trk_err_events | {3'b000, io_err_events[0] || amo_err_events[0], 3'b000}),
+    .trk_events         (trk_err_events | {5'b00000, io_err_events[0] || amo_err_events[0], 3'b000}),
     .rty_events         (rty_err_events),
     .sf_events          (sf_err_events[3:0]),
     .fmp_events         (fmp_err_events[1]),

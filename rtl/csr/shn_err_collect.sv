@@ -8,7 +8,7 @@ module shn_err_collect
 
     // Unit event bits
     input logic [5:0] rx_events,
-    input logic [6:0] trk_events,
+    input logic [8:0] trk_events,
     input logic [0:0] rty_events,
     input logic [3:0] sf_events,
     input logic [0:0] fmp_events,
@@ -102,11 +102,13 @@ module shn_err_collect
 
   // Trackers, with the byte-enable errors of I/O writes and atomics
   shn_err_pick #(
-      .EVENTS(7),
-      .CODES ({4'd11, 4'd11, 4'd13, 4'd14, 4'd13, 4'd11, 4'd12})
+      .EVENTS(9),
+      .CODES ({4'd10, 4'd10, 4'd11, 4'd11, 4'd13, 4'd14, 4'd13, 4'd11, 4'd12})
   ) u_trk (
       .events(trk_events),
       .details({
+        err_event_t'('0),
+        err_event_t'('0),
         stash_context,
         err_event_t'('0),
         err_event_t'('0),

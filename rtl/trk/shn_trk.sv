@@ -6,7 +6,7 @@ module shn_trk
     parameter int unsigned TRACKERS = NUM_TRK,
     localparam int unsigned TRK_INDEX_W = $clog2(TRACKERS),
     localparam int unsigned COUNT_W = $clog2(TRACKERS + 1),
-    localparam int unsigned ERR_W = 7
+    localparam int unsigned ERR_W = 9
 ) (
     input logic clk,
     input logic rst_n,
@@ -73,6 +73,8 @@ module shn_trk
   localparam int unsigned ERR_EVENT = 4;
   localparam int unsigned ERR_ACTION = 5;
   localparam int unsigned ERR_STASH_FIELD = 6;
+  localparam int unsigned ERR_RSP_RETURN = 7;
+  localparam int unsigned ERR_DAT_RETURN = 8;
 
   // Tracker fields
   logic          [   TRACKERS-1:0][AGENT_W-1:0] trk_agent;
@@ -198,6 +200,8 @@ module shn_trk
   logic                                         unexpected;
   logic                                         stash_beat_err;
   logic          [TRK_INDEX_W-1:0]              stash_beat_trk;
+  logic                                         rsp_rtn_dropped;
+  logic                                         dat_rtn_dropped;
 
   assign req_line = req.flit.addr[PA_W-1:LINE_OFFSET_W];
 
@@ -719,7 +723,9 @@ module shn_trk
       .rsp_out_crd_rtn(rsp_out_crd_rtn),
       .dat_out_valid  (dat_out_valid),
       .dat_out_flit   (dat_out_flit),
-      .dat_out_crd_rtn(dat_out_crd_rtn)
+      .dat_out_crd_rtn(dat_out_crd_rtn),
+      .rsp_rtn_dropped(rsp_rtn_dropped),
+      .dat_rtn_dropped(dat_rtn_dropped)
   );
 
   // Report events
@@ -736,6 +742,8 @@ module shn_trk
       err_events[ERR_EVENT]          <= event_error;
       err_events[ERR_ACTION]         <= action_error;
       err_events[ERR_STASH_FIELD]    <= stash_refused;
+      err_events[ERR_RSP_RETURN]     <= rsp_rtn_dropped;
+      err_events[ERR_DAT_RETURN]     <= dat_rtn_dropped;
     end
   end
 

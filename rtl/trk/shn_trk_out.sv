@@ -81,7 +81,11 @@ module shn_trk_out
     // DAT out channel
     output logic          dat_out_valid,
     output dat_out_flit_t dat_out_flit,
-    input  logic          dat_out_crd_rtn
+    input  logic          dat_out_crd_rtn,
+
+    // Credit returns beyond the initial count, dropped
+    output logic rsp_rtn_dropped,
+    output logic dat_rtn_dropped
 );
 
   localparam int unsigned SOURCE_QUEUE = 0;
@@ -188,6 +192,10 @@ module shn_trk_out
 
   assign rsp_next = source_grant[SOURCE_QUEUE] ? queue[queue_head] : tracker_flit;
 
+  // Drop a credit return beyond the initial count
+  assign rsp_rtn_dropped = rsp_out_crd_rtn && rsp_credits == RSP_CREDIT_W'(RSP_OUT_CREDITS)
+      && !rsp_send;
+
   // Register the port and count credits
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -200,6 +208,9 @@ module shn_trk_out
         rsp_out_flit <= rsp_next;
       end
       rsp_credits <= rsp_credits - RSP_CREDIT_W'(rsp_send) + RSP_CREDIT_W'(rsp_out_crd_rtn);
+      if (rsp_rtn_dropped) begin
+        rsp_credits <= rsp_credits;
+      end
     end
   end
 
@@ -300,8 +311,15 @@ module shn_trk_out
         next_single <= dat_pick_single;
       end
       dat_credits <= dat_credits - DAT_CREDIT_W'(dat_issue) + DAT_CREDIT_W'(dat_out_crd_rtn);
+      if (dat_rtn_dropped) begin
+        dat_credits <= dat_credits;
+      end
     end
   end
+
+  // Drop a credit return beyond the initial count
+  assign dat_rtn_dropped = dat_out_crd_rtn && dat_credits == DAT_CREDIT_W'(DAT_OUT_CREDITS)
+      && !dat_issue;
 
   // Carry the flit fields beside the buffer read
   always_ff @(posedge clk) begin

@@ -129,7 +129,7 @@ module shn_csr_tb;
   );
 
   // Error collection of the units, checked on its own
-  logic       [                6:0] collect_trk_events;
+  logic       [                8:0] collect_trk_events;
   logic       [        AGENT_W-1:0] collect_request_agent;
   logic       [         LINE_W-1:0] collect_request_line;
   err_event_t [NUM_ERR_SOURCES-1:0] collect_errors;
@@ -770,8 +770,8 @@ module shn_csr_tb;
     // Count several events of one source in one cycle
     @(negedge clk);
     err[1]           = make_event(4'd13, 5'd6, 11'h0, 4'h0, 42'h0);
-    extra_hits[1][6] = 3'd2;
-    extra_hits[1][5] = 3'd1;
+    extra_hits[1][6] = 4'd2;
+    extra_hits[1][5] = 4'd1;
     @(negedge clk);
     err        = '0;
     extra_hits = '0;
@@ -791,7 +791,7 @@ module shn_csr_tb;
     read_expect("ERR_LOG_INFO overflow cleared", ERR_LOG_INFO, 32'h0);
     @(negedge clk);
     err[6]           = make_event(4'd6, 5'd0, 11'h0, 4'h0, 42'h0);
-    extra_hits[6][4] = 3'd1;
+    extra_hits[6][4] = 4'd1;
     @(negedge clk);
     err        = '0;
     extra_hits = '0;
@@ -1115,7 +1115,7 @@ module shn_csr_tb;
       @(negedge clk);
       collect_request_agent = '0;
       collect_request_line  = '0;
-      collect_trk_events    = (step == 1) ? 7'b000_0010 : (step == 2) ? 7'b100_0010 : 7'b100_0000;
+      collect_trk_events    = (step == 1) ? 9'b0_0000_0010 : (step == 2) ? 9'b0_0100_0010 : 9'b0_0100_0000;
       #1;
       check($sformatf("collect %0d valid", step), 64'(collect_errors[1].valid), 64'(1));
       check($sformatf("collect %0d code", step), 64'(collect_errors[1].code), 64'd11);

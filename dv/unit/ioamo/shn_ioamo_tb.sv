@@ -36,7 +36,7 @@ module shn_ioamo_tb;
   logic dat_out_valid;
   dat_out_flit_t dat_out_flit;
   logic dat_out_crd_rtn;
-  logic [6:0] trk_err_events;
+  logic [8:0] trk_err_events;
   logic [NUM_STASH_EVENTS-1:0][1:0] stash_hits;
 
   logic stash_ready = 1'b0;
@@ -624,7 +624,7 @@ module shn_ioamo_tb;
     if (rst_n && (trk_err_events[ERR_WRITE_DATA] && stray_sent == 0)) fail("write data error without a stray beat");
     if (rst_n && (trk_err_events[ERR_EVENT] && late_fills_sent == 0)) fail("event error without a late fill");
     if (rst_n && (dbuf_err_events[1] && beat_errors_sent == 0)) fail("data buffer error without a flipped word");
-    if (rst_n && ((trk_err_events & ~7'((1 << ERR_ACK) | (1 << ERR_WRITE_DATA) | (1 << ERR_EVENT)
+    if (rst_n && ((trk_err_events & ~9'((1 << ERR_ACK) | (1 << ERR_WRITE_DATA) | (1 << ERR_EVENT)
                                          | (1 << ERR_STASH_FIELD))) != '0
                   || io_err_events != '0 || amo_err_events != '0 || dbuf_err_events[2])) begin
       fail($sformatf("error event trk %b io %b amo %b dbuf %b", trk_err_events, io_err_events,

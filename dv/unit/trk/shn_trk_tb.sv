@@ -10,6 +10,9 @@ module shn_trk_tb;
   localparam int unsigned ERR_WRITE_DATA = 3;
   localparam int unsigned ERR_EVENT = 4;
   localparam int unsigned ERR_ACTION = 5;
+  localparam int unsigned ERR_RSP_RETURN = 7;
+  localparam int unsigned ERR_DAT_RETURN = 8;
+  localparam int unsigned ERR_BITS = 9;
   localparam int unsigned LINES = 24;
   localparam int unsigned PHASE_CYCLES = 12000;
   localparam int unsigned LONE_AGENT = 3;
@@ -91,7 +94,7 @@ module shn_trk_tb;
   logic                                   dat_out_valid;
   dat_out_flit_t                          dat_out_flit;
   logic                                   dat_out_crd_rtn;
-  logic          [          6:0]          err_events;
+  logic          [ ERR_BITS-1:0]          err_events;
   logic [NUM_STASH_EVENTS-1:0][1:0] stash_hits;
   logic          [NUM_PARTS-1:0][TRK_W:0] trk_held;
   logic          [      TRK_W:0]          trk_free;
@@ -223,9 +226,11 @@ module shn_trk_tb;
   bit                       dbr_pending_err;
 
   // Expected errors
-  int                       expect_err         [         7] [longint];
-  int unsigned              seen_err           [         7];
-  int unsigned              want_err           [         7];
+  int                       expect_err         [  ERR_BITS] [longint];
+  int unsigned              seen_err           [  ERR_BITS];
+  int unsigned              want_err           [  ERR_BITS];
+  bit                       rsp_extra_due;
+  bit                       dat_extra_due;
 
   // Statistics
   int unsigned              stat_admitted;
@@ -712,7 +717,7 @@ module shn_trk_tb;
     pending_before = pending_last;
     pending_last = model_pending;
     // Check expected error pulses
-    for (int bit_index = 0; bit_index < 7; bit_index++) begin
+    for (int bit_index = 0; bit_index < ERR_BITS; bit_index++) begin
       bit expected;
       expected = expect_err[bit_index].exists(cyc);
       if (err_events[bit_index]) begin
@@ -1543,6 +1548,18 @@ module shn_trk_tb;
       dat_credit_debt--;
       dat_credits_held++;
     end
+
+    // Return a credit beyond the initial count, which the home drops and reports
+    if (rsp_extra_due) begin
+      rsp_extra_due   = 1'b0;
+      rsp_out_crd_rtn = 1'b1;
+      expect_error(ERR_RSP_RETURN, 2);
+    end
+    if (dat_extra_due) begin
+      dat_extra_due   = 1'b0;
+      dat_out_crd_rtn = 1'b1;
+      expect_error(ERR_DAT_RETURN, 2);
+    end
   endtask
 
   // Keep the registered copy of the configuration
@@ -1661,6 +1678,8 @@ module shn_trk_tb;
     @(negedge clk);
     rst_n = 1'b1;
 
+    extra_credit_returns();
+
     phase = 1;
     generate_on = 1'b1;
     $display("[%0d] phase 1: default configuration, colliding lines", cyc);
@@ -1719,6 +1738,40 @@ module shn_trk_tb;
     end
     finish_test();
   end
+
+  // Return one credit beyond the initial count on RSP_OUT and on DAT_OUT at idle
+  // Every further return is then held until both channels have spent their 16 credits, so a
+  // home that counted the extra return sends a 17th flit, which the credit check above fails.
+  task automatic extra_credit_returns();
+    int empty_cycles;
+    $display("[%0d] extra credit returns at idle, then every return held", cyc);
+    repeat (10) @(negedge clk);
+    if ((rsp_credits_held != RSP_OUT_CREDITS) || (dat_credits_held != DAT_OUT_CREDITS)) begin
+      fail("credits out before the extra returns");
+    end
+    rsp_extra_due = 1'b1;
+    repeat (3) @(negedge clk);
+    dat_extra_due = 1'b1;
+    repeat (3) @(negedge clk);
+    credit_hold = 1'b1;
+    generate_on = 1'b1;
+    empty_cycles = 0;
+    for (int count = 0; (count < 20000) && (empty_cycles < 200); count++) begin
+      @(negedge clk);
+      look.ready = 1'b1;
+      empty_cycles = ((rsp_credits_held == 0) && (dat_credits_held == 0)) ? empty_cycles + 1 : 0;
+    end
+    $display("[%0d] RSP_OUT credits held %0d, DAT_OUT credits held %0d, %0d cycles with none", cyc,
+             rsp_credits_held, dat_credits_held, empty_cycles);
+    if (empty_cycles < 200) begin
+      fail("the channels never spent every credit while returns were held");
+    end
+    if ((seen_err[ERR_RSP_RETURN] != 1) || (seen_err[ERR_DAT_RETURN] != 1)) begin
+      fail($sformatf("extra returns reported %0d times on RSP_OUT and %0d times on DAT_OUT, expected once each",
+                     seen_err[ERR_RSP_RETURN], seen_err[ERR_DAT_RETURN]));
+    end
+    credit_hold = 1'b0;
+  endtask
 
   // Wait until every transaction has ended
   task automatic drain_all();
@@ -1858,7 +1911,7 @@ module shn_trk_tb;
     if (stat_own_decisive == 0) begin
       fail("no fresh request was held back by its agent's own retried ones alone");
     end
-    for (int bit_index = 0; bit_index < 7; bit_index++) begin
+    for (int bit_index = 0; bit_index < ERR_BITS; bit_index++) begin
       if (seen_err[bit_index] != want_err[bit_index]) begin
         fail($sformatf(
              "err_events[%0d]: %0d pulses, %0d expected",
