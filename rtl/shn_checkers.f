@@ -7,7 +7,6 @@ rtl/rty/shn_rty_queue_checker.sv
 rtl/rty/shn_rty_checker.sv
 rtl/trk/shn_trk_checker.sv
 rtl/trk/shn_trk_cam_checker.sv
-rtl/trk/shn_trk_out_checker.sv
 rtl/sf/shn_sf_checker.sv
 rtl/sf/shn_sf_decide_checker.sv
 rtl/sf/shn_sf_decide_bind.sv

@@ -277,7 +277,7 @@ module shn_snp
   end
 
   // Drop a credit return beyond the initial count
-  assign credit_take = snp_crd_rtn && (credits != CREDIT_W'(SNP_CREDITS) || send);
+  assign credit_take = snp_crd_rtn && credits != CREDIT_W'(SNP_CREDITS);
   assign errors[ERR_CREDIT_EXCESS] = snp_crd_rtn && !credit_take;
 
   always_ff @(posedge clk) begin

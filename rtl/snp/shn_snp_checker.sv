@@ -105,7 +105,7 @@ module shn_snp_checker
   // A return beyond the initial count is dropped and reported
   a_credit_return_excess :
   assert property (@(posedge clk) disable iff (!rst_n)
-    snp_crd_rtn && credits == CREDIT_W'(SNP_CREDITS) && !send |=> err_events[3]);
+    snp_crd_rtn && credits == CREDIT_W'(SNP_CREDITS) |=> err_events[3]);
 
   // Jobs
 

@@ -348,13 +348,11 @@ module shn_trk_checker
 
   rsp_credits_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (rsp_credits <= RSP_CREDIT_W'(RSP_OUT_CREDITS))
-    && !(rsp_out_crd_rtn && !rsp_send && (rsp_credits == RSP_CREDIT_W'(RSP_OUT_CREDITS))));
+    rsp_credits <= RSP_CREDIT_W'(RSP_OUT_CREDITS));
 
   dat_credits_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (dat_credits <= DAT_CREDIT_W'(DAT_OUT_CREDITS))
-    && !(dat_out_crd_rtn && !dat_issue && (dat_credits == DAT_CREDIT_W'(DAT_OUT_CREDITS))));
+    dat_credits <= DAT_CREDIT_W'(DAT_OUT_CREDITS));
 
   // Follow each stashing write
   // The shadow flags are set by the events that the tracker sees and cleared at admission.

@@ -193,8 +193,7 @@ module shn_trk_out
   assign rsp_next = source_grant[SOURCE_QUEUE] ? queue[queue_head] : tracker_flit;
 
   // Drop a credit return beyond the initial count
-  assign rsp_rtn_dropped = rsp_out_crd_rtn && rsp_credits == RSP_CREDIT_W'(RSP_OUT_CREDITS)
-      && !rsp_send;
+  assign rsp_rtn_dropped = rsp_out_crd_rtn && rsp_credits == RSP_CREDIT_W'(RSP_OUT_CREDITS);
 
   // Register the port and count credits
   always_ff @(posedge clk) begin
@@ -209,7 +208,7 @@ module shn_trk_out
       end
       rsp_credits <= rsp_credits - RSP_CREDIT_W'(rsp_send) + RSP_CREDIT_W'(rsp_out_crd_rtn);
       if (rsp_rtn_dropped) begin
-        rsp_credits <= rsp_credits;
+        rsp_credits <= rsp_credits - RSP_CREDIT_W'(rsp_send);
       end
     end
   end
@@ -312,14 +311,13 @@ module shn_trk_out
       end
       dat_credits <= dat_credits - DAT_CREDIT_W'(dat_issue) + DAT_CREDIT_W'(dat_out_crd_rtn);
       if (dat_rtn_dropped) begin
-        dat_credits <= dat_credits;
+        dat_credits <= dat_credits - DAT_CREDIT_W'(dat_issue);
       end
     end
   end
 
   // Drop a credit return beyond the initial count
-  assign dat_rtn_dropped = dat_out_crd_rtn && dat_credits == DAT_CREDIT_W'(DAT_OUT_CREDITS)
-      && !dat_issue;
+  assign dat_rtn_dropped = dat_out_crd_rtn && dat_credits == DAT_CREDIT_W'(DAT_OUT_CREDITS);
 
   // Carry the flit fields beside the buffer read
   always_ff @(posedge clk) begin

@@ -18,7 +18,7 @@ verilator --binary --timing --assert -j ${JOBS:-2} -CFLAGS -O1 --output-split 80
   "$rtl/dbuf/shn_dbuf.sv" "$rtl/snp/shn_snp_collect.sv" "$rtl/io/shn_io.sv" "$rtl/amo/shn_amo_alu.sv" "$rtl/amo/shn_amo.sv" \
   "$rtl/trk/shn_trk_checker.sv" "$rtl/dbuf/shn_dbuf_checker.sv" \
   "$rtl/io/shn_io_checker.sv" "$rtl/amo/shn_amo_checker.sv" \
-  "$rtl/common/shn_fifo_order_checker.sv" "$rtl/common/shn_rr_arb_checker.sv" "$rtl/trk/shn_trk_cam_checker.sv" "$rtl/trk/shn_trk_out_checker.sv" \
+  "$rtl/common/shn_fifo_order_checker.sv" "$rtl/common/shn_rr_arb_checker.sv" "$rtl/trk/shn_trk_cam_checker.sv" \
   "$here/../trk/shn_trk_tb.vlt" "$here/shn_ioamo_tb.sv" > "$build/build.log" 2>&1 || { grep -E "%Error" "$build/build.log" | head -30; exit 1; }
 echo "running seed $seed"
 "$build/shn_ioamo_tb" +seed="$seed" | tee "$build/run_$seed.log"

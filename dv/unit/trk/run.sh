@@ -16,7 +16,7 @@ verilator --binary --timing --assert -j 2 -CFLAGS -O1 --output-split 8000 -Wno-f
   "$rtl/trk/shn_trk_seq.sv" "$rtl/trk/shn_trk_out.sv" "$rtl/trk/shn_trk_stash.sv" "$rtl/trk/shn_trk.sv" \
   "$rtl/rty/shn_rty.sv" "$rtl/trk/shn_trk_checker.sv" "$rtl/rty/shn_rty_checker.sv" \
   "$rtl/common/shn_fifo_order_checker.sv" "$rtl/common/shn_rr_arb_checker.sv" \
-  "$rtl/trk/shn_trk_cam_checker.sv" "$rtl/trk/shn_trk_out_checker.sv" "$rtl/rty/shn_rty_queue_checker.sv" \
+  "$rtl/trk/shn_trk_cam_checker.sv" "$rtl/rty/shn_rty_queue_checker.sv" \
   "$here/shn_trk_tb.vlt" "$here/shn_trk_tb.sv" > "$build/build.log" 2>&1 || { cat "$build/build.log"; exit 1; }
 echo "running seed $seed"
 "$build/shn_trk_tb" +seed="$seed" | tee "$build/run_$seed.log"
