@@ -27,6 +27,13 @@ module shn_snp_victim
 
   localparam int unsigned COUNT_W = $clog2(VICTIMS + 1);
 
+  // Refuse fewer entries than partitions
+  // An entry is offered only while more are free than other partitions hold none, so below one
+  // entry per partition no partition at rest is ever offered one.
+  if (VICTIMS < NUM_PARTS) begin : g_too_few_victims
+    $error("shn_snp_victim: VICTIMS is below the number of partitions, one kept entry each");
+  end
+
   // Victim entry states
   typedef enum logic [2:0] {
     VIC_FREE = 3'd0,

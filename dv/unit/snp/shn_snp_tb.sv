@@ -1,10 +1,12 @@
 // Snoop unit testbench
 
-module shn_snp_tb;
+module shn_snp_tb
   import shn_pkg::*;
+#(
+    parameter int unsigned TRACKERS = 16,
+    parameter int unsigned VICTIMS  = 8
+);
 
-  localparam int unsigned TRACKERS = 16;
-  localparam int unsigned VICTIMS = 8;
   localparam int unsigned ENTRIES = TRACKERS + VICTIMS;
   localparam int unsigned ERR_W = 6;
   localparam int unsigned ERR_RSP_UNMATCHED = 0;
@@ -1183,6 +1185,20 @@ module shn_snp_tb;
     #1;
   endtask
 
+  // Take victims of one partition, each into an empty buffer
+  task automatic victim_one_partition();
+    $display("victims of one partition: %0d victims of partition 0, one at a time", 2 * VICTIMS);
+    for (int round = 0; round < 2 * VICTIMS; round++) begin
+      next_cycle();
+      drive_victim(0, 1'b1);
+      if (!vic.alloc) begin
+        fail($sformatf("partition 0 found no victim entry in an empty buffer, victim %0d", round));
+        return;
+      end
+      drain("victim of partition 0");
+    end
+  endtask
+
   // Fill the victim buffer from one partition, then from the others
   task automatic victim_reserve();
     int taken;
@@ -1348,6 +1364,19 @@ module shn_snp_tb;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
+    // Run only the victim cases at a reduced size
+    if ($test$plusargs("victims_only")) begin
+      credit_delay = 12;
+      victim_one_partition();
+      victim_reserve();
+      report_victims();
+    end else begin
+      run_all();
+    end
+  end
+
+  // Random and directed cases at the testbench's own sizes
+  task automatic run_all();
     // Random traffic, then a reset in mid-traffic
     $display("phase 1: random jobs, victims and stash offers with credits and back-pressure");
     job_percent = 35;
@@ -1386,7 +1415,7 @@ module shn_snp_tb;
     repeat (PHASE_CYCLES / 2) @(negedge clk);
     drain("phase 3");
     report();
-  end
+  endtask
 
   task automatic drive_offer_now(int tracker);
     stash.valid   = 1'b1;
@@ -1394,6 +1423,33 @@ module shn_snp_tb;
     stash.target  = CA_W'(random_range(0, NUM_CA - 1));
     stash.line    = {$urandom, $urandom};
     stash_pending[tracker] = 1'b1;
+  endtask
+
+  task automatic report_errors();
+    for (int bit_index = 0; bit_index < ERR_W; bit_index++) begin
+      if (seen_err[bit_index] != want_err[bit_index]) begin
+        fail($sformatf(
+             "err_events[%0d]: %0d pulses, %0d expected",
+             bit_index,
+             seen_err[bit_index],
+             want_err[bit_index]
+             ));
+      end
+    end
+    if (errors == 0) begin
+      $display("PASS shn_snp unit test");
+    end else begin
+      $display("FAIL shn_snp unit test: %0d errors", errors);
+    end
+    $finish;
+  endtask
+
+  task automatic report_victims();
+    $display("jobs: %0d victims, %0d victim writes", stat_victims, stat_writes);
+    if (stat_victims < 2 * VICTIMS) begin
+      fail($sformatf("%0d victims taken, want at least %0d", stat_victims, 2 * VICTIMS));
+    end
+    report_errors();
   endtask
 
   task automatic report();
@@ -1416,22 +1472,7 @@ module shn_snp_tb;
       fail(
           "the run missed a corner: credits run out, the last credit, a full victim buffer, an offer wait, a write stall, an early beat or the first cycle after reset");
     end
-    for (int bit_index = 0; bit_index < ERR_W; bit_index++) begin
-      if (seen_err[bit_index] != want_err[bit_index]) begin
-        fail($sformatf(
-             "err_events[%0d]: %0d pulses, %0d expected",
-             bit_index,
-             seen_err[bit_index],
-             want_err[bit_index]
-             ));
-      end
-    end
-    if (errors == 0) begin
-      $display("PASS shn_snp unit test");
-    end else begin
-      $display("FAIL shn_snp unit test: %0d errors", errors);
-    end
-    $finish;
+    report_errors();
   endtask
 
 endmodule
