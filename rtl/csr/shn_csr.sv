@@ -2,7 +2,10 @@
 
 module shn_csr
   import shn_pkg::*;
-(
+#(
+    parameter int unsigned TRACKERS     = NUM_TRK,
+    parameter int unsigned POOL_VECTORS = FMP_VECTORS
+) (
     input logic clk,
     input logic rst_n,
 
@@ -77,7 +80,7 @@ module shn_csr
   localparam int unsigned IRQ_W = 8;
   localparam int unsigned TRK_MIN_W = TRK_W + 1;
   localparam int unsigned TRK_MIN_SUM_W = TRK_MIN_W + $clog2(NUM_PARTS);
-  localparam int unsigned TRK_MIN_SUM_MAX = NUM_TRK - NUM_AGENTS;
+  localparam int unsigned TRK_MIN_SUM_MAX = TRACKERS - NUM_AGENTS;
   localparam int unsigned POOL_LIMIT_W = FMP_INDEX_W + 1;
   localparam int unsigned LINE_LO_W = 32;
   localparam int unsigned LINE_HI_W = LINE_W - LINE_LO_W;
@@ -106,6 +109,14 @@ module shn_csr
 
   // Scrub reset interval
   localparam logic [SCRUB_INTERVAL_W-1:0] SCRUB_INTERVAL_RESET = 16'h0100;
+
+  // Reset configuration, with each pool share at the pool size
+  function automatic cfg_t reset_config();
+    cfg_t value;
+    value            = cfg_default();
+    value.pool_limit = '{default: POOL_LIMIT_W'(POOL_VECTORS)};
+    return value;
+  endfunction
 
   // Register words
   typedef struct packed {
@@ -452,7 +463,7 @@ module shn_csr
   // Store the configuration
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      config_q <= cfg_default();
+      config_q <= reset_config();
     end else if (write_enable) begin
       case (register)
         REG_PART_MAP0: config_q.agent_part[PART_MAP0_AGENTS-1:0] <= apb_pwdata;
@@ -634,8 +645,8 @@ module shn_csr
   always_comb begin
     cfg = config_q;
     for (int unsigned p = 0; p < NUM_PARTS; p++) begin
-      if (config_q.pool_limit[p] > POOL_LIMIT_W'(FMP_VECTORS)) begin
-        cfg.pool_limit[p] = POOL_LIMIT_W'(FMP_VECTORS);
+      if (config_q.pool_limit[p] > POOL_LIMIT_W'(POOL_VECTORS)) begin
+        cfg.pool_limit[p] = POOL_LIMIT_W'(POOL_VECTORS);
       end
     end
   end

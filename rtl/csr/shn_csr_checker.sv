@@ -2,7 +2,10 @@
 
 module shn_csr_checker
   import shn_pkg::*;
-(
+#(
+    parameter int unsigned TRACKERS     = NUM_TRK,
+    parameter int unsigned POOL_VECTORS = FMP_VECTORS
+) (
     input logic                             clk,
     input logic                             rst_n,
     input logic                             apb_psel,
@@ -25,7 +28,7 @@ module shn_csr_checker
 );
 
   localparam int unsigned TRK_MIN_SUM_W = TRK_W + 1 + $clog2(NUM_PARTS);
-  localparam int unsigned TRK_MIN_SUM_MAX = NUM_TRK - NUM_AGENTS;
+  localparam int unsigned TRK_MIN_SUM_MAX = TRACKERS - NUM_AGENTS;
 
   logic                     setup;
   logic                     access;
@@ -34,6 +37,7 @@ module shn_csr_checker
   logic                     weight_zero;
   logic                     code_zero;
   logic                     stash_misplaced;
+  cfg_t                     reset_cfg;
 
   assign setup  = apb_psel && !apb_penable;
   assign access = apb_psel && apb_penable;
@@ -138,9 +142,14 @@ module shn_csr_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     (access && apb_pwrite && apb_pslverr) |=> !(flush_start || poison_clear_start));
 
-  // Leave reset with the default configuration
+  // Leave reset with the default configuration and the pool shares at the pool size
+  always_comb begin
+    reset_cfg = cfg_default();
+    reset_cfg.pool_limit = '{default: (FMP_INDEX_W + 1)'(POOL_VECTORS)};
+  end
+
   reset_cfg_default :
-  assert property (@(posedge clk) !rst_n |=> (cfg == cfg_default()));
+  assert property (@(posedge clk) !rst_n |=> (cfg == reset_cfg));
 
   // Keep every way mask open
   way_mask_nonzero :
@@ -174,7 +183,10 @@ module shn_csr_checker
 
 endmodule
 
-bind shn_csr shn_csr_checker u_shn_csr_checker (
+bind shn_csr shn_csr_checker #(
+    .TRACKERS    (TRACKERS),
+    .POOL_VECTORS(POOL_VECTORS)
+) u_shn_csr_checker (
     .clk               (clk),
     .rst_n             (rst_n),
     .apb_psel          (apb_psel),

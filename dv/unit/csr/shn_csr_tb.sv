@@ -1,7 +1,11 @@
 // Register block APB test
 
-module shn_csr_tb;
+module shn_csr_tb
   import shn_pkg::*;
+#(
+    parameter int unsigned TRACKERS     = NUM_TRK,
+    parameter int unsigned POOL_VECTORS = FMP_VECTORS
+);
 
   localparam int unsigned CLOCK_PERIOD = 10;
   localparam int unsigned WATCHDOG_CYCLES = 20000;
@@ -106,7 +110,10 @@ module shn_csr_tb;
   int unsigned                             flush_pulses;
   int unsigned                             poison_clear_pulses;
 
-  shn_csr u_csr (
+  shn_csr #(
+      .TRACKERS    (TRACKERS),
+      .POOL_VECTORS(POOL_VECTORS)
+  ) u_csr (
       .clk        (clk),
       .rst_n      (rst_n),
       .apb_psel   (apb_psel),
@@ -1203,6 +1210,47 @@ module shn_csr_tb;
     check("cfg aging at reset exit", 64'(cfg.aging_limit), 64'(16));
   endtask
 
+  // Check the limits that follow the block's sizes
+  // The register block's minimum sum is the trackers less one reserve per agent.
+  task automatic check_size_limits();
+    int unsigned limit;
+    limit = TRACKERS - NUM_AGENTS;
+    $display("csr: size limits at %0d trackers and %0d pool vectors, minimum sum %0d", TRACKERS,
+             POOL_VECTORS, limit);
+    read_expect("POOL_LIMIT0 at reset", POOL_LIMIT0, 32'(POOL_VECTORS));
+    check("cfg pool_limit 0 at reset", 64'(cfg.pool_limit[0]), 64'(POOL_VECTORS));
+
+    // Minimums beyond the trackers
+    if (limit < 60) begin
+      write_refused("TRK_MIN0 60", TRK_MIN0, 32'd60, 4'hF);
+      read_expect("TRK_MIN0 after refusal of 60", TRK_MIN0, 32'h0);
+      check("cfg trk_min 0 after refusal of 60", 64'(cfg.trk_min[0]), 64'd0);
+    end
+    write_refused("TRK_MIN0 one over the sum", TRK_MIN0, 32'(limit + 1), 4'hF);
+    write_ok("TRK_MIN0 at the sum", TRK_MIN0, 32'(limit));
+    check("cfg trk_min 0 at the sum", 64'(cfg.trk_min[0]), 64'(limit));
+    write_refused("TRK_MIN3 1 over the sum", TRK_MIN0 + 12'hC, 32'd1, 4'hF);
+    write_ok("TRK_MIN0 0", TRK_MIN0, 32'd0);
+
+    // Spread the sum over the partitions
+    for (int unsigned p = 0; p < 4; p++) begin
+      write_ok($sformatf("TRK_MIN%0d quarter", p), TRK_MIN0 + 12'(4 * p), 32'(limit / 4));
+    end
+    write_ok("TRK_MIN3 rest", TRK_MIN0 + 12'hC, 32'(limit - 3 * (limit / 4)));
+    write_refused("TRK_MIN2 one more", TRK_MIN0 + 12'h8, 32'(limit / 4 + 1), 4'hF);
+    for (int unsigned p = 0; p < 4; p++) begin
+      write_ok($sformatf("TRK_MIN%0d 0", p), TRK_MIN0 + 12'(4 * p), 32'd0);
+    end
+
+    // Pool limits above the pool
+    write_ok("POOL_LIMIT1 over the pool", POOL_LIMIT0 + 12'h4, 32'(POOL_VECTORS + 1));
+    read_expect("POOL_LIMIT1 over the pool", POOL_LIMIT0 + 12'h4, 32'(POOL_VECTORS + 1));
+    check("cfg pool_limit 1 over the pool", 64'(cfg.pool_limit[1]), 64'(POOL_VECTORS));
+    write_ok("POOL_LIMIT1 below the pool", POOL_LIMIT0 + 12'h4, 32'(POOL_VECTORS - 1));
+    check("cfg pool_limit 1 below the pool", 64'(cfg.pool_limit[1]), 64'(POOL_VECTORS - 1));
+    write_ok("POOL_LIMIT1 back", POOL_LIMIT0 + 12'h4, 32'(POOL_VECTORS));
+  endtask
+
   // Run the test
   initial begin
     errors                = 0;
@@ -1260,23 +1308,29 @@ module shn_csr_tb;
     @(negedge clk);
     bus_idle();
 
-    check_reset_values("after power-on reset");
-    check_read_write(32'hFFFF_FFFF);
-    check_read_write(32'hA5A5_A5A5);
-    check_read_write(32'h5A5A_5A5A);
-    check_read_write(32'h0000_0011);
-    check_trk_min();
-    check_slave_errors();
-    check_maintenance();
-    check_status();
-    check_errors();
-    check_stash_counts();
-    check_stash_log();
-    check_stash_collect();
-    check_refusal_held();
-    check_reset_mid_access();
-    check_reset_at_completion();
-    check_access_at_reset_exit();
+    // Run only the size limits at reduced sizes
+    if ($test$plusargs("sizes_only")) begin
+      check_size_limits();
+    end else begin
+      check_reset_values("after power-on reset");
+      check_size_limits();
+      check_read_write(32'hFFFF_FFFF);
+      check_read_write(32'hA5A5_A5A5);
+      check_read_write(32'h5A5A_5A5A);
+      check_read_write(32'h0000_0011);
+      check_trk_min();
+      check_slave_errors();
+      check_maintenance();
+      check_status();
+      check_errors();
+      check_stash_counts();
+      check_stash_log();
+      check_stash_collect();
+      check_refusal_held();
+      check_reset_mid_access();
+      check_reset_at_completion();
+      check_access_at_reset_exit();
+    end
 
     repeat (4) @(negedge clk);
     $display("csr: %0d checks, %0d errors", checks, errors);
