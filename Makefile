@@ -100,9 +100,9 @@ PNR_PARAMS ?= SETS 64 POOL_VECTORS 64 TRACKERS 32 VICTIMS 16 READ_IDS 16 WRITE_I
 
 # Smallest sizes for the gate-level tests
 # Icarus needs about 10 kB per cell, so the netlist for the gate-level tests is synthesized at
-# the smallest sizes that elaborate. The filter's tags assume at least 16 sets, and the
-# admission counts at least 32 trackers.
-GATE_PARAMS ?= SETS 16 POOL_VECTORS 4 TRACKERS 32 VICTIMS 2 READ_IDS 2 WRITE_IDS 2 STREAMS 2
+# the smallest sizes that shn_top accepts. The filter's tags assume at least 16 sets, the
+# admission counts at least 32 trackers, and the victim buffer one entry per partition.
+GATE_PARAMS ?= SETS 16 POOL_VECTORS 4 TRACKERS 32 VICTIMS 4 READ_IDS 2 WRITE_IDS 2 STREAMS 2
 GATE_FLOW = $(SYN_FLOW) FLOW_VARIANT=gate VERILOG_TOP_PARAMS="$(GATE_PARAMS)"
 GATE_NETLIST = $(SYN_BUILD)/results/asap7/shn_top/gate/1_2_yosys.v
 GATE_MEMORY_KB ?= 7000000
@@ -128,7 +128,7 @@ PNR_DESIGN = $(if $(wildcard syn/$(PNR_UNIT)_flat.sv),$(PNR_UNIT)_flat,$(PNR_UNI
 
 # Sizes of the units laid out at other sizes than PNR_PARAMS
 # The atomic unit's RAMs are flops at 32 trackers and macros at 128, where the unit has 60%
-# fewer cells. The snoop unit is smallest at the gate-test sizes, with two victim entries.
+# fewer cells. The snoop unit is smallest at the gate-test sizes, with four victim entries.
 PNR_PARAMS_shn_amo ?= TRACKERS 128
 PNR_PARAMS_shn_snp ?= $(GATE_PARAMS)
 PNR_UNIT_PARAMS = $(or $(PNR_PARAMS_$(PNR_UNIT)),$(PNR_PARAMS))

@@ -106,6 +106,39 @@ module shn_top
   output logic                      irq
 );
 
+  // Refuse unsupported sizes
+  // The admission counts take a 6-bit step, so they need a count of at least 6 bits. Tracker
+  // htids end at 127, victim htids at 143, and the set, vector, ID and stream fields have the
+  // widths of the package sizes. Set and stream numbers are taken from their low bits.
+  if ((TRACKERS < 32) || (TRACKERS > NUM_TRK)) begin : g_trackers_unsupported
+    $error("shn_top: TRACKERS is outside 32 to 128");
+  end
+
+  if (VICTIMS > NUM_VIC) begin : g_victims_unsupported
+    $error("shn_top: VICTIMS is above 16");
+  end
+
+  if ((SETS < 16) || (SETS > SF_SETS) || ((SETS & (SETS - 1)) != 0)) begin : g_sets_unsupported
+    $error("shn_top: SETS is not a power of two from 16 to 2048");
+  end
+
+  if ((POOL_VECTORS < 4) || (POOL_VECTORS > FMP_VECTORS)) begin : g_pool_unsupported
+    $error("shn_top: POOL_VECTORS is outside 4 to 1024");
+  end
+
+  if ((READ_IDS < 2) || (READ_IDS > AXI_READ_IDS)) begin : g_read_ids_unsupported
+    $error("shn_top: READ_IDS is outside 2 to 64");
+  end
+
+  if ((WRITE_IDS < 2) || (WRITE_IDS > AXI_WRITE_IDS)) begin : g_write_ids_unsupported
+    $error("shn_top: WRITE_IDS is outside 2 to 64");
+  end
+
+  if ((STREAMS < 2) || (STREAMS > NUM_STREAMS) || ((STREAMS & (STREAMS - 1)) != 0))
+  begin : g_streams_unsupported
+    $error("shn_top: STREAMS is not a power of two from 2 to 32");
+  end
+
   // Unit connections
   shn_req_if     req_bus ();
   shn_rspin_if   rspin_bus ();
@@ -464,7 +497,10 @@ module shn_top
   );
 
   // Registers
-  shn_csr u_csr (
+  shn_csr #(
+    .TRACKERS    (TRACKERS),
+    .POOL_VECTORS(POOL_VECTORS)
+  ) u_csr (
     .clk        (clk),
     .rst_n      (rst_n),
     .apb_psel   (apb_psel),
