@@ -19,6 +19,53 @@ package ``shn_pkg``.
 The design has one clock (``clk``, 360 MHz) and one synchronous, active-low
 reset (``rst_n``). Every port signal is sampled on the rising edge of ``clk``.
 
+Sizes
+=====
+
+The parameters of ``shn_top`` set the sizes below. This document gives every
+figure at the default sizes, and the block refuses to elaborate at a size
+outside the supported range. Flit and register fields keep their widths at
+every size.
+
+.. list-table:: Size parameters
+   :header-rows: 1
+   :widths: 24 18 18 40
+
+   * - Parameter
+     - Default
+     - Supported
+     - Limited by
+   * - ``SETS``
+     - 2,048
+     - 16 to 2,048, a power of two
+     - the tag, and the set index taken from the line's low bits
+   * - ``POOL_VECTORS``
+     - 1,024
+     - 4 to 1,024
+     - the vector index
+   * - ``TRACKERS``
+     - 128
+     - 32 to 128
+     - the admission counts, and the tracker ``htid`` range
+   * - ``VICTIMS``
+     - 16
+     - 4 to 16
+     - one kept entry for each partition, and the victim ``htid`` range
+   * - ``READ_IDS``, ``WRITE_IDS``
+     - 64
+     - 2 to 64
+     - the 6-bit AXI IDs
+   * - ``STREAMS``
+     - 32
+     - 2 to 32, a power of two
+     - the 5-bit ``stream`` field
+
+Trackers are ``htid`` 0 to ``TRACKERS`` - 1, and victim entries are ``htid``
+128 to 128 + ``VICTIMS`` - 1. An RSP_IN or DAT_IN flit with an ``htid`` in
+neither range is unexpected (see Errors). With fewer than 32 streams, the home
+orders writes by the low bits of ``stream``, so writes whose stream numbers
+differ only in the upper bits are ordered together.
+
 Fabric port
 ===========
 
@@ -560,7 +607,8 @@ Value 0 of every response and snoop opcode is reserved.
      - ``DATI_WRITE`` = 0 (write-back, I/O write or atomic operand, bytes
        selected by ``be``), ``DATI_SNOOP`` = 1 (snoop data, full line)
    * - ``htid``
-     - 0 to 127 name a tracker, 128 to 143 a victim entry
+     - 0 to ``TRACKERS`` - 1 name a tracker, 128 to 128 + ``VICTIMS`` - 1 a
+       victim entry (0 to 127 and 128 to 143 at the default sizes)
 
 Agent rules
 -----------
@@ -2221,8 +2269,8 @@ any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
      - RW
      - 0x0000_0000
      - ``MIN`` [7:0], tracker minimum of partition *p*. Refused if the four
-       minimums would add up to more than 108 (128 trackers less 20 agent
-       reserves).
+       minimums would add up to more than 108 (``TRACKERS`` less 20 agent
+       reserves, so 12 at 32 trackers).
    * - 0x060 + 4 *p*
      - ``WAY_MASK``\ *p*
      - RW
@@ -2232,8 +2280,9 @@ any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
      - ``POOL_LIMIT``\ *p*
      - RW
      - 0x0000_0400
-     - ``LIMIT`` [10:0], pool vectors partition *p* may hold. Values above
-       1,024 act as 1,024. Requests in flight may use the old value, as
+     - ``LIMIT`` [10:0], pool vectors partition *p* may hold. Resets to
+       ``POOL_VECTORS``, and values above ``POOL_VECTORS`` act as
+       ``POOL_VECTORS``. Requests in flight may use the old value, as
        described after the register tables.
    * - 0x080
      - ``FLUSH_BASE_LO``
@@ -2353,12 +2402,12 @@ access cycle, even if it ends in the completing cycle.
      - 128
      - trackers that hold no transaction, are not reserved by a credit
        grant and are not held for a partition, so ``TRK_FREE`` and the four
-       ``OCC_TRK`` counts add up to 128. A read returns the count as it
+       ``OCC_TRK`` counts add up to ``TRACKERS``, its reset value. A read returns the count as it
        stood three cycles before the first access cycle.
    * - ``VIC_FREE``
      - [20:16]
      - 16
-     - victim entries that hold no victim
+     - victim entries that hold no victim. Resets to ``VICTIMS``.
 
 .. list-table:: ``IRQ_STATUS`` and ``IRQ_ENABLE`` bits
    :header-rows: 1
