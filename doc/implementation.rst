@@ -295,7 +295,7 @@ Sizes
    * - ``VICTIMS``
      - 16
      - 16
-     - 2
+     - 4
    * - ``READ_IDS``
      - 64
      - 16
@@ -314,14 +314,10 @@ its two RAMs are mapped to flops at 32 trackers and to macros at 128, where
 the unit has 60% fewer cells. ``shn_snp`` is set to the gate-test sizes
 (``PNR_PARAMS_shn_snp``), its smallest.
 
-The gate-test sizes are the smallest at which slang elaborates the block
-without an error or a warning. The filter's tag width assumes at least 16
-sets, the admission counts need at least 32 trackers, and the I/O unit's
-stream index needs at least 2 streams. With one victim entry the victim
-buffer's arbiter has a single requester, which slang warns about. The pool
-is at the size of its proof (``doc/formal.rst``). One read ID and one write
-ID also elaborate, but were not tried at the gate level. The specification
-gives the package sizes only, so none of these limits is its own.
+The gate-test sizes are the smallest that the specification supports
+(``doc/interface.rst``, Sizes), where the block refuses to elaborate below
+them. One read ID and one write ID would elaborate, but are outside that
+range.
 
 Cells by unit
 =============
