@@ -58,8 +58,6 @@ module shn_trk_checker
     input logic [DAT_CREDIT_W-1:0] dat_credits,
     input logic                    rsp_send,
     input logic                    dat_issue,
-    input logic                    rsp_out_crd_rtn,
-    input logic                    dat_out_crd_rtn,
 
     // Stash phase
     // The checker reads a few fields of each record.
@@ -684,8 +682,6 @@ bind shn_trk shn_trk_checker #(
     .dat_credits(u_out.dat_credits),
     .rsp_send(u_out.rsp_send),
     .dat_issue(u_out.dat_issue),
-    .rsp_out_crd_rtn(rsp_out_crd_rtn),
-    .dat_out_crd_rtn(dat_out_crd_rtn),
 
     // Stash phase
     .admitted(admitted),
