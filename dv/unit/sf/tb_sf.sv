@@ -2579,19 +2579,26 @@ module tb_sf;
   endtask
 
   // Measure hit lookups over a bank sequence
+  // The one-bank sequence alternates between the two sets of bank 0 that the line pool uses, so
+  // consecutive lookups read different rows of the same bank.
   task automatic measure_hits(input bit spread, output real rate);
     int chosen[SF_BANKS][$];
+    int bank_sets[$];
+    int by_set[2][$];
 
     // Finish pending replays and installs first, because an install can evict a chosen line
     drain();
     quiesce();
     repeat (80) @(negedge clk);
 
-    // Bring idle lines of every bank into the filter, six of bank 0
+    // Bring idle lines of every bank into the filter, three in each set of bank 0
     for (int line = 0; line < LINES; line++) begin
       int bank;
+      int same_set;
       bank = line_set[line] % SF_BANKS;
-      if (chosen[bank].size() < (bank == 0 ? 6 : 2) && line_free(line)) begin
+      same_set = 0;
+      foreach (chosen[bank][index]) if (line_set[chosen[bank][index]] == line_set[line]) same_set++;
+      if (chosen[bank].size() < (bank == 0 ? 6 : 2) && (bank != 0 || same_set < 3) && line_free(line)) begin
         chosen[bank].push_back(line);
         forced.push_back(line);
       end
@@ -2614,7 +2621,18 @@ module tb_sf;
         end
       end
     end else begin
-      foreach (chosen[0][index]) order.push_back(chosen[0][index]);
+      foreach (chosen[0][index]) begin
+        if (!(line_set[chosen[0][index]] inside {bank_sets})) bank_sets.push_back(line_set[chosen[0][index]]);
+      end
+      if (bank_sets.size() != 2) fail($sformatf("bank 0 lines in %0d sets, expected 2", bank_sets.size()));
+      foreach (chosen[0][index]) begin
+        by_set[line_set[chosen[0][index]] == bank_sets[0] ? 0 : 1].push_back(chosen[0][index]);
+      end
+      if (by_set[0].size() < 3 || by_set[1].size() < 3) fail("too few bank 0 lines in a set");
+      // Repeat a whole number of passes, so that no line comes back early at the wrap
+      for (int round = 0; round < 120; round++) begin
+        order.push_back(by_set[round%2][(round/2)%by_set[round%2].size()]);
+      end
     end
     measured = 0;
     first_measured = -1;
@@ -2723,8 +2741,9 @@ module tb_sf;
     new_traffic = 1'b1;
     for (int block = 0; block < int'(cycles_random) / 500; block++) begin
       repeat (500) @(negedge clk);
+      // Take the error kinds in turn, so that every seed injects each of them
       if (block % 3 == 2 || block == 20 || block == 45) begin
-        inject_error((block == 20 || block == 45) ? 5 : int'($urandom_range(4)));
+        inject_error((block == 20 || block == 45) ? 5 : (block / 3) % 5);
       end
 
       // Change the stash enables between lookups
@@ -2806,6 +2825,7 @@ module tb_sf;
     $display("filter-hit lookups spread over banks: %0.2f per cycle", spread_rate);
     $display("filter-hit lookups in one bank: %0.2f per cycle", conflict_rate);
     if (spread_rate < 0.99) fail("spread hit rate below one per cycle");
+    if (conflict_rate < 0.99) fail("one-bank hit rate below one per cycle");
 
 
     $display(
