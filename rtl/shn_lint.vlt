@@ -9,4 +9,4 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/shn_dbr_if.sv" -match "*'rsp_valid'*"
 // Signals kept for the bound checkers
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sf/shn_sf.sv" -match "*'hp4_busy'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sf/shn_sf.sv" -match "*'hp4_resv_seen'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sf/shn_sf.sv" -match "*'bank_overflow'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sf/shn_sf.sv" -match "*'bank_conflict'*"

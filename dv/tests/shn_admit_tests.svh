@@ -946,7 +946,7 @@ task automatic test_bank_queue_full();
   logic [63:0] values[NUM_CA][BANK_LINES];
   review_settle();
   fair_deep_agents();
-  queue_hold_waits = 0;
+  bank_read_writes = 0;
   for (int round = 0; round < BANK_ROUNDS; round++) begin
     // Write: a miss and an install per line
     for (int agent = 0; agent < NUM_CA; agent++) begin
@@ -1045,9 +1045,9 @@ task automatic test_bank_queue_full();
   review_finish(20000);
   check_occupancy("bank_queue_full");
 
-  // Stimulus check: a lookup waited while the input was held for a full write queue
-  $display("INFO bank_queue_full: %0d cycles with a lookup held for a full bank write queue", queue_hold_waits);
-  if (queue_hold_waits == 0) test_error("no lookup was held for a full bank write queue");
+  // Stimulus check: a lookup read a bank in a cycle in which the bank wrote a row
+  $display("INFO bank_queue_full: %0d cycles in which a bank was read and written", bank_read_writes);
+  if (bank_read_writes == 0) test_error("no bank was read and written in one cycle");
 endtask
 
 // ---------------------------------------------------------------------------

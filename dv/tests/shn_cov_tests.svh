@@ -400,15 +400,20 @@ task automatic test_set_reserve_second();
 endtask
 
 // ---------------------------------------------------------------------------
-// Filter input held for a full bank write queue
+// Filter bank read and written in one cycle
 
-// Count the held cycles in which a new request or a woken tracker waits for the pipeline input
-longint unsigned queue_hold_waits;
+// Count the cycles in which HP1 reads a bank while its write port writes a row
+longint unsigned bank_read_writes;
 
-initial queue_hold_waits = 0;
+initial bank_read_writes = 0;
 
 always @(posedge clk) begin
-  if (rst_n && u_dut.u_sf.hold_next && (u_dut.u_trk.req.valid || u_dut.u_trk.ready_valid)) queue_hold_waits++;
+  if (rst_n) begin
+    if (u_dut.u_sf.g_bank[0].u_bank.read && u_dut.u_sf.g_bank[0].u_bank.write) bank_read_writes++;
+    if (u_dut.u_sf.g_bank[1].u_bank.read && u_dut.u_sf.g_bank[1].u_bank.write) bank_read_writes++;
+    if (u_dut.u_sf.g_bank[2].u_bank.read && u_dut.u_sf.g_bank[2].u_bank.write) bank_read_writes++;
+    if (u_dut.u_sf.g_bank[3].u_bank.read && u_dut.u_sf.g_bank[3].u_bank.write) bank_read_writes++;
+  end
 end
 
 task automatic run_cov_test(input string name);

@@ -432,7 +432,6 @@ int unsigned wait_empty_slots;
 // Scrub operations seen at the walker
 logic wait_probe_on;
 int unsigned wait_refused_cycles;
-int unsigned wait_shared_cycles;
 int wait_take_set[$];
 int unsigned wait_take_count[$];
 longint unsigned wait_take_cycle[$];
@@ -456,11 +455,10 @@ always @(posedge clk) begin
     if (u_dut.u_trk.admitted && u_dut.u_trk.chained) wait_chained++;
     if (u_dut.u_trk.refused) wait_refused++;
     if (wait_probe_on) begin
-      // Count a refusal only where the walker alone holds back waiting requests, not the bank write queue
-      if (u_dut.u_sf.u_walk.op_urgent && !u_dut.u_sf.hold_next && !u_dut.u_sf.init_active && u_dut.u_sf.fmp.ready &&
+      // Count a refusal where the walker holds back waiting requests
+      if (u_dut.u_sf.u_walk.op_urgent && !u_dut.u_sf.init_active && u_dut.u_sf.fmp.ready &&
           (u_dut.req_bus.valid || u_dut.u_trk.ready_valid))
         wait_refused_cycles++;
-      if (u_dut.u_sf.u_walk.op_urgent && u_dut.u_sf.hold_next) wait_shared_cycles++;
       if (u_dut.u_sf.u_walk.op_take && u_dut.u_sf.u_walk.op_kind == shn_sf_pkg::MAINT_SCRUB) begin
         wait_take_set.push_back(int'(u_dut.u_sf.u_walk.op_set));
         wait_take_count.push_back(int'(u_dut.u_sf.u_walk.wait_cycles));
@@ -626,7 +624,6 @@ task automatic test_maint_wait_full();
 
   // Scrub back to back until every error is corrected
   wait_refused_cycles = 0;
-  wait_shared_cycles = 0;
   wait_take_set.delete();
   wait_take_count.delete();
   wait_take_cycle.delete();
@@ -653,8 +650,6 @@ task automatic test_maint_wait_full();
            finished - started, real'(finished - started) / real'(WAIT_SETS));
   $display("INFO maint_wait_full: %0d scrub operations, %0d cycles in which the walker alone refused waiting requests",
            wait_take_set.size(), wait_refused_cycles);
-  $display("INFO maint_wait_full: %0d urgent cycles in which a bank write queue also held the input",
-           wait_shared_cycles);
 
   // Every error was corrected within the bound of one wait and one pass a set
   if (value - start_count != WAIT_SETS) begin

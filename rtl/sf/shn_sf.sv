@@ -140,8 +140,6 @@ module shn_sf
   logic                                          in_ahead;
   logic                                          in_ahead_sweep;
   logic       [       VIC_W-1:0]                 in_ahead_vic;
-  logic                                          hold_next;
-  logic       [    SF_BANKS-1:0]                 bank_full_next;
 
   // HP1
   logic                                          init_active;
@@ -150,8 +148,7 @@ module shn_sf
   logic       [       SET_W-1:0]                 hp1_set;
   logic       [SF_TAG_MAX_W-1:0]                 hp1_tag;
   sf_lookup_t                                    hp1;
-  logic       [    SF_BANKS-1:0]                 bank_full;
-  logic       [    SF_BANKS-1:0]                 bank_overflow;
+  logic       [    SF_BANKS-1:0]                 bank_conflict;
 
   // HP2
   logic       [    SF_BANKS-1:0][ROW_CODE_W-1:0] bank_code;
@@ -301,13 +298,8 @@ module shn_sf
   );
 
   // Accept a lookup into the input register
-  // A full queue drains in every cycle in which its bank is not read, so a read can only
-  // overflow a queue that HP4 pushes in the same cycle. A lookup accepted now reads its bank in
-  // the next cycle, when HP3's lookup is in HP4, so the input is held while the queue of HP3's
-  // bank may be full in the next cycle. After a long wait the walker holds lookups back for one
-  // cycle, which leaves HP1 free for it.
-  assign hold_next = hp3_valid && bank_full_next[hp3.set[BANK_W-1:0]];
-  assign look.ready = !init_active && fmp.ready && !walk_urgent && !hold_next;
+  // After a long wait the walker holds lookups back for one cycle, which leaves HP1 free for it.
+  assign look.ready = !init_active && fmp.ready && !walk_urgent;
   assign look_accept = look.valid && look.ready;
 
   always_ff @(posedge clk) begin
@@ -327,9 +319,8 @@ module shn_sf
 
   // Select the HP1 operation
   // The registered lookup always reads its bank. A maintenance operation takes a slot that no
-  // lookup uses, and only while HP4 cannot push into a full queue.
-  assign look_ready_base = !init_active && fmp.ready
-                        && !(hp4_valid && bank_full[hp4.set[BANK_W-1:0]]);
+  // lookup uses.
+  assign look_ready_base = !init_active && fmp.ready;
   assign look_take = in_valid;
   assign maint_take = walk_valid && look_ready_base && !look_take;
   assign hp1_valid = look_take || maint_take;
@@ -367,15 +358,12 @@ module shn_sf
         .init_write  (init_active),
         .init_index  (init_index),
         .push        (hp4_valid && write_row && hp4.set[BANK_W-1:0] == BANK_W'(bank)),
-        .push_expected(hp4_valid && hp4.set[BANK_W-1:0] == BANK_W'(bank)),
         .push_index  (hp4.set[BANK_W+:ROW_INDEX_W]),
         .push_row    (new_row),
         .search_index(hp2.set[BANK_W+:ROW_INDEX_W]),
         .search_hit  (bank_search_hit[bank]),
         .search_row  (bank_search_row[bank]),
-        .full        (bank_full[bank]),
-        .full_next   (bank_full_next[bank]),
-        .overflow    (bank_overflow[bank])
+        .conflict    (bank_conflict[bank])
     );
   end
 
@@ -410,7 +398,7 @@ module shn_sf
   );
 
   // Take the newest copy of the row
-  // An update of the same set in HP4 or a write queue is newer than the bank read.
+  // An update of the same set in HP4 or a bank's write register is newer than the bank read.
   always_comb begin
     hp2_bypass = 1'b1;
     if (hp4_valid && write_row && hp4.set == hp2.set) begin

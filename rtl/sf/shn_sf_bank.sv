@@ -1,4 +1,4 @@
-// Filter bank with its write queue
+// Filter bank with its write register
 
 module shn_sf_bank
   import shn_pkg::*;
@@ -27,25 +27,21 @@ module shn_sf_bank
 
     // Row update from HP4
     input logic                      push,
-    input logic                      push_expected,
     input logic    [ROW_INDEX_W-1:0] push_index,
     input sf_row_t                   push_row,
 
-    // Newest queued copy of a row
+    // Newest copy of a row not yet readable
     input  logic    [ROW_INDEX_W-1:0] search_index,
     output logic                      search_hit,
     output sf_row_t                   search_row,
 
-    // Queue state
-    output logic full,
-    output logic full_next,
-    output logic overflow
+    // Pending write met by an init write
+    output logic conflict
 );
 
-  localparam int unsigned DEPTH = 2;
   localparam int unsigned TAG_LINE_W = LINE_W - SET_BITS;
 
-  // Queued way, without the read-only poison flags and with the tag at this filter's width
+  // Registered way, without the read-only poison flags and with the tag at this filter's width
   typedef struct packed {
     logic                  tag_lost;
     logic                  state_lost;
@@ -54,118 +50,108 @@ module shn_sf_bank
     logic                  valid;
     logic [PART_W-1:0]     part;
     logic [TAG_LINE_W-1:0] tag;
-  } queued_way_t;
+  } held_way_t;
 
   typedef struct packed {
-    queued_way_t [SF_WAYS-1:0] way;
+    held_way_t [SF_WAYS-1:0] way;
     logic [PLRU_W-1:0]         plru;
-  } queued_row_t;
+  } held_row_t;
 
-  // Pack a row for the queue
+  // Pack a row for the write register
   // Rows from HP4 never carry the poison flags, and tag bits above this filter's width are zero.
-  function automatic queued_row_t pack_row(input sf_row_t row);
-    queued_row_t queued;
-    queued.plru = row.plru;
+  function automatic held_row_t pack_row(input sf_row_t row);
+    held_row_t held;
+    held.plru = row.plru;
     for (int unsigned way = 0; way < SF_WAYS; way++) begin
-      queued.way[way].tag_lost      = row.way[way].tag_lost;
-      queued.way[way].state_lost    = row.way[way].state_lost;
-      queued.way[way].state_rebuilt = row.way[way].state_rebuilt;
-      queued.way[way].state         = row.way[way].state;
-      queued.way[way].valid         = row.way[way].tag_word.valid;
-      queued.way[way].part          = row.way[way].tag_word.part;
-      queued.way[way].tag           = row.way[way].tag_word.tag[TAG_LINE_W-1:0];
+      held.way[way].tag_lost      = row.way[way].tag_lost;
+      held.way[way].state_lost    = row.way[way].state_lost;
+      held.way[way].state_rebuilt = row.way[way].state_rebuilt;
+      held.way[way].state         = row.way[way].state;
+      held.way[way].valid         = row.way[way].tag_word.valid;
+      held.way[way].part          = row.way[way].tag_word.part;
+      held.way[way].tag           = row.way[way].tag_word.tag[TAG_LINE_W-1:0];
     end
-    return queued;
+    return held;
   endfunction
 
-  // Unpack a queued row
-  function automatic sf_row_t unpack_row(input queued_row_t queued);
+  // Unpack a registered row
+  function automatic sf_row_t unpack_row(input held_row_t held);
     sf_row_t row;
     row      = '0;
-    row.plru = queued.plru;
+    row.plru = held.plru;
     for (int unsigned way = 0; way < SF_WAYS; way++) begin
-      row.way[way].tag_lost       = queued.way[way].tag_lost;
-      row.way[way].state_lost     = queued.way[way].state_lost;
-      row.way[way].state_rebuilt  = queued.way[way].state_rebuilt;
-      row.way[way].state          = queued.way[way].state;
-      row.way[way].tag_word.valid = queued.way[way].valid;
-      row.way[way].tag_word.part  = queued.way[way].part;
-      row.way[way].tag_word.tag   = SF_TAG_MAX_W'(queued.way[way].tag);
+      row.way[way].tag_lost       = held.way[way].tag_lost;
+      row.way[way].state_lost     = held.way[way].state_lost;
+      row.way[way].state_rebuilt  = held.way[way].state_rebuilt;
+      row.way[way].state          = held.way[way].state;
+      row.way[way].tag_word.valid = held.way[way].valid;
+      row.way[way].tag_word.part  = held.way[way].part;
+      row.way[way].tag_word.tag   = SF_TAG_MAX_W'(held.way[way].tag);
     end
     return row;
   endfunction
 
-  logic        [      DEPTH-1:0]                  entry_valid;
-  logic        [      DEPTH-1:0][ROW_INDEX_W-1:0] entry_index;
-  queued_row_t                                    entry_row   [DEPTH];
-  queued_row_t                                    push_queued;
-  logic                                           drain;
-  logic                                           write;
-  logic        [ROW_INDEX_W-1:0]                  ram_index;
-  sf_row_t                                        write_row;
-  logic        [ ROW_CODE_W-1:0]                  write_code;
+  logic                         pending_valid;
+  logic        [ROW_INDEX_W-1:0] pending_index;
+  held_row_t                   pending_row;
+  logic                         written_valid;
+  logic        [ROW_INDEX_W-1:0] written_index;
+  held_row_t                   written_row;
+  logic                         write;
+  logic        [ROW_INDEX_W-1:0] write_index;
+  sf_row_t                       write_row;
+  logic        [ ROW_CODE_W-1:0] write_code;
 
-  // Drain the oldest entry when the bank is not read
-  assign drain = entry_valid[0] && !read && !init_write;
-  assign write = drain || init_write;
-
-  assign full = entry_valid[DEPTH-1];
-
-  // Predict a full queue in the next cycle
-  // A push that may still be cancelled counts as made.
-  assign full_next = drain ? push_expected && entry_valid[1]
-                           : entry_valid[1] || (push_expected && entry_valid[0]);
-  assign overflow = push && full && !drain;
-
-  // Shift the queue
+  // Register the HP4 row for the write port
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      entry_valid <= '0;
+      pending_valid <= 1'b0;
     end else begin
-      if (drain) begin
-        entry_valid[0] <= entry_valid[1] || (push && entry_valid[0]);
-        entry_valid[1] <= push && entry_valid[1];
-      end else if (push) begin
-        entry_valid[0] <= 1'b1;
-        entry_valid[1] <= entry_valid[0];
-      end
+      pending_valid <= push;
     end
   end
-
-  assign push_queued = pack_row(push_row);
 
   always_ff @(posedge clk) begin
-    if (drain) begin
-      entry_index[0] <= entry_valid[1] ? entry_index[1] : push_index;
-      entry_row[0]   <= entry_valid[1] ? entry_row[1] : push_queued;
-      entry_index[1] <= push_index;
-      entry_row[1]   <= push_queued;
-    end else if (push) begin
-      if (entry_valid[0]) begin
-        entry_index[1] <= push_index;
-        entry_row[1]   <= push_queued;
-      end else begin
-        entry_index[0] <= push_index;
-        entry_row[0]   <= push_queued;
-      end
+    if (push) begin
+      pending_index <= push_index;
+      pending_row   <= pack_row(push_row);
     end
   end
 
-  // Find the newest queued copy
+  // Write the pending row, or a zero row while the init walker runs
+  assign write       = init_write || pending_valid;
+  assign write_index = init_write ? init_index : pending_index;
+  assign write_row   = init_write ? '0 : unpack_row(pending_row);
+  assign conflict    = init_write && pending_valid;
+
+  // Keep the row written in the last cycle
+  // A read of that row in the same cycle may return the old word, so HP2 takes this copy.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written_valid <= 1'b0;
+    end else begin
+      written_valid <= pending_valid && !init_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pending_valid) begin
+      written_index <= pending_index;
+      written_row   <= pending_row;
+    end
+  end
+
+  // Find the newest copy
   always_comb begin
     search_hit = 1'b0;
-    search_row = unpack_row(entry_row[0]);
-    if (entry_valid[1] && entry_index[1] == search_index) begin
+    search_row = unpack_row(written_row);
+    if (pending_valid && pending_index == search_index) begin
       search_hit = 1'b1;
-      search_row = unpack_row(entry_row[1]);
-    end else if (entry_valid[0] && entry_index[0] == search_index) begin
+      search_row = unpack_row(pending_row);
+    end else if (written_valid && written_index == search_index) begin
       search_hit = 1'b1;
     end
   end
-
-  // Encode the written row
-  assign write_row = init_write ? '0 : unpack_row(entry_row[0]);
-  assign ram_index = read ? read_index : (init_write ? init_index : entry_index[0]);
 
   shn_sf_row_enc #(
       .SETS(SETS)
@@ -174,16 +160,17 @@ module shn_sf_bank
       .code(write_code)
   );
 
-  shn_ram_1p #(
+  shn_ram_1r1w #(
       .WIDTH(ROW_CODE_W),
       .DEPTH(ROWS)
   ) u_ram (
-      .clk  (clk),
-      .en   (read || write),
-      .we   (!read),
-      .addr (ram_index),
-      .wdata(write_code),
-      .rdata(read_code)
+      .clk    (clk),
+      .rd_en  (read),
+      .rd_addr(read_index),
+      .rd_data(read_code),
+      .wr_en  (write),
+      .wr_addr(write_index),
+      .wr_data(write_code)
   );
 
 endmodule

@@ -14,7 +14,7 @@ module shn_sf_checker
     input logic                hp1_free,
     input logic                act_valid,
     input logic [   TRK_W-1:0] act_trk,
-    input logic [SF_BANKS-1:0] bank_overflow,
+    input logic [SF_BANKS-1:0] bank_conflict,
     input logic                hp4_valid,
     input logic                proceed,
     input logic                victim_alloc,
@@ -107,7 +107,6 @@ module shn_sf_checker
     input logic hp2_from_hp4,
     input logic hp2_from_queue,
     input logic hp3_from_hp4,
-    input logic bank_hold,
     input logic replay,
     input logic replay_no_victim,
     input logic replay_all_busy,
@@ -169,8 +168,8 @@ module shn_sf_checker
   // The registered lookup never meets a held bank read
   assert property (@(posedge clk) disable iff (!rst_n) hp1_lookup |-> hp1_free);
 
-  // Write queues never overflow
-  assert property (@(posedge clk) disable iff (!rst_n) bank_overflow == '0);
+  // Init writes never meet a pending row write
+  assert property (@(posedge clk) disable iff (!rst_n) bank_conflict == '0);
 
   // Victims come from idle ways in the mask
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -455,10 +454,6 @@ module shn_sf_checker
   cov_sf_bypass_hp3 :
   cover property (@(posedge clk) disable iff (!rst_n) hp3_from_hp4);
 
-  // Hold the input while HP4 may push into a full write queue
-  cov_sf_queue_full_hold :
-  cover property (@(posedge clk) disable iff (!rst_n) bank_hold);
-
   // Replay for each cause
   cov_sf_replay_no_victim :
   cover property (@(posedge clk) disable iff (!rst_n) replay && replay_no_victim);
@@ -501,7 +496,7 @@ bind shn_sf shn_sf_checker u_checker (
     .hp1_free     (look_ready_base),
     .act_valid    (act.valid),
     .act_trk      (act.act.trk),
-    .bank_overflow(bank_overflow),
+    .bank_conflict(bank_conflict),
     .hp4_valid    (hp4_valid),
     .proceed      (proceed),
     .victim_alloc (victim_alloc),
@@ -593,9 +588,6 @@ bind shn_sf shn_sf_checker u_checker (
     .hp2_from_queue(hp2_valid && bank_search_hit[hp2.set[BANK_W-1:0]]
                     && !(hp4_valid && write_row && hp4.set == hp2.set)),
     .hp3_from_hp4(hp3_valid && hp4_valid && write_row && hp4.set == hp3.set),
-    // Count every held cycle. The tracker raises look.valid only while look.ready is high, so a
-    // held cycle never shows a waiting lookup here.
-    .bank_hold(hold_next),
     .replay(hp4_valid && !hp4_maint && replay),
     .replay_no_victim(replay_cause == RPL_NO_VICTIM),
     .replay_all_busy(replay_cause == RPL_ALL_BUSY),
