@@ -491,9 +491,11 @@ that of this release.
 At the gate-test sizes the block keeps 71% of the cells that the same RTL has
 at full size (797,519 in ``make synth`` on commit 351ba9c), so most of its
 logic does not scale with the parameters. The filter's ways, bank write
-queues and SECDED logic are the same at 16 sets as at 2,048. Each filter bank
-holds 4 rows of about 1,200 bits, which is over the 4,096-bit limit, so the
-banks are tiled into macros of 64 rows of which 4 are used. The atomic unit's
+registers and SECDED logic are the same at 16 sets as at 2,048. Each filter
+bank holds 4 rows of 1,256 bits, which is over the 4,096-bit limit, so each
+bank is tiled into 28 ``fakeregfile_32x46`` macros of 32 rows of which 4 are
+used. The results below were taken while the banks were one-port RAMs in
+``fakeram7_64x28`` macros of 64 rows. The atomic unit's
 two RAMs are below the limit at 32 trackers and are mapped to flops, which
 gives it more cells than at full size (20,339).
 
@@ -1451,6 +1453,13 @@ overflow. Its netlist has 32,065 cells after synthesis, with 44
 setup slack, and the global route puts the earliest register at 87.5 ps at
 BC, above the 50 ps port clock. The flow to the global route took 15
 minutes and 1.3 GB. Its detailed route was not run, for lack of time.
+
+These figures are from the one-port bank. Each bank is now a
+``shn_ram_1r1w`` array, so that its row write never takes the read port.
+The wrapper's tiling rule places a bank in 27 ``fakeregfile_32x46`` macros at
+the layout sizes (16 rows of 1,222 bits) and in 72 ``fakeregfile_128x64``
+macros at 2,048 sets (512 rows of 1,137 bits). The bank has not been
+synthesized or laid out in this form.
 
 ``shn_trk_admit``, ``shn_trk_seq`` and ``shn_trk_cam`` have no layout on
 the present files. ``shn_trk_seq`` was run to its global

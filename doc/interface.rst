@@ -2630,9 +2630,10 @@ by ``make synth`` and ``make pnr``.
        a sample.
      - ``make test``
    * - throughput
-     - filter-hit reads without snoop accepted at one per cycle, random
-       memory reads at 0.45 lines per cycle or more, forwarding snoop within
-       8 cycles of acceptance
+     - filter-hit reads without snoop accepted at one per cycle for any
+       sequence of lines, including lines whose sets share a filter bank,
+       random memory reads at 0.45 lines per cycle or more, forwarding
+       snoop within 8 cycles of acceptance
      - admissions per cycle over a window, DAT_OUT lines per cycle, and the
        cycles from admission to ``snp_valid``. With the ingress idle,
        admission is two cycles after the REQ flit, so the snoop must be on

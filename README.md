@@ -56,7 +56,7 @@ is `include/shn_regs.h`.
 | Fabric port with seven credited channels, request buffers, QoS arbitration with aging (`shn_rx`) | built |
 | 128 trackers, physical-count admission with agent reserves and partition minimums, trackers held for a partition below its minimum, hazard CAM, same-line chains (`shn_trk`) | built |
 | Retry FIFOs per class and credit grants, with a request dropped and logged at a full pending retry count (`shn_rty`) | built |
-| Filter pipeline with an input register and HP1 to HP4, four one-port banks with write queues and same-set bypass, SECDED with tag and state XOR rebuild, PLRU under way masks, busy-way mask, replay (`shn_sf`) | built |
+| Filter pipeline with an input register and HP1 to HP4, four banks of one read and one write port with same-set bypass, SECDED with tag and state XOR rebuild, PLRU under way masks, busy-way mask, replay (`shn_sf`) | built |
 | Set reservation for lookups starved by busy ways, one held at a time (`shn_sf`, `shn_trk`) | built |
 | Full-map pool with free list and broadcast fallback (`shn_fmp`) | built |
 | Forwarding lane, multicast snoop queues per partition, response collection, 16-entry victim buffer (`shn_snp`) | built |
@@ -137,6 +137,7 @@ newly poisoned way).
 | Filter-hit reads without snoop accepted per cycle | 1 | 1.00 | perf_hit_rate |
 | Full-map filter hits accepted per cycle | 1 | 1.00 | perf_fullmap_hits |
 | Filter-hit lookups spread over the banks, per cycle | 1 | 1.00 | unit sf |
+| Filter-hit lookups in one bank, per cycle | 1 | 1.00 | unit sf |
 | Forwarding snoop after acceptance, idle | at most 8 cycles | 6 cycles | perf_fwd_latency |
 | Forwarding snoop after acceptance, under snoop load | at most 8 cycles | 7 cycles | perf_fwd_latency |
 | Random memory reads returned per cycle | at least 0.45 lines | 0.464 lines | perf_mem_rate |
