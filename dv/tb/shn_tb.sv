@@ -8,7 +8,10 @@ module shn_tb
   // Cache capacity of a CA model; tests set the depth they use
   localparam int unsigned CA_CACHE_ENTRIES = 512;
   localparam int unsigned AGENT_SLOTS = 24;
-  localparam int unsigned IO_SLOTS = 12;
+  // Request slots of an IO agent; tests set the number they use
+  localparam int unsigned IO_SLOTS = 32;
+  localparam int unsigned IO_SLOTS_USED = 12;
+  localparam int unsigned CHECKED_SLOTS = IO_SLOTS > AGENT_SLOTS ? IO_SLOTS : AGENT_SLOTS;
   localparam int unsigned CA_COPIES = CA_CACHE_ENTRIES + AGENT_SLOTS;
   localparam int unsigned LINE_BITS = LINE_BYTES * 8;
 
@@ -146,8 +149,8 @@ module shn_tb
   logic [NUM_CA-1:0][31:0] ca_stash_declines;
   logic [NUM_CA-1:0][31:0] ca_stash_installs;
   logic [NUM_CA-1:0][31:0] ca_stash_cancels;
-  logic [NUM_AGENTS-1:0][AGENT_SLOTS-1:0] slot_busy;
-  logic [NUM_AGENTS-1:0][AGENT_SLOTS-1:0][31:0] slot_sequence;
+  logic [NUM_AGENTS-1:0][CHECKED_SLOTS-1:0] slot_busy;
+  logic [NUM_AGENTS-1:0][CHECKED_SLOTS-1:0][31:0] slot_sequence;
 
   // Error counts
   logic [NUM_AGENTS-1:0][31:0] agent_errors;
@@ -176,6 +179,7 @@ module shn_tb
   int unsigned ca_entry_limit[NUM_CA];
   int unsigned ca_slot_limit[NUM_CA];
   logic [NUM_CA-1:0][1:0] ca_class_select;
+  int unsigned io_slot_limit[NUM_IO];
 
   // Stash policy of each CA: a take percentage used under STASH_BY_RATE, or a forced answer
   int unsigned ca_stash_take_percent[NUM_CA];
@@ -194,6 +198,7 @@ module shn_tb
 
   initial begin
     for (int agent = 0; agent < NUM_AGENTS; agent++) agent_ids[agent] = AGENT_W'(agent);
+    for (int io = 0; io < NUM_IO; io++) io_slot_limit[io] = IO_SLOTS_USED;
     for (int agent = 0; agent < NUM_CA; agent++) begin
       ca_entry_limit[agent]  = 8;
       ca_slot_limit[agent]   = 12;
@@ -396,12 +401,16 @@ module shn_tb
         .stash_declines  (ca_stash_declines[ca]),
         .stash_installs  (ca_stash_installs[ca]),
         .stash_cancels   (ca_stash_cancels[ca]),
-        .slot_busy       (slot_busy[ca]),
-        .slot_sequence   (slot_sequence[ca]),
+        .slot_busy       (slot_busy[ca][AGENT_SLOTS-1:0]),
+        .slot_sequence   (slot_sequence[ca][AGENT_SLOTS-1:0]),
         .error_count     (agent_errors[ca]),
         .load_count      (ca_loads[ca]),
         .store_count     (ca_stores[ca])
     );
+    if (CHECKED_SLOTS > AGENT_SLOTS) begin : g_unused_slots
+      assign slot_busy[ca][CHECKED_SLOTS-1:AGENT_SLOTS] = '0;
+      assign slot_sequence[ca][CHECKED_SLOTS-1:AGENT_SLOTS] = '0;
+    end
   end
 
   // I/O agents
@@ -412,6 +421,7 @@ module shn_tb
         .clk             (clk),
         .rst_n           (rst_n),
         .agent_id        (agent_ids[NUM_CA+io]),
+        .slot_limit      (io_slot_limit[io]),
         .cmd_valid       (cmd_valid[NUM_CA+io]),
         .cmd_op          (cmd[NUM_CA+io].op),
         .cmd_addr        (cmd[NUM_CA+io].addr),
@@ -445,8 +455,10 @@ module shn_tb
     );
     assign agent_fwd_valid[NUM_CA+io] = 1'b0;
     assign agent_fwd_flit[NUM_CA+io]  = '0;
-    assign slot_busy[NUM_CA+io][AGENT_SLOTS-1:IO_SLOTS] = '0;
-    assign slot_sequence[NUM_CA+io][AGENT_SLOTS-1:IO_SLOTS] = '0;
+    if (CHECKED_SLOTS > IO_SLOTS) begin : g_unused_slots
+      assign slot_busy[NUM_CA+io][CHECKED_SLOTS-1:IO_SLOTS] = '0;
+      assign slot_sequence[NUM_CA+io][CHECKED_SLOTS-1:IO_SLOTS] = '0;
+    end
   end
 
   // Memory
@@ -572,7 +584,7 @@ module shn_tb
   // Invariants
   shn_tb_checker #(
       .COPIES       (CA_COPIES),
-      .SLOTS        (AGENT_SLOTS),
+      .SLOTS        (CHECKED_SLOTS),
       .LATENCY_LIMIT(2000)
   ) u_checker (
       .clk           (clk),
