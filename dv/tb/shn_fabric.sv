@@ -136,6 +136,14 @@ module shn_fabric
   int unsigned     rsp_out_used;
   int unsigned     dat_out_used;
 
+  // Outbound credit faults set by tests
+  // An extra return is pulsed beyond the credits in use, so the home must drop it. A hold keeps every
+  // due return queued until it is cleared.
+  int unsigned     rsp_out_extra_returns;
+  int unsigned     dat_out_extra_returns;
+  logic            rsp_out_hold;
+  logic            dat_out_hold;
+
   // Per-queue last due cycle keeps each queue in order
   longint unsigned req_last            [NUM_AGENTS];
   longint unsigned rsp_in_last         [NUM_AGENTS];
@@ -228,6 +236,8 @@ module shn_fabric
     snp_used = 0;
     rsp_out_used = 0;
     dat_out_used = 0;
+    rsp_out_extra_returns = 0;
+    dat_out_extra_returns = 0;
   endtask
 
   initial begin
@@ -236,6 +246,8 @@ module shn_fabric
     req_pointer = 0;
     rsp_in_pointer = 0;
     dat_in_pointer = 0;
+    rsp_out_hold = 1'b0;
+    dat_out_hold = 1'b0;
     clear_all();
   end
 
@@ -403,12 +415,18 @@ module shn_fabric
         snp_crd_rtn <= 1'b1;
         snp_used--;
       end
-      if (rsp_out_return_queue.size() != 0 && rsp_out_return_queue[0] <= cycle) begin
+      if (rsp_out_extra_returns != 0) begin
+        rsp_out_extra_returns--;
+        rsp_out_crd_rtn <= 1'b1;
+      end else if (!rsp_out_hold && rsp_out_return_queue.size() != 0 && rsp_out_return_queue[0] <= cycle) begin
         void'(rsp_out_return_queue.pop_front());
         rsp_out_crd_rtn <= 1'b1;
         rsp_out_used--;
       end
-      if (dat_out_return_queue.size() != 0 && dat_out_return_queue[0] <= cycle) begin
+      if (dat_out_extra_returns != 0) begin
+        dat_out_extra_returns--;
+        dat_out_crd_rtn <= 1'b1;
+      end else if (!dat_out_hold && dat_out_return_queue.size() != 0 && dat_out_return_queue[0] <= cycle) begin
         void'(dat_out_return_queue.pop_front());
         dat_out_crd_rtn <= 1'b1;
         dat_out_used--;
