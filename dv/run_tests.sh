@@ -134,6 +134,9 @@ tests=(
   "stash_target_evict 164"
   "stash_reset_phases 165"
   "rand_stash_take_mix 206 +txns=8000 +stash_percent=100 +stash_take=100,0,35,100,0,65,100,0,50,100,0,20,100,0,80,50 +filter_backdoor"
+  "dbuf_unwritten_words 170"
+  "err_credit_return_out 171"
+  "cfg_part_move_load 11 +part_moves=200 +move_gap_low=20 +move_gap_high=80 +move_threads=24"
 )
 if [ $# -gt 0 ]; then
   selected=()

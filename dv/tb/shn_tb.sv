@@ -1039,6 +1039,7 @@ module shn_tb
   `include "shn_answer_tests.svh"
   `include "shn_stash_more_tests.svh"
   `include "shn_stash_race_tests.svh"
+  `include "shn_port_fault_tests.svh"
 
   // Finish with a verdict
   task automatic finish_test(input string reason);

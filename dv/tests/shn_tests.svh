@@ -1034,6 +1034,9 @@ task automatic run_test(input string name);
     "stash_order_ack", "stash_target_evict", "stash_reset_phases": fork
       run_stash_race_test(name);
     join
+    "dbuf_unwritten_words", "err_credit_return_out", "cfg_part_move_load": fork
+      run_port_fault_test(name);
+    join
     default: run_err_test(name);
   endcase
 endtask
