@@ -10,6 +10,9 @@ module shn_io_agent
     input logic               rst_n,
     input logic [AGENT_W-1:0] agent_id,
 
+    // Outstanding requests allowed, set by the test
+    input int unsigned slot_limit,
+
     // Commands from the test
     input  logic                    cmd_valid,
     input  logic [             3:0] cmd_op,
@@ -129,7 +132,7 @@ module shn_io_agent
   endfunction
 
   function automatic int free_slot();
-    for (int slot = 0; slot < SLOTS; slot++) begin
+    for (int slot = 0; slot < SLOTS && slot < slot_limit; slot++) begin
       if (!slot_valid[slot]) return slot;
     end
     return -1;

@@ -8,7 +8,9 @@ module shn_tb
   // Cache capacity of a CA model; tests set the depth they use
   localparam int unsigned CA_CACHE_ENTRIES = 512;
   localparam int unsigned AGENT_SLOTS = 24;
-  localparam int unsigned IO_SLOTS = 12;
+  localparam int unsigned IO_SLOTS = 16;
+  // Outstanding requests of an I/O agent unless a test sets more
+  localparam int unsigned IO_SLOT_DEFAULT = 12;
   localparam int unsigned CA_COPIES = CA_CACHE_ENTRIES + AGENT_SLOTS;
   localparam int unsigned LINE_BITS = LINE_BYTES * 8;
 
@@ -177,6 +179,9 @@ module shn_tb
   int unsigned ca_slot_limit[NUM_CA];
   logic [NUM_CA-1:0][1:0] ca_class_select;
 
+  // I/O-agent depth
+  int unsigned io_slot_limit[NUM_IO];
+
   // Stash policy of each CA: a take percentage used under STASH_BY_RATE, or a forced answer
   int unsigned ca_stash_take_percent[NUM_CA];
   int ca_stash_mode[NUM_CA];
@@ -194,6 +199,7 @@ module shn_tb
 
   initial begin
     for (int agent = 0; agent < NUM_AGENTS; agent++) agent_ids[agent] = AGENT_W'(agent);
+    for (int io = 0; io < NUM_IO; io++) io_slot_limit[io] = IO_SLOT_DEFAULT;
     for (int agent = 0; agent < NUM_CA; agent++) begin
       ca_entry_limit[agent]  = 8;
       ca_slot_limit[agent]   = 12;
@@ -412,6 +418,7 @@ module shn_tb
         .clk             (clk),
         .rst_n           (rst_n),
         .agent_id        (agent_ids[NUM_CA+io]),
+        .slot_limit      (io_slot_limit[io]),
         .cmd_valid       (cmd_valid[NUM_CA+io]),
         .cmd_op          (cmd[NUM_CA+io].op),
         .cmd_addr        (cmd[NUM_CA+io].addr),
