@@ -96,6 +96,11 @@ Top-level tests
    * - ``perf_mem_rate``
      - 32
      - random memory reads returned per cycle
+   * - ``perf_hit_rate_one_bank``
+     - 34
+     - one CA's filter-hit reads of 100 lines that all fall in one filter
+       bank, accepted per cycle, with no retry or snoop and the data checked.
+       ``+hit_line_stride=1`` spreads the lines over the banks.
    * - ``perf_fwd_latency``
      - 33
      - forwarding snoop latency, idle and under snoop load

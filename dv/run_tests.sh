@@ -26,6 +26,7 @@ tests=(
   "reset_mid_traffic 21"
   "perf_hit_rate 31"
   "perf_mem_rate 32 +axi_pace_pct=0"
+  "perf_hit_rate_one_bank 34"
   "perf_fwd_latency 33"
   "io_read_write 41"
   "io_atomic_cas 42"

@@ -1034,6 +1034,7 @@ module shn_tb
   `include "shn_answer_tests.svh"
   `include "shn_stash_more_tests.svh"
   `include "shn_stash_race_tests.svh"
+  `include "shn_rate_tests.svh"
 
   // Finish with a verdict
   task automatic finish_test(input string reason);

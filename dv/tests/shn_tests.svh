@@ -853,6 +853,12 @@ task automatic run_test(input string name);
         test_perf_mem_rate();
       join
     end
+    "perf_hit_rate_one_bank": begin
+      watchdog_cycles = 200000;
+      fork
+        test_perf_hit_rate_one_bank();
+      join
+    end
     "perf_fwd_latency": begin
       watchdog_cycles = 300000;
       fork

@@ -1,0 +1,165 @@
+// Throughput under bank and tracker pressure
+
+// ---------------------------------------------------------------------------
+// Filter-hit reads of one filter bank
+
+localparam int unsigned RATE_HIT_LINES = 100;
+localparam logic [LINE_W-1:0] RATE_HIT_BASE = LINE_W'(42'h302000);
+localparam int RATE_HIT_READER = 0;
+localparam int RATE_HIT_SHARER = 14;
+localparam int RATE_HIT_FILLER = 15;
+
+logic [LINE_W-1:0] rate_hit_line[RATE_HIT_LINES];
+logic [1:0] rate_hit_beats[RATE_HIT_LINES];
+logic [LINE_BITS-1:0] rate_hit_data[RATE_HIT_LINES];
+int unsigned rate_hit_answers;
+int unsigned rate_hit_retries;
+logic [TXN_W-1:0] rate_hit_retried[$];
+logic rate_hit_on;
+
+// Take every answer to the raw reader: resend on grants, check and acknowledge data
+task automatic rate_hit_handler();
+  while (rate_hit_on) begin
+    @(posedge clk);
+    while (g_ca[RATE_HIT_READER].u_agent.model.raw_responses.size() != 0) begin
+      rsp_out_flit_t flit;
+      flit = g_ca[RATE_HIT_READER].u_agent.model.raw_responses.pop_front();
+      if (flit.opcode == RSPO_RETRY) begin
+        rate_hit_retries++;
+        rate_hit_retried.push_back(flit.txn);
+      end else if (flit.opcode == RSPO_CREDIT_GRANT) begin
+        if (rate_hit_retried.size() == 0) begin
+          test_error("a credit grant reached the reader with no retried request");
+        end else begin
+          logic [TXN_W-1:0] txn;
+          txn = rate_hit_retried.pop_front();
+          send_raw_request(RATE_HIT_READER, REQ_RD_SHARED, txn, addr_of(rate_hit_line[txn], 0), 1'b0, 3'd0);
+        end
+      end else begin
+        test_error($sformatf("reader got %s for txn %0d", flit.opcode.name(), flit.txn));
+      end
+    end
+    while (g_ca[RATE_HIT_READER].u_agent.model.raw_data.size() != 0) begin
+      dat_out_flit_t flit;
+      int index;
+      flit  = g_ca[RATE_HIT_READER].u_agent.model.raw_data.pop_front();
+      index = int'(flit.txn);
+      if (index >= RATE_HIT_LINES) begin
+        test_error($sformatf("reader got a beat for txn %0d, which it never sent", flit.txn));
+        continue;
+      end
+
+      // Check each beat: state S from the home, no error, once
+      if (flit.state != ST_S) test_error($sformatf("line %h granted %0d, expected S", rate_hit_line[index], flit.state));
+      if (flit.err) test_error($sformatf("line %h beat %0d flagged", rate_hit_line[index], flit.beat));
+      if (rate_hit_beats[index][flit.beat]) test_error($sformatf("line %h beat %0d twice", rate_hit_line[index], flit.beat));
+      rate_hit_beats[index][flit.beat] = 1'b1;
+      if (flit.beat) rate_hit_data[index][LINE_BITS-1:BEAT_W] = flit.data;
+      else rate_hit_data[index][BEAT_W-1:0] = flit.data;
+
+      // Compare the line and acknowledge it
+      if (rate_hit_beats[index] == 2'b11) begin
+        shn_sb_pkg::sb_check_read(rate_hit_line[index], rate_hit_data[index], RATE_HIT_READER);
+        rate_hit_answers++;
+        send_raw_response(RATE_HIT_READER, RSPI_COMP_ACK, flit.htid);
+      end
+    end
+  end
+endtask
+
+// Lines 4 apart all fall in filter bank 0; +hit_line_stride=1 spreads them over the banks
+task automatic test_perf_hit_rate_one_bank();
+  int unsigned stride;
+  int unsigned reads;
+  int unsigned retried;
+  longint unsigned first_cycle;
+  longint unsigned last_cycle;
+  longint unsigned deadline;
+  logic [SF_BANKS-1:0] banks;
+  real rate;
+  if (!$value$plusargs("hit_line_stride=%d", stride)) stride = 4;
+  settle();
+  for (int index = 0; index < RATE_HIT_LINES; index++) begin
+    rate_hit_line[index]  = RATE_HIT_BASE + LINE_W'(stride * index);
+    rate_hit_beats[index] = 2'b00;
+    rate_hit_data[index]  = '0;
+  end
+  rate_hit_answers = 0;
+  rate_hit_retries = 0;
+  rate_hit_retried.delete();
+
+  // Give the sharer room for every line
+  ca_entry_limit[RATE_HIT_SHARER] = 2 * RATE_HIT_LINES;
+  ca_entry_limit[RATE_HIT_FILLER] = 2 * RATE_HIT_LINES;
+
+  // Leave each line shared by CA 14 alone, ten lines at a time
+  for (int group = 0; group < RATE_HIT_LINES / 10; group++) begin
+    for (int offset = 0; offset < 10; offset++) begin
+      fork
+        automatic int index = group * 10 + offset;
+        begin
+          logic [LINE_BITS-1:0] value;
+          ca_read(RATE_HIT_FILLER, addr_of(rate_hit_line[index], 0), value);
+          ca_read(RATE_HIT_SHARER, addr_of(rate_hit_line[index], 0), value);
+          ca_evict(RATE_HIT_FILLER, addr_of(rate_hit_line[index], 0));
+        end
+      join_none
+    end
+    wait fork;
+  end
+  wait_idle(5000);
+
+  // Check the holders and count the filter banks the lines fall in
+  banks = '0;
+  for (int index = 0; index < RATE_HIT_LINES; index++) begin
+    if (ca_line_state(RATE_HIT_SHARER, rate_hit_line[index]) != 3'd1 ||
+        ca_line_state(RATE_HIT_FILLER, rate_hit_line[index]) != 3'd0) begin
+      test_error($sformatf("line %h in %s at ca%0d and %s at ca%0d, expected S and I", rate_hit_line[index],
+                           state_text(ca_line_state(RATE_HIT_SHARER, rate_hit_line[index])), RATE_HIT_SHARER,
+                           state_text(ca_line_state(RATE_HIT_FILLER, rate_hit_line[index])), RATE_HIT_FILLER));
+    end
+    banks[set_of(rate_hit_line[index])%SF_BANKS] = 1'b1;
+  end
+  $display("INFO perf_hit_rate_one_bank: %0d lines %0d apart in %0d filter banks, held in S by ca%0d alone at cycle %0d",
+           RATE_HIT_LINES, stride, $countones(banks), RATE_HIT_SHARER, cycle);
+
+  // Send every read at once; the fabric passes them as request credits come back
+  snoop_log.delete();
+  reads   = read_flit_cycles.size();
+  retried = retries;
+  g_ca[RATE_HIT_READER].u_agent.model.raw_mode = 1'b1;
+  rate_hit_on = 1'b1;
+  fork
+    rate_hit_handler();
+  join_none
+  for (int index = 0; index < RATE_HIT_LINES; index++) begin
+    send_raw_request(RATE_HIT_READER, REQ_RD_SHARED, TXN_W'(index), addr_of(rate_hit_line[index], 0), 1'b1, 3'd0);
+  end
+
+  // Wait for every line
+  deadline = cycle + 20000;
+  while (rate_hit_answers < RATE_HIT_LINES && cycle < deadline) @(posedge clk);
+  rate_hit_on = 1'b0;
+  wait fork;
+  g_ca[RATE_HIT_READER].u_agent.model.raw_mode = 1'b0;
+  if (rate_hit_answers != RATE_HIT_LINES) begin
+    test_error($sformatf("%0d of %0d reads answered", rate_hit_answers, RATE_HIT_LINES));
+  end
+  if (read_flit_cycles.size() < reads + RATE_HIT_LINES) begin
+    test_error($sformatf("%0d of %0d read flits seen", read_flit_cycles.size() - reads, RATE_HIT_LINES));
+    return;
+  end
+
+  // Rate over the read flits, as perf_hit_rate takes it
+  first_cycle = read_flit_cycles[reads];
+  last_cycle  = read_flit_cycles[reads+RATE_HIT_LINES-1] + 1;
+  rate = real'(RATE_HIT_LINES - (retries - retried)) / real'(last_cycle - first_cycle);
+  $display("INFO perf_hit_rate_one_bank: %0d reads in %0d cycles, %0d retried, %0d snoops", RATE_HIT_LINES,
+           last_cycle - first_cycle, retries - retried, snoop_log.size());
+  if (snoop_log.size() != 0) test_error("hit reads caused snoops");
+  if (retries != retried || rate_hit_retries != 0) begin
+    test_error($sformatf("%0d hit reads retried", rate_hit_retries));
+  end
+  wait_idle(10000);
+  report_figure("hit_read_one_bank_accept_per_cycle", rate, 1.0, 1'b1);
+endtask
