@@ -101,6 +101,13 @@ Top-level tests
      - one CA's filter-hit reads of 100 lines that all fall in one filter
        bank, accepted per cycle, with no retry or snoop and the data checked.
        ``+hit_line_stride=1`` spreads the lines over the banks.
+   * - ``perf_mem_rate_oversub``
+     - 35, 36
+     - memory reads returned per cycle while every agent keeps
+       ``+reads_per_agent`` reads of new lines outstanding (7 on seed 35, 16
+       on seed 36), with the retries, credit grants and worst latency.
+       ``+read_agents`` limits the readers to the first agents, and
+       ``+sequential_lines`` reads consecutive lines instead of random ones.
    * - ``perf_fwd_latency``
      - 33
      - forwarding snoop latency, idle and under snoop load

@@ -27,6 +27,8 @@ tests=(
   "perf_hit_rate 31"
   "perf_mem_rate 32 +axi_pace_pct=0"
   "perf_hit_rate_one_bank 34"
+  "perf_mem_rate_oversub 35 +reads_per_agent=7"
+  "perf_mem_rate_oversub 36 +reads_per_agent=16"
   "perf_fwd_latency 33"
   "io_read_write 41"
   "io_atomic_cas 42"

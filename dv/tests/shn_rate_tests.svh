@@ -163,3 +163,132 @@ task automatic test_perf_hit_rate_one_bank();
   wait_idle(10000);
   report_figure("hit_read_one_bank_accept_per_cycle", rate, 1.0, 1'b1);
 endtask
+
+// ---------------------------------------------------------------------------
+// Memory reads with more offered than trackers
+
+localparam int unsigned RATE_MEM_WARM_CYCLES = 600;
+localparam int unsigned RATE_MEM_WINDOW_CYCLES = 3000;
+localparam int unsigned RATE_MEM_LOW_W = 2 * SET_W;
+localparam int unsigned RATE_MEM_COUNT_W = LINE_W - RATE_MEM_LOW_W - AGENT_W - 5;
+
+int unsigned rate_grants;
+int unsigned rate_reads_in_flight;
+int unsigned rate_reads_worst;
+longint unsigned rate_reads_sum;
+
+initial begin
+  rate_grants = 0;
+  rate_reads_in_flight = 0;
+  rate_reads_worst = 0;
+  rate_reads_sum = 0;
+end
+
+// Count credit grants, and the AXI reads between AR handshake and last R beat
+always @(posedge clk) begin
+  if (rst_n && monitor_on) begin
+    if (rsp_out_valid && rsp_out_flit.opcode == RSPO_CREDIT_GRANT) rate_grants++;
+    if (axi_arvalid && axi_arready) rate_reads_in_flight++;
+    if (axi_rvalid && axi_rready && axi_rlast) rate_reads_in_flight--;
+    rate_reads_sum += rate_reads_in_flight;
+    if (rate_reads_in_flight > rate_reads_worst) rate_reads_worst = rate_reads_in_flight;
+  end
+end
+
+// Read new lines one after another until told to stop
+// A line is random below its agent, thread and count fields, or the next of one sequence with +sequential_lines.
+task automatic rate_mem_worker(input int agent, input int thread, input int threads, input logic sequential);
+  int unsigned count;
+  count = 0;
+  while (!random_stop) begin
+    logic [LINE_W-1:0] line;
+    logic [LINE_BITS-1:0] value;
+
+    // Pick a line no agent has read
+    if (sequential) begin
+      line = LINE_W'(32'h0100_0000) + LINE_W'((count * NUM_AGENTS + agent) * threads + thread);
+    end else begin
+      line = {AGENT_W'(agent), 5'(thread), RATE_MEM_COUNT_W'(count), RATE_MEM_LOW_W'($urandom)};
+    end
+    if (agent < NUM_CA) ca_read(agent, addr_of(line, 0), value);
+    else io_read(agent, addr_of(line, 0), value);
+    count++;
+  end
+endtask
+
+task automatic test_perf_mem_rate_oversub();
+  int unsigned per_agent;
+  int unsigned beats_start;
+  int unsigned retries_start;
+  int unsigned grants_start;
+  int unsigned window_retries;
+  int unsigned window_grants;
+  longint unsigned reads_sum_start;
+  logic sequential;
+  int unsigned read_agents;
+  real rate;
+  if (!$value$plusargs("reads_per_agent=%d", per_agent)) per_agent = 7;
+  sequential = $test$plusargs("sequential_lines");
+  if (!$value$plusargs("read_agents=%d", read_agents)) read_agents = NUM_AGENTS;
+  if (per_agent < 1 || per_agent > IO_SLOTS || read_agents < 1 || read_agents > NUM_AGENTS) begin
+    test_error($sformatf("+reads_per_agent=%0d or +read_agents=%0d out of range", per_agent, read_agents));
+    return;
+  end
+  settle();
+
+  // Memory and fabric of the throughput figure: R without gaps, credits back at once
+  u_mem.pace_pct = 0;
+  u_mem.stall_pct = 20;
+  u_fabric.credit_delay_max = 0;
+
+  // Let every agent keep its reads outstanding and every CA keep its lines
+  for (int agent = 0; agent < NUM_CA; agent++) begin
+    ca_entry_limit[agent] = CA_CACHE_ENTRIES;
+    if (ca_slot_limit[agent] < per_agent) ca_slot_limit[agent] = per_agent;
+  end
+  for (int io = 0; io < NUM_IO; io++) io_slot_limit[io] = IO_SLOTS;
+
+  // Leave latency unbounded here, because the 2,000-cycle bound belongs to the sharing figure and not to this load
+  for (int agent = 0; agent < NUM_AGENTS; agent++) u_checker.latency_free[agent] = 1'b1;
+  $display("INFO perf_mem_rate_oversub: %0d agents keep %0d reads each outstanding, %0d in all", read_agents,
+           per_agent, read_agents * per_agent);
+
+  // Start the readers, agents 0 up with +read_agents
+  random_stop = 1'b0;
+  for (int agent = 0; agent < read_agents; agent++) begin
+    for (int thread = 0; thread < per_agent; thread++) begin
+      fork
+        automatic int reader = agent;
+        automatic int worker = thread;
+        automatic int threads = per_agent;
+        automatic logic in_order = sequential;
+        rate_mem_worker(reader, worker, threads, in_order);
+      join_none
+    end
+  end
+
+  // Count DAT_OUT lines, retries and grants over the window
+  repeat (RATE_MEM_WARM_CYCLES) @(posedge clk);
+  beats_start   = data_beats;
+  retries_start = retries;
+  grants_start  = rate_grants;
+  reads_sum_start = rate_reads_sum;
+  rate_reads_worst = 0;
+  repeat (RATE_MEM_WINDOW_CYCLES) @(posedge clk);
+  rate = real'(data_beats - beats_start) / 2.0 / real'(RATE_MEM_WINDOW_CYCLES);
+  window_retries = retries - retries_start;
+  window_grants = rate_grants - grants_start;
+  $display("INFO perf_mem_rate_oversub: %0d lines, %0d retries and %0d grants in %0d cycles",
+           (data_beats - beats_start) / 2, window_retries, window_grants, RATE_MEM_WINDOW_CYCLES);
+  $display("INFO perf_mem_rate_oversub: AXI reads in flight %0.1f on average, at most %0d, of 64 IDs",
+           real'(rate_reads_sum - reads_sum_start) / real'(RATE_MEM_WINDOW_CYCLES), rate_reads_worst);
+
+  // Drain
+  random_stop = 1'b1;
+  wait fork;
+  wait_idle(20000);
+  $display("FIGURE mem_oversub_retries %0d", window_retries);
+  $display("FIGURE mem_oversub_credit_grants %0d", window_grants);
+  $display("FIGURE mem_oversub_worst_latency_cycles %0d", worst_latency);
+  report_figure("mem_oversub_read_lines_per_cycle", rate, 0.45, 1'b1);
+endtask

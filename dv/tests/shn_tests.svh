@@ -859,6 +859,12 @@ task automatic run_test(input string name);
         test_perf_hit_rate_one_bank();
       join
     end
+    "perf_mem_rate_oversub": begin
+      watchdog_cycles = 100000;
+      fork
+        test_perf_mem_rate_oversub();
+      join
+    end
     "perf_fwd_latency": begin
       watchdog_cycles = 300000;
       fork
