@@ -333,8 +333,7 @@ Top-level tests
    * - ``bank_queue_full``
      - 134
      - every CA writes and then reads lines of one filter bank at once, so
-       that a full bank write queue holds a waiting lookup at the pipeline
-       input
+       that the bank is read and written in the same cycle
    * - ``park_release_invalid``
      - 135
      - an I/O write invalidates the reserved way's line before the reserving
@@ -745,11 +744,9 @@ test reads the walker's wait counter in the cycle in which each operation
 takes its slot. Every operation on sets 0 to 47 must visit them in order,
 take its slot with the counter at its full count of 63, and come at least 64
 cycles after the previous one. The walker alone may refuse waiting requests
-in at most one cycle for each operation. A cycle in which a bank write queue
-also holds the pipeline input is not counted, because requests lose that
-slot to the queue. The rate at which requests leave the buffers during the
-scrub must be at least 63/64 of the rate before it, less 0.02. The
-first-error log must hold code 1 from source 3 in set 0,
+in at most one cycle for each operation. The rate at which requests leave
+the buffers during the scrub must be at least 63/64 of the rate before it,
+less 0.02. The first-error log must hold code 1 from source 3 in set 0,
 ``IRQ_STATUS.SF_SBE`` must be set, and the occupancy registers must match
 the reference model at the end.
 
@@ -924,16 +921,20 @@ whose retry engine never ages a head under a third. The runs gave:
      - no error reported at a full count. The test failed on the count, the
        log, the source and the interrupt.
 
-``maint_wait_full`` ran on a build of this tree and on builds of two copies
-of it, each of which changes only the assignment of the walker's urgent
-signal in ``shn_sf_walk.sv``. The first copy keeps requests refused in the
-cycle in which the operation takes its slot, as the RTL did before this
-release, so requests are refused in two cycles for each operation. The
-second copy never takes a slot ahead of requests. Every run used seed 132,
-and each one's traffic left the request buffers at 0.911 requests a cycle
-before the scrub, with no request chained or retried. The two copies were
-taken before the latest change to the IO agent model, and this tree gave the
-same counts before and after that change.
+``maint_wait_full`` ran on a build of the tree in which each filter bank was a
+one-port RAM with a write queue, and on builds of two copies of it, each of
+which changes only the assignment of the walker's urgent signal in
+``shn_sf_walk.sv``. The first copy keeps requests refused in the cycle in
+which the operation takes its slot, as the RTL did before this release, so
+requests are refused in two cycles for each operation. The second copy never
+takes a slot ahead of requests. Every run used seed 132, and each one's
+traffic left the request buffers at 0.911 requests a cycle before the scrub,
+with no request chained or retried. The two copies were taken before the
+latest change to the IO agent model, and that build gave the same counts
+before and after that change. A full write queue then also held the pipeline
+input, and the walker's refusals were counted only in cycles without that
+hold. The test has not been rerun since the banks took a write port and the
+hold was removed.
 
 .. list-table::
    :header-rows: 1
@@ -941,12 +942,11 @@ same counts before and after that change.
 
    * - Build
      - Result
-   * - this tree
+   * - one-port banks
      - passed. The 48 corrections took 3,328 cycles (69.3 a set), each
        operation took its slot at the full count of 63, in set order, and
        requests left the buffers at 0.916 a cycle during the scrub. The
-       walker alone refused waiting requests in 48 cycles, and in 2 more
-       urgent cycles a bank write queue also held the input.
+       walker alone refused waiting requests in 48 cycles.
    * - refused in the take cycle
      - failed on the refusal count. The 48 corrections took 3,328 cycles,
        every operation took its slot at the full count, and requests left
@@ -2579,9 +2579,10 @@ do not name fails it too. The last column gives the tests that reached each
 point in the run given under Results, those with the most hits first. The
 tests from ``bank_queue_full`` to ``pool_vector_bypass`` were added after
 that run, and the points they reach are given from runs of those tests alone
-with ``COVERAGE=1``. ``cov_sf_queue_full_hold`` is given from the count that
-``bank_queue_full`` keeps of the held cycles in which a lookup waits, which
-are a subset of the cycles that the point counts.
+with ``COVERAGE=1``. All of these runs were made while each filter bank was a
+one-port RAM with a two-entry write queue, and they have not been repeated
+since the banks took a write port. In them ``cov_sf_bypass_queue`` counted
+rows taken from a write queue.
 
 .. list-table:: Corner cases of the requirements
    :header-rows: 1
@@ -2623,14 +2624,12 @@ are a subset of the cycles that the point counts.
      - HP2 takes the row that HP4 writes to the same set
      - ``rand_sharing``, ``rand_cfg_rewrite``, ``cc_pool_exhaust`` and 19 more
    * - ``cov_sf_bypass_queue``
-     - HP2 takes the row from a bank write queue
+     - HP2 takes the row from a bank's write register, or the row that the
+       bank wrote in the cycle before
      - ``rand_sharing``, ``rand_cfg_rewrite``, ``cc_pool_exhaust`` and 17 more
    * - ``cov_sf_bypass_hp3``
      - HP3 takes HP4's update of its set
      - ``rand_sharing``, ``rand_cfg_rewrite``, ``cc_pool_exhaust`` and 20 more
-   * - ``cov_sf_queue_full_hold``
-     - the pipeline input is held while HP4 may push into a full bank write queue
-     - ``bank_queue_full``
    * - ``cov_sf_replay_no_victim``
      - a miss is replayed because its partition has no victim entry
      - ``dir_victim_kept_entry``
@@ -2661,16 +2660,10 @@ are a subset of the cycles that the point counts.
      - a pool read takes the vector written in the cycle before (same-index bypass)
      - none (cannot be reached, see below)
 
-``cov_sf_queue_full_hold`` counts every cycle in which the input is held. The
-tracker raises its lookup valid only in a cycle in which the filter is ready,
-so the filter itself never sees a held lookup. ``bank_queue_full`` therefore
-counts the held cycles in which a new request or a woken tracker waits in the
-tracker, and fails when there are none. In its run on this tree it counted
-1,474 such cycles, and the same count was zero in ``pool_vector_bypass``. On a
-copy whose RTL never holds the input, ``bank_queue_full`` stopped at the first
-lookup that met a held bank read (``shn_sf_checker``). With assertions off it
-read stale data, two CAs held one line in M or E, and it did not finish
-within 600 seconds.
+``bank_queue_full`` fills one filter bank with row writes. It counts the
+cycles in which HP1 reads a bank while the bank's write port writes a row,
+and fails when there are none. It also checks every value read and the
+state of each line in every CA after each round.
 
 ``cov_fmp_read_bypass`` cannot be reached from the pipeline. A pool read in
 HP3 and a pool write in HP4 name one vector only when both lookups use one
