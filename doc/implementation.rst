@@ -504,7 +504,10 @@ reservation (release 1.0 itself gave 797,519 cells, 219,035 um2 and 74.0 ps
 of setup slack, commit e014adc, the first with stashing, 846,423 cells and
 124.8 ps, and commit 53dc181 848,225 cells and 124.8 ps), and the gate-test
 figures by ``make pnr_netlist`` (see
-Gate-level tests). The layout figures are in Unit layout results.
+Gate-level tests). The layout figures are in Unit layout results. Every
+synthesis and layout figure in this document was measured while each filter
+bank was a one-port RAM (``shn_ram_1p``) with a two-entry write queue, and
+none has been rerun since the banks became one-read one-write arrays.
 
 .. list-table:: Results
    :header-rows: 1
@@ -631,6 +634,7 @@ the filter pipeline's cycle behaviour.
 The table gives the worst slack of each family, at WC before placement, in
 the first netlist and in the netlist of this release. In the latter every
 endpoint meets, with 74.0 ps at the worst, so every family is marked met.
+Both netlists had the one-port filter banks.
 
 .. list-table:: Setup slack by path family (``make synth``, WC)
    :header-rows: 1
@@ -662,8 +666,9 @@ endpoint meets, with 74.0 ps at the worst, so every family is marked met.
        budget (now registered, behind one wait state)
      - not listed
      - met
-   * - Filter bank write queue rows, behind the pool read, its SECDED decode
-       and the transition table in HP4
+   * - Filter bank write queue rows of the one-port bank (now the write
+       register), behind the pool read, its SECDED decode and the
+       transition table in HP4
      - -624 ps
      - met
    * - Tracker error events
@@ -1293,7 +1298,7 @@ kept modules below it.
      - Cells
      - Kept modules inside
      - Laid out
-   * - ``shn_sf_bank``, each of 4
+   * - ``shn_sf_bank``, each of 4 (one-port bank)
      - 32,064
      - ``shn_ram_1p`` (5,208 cells with 44 ``fakeram7_64x28``),
        ``shn_sf_row_enc`` (8,836)

@@ -414,22 +414,15 @@ testbench as well.
        is no longer a copy, although it still answers snoops until the
        answer arrives.
    * - Row bypass
-     - The queued writes are searched at HP2, one clock after the RAM read.
-       A queue does not drain in the clock in which its bank is read, so
-       every row written before the read is in the RAM or still queued at
-       HP2, and every later row is the HP4 result that HP2 or HP3 takes from
-       the bypass.
-   * - Bank hold
-     - A full queue drains in every clock in which its bank is not read, so
-       it can only overflow when HP4 pushes a row while HP1 reads the bank.
-       A lookup accepted now reads its bank one clock later, when the lookup
-       now in HP3 is in HP4. The input is therefore held while HP3 holds a
-       lookup of a bank whose queue may be full in the next clock, counting
-       this clock's HP4 write as made and HP1's read as stopping the drain.
-       The RTL uses HP4's bank rather than its decision to write, which comes
-       late in the clock. The run ``pipe_any_bank_hold`` checks the wider
-       rule, in which any queue that may be full holds the input
-       (``HOLD_ON_HP4_BANK=false``).
+     - Each bank is a one-read one-write RAM. The HP4 row goes into the
+       bank's one-entry write register and is written in the next clock,
+       whatever the read port does, so the input is never held for a bank
+       write. A read in the clock of a write to the same row may return the
+       old word, so the bank keeps a copy of the row that it wrote in the
+       last clock. HP2, one clock after the RAM read, takes the HP4 result
+       of its clock, else the write register, else that copy, else the RAM
+       read. Every row written before the clock of the read is in the RAM,
+       and every later row is in one of the three.
    * - Victim line
      - Lookups in HP1 to HP3 whose line equals a victim created at HP4 are
        replayed behind that victim, and so is a lookup accepted in that
@@ -438,9 +431,9 @@ testbench as well.
    * - Victim entry
      - A miss that needs a victim while the victim entry is taken replays at
        HP4 and writes nothing.
-   * - Queue push and drain
-     - A bank queue can drain its oldest row and take the HP4 row in the same
-       clock.
+   * - Write register
+     - The write register can write its row and take the next HP4 row in
+       the same clock.
    * - Final line
      - A write's line is final in the data buffer once it is merged and
        every CA that the write invalidated has answered. The early wake and

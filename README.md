@@ -256,8 +256,8 @@ is known. The release has these open points:
   (commit f0c4ff4, 1.6 ps of setup slack there) predates the fix of its
   response collection, and its detailed route was stopped when that fix
   was found. `shn_trk` and `shn_sf` do not fit in memory whole, so they are
-  laid out by kept module. Of those, `shn_sf_row_dec` and `shn_sf_bank` have
-  global routes only, and `shn_trk_admit`, `shn_trk_seq` and `shn_trk_cam`
+  laid out by kept module. Of those, `shn_sf_row_dec` and `shn_sf_bank` (in
+  its one-port form) have global routes only, and `shn_trk_admit`, `shn_trk_seq` and `shn_trk_cam`
   have not run. The units' own logic (19,209 and 42,390 cells) exists only
   inside the whole unit and is not laid out. One detailed router (up to
   13.7 GB) or one testbench verilation (near 14 GB) fits at a time, which
