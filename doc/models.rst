@@ -184,31 +184,32 @@ Trackers and the victim entry end between clocks at any time.
    * - Banks
      - 2, one set each
    * - Ways
-     - 1 per set, 2 in the bank hold runs
+     - 1 per set, 2 in ``pipe_two_ways``
    * - Lines
-     - 3, two of them in set 0 (4, three in set 0, in the bank hold runs)
+     - 3, two of them in set 0 (4, three in set 0, in ``pipe_two_ways``)
    * - Trackers
      - 3
-   * - Write queue
-     - 2 entries per bank, 1 in the bank hold runs
+   * - Bank write port
+     - a one-entry write register and the copy of the row written in the
+       last clock, per bank
    * - Row versions
-     - 2, 1 in the bank hold runs (four lines with two did not finish within
-       five minutes)
+     - 2
    * - Victim entries
      - 1
    * - Pool
      - 1 vector, read at HP3, written at HP4, with the same-index bypass
 
 An accepted lookup is registered and reaches HP1 in the next clock, where it
-reads the row from its bank. HP2 takes the newest copy of the row from the same-set
-bypass (the HP4 result of the same clock, then the queued writes, newest
-first, then the RAM read). HP3 takes the HP4 result of the same clock again,
-compares tags, forms the busy-way mask from the tracker records, the HP4
-lookup and the tags of the HP1 and HP2 lookups, and picks the victim way.
-HP4 writes the whole row into the bank queue, moves an evicted line into the
-victim entry and records the tracker's set and way. A queued write drains in
-a clock when HP1 does not read its bank. The input is held while the queue of
-HP3's bank may be full in the next clock, when that lookup writes at HP4.
+reads the row from its bank. HP2 takes the newest copy of the row from the
+same-set bypass (the HP4 result of the same clock, then the bank's write
+register, then the row that the bank wrote in the last clock, then the RAM
+read). HP3 takes the HP4 result of the same clock again, compares tags, forms
+the busy-way mask from the tracker records, the HP4 lookup and the tags of
+the HP1 and HP2 lookups, and picks the victim way. HP4 puts the whole row
+into the bank's write register, moves an evicted line into the victim entry
+and records the tracker's set and way. The register is written into the RAM
+in the next clock whatever the read port does, and a read in that clock
+returns the old word. The input is never held for a bank write.
 
 The RTL does not switch HP3 to the HP4 result. It compares and chooses on the
 row as read and takes HP4's update as way masks, which is exact only while
@@ -221,12 +222,15 @@ The properties are:
 * the lookup at HP4 decides from a row equal to the abstract set;
 * HP3 holds the same row as HP4 when both have a lookup of one set, and HP4
   never changes the way that HP3 hits;
-* the newest queued row, or the RAM when the queue is empty, equals the
+* the write register, or the RAM when the register is empty, equals the
   abstract set;
 * HP4 uses a pool vector equal to the abstract one;
 * when a victim is created, no tracker is active on its line and no lookup of
-  its line is in HP1 to HP3 or accepted in that clock;
-* no bank write queue overflows.
+  its line is in HP1 to HP3 or accepted in that clock.
+
+Two cover properties make the runs reach the write port: HP1 reads a bank in
+the clock in which the bank writes its row, and, with two ways, a bank writes
+rows in two consecutive clocks.
 
 Stash model
 -----------
@@ -448,18 +452,19 @@ testbench as well.
 Results
 -------
 
-The figures below were produced by one ``make model`` run of the fifteen
-message and pipeline runs, one after another, with rumur v2025.02.02 (Debian
-package 2025.02.02-1) and gcc 12.4.0, on the specification of this release.
-The machine has 8 cores and was also running testbench builds, a synthesis and layouts, at a load average
-between 6 and 15. Every run gave its expected verdict within its five-minute
-limit, and the target printed ``model: PASS``. The time is the checker's own,
-without the translation and the C compile. The whole target took 28 minutes,
-about 20 of them in the translation and the compile. For a counterexample run,
-the states are those explored before the error, and their number varies from
-run to run with the order in which the two threads explore. Settings are
-listed in Message model runs for the message model and in ``model/run.sh`` for
-the pipeline model. The models were not changed for this release. Its
+The message model figures below were produced by one ``make model`` run of the
+nine message runs and the six pipeline runs of the one-port bank, one after
+another, with rumur v2025.02.02 (Debian package 2025.02.02-1) and gcc 12.4.0,
+on the specification of this release. The machine has 8 cores and was also
+running testbench builds, a synthesis and layouts, at a load average between 6
+and 15. Every run gave its expected verdict within its five-minute limit, and
+the target printed ``model: PASS``. The time is the checker's own, without the
+translation and the C compile. The whole target took 28 minutes, about 20 of
+them in the translation and the compile. For a counterexample run, the states
+are those explored before the error, and their number varies from run to run
+with the order in which the two threads explore. Settings are listed in
+Message model runs for the message model and in ``model/run.sh`` for the
+pipeline model. The message model was not changed for this release. Its
 admission and retry changes (the drop at a full pending retry count, the agent
 rule that an agent resends its oldest retried request first, and the admission
 rules of design review rows 19 to 22) are not in the message model, which
@@ -509,30 +514,45 @@ admits a request whenever a tracker is free and has one tracker in
      - 108,661
      - 7 s
      - counterexample, as expected
+
+The five runs of the pipeline model of the one-read one-write bank were
+measured in one run of ``model/run.sh`` given their names, with the same
+rumur and gcc, at a load average near 10 on the 8-core machine. Every run
+gave its expected verdict within its five-minute limit, both cover
+properties were reached, and the script printed ``model: PASS``. The
+translation and C compile took a few seconds per run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - States
+     - Time
+     - Verdict
    * - ``pipe``
-     - 86,429
-     - 2 s
+     - 138,319
+     - 1 s
      - pass
    * - ``pipe_no_victim_replay``
-     - 524
+     - 599
      - under 1 s
      - counterexample, as expected
-   * - ``pipe_drain_in_hp2``
-     - 1,989
+   * - ``pipe_search_in_hp3``
+     - 4,819
      - under 1 s
      - counterexample, as expected
-   * - ``pipe_bank_hold``
-     - 563,752
-     - 28 s
+   * - ``pipe_no_written_row``
+     - 848
+     - under 1 s
+     - counterexample, as expected
+   * - ``pipe_two_ways``
+     - 7,511,381
+     - 209 s
      - pass
-   * - ``pipe_any_bank_hold``
-     - 357,688
-     - 17 s
-     - pass
-   * - ``pipe_no_bank_hold``
-     - 1,436
-     - under 1 s
-     - counterexample, as expected
+
+``pipe_two_ways`` is the longest run of the models and is close to its
+limit. It took 192 s and 208 s in two earlier runs of the same model text
+without the cover properties, at a similar load.
 
 The eight runs of the stash model were measured later, in one run of
 ``model/run.sh`` (the script behind ``make model``) given their names, with
@@ -591,8 +611,9 @@ list the target failed "filter lists every holder" after 889 states.
      - 1 s
      - counterexample, as expected
 
-All 23 runs of ``model/run.sh`` were later run together in one ``make
-model``, on commit d478298, whose models are those of the runs above, with
+All 23 runs of ``model/run.sh`` of that time were later run together in one
+``make model``, on commit d478298, whose message and stash models are those
+of the runs above and whose pipeline model still had the one-port bank, with
 the same rumur and gcc. Every run gave its expected verdict, the
 longest (``stash_target``) took 75 s of checking, and the target printed
 ``model: PASS`` after 33 minutes, most of them in the translations and
@@ -637,23 +658,22 @@ reproduce them at the top level are listed by name.
        its hazard check does not see the victim.
      - victim line
      - ``victim_line_race`` (not yet written)
-   * - ``SEARCH_AT_HP2=false``, ``DRAIN_AFTER_HP2=false`` (the queues
+   * - ``SEARCH_AT_HP2=false`` (the write register and the written copy
        searched at HP3)
-     - Line 0 misses and HP4 queues its row. Line 1 of the same set reads the
-       RAM at HP1 before the row is written. One clock later the bank is
-       idle and the row drains. At HP3 line 1 finds neither the queued row
-       nor the new RAM contents, and HP4 would overwrite line 0's entry.
+     - Line 0 misses and HP4 puts its row into the write register. A lookup
+       of line 1, in the same set, is accepted in that clock and reads the
+       bank at HP1 in the next clock, in which the row is written, so it
+       gets the old word. When line 1 reaches HP3 the register is empty and
+       the copy no longer holds line 0's row, so line 1 sees an empty row
+       and HP4 would overwrite line 0's entry.
      - row bypass
-     - ``bypass_drain_race`` (not yet written)
-   * - ``HOLD_INPUT=false``, two ways, one-entry queues, four lines
-     - Lines 0 and 1 of set 0 are accepted in consecutive clocks and miss
-       into different ways. In the clock in which line 0's row is queued at
-       HP4, a lookup of line 2, the third line of set 0, is accepted. It
-       reads the bank in the next clock, in which line 1's HP4 pushes its
-       row, so the full queue cannot drain.
-     - bank hold
-     - none at the top level. The filter checker asserts in every test that
-       no write queue overflows.
+     - ``bypass_write_race`` (not yet written)
+   * - ``KEEP_WRITTEN_ROW=false``
+     - The same trace, with the search at HP2. When line 1 reaches HP2 the
+       row has left the write register, so HP2 keeps the old word.
+     - row bypass
+     - none at the top level. The ``sf`` unit test fails on seed 1 without
+       the copy, at cycle 62 (an install finds its own line in the filter).
    * - ``EVICT_BUFFER_CLEAN=false``, ``REQUESTS_IN_FLIGHT=2``,
        ``ERRORS=true``, one line
      - Agent 1 reads the line (E) and sends an Evict. Agent 2's read, looked
@@ -746,19 +766,16 @@ with no move that changes it, so a request that waits forever while other
 agents keep working is not found.
 
 The pipeline model leaves out the PLRU bits (every idle way may be picked,
-which covers every PLRU state), partitions and way masks, SECDED,
-maintenance operations, the speculative memory read, chained successors (a
-tracker that ends later covers a successor that inherits its way) and the
-starvation reservation of a set. With one way per set, the busy-way mask has
-a single bit. Two lookups of one set in the pipeline then never both write a
-row, and no queue of two entries ever fills (an added invariant that a queue
-is never full held over the whole ``pipe`` run before the input register was
-added), so the bank hold is checked only in the runs with two ways and
-one-entry queues. Since the input register, an overflow needs three lookups
-of one bank in flight, so those runs have four lines, three of them in set 0. Because lookups of one
-line are never back to back and a newly allocated vector is written without
-being read, the pool's same-index bypass is never used in the model, so the
-pool property is met without it.
+which covers every PLRU state), partitions and way masks, SECDED, maintenance
+operations, the speculative memory read, chained successors (a tracker that
+ends later covers a successor that inherits its way) and the starvation
+reservation of a set. With one way per set, the busy-way mask has a single
+bit. Two lookups of one set in the pipeline then never both write a row, so a
+bank never writes in two consecutive clocks. ``pipe_two_ways`` has two ways
+and four lines, three of them in set 0, so that it does. Because lookups of
+one line are never back to back and a newly allocated vector is written
+without being read, the pool's same-index bypass is never used in the model,
+so the pool property is met without it.
 
 The stash model leaves out the ``txn`` values (the take answer's ``txn`` of
 design review row S4 is left to a directed test), the stash field checks and

@@ -40,10 +40,9 @@ runs=(
   "stash_offer_in_transient|shn_stash.m|TRACKER_COUNT=3 CA_REQUESTS=1 SEND_PLAIN=false SEND_RD_UNIQUE=false SEND_WRITE_BACK=false SILENT_STORE=false SEND_EVICT=false TRANSIENT_DECLINES=false|stash offer reaches a CA in the stash transient state"
   "pipe|shn_pipe.m||pass"
   "pipe_no_victim_replay|shn_pipe.m|VICTIM_LINE_REPLAY=false|victim of a line with a lookup in HP1 to HP3"
-  "pipe_drain_in_hp2|shn_pipe.m|SEARCH_AT_HP2=false DRAIN_AFTER_HP2=false|HP4 decides from a stale row"
-  "pipe_bank_hold|shn_pipe.m|WAY_COUNT=2 QUEUE_DEPTH=1 LINE_COUNT=4 VERSION_COUNT=1|pass"
-  "pipe_any_bank_hold|shn_pipe.m|WAY_COUNT=2 QUEUE_DEPTH=1 LINE_COUNT=4 VERSION_COUNT=1 HOLD_ON_HP4_BANK=false|pass"
-  "pipe_no_bank_hold|shn_pipe.m|WAY_COUNT=2 QUEUE_DEPTH=1 LINE_COUNT=4 VERSION_COUNT=1 HOLD_INPUT=false|bank write queue overflow"
+  "pipe_search_in_hp3|shn_pipe.m|SEARCH_AT_HP2=false|HP4 decides from a stale row"
+  "pipe_no_written_row|shn_pipe.m|KEEP_WRITTEN_ROW=false|HP4 decides from a stale row"
+  "pipe_two_ways|shn_pipe.m|WAY_COUNT=2 LINE_COUNT=4|pass"
 )
 
 failed=0

@@ -5,22 +5,18 @@ const
   SET_COUNT: 2;
   WAY_COUNT: 1;
   TRACKER_COUNT: 3;
-  QUEUE_DEPTH: 2;
   VERSION_COUNT: 2;
 
   -- Pipeline rules under test, set by the run script
   VICTIM_LINE_REPLAY: true;
   SEARCH_AT_HP2: true;
-  DRAIN_AFTER_HP2: false;
-  HOLD_INPUT: true;
-  HOLD_ON_HP4_BANK: true;
+  KEEP_WRITTEN_ROW: true;
 
 type
   LineId: 0..LINE_COUNT - 1;
   SetId: 0..SET_COUNT - 1;
   WayId: 0..WAY_COUNT - 1;
   TrackerId: 0..TRACKER_COUNT - 1;
-  QueueCount: 0..QUEUE_DEPTH;
   Version: 0..VERSION_COUNT - 1;
   Stage: 1..4;
 
@@ -53,15 +49,18 @@ type
     way: WayId;
   end;
 
-  Queue: record
-    count: QueueCount;
-    row: array [0..QUEUE_DEPTH - 1] of Row;
+  -- Write register and the copy of the row written in the last clock
+  Bank: record
+    pending_valid: boolean;
+    pending_row: Row;
+    written_valid: boolean;
+    written_row: Row;
   end;
 
 var
   stage: array [Stage] of Lookup;
   ram: array [SetId] of Row;
-  queue: array [SetId] of Queue;
+  bank: array [SetId] of Bank;
   truth: array [SetId] of Row;
   tracker: array [TrackerId] of TrackerEntry;
   victim_busy: boolean;
@@ -106,39 +105,6 @@ begin
   return exists t: TrackerId do tracker[t].phase = TRK_FREE end;
 end;
 
--- Queue length of a set's bank in the next clock if HP4 writes now
--- HP1 reads its bank now, and HP4's write counts as made.
-function NextCount(s: SetId): 0..QUEUE_DEPTH + 1;
-var count: 0..QUEUE_DEPTH + 1;
-begin
-  count := queue[s].count;
-  if count > 0
-     & !(stage[1].valid & SetOf(stage[1].line) = s)
-     & !(DRAIN_AFTER_HP2 & stage[2].valid & SetOf(stage[2].line) = s) then
-    count := count - 1;
-  end;
-  if stage[4].valid & SetOf(stage[4].line) = s then
-    count := count + 1;
-  end;
-  return count;
-end;
-
--- A lookup accepted now reads its bank in the next clock, when HP3's lookup is in HP4
--- The input is held while the queue of HP3's bank may be full then, or while any queue may be
--- full without HOLD_ON_HP4_BANK.
-function InputHeld(l: LineId): boolean;
-begin
-  if !HOLD_INPUT then
-    return false;
-  end;
-  if HOLD_ON_HP4_BANK then
-    return exists s: SetId do
-             NextCount(s) >= QUEUE_DEPTH & stage[3].valid & SetOf(stage[3].line) = s
-           end;
-  end;
-  return exists s: SetId do NextCount(s) >= QUEUE_DEPTH end;
-end;
-
 function ReplayReady(t: TrackerId): boolean;
 begin
   return tracker[t].phase = TRK_REPLAY & !victim_busy;
@@ -174,17 +140,18 @@ var hp4: Lookup;
     pool_in: Version;
     pool_read: Version;
     hp1_reads: boolean;
-    hp1_bank: SetId;
+    hp1_row: Row;
 begin
   update_valid := false;
   created_victim := false;
   entering := enter;
 
   -- HP1 reads its bank even when its lookup is marked for replay below
+  -- A read in the clock of a write to the same row returns the old word.
   hp1_reads := stage[1].valid;
-  undefine hp1_bank;
+  undefine hp1_row;
   if hp1_reads then
-    hp1_bank := SetOf(stage[1].line);
+    hp1_row := ram[SetOf(stage[1].line)];
   end;
   undefine update_row;
   undefine update_set;
@@ -271,10 +238,11 @@ begin
       end;
     end;
     if !SEARCH_AT_HP2 then
-      for i: 0..QUEUE_DEPTH - 1 do
-        if i < queue[s3].count then
-          view := queue[s3].row[i];
-        end;
+      if KEEP_WRITTEN_ROW & bank[s3].written_valid then
+        view := bank[s3].written_row;
+      end;
+      if bank[s3].pending_valid then
+        view := bank[s3].pending_row;
       end;
     end;
     if update_valid then
@@ -399,11 +367,15 @@ begin
     end;
   end;
 
-  -- HP2: take the HP4 row of this clock, else the newest queued row, else the RAM read
+  -- HP2: take the HP4 row of this clock, else the write register, else the row written in the
+  -- last clock, else the RAM read
   if SEARCH_AT_HP2 & stage[2].valid then
     s2 := SetOf(stage[2].line);
-    if queue[s2].count > 0 then
-      stage[2].row := queue[s2].row[queue[s2].count - 1];
+    if KEEP_WRITTEN_ROW & bank[s2].written_valid then
+      stage[2].row := bank[s2].written_row;
+    end;
+    if bank[s2].pending_valid then
+      stage[2].row := bank[s2].pending_row;
     end;
     if update_valid then
       if update_set = s2 then
@@ -412,37 +384,30 @@ begin
     end;
   end;
 
-  -- Drain one queued write per bank that is not read
+  -- Write each bank's pending row whatever its read port does, and keep a copy
   for s: SetId do
-    if queue[s].count > 0
-       & !(hp1_reads & hp1_bank = s)
-       & !(DRAIN_AFTER_HP2 & stage[2].valid & SetOf(stage[2].line) = s) then
-      ram[s] := queue[s].row[0];
-      for i: 0..QUEUE_DEPTH - 1 do
-        if i + 1 < queue[s].count then
-          queue[s].row[i] := queue[s].row[i + 1];
-        end;
-      end;
-      queue[s].count := queue[s].count - 1;
-      undefine queue[s].row[queue[s].count];
+    undefine bank[s].written_row;
+    bank[s].written_valid := bank[s].pending_valid;
+    if bank[s].pending_valid then
+      ram[s] := bank[s].pending_row;
+      bank[s].written_row := bank[s].pending_row;
     end;
+    bank[s].pending_valid := false;
+    undefine bank[s].pending_row;
   end;
 
-  -- Queue the HP4 row write
+  -- Register the HP4 row for the write port
   if update_valid then
-    if queue[update_set].count = QUEUE_DEPTH then
-      error "bank write queue overflow";
-    end;
-    queue[update_set].row[queue[update_set].count] := update_row;
-    queue[update_set].count := queue[update_set].count + 1;
+    bank[update_set].pending_valid := true;
+    bank[update_set].pending_row := update_row;
   end;
 
-  -- Advance the stages, HP1 reads its bank
+  -- Advance the stages with HP1's read
   stage[4] := hp3;
   stage[3] := stage[2];
   stage[2] := stage[1];
   if stage[2].valid then
-    stage[2].row := ram[SetOf(stage[2].line)];
+    stage[2].row := hp1_row;
   end;
   ClearLookup(stage[1]);
   if entering then
@@ -466,8 +431,9 @@ begin
       ClearWay(ram[s][v]);
     end;
     truth[s] := ram[s];
-    undefine queue[s];
-    queue[s].count := 0;
+    undefine bank[s];
+    bank[s].pending_valid := false;
+    bank[s].written_valid := false;
   end;
   for t: TrackerId do
     undefine tracker[t];
@@ -494,7 +460,7 @@ ruleset v: WayId; p: boolean do
 
   ruleset t: TrackerId; l: LineId do
     rule "cycle with a new lookup"
-      !InputHeld(l) & tracker[t].phase = TRK_FREE & !LineBusy(l)
+      tracker[t].phase = TRK_FREE & !LineBusy(l)
       & (forall u: TrackerId do u < t -> tracker[u].phase != TRK_FREE end)
     ==>
     begin
@@ -504,7 +470,7 @@ ruleset v: WayId; p: boolean do
 
   ruleset t: TrackerId do
     rule "cycle with a replayed lookup"
-      ReplayReady(t) & !InputHeld(tracker[t].line)
+      ReplayReady(t)
     ==>
     begin
       Cycle(true, t, tracker[t].line, v, p);
@@ -534,14 +500,23 @@ end;
 
 -- Properties
 
--- Rows are written whole, so the newest queued row or else the RAM must match
-invariant "RAM and queues hold every filter update"
+-- Rows are written whole, so the write register or else the RAM must match
+invariant "RAM and write registers hold every filter update"
   forall s: SetId do
-    (queue[s].count = 0 -> ram[s] = truth[s])
-    & forall i: 0..QUEUE_DEPTH - 1 do
-        i + 1 = queue[s].count -> queue[s].row[i] = truth[s]
-      end
+    (bank[s].pending_valid -> bank[s].pending_row = truth[s])
+    & (!bank[s].pending_valid -> ram[s] = truth[s])
   end;
 
 invariant "pool RAM holds every vector update"
   pool_free | pool_ram = pool_truth;
+
+-- Coverage of the bank write port, so a run that never reaches it fails
+
+cover "HP1 reads a bank in the clock of its row write"
+  exists s: SetId do
+    bank[s].written_valid & stage[2].valid & SetOf(stage[2].line) = s
+  end;
+
+cover "a bank writes rows in consecutive clocks"
+  WAY_COUNT = 1
+  | exists s: SetId do bank[s].written_valid & bank[s].pending_valid end;
