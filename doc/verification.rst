@@ -1797,7 +1797,9 @@ Unit tests
    * - ``trk``
      - the tracker and the retry engine with a model of the home pipeline
        (admission, retry and grant, line chains, the stash refused after a
-       replay behind an error or sweep victim)
+       replay behind an error or sweep victim), and a second build at 32
+       trackers in which agents are moved one at a time under saturating
+       load with a minimum of 2 in every partition
    * - ``ioamo``
      - the tracker with the I/O stream unit, the atomic unit, the snoop
        unit's response collection and the data buffer (stream order,

@@ -48,6 +48,7 @@ module shn_trk_checker
     input logic [   AGENT_W-1:0]                             release_agent,
     input logic [    PART_W-1:0]                             release_part,
     input logic [ NUM_PARTS-1:0]                             first_pool_parts,
+    input logic [           1:0]                             first_pool_takes,
 
     // Occupancy for the registers
     input logic [NUM_PARTS-1:0][TRK_W:0] occupancy,
@@ -138,6 +139,7 @@ module shn_trk_checker
   logic                            taken_adds_up;
   logic                            covered;
   logic                            covered_last;
+  logic        [              1:0] first_pool_last;
   logic        [STABLE_CYCLES-1:0] cfg_same;
   logic                            stable;
   cfg_t                            cfg_last;
@@ -259,10 +261,12 @@ module shn_trk_checker
       cfg_same        <= '0;
       covered_last    <= 1'b0;
       at_minimum_last <= '0;
+      first_pool_last <= '0;
     end else begin
       cfg_same        <= {cfg_same[STABLE_CYCLES-2:0], cfg == cfg_last};
       covered_last    <= covered;
       at_minimum_last <= at_minimum;
+      first_pool_last <= first_pool_takes;
     end
     cfg_last <= cfg;
   end
@@ -335,10 +339,12 @@ module shn_trk_checker
 
   // Keep what is owed covered once it is
   // A raised minimum can leave more owed than is free, and admissions then may not cover it.
+  // A first tracker taken from the held ones because the rule refused a free one lowers its
+  // partition's count by one, so each such take may leave one more owed than is free.
   admission_covers_owed :
   assert property (@(posedge clk) disable iff (!rst_n) (stable && covered_last && $past(
       stable
-  )) |-> covered);
+  )) |-> (spendable - owed >= -int'(first_pool_last)));
 
   rsp_send_has_credit :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_send |-> (rsp_credits != '0));
@@ -680,6 +686,9 @@ bind shn_trk shn_trk_checker #(
                        << u_admit.grant_part)
                       | (NUM_PARTS'(u_admit.fresh_take && u_admit.fresh_pool
                                     && u_admit.fresh_views[u_admit.grant_accept].first) << u_admit.fresh_part)),
+    .first_pool_takes(2'(u_admit.grant_accept && u_admit.grant_first_pool)
+                      + 2'(u_admit.fresh_take && u_admit.fresh_pool
+                           && u_admit.fresh_views[u_admit.grant_accept].first)),
     .occupancy(occupancy),
     .occupancy_free(free_count),
     .rsp_credits(u_out.rsp_credits),

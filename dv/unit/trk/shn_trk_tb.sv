@@ -1,9 +1,11 @@
 // Tracker unit testbench
 
-module shn_trk_tb;
+module shn_trk_tb
   import shn_pkg::*;
+#(
+    parameter int unsigned TRACKERS = NUM_TRK
+);
 
-  localparam int unsigned TRACKERS = NUM_TRK;
   localparam int unsigned ERR_NO_RESERVATION = 0;
   localparam int unsigned ERR_BAD_REQUEST = 1;
   localparam int unsigned ERR_ACK = 2;
@@ -15,6 +17,7 @@ module shn_trk_tb;
   localparam int unsigned LONE_AGENT = 3;
   localparam int unsigned DRAIN_CYCLES = 20000;
   localparam int unsigned CFG_SETTLE_CYCLES = 6;
+  localparam int unsigned MOVES = 40;
 
   // Transaction progress
   localparam int unsigned T_QUEUED = 0;
@@ -150,8 +153,10 @@ module shn_trk_tb;
   longint                   cyc;
   int unsigned              errors;
   int unsigned              phase;
+  bit                       moved_only;
   bit                       generate_on;
   int unsigned              load_percent;
+  int unsigned              outstanding_limit;
   int unsigned              hold_ack_percent;
   bit                       credit_hold;
   int                       full_part;
@@ -181,6 +186,7 @@ module shn_trk_tb;
   int unsigned              stat_excess_judged;
   int unsigned              stat_first_free;
   int unsigned              stat_moved_first;
+  int unsigned              stat_first_held;
   int unsigned              stat_returned;
 
   // Line order and filter model
@@ -448,7 +454,7 @@ module shn_trk_tb;
     if ((chosen < 0) && (phase == 6) && (random_range(0, 1) == 0)) begin
       agent = LONE_AGENT;
     end
-    if (outstanding[agent] >= 24) begin
+    if (outstanding[agent] >= outstanding_limit) begin
       return;
     end
     key = key_of(agent, int'(next_txn[agent]));
@@ -767,6 +773,7 @@ module shn_trk_tb;
         if (pool_grant) begin
           model_pool[part]--;
           stat_pool_granted++;
+          stat_first_held += int'(first);
         end else begin
           model_free--;
         end
@@ -867,6 +874,7 @@ module shn_trk_tb;
           model_pool[part]--;
           model_held[agent][part]++;
           stat_pool_fresh++;
+          stat_first_held += int'(first);
         end else if (expect_admit) begin
           model_free--;
           model_held[agent][part]++;
@@ -1591,6 +1599,7 @@ module shn_trk_tb;
     credit_hold = 1'b0;
     full_part = 0;
     load_percent = 60;
+    outstanding_limit = 24;
     hold_ack_percent = 0;
     model_free = TRACKERS;
     model_pool = '{default: 0};
@@ -1605,6 +1614,7 @@ module shn_trk_tb;
     stat_excess_judged = 0;
     stat_first_free = 0;
     stat_moved_first = 0;
+    stat_first_held = 0;
     stat_returned = 0;
     stat_pool_held = 0;
     stat_pool_granted = 0;
@@ -1661,6 +1671,32 @@ module shn_trk_tb;
     @(negedge clk);
     rst_n = 1'b1;
 
+    // Run the moved-agent case alone, at a size where the trackers run out
+    moved_only = $test$plusargs("moved_agents");
+    if (moved_only) begin
+      phase = 7;
+      $display("[%0d] phase 7: minimum 2, one agent moved at a time under saturating load", cyc);
+      moved_agents();
+    end else begin
+      all_phases();
+    end
+
+    phase = 8;
+    @(negedge clk);
+    generate_on = 1'b0;
+    credit_hold = 1'b0;
+    look.ready  = 1'b1;
+    $display("[%0d] drain", cyc);
+    for (int count = 0; count < DRAIN_CYCLES; count++) begin
+      @(posedge clk);
+      if ((txns.size() == 0) && (request_queue.size() == 0)) begin
+        break;
+      end
+    end
+    finish_test();
+  end
+
+  task automatic all_phases();
     phase = 1;
     generate_on = 1'b1;
     $display("[%0d] phase 1: default configuration, colliding lines", cyc);
@@ -1704,21 +1740,7 @@ module shn_trk_tb;
     hold_ack_percent = 50;
     $display("[%0d] phase 6: one agent alone in its partition beside a minimum of 90", cyc);
     run_phase();
-
-    phase = 7;
-    @(negedge clk);
-    generate_on = 1'b0;
-    credit_hold = 1'b0;
-    look.ready  = 1'b1;
-    $display("[%0d] drain", cyc);
-    for (int count = 0; count < DRAIN_CYCLES; count++) begin
-      @(posedge clk);
-      if ((txns.size() == 0) && (request_queue.size() == 0)) begin
-        break;
-      end
-    end
-    finish_test();
-  end
+  endtask
 
   // Wait until every transaction has ended
   task automatic drain_all();
@@ -1767,6 +1789,35 @@ module shn_trk_tb;
     drain_all();
   endtask
 
+  // Move one agent at a time while every agent keeps its requests outstanding
+  // With a minimum of 2 and no tracker free, a moved agent's first tracker in its new
+  // partition can only come from the trackers held there.
+  task automatic moved_agents();
+    @(negedge clk);
+    configure(2);
+    generate_on = 1'b1;
+    credit_hold = 1'b0;
+    load_percent = 100;
+    outstanding_limit = 12;
+    hold_ack_percent = 0;
+    for (int move = 0; move < int'(MOVES); move++) begin
+      int agent;
+      int part;
+      int gap;
+      gap = random_range(50, 250);
+      for (int count = 0; count < gap; count++) begin
+        @(negedge clk);
+        look.ready = random_range(0, 19) != 0;
+      end
+      agent = random_range(0, NUM_AGENTS - 1);
+      part = (int'(cfg.agent_part[agent]) + random_range(1, NUM_PARTS - 1)) % NUM_PARTS;
+      cfg.agent_part[agent] = PART_W'(part);
+      cfg_changed_at = cyc;
+    end
+    repeat (500) @(negedge clk);
+    outstanding_limit = 24;
+  endtask
+
   task automatic run_phase();
     for (int count = 0; count < PHASE_CYCLES; count++) begin
       @(negedge clk);
@@ -1792,9 +1843,6 @@ module shn_trk_tb;
         "[%0d] admitted %0d retried %0d granted %0d completed %0d chained %0d replays %0d victims %0d",
         cyc, stat_admitted, stat_retried, stat_granted, stat_completed, stat_chained, stat_replays,
         stat_victims);
-    $display("lookups with the stash barred behind an error or sweep victim: %0d",
-             stat_stash_barred);
-    if (stat_stash_barred == 0) fail("no lookup re-entered with its stash barred");
     if (txns.size() != 0) begin
       fail($sformatf("%0d transactions never completed", txns.size()));
       foreach (txns[key]) begin
@@ -1833,6 +1881,42 @@ module shn_trk_tb;
              "home's free count %0d, model %0d at the end", u_dut.u_admit.free_count, model_free));
       end
     end
+    $display("admission: %0d first trackers of a partition taken from its held trackers",
+             stat_first_held);
+    if (moved_only) begin
+      if ((stat_first_held == 0) || (stat_paused == 0)) begin
+        fail("the run never moved an agent or took a first tracker from the held ones");
+      end
+    end else begin
+      check_phase_cases();
+    end
+    for (int bit_index = 0; bit_index < 7; bit_index++) begin
+      if (seen_err[bit_index] != want_err[bit_index]) begin
+        fail($sformatf(
+             "err_events[%0d]: %0d pulses, %0d expected",
+             bit_index,
+             seen_err[bit_index],
+             want_err[bit_index]
+             ));
+      end
+    end
+    $display(
+        "protocol errors injected: no reservation %0d, bad request %0d, ack %0d, write data %0d",
+        want_err[ERR_NO_RESERVATION], want_err[ERR_BAD_REQUEST], want_err[ERR_ACK],
+        want_err[ERR_WRITE_DATA]);
+    if (errors == 0) begin
+      $display("PASS shn_trk unit test");
+    end else begin
+      $display("FAIL shn_trk unit test: %0d errors", errors);
+    end
+    $finish;
+  endtask
+
+  // Check that the phases reached every admission case
+  task automatic check_phase_cases();
+    $display("lookups with the stash barred behind an error or sweep victim: %0d",
+             stat_stash_barred);
+    if (stat_stash_barred == 0) fail("no lookup re-entered with its stash barred");
     $display(
         "admission: %0d fresh requests retried behind a waiting agent, %0d ended trackers held for a partition, %0d grants and %0d fresh requests on them",
         stat_blocked, stat_pool_held, stat_pool_granted, stat_pool_fresh);
@@ -1858,26 +1942,6 @@ module shn_trk_tb;
     if (stat_own_decisive == 0) begin
       fail("no fresh request was held back by its agent's own retried ones alone");
     end
-    for (int bit_index = 0; bit_index < 7; bit_index++) begin
-      if (seen_err[bit_index] != want_err[bit_index]) begin
-        fail($sformatf(
-             "err_events[%0d]: %0d pulses, %0d expected",
-             bit_index,
-             seen_err[bit_index],
-             want_err[bit_index]
-             ));
-      end
-    end
-    $display(
-        "protocol errors injected: no reservation %0d, bad request %0d, ack %0d, write data %0d",
-        want_err[ERR_NO_RESERVATION], want_err[ERR_BAD_REQUEST], want_err[ERR_ACK],
-        want_err[ERR_WRITE_DATA]);
-    if (errors == 0) begin
-      $display("PASS shn_trk unit test");
-    end else begin
-      $display("FAIL shn_trk unit test: %0d errors", errors);
-    end
-    $finish;
   endtask
 
 endmodule
