@@ -85,7 +85,11 @@ module shn_trk_out_flat
     // DAT out channel
     output logic          dat_out_valid,
     output dat_out_flit_t dat_out_flit,
-    input  logic          dat_out_crd_rtn
+    input  logic          dat_out_crd_rtn,
+
+    // Credit returns beyond the initial count
+    output logic rsp_rtn_dropped,
+    output logic dat_rtn_dropped
 );
 
   shn_dbr_if dbr_bus ();
@@ -151,6 +155,8 @@ module shn_trk_out_flat
       .dat_out_valid  (dat_out_valid),
       .dat_out_flit   (dat_out_flit),
       .dat_out_crd_rtn(dat_out_crd_rtn),
+      .rsp_rtn_dropped(rsp_rtn_dropped),
+      .dat_rtn_dropped(dat_rtn_dropped),
       .dbr            (dbr_bus.user)
   );
 
