@@ -101,6 +101,7 @@ module shn_sf_bank
   logic        [ROW_INDEX_W-1:0] write_index;
   sf_row_t                       write_row;
   logic        [ ROW_CODE_W-1:0] write_code;
+  logic        [ROW_INDEX_W-1:0] ram_read_index;
 
   // Register the HP4 row for the write port
   always_ff @(posedge clk) begin
@@ -160,13 +161,18 @@ module shn_sf_bank
       .code(write_code)
   );
 
+  // Gate the read address with this bank's read
+  // The lookup's set reaches every macro of the four banks, so each bank drives its own address
+  // pins from a gate of its own. A shared net of about 300 pins misses the clock before buffering.
+  assign ram_read_index = read ? read_index : '0;
+
   shn_ram_1r1w #(
       .WIDTH(ROW_CODE_W),
       .DEPTH(ROWS)
   ) u_ram (
       .clk    (clk),
       .rd_en  (read),
-      .rd_addr(read_index),
+      .rd_addr(ram_read_index),
       .rd_data(read_code),
       .wr_en  (write),
       .wr_addr(write_index),
