@@ -3018,7 +3018,8 @@ directed tests.
    * - Cover point
      - Case
      - Settled in ``rand_sharing_stash`` seed 13 and ``rand_stash_cancel``
-       seed 205
+       seed 205, before the filter banks gained a write port (``make test``
+       now runs seed 207)
    * - ``cov_rand_stash_taken``
      - a stash is taken
      - 185

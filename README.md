@@ -161,8 +161,8 @@ newly poisoned way).
 | Data mismatches in random sharing with IO agents mixed in and half their writes stashing, seed 13, 10,035 transactions | 0 | 0 in 7,747 checked loads | rand_sharing_stash |
 | Worst request latency in the same run | at most 2,000 cycles | 1,301 cycles | rand_sharing_stash |
 | Stashes taken, declined, dropped and cancelled in the same run (258 stashing writes) | none given | 46.1%, 53.9%, 0%, 0% | rand_sharing_stash |
-| Stashes taken, declined, dropped and cancelled on four masked ways with lost tag words, seed 205, 4,000 transactions (274 stashing writes) | none given | 24.1%, 55.1%, 0%, 20.8% | rand_stash_cancel |
-| Cancels of the same run allowed by busy ways, and by a filter error alone | none given | 54 and 3 | rand_stash_cancel |
+| Stashes taken, declined, dropped and cancelled on four masked ways with lost tag words, seed 207, 4,000 transactions (271 stashing writes) | none given | 28.8%, 48.0%, 0.4%, 22.9% | rand_stash_cancel |
+| Cancels of the same run allowed by busy ways, and by a filter error alone | none given | 57 and 5 | rand_stash_cancel |
 | Data mismatches in random sharing with half the IO writes stashing, seeds 103 and 104 of 200,000 transactions each | 0 over 200,000 transactions | 0 in 311,607 checked loads | rand_sharing_stash (`make scale`) |
 | Worst request latency in the same runs | at most 2,000 cycles | 1,229 cycles | rand_sharing_stash (`make scale`) |
 | Stashes taken, declined, dropped and cancelled in the same runs (10,825 stashing writes) | none given | 45.6%, 54.4%, 0%, 0% | rand_sharing_stash (`make scale`) |
