@@ -117,20 +117,20 @@ that takes many minutes to compile.
 
 ## Measured results
 
-The rows without a make target were printed by `make test` (fixed seeds),
-and the `make coverage` rows by that target, in a rehearsal of `.ci/run` on
-a clean clone of commit a2247d6, and the same figures came out of the one on
-commit 24844c3 (see Known issues for how they ran). The rows
-marked `make scale`, `make synth` and `make pnr` by those targets
+The rows without a make target were printed by `make test` (fixed seeds) on
+commit bbf77b5, and the `make coverage` rows by that target on the same run's
+data, with the run of `rand_stash_cancel` seed 207 on the same build in
+place of seed 205, because `make test` runs seed 207 since (see Known
+issues). The rows marked
+`make scale`, `make synth` and `make pnr` come from those targets
 (`doc/verification.rst`, Results, and `doc/implementation.rst`). At the
 layout sizes the block keeps most of its cells, far more than routes on
 these machines, so `make pnr` lays it out unit by unit from one
 configuration and one constraint file. Each unit's layout ran on the commit
 named in `doc/implementation.rst`, Unit layout results. The `make scale`
-rows were taken in one run of that target on commit d478298. The RTL has
-changed since in two error paths that random traffic does not reach (a
-forwarding snoop's target that answers without data, and the sweep of a
-newly poisoned way).
+rows were taken in one run of that target on commit d478298, before the
+filter banks gained a write port and before the other changes of this
+release's last commits, and have not been rerun since.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -138,44 +138,46 @@ newly poisoned way).
 | Full-map filter hits accepted per cycle | 1 | 1.00 | perf_fullmap_hits |
 | Filter-hit lookups spread over the banks, per cycle | 1 | 1.00 | unit sf |
 | Filter-hit lookups in one bank, per cycle | 1 | 1.00 | unit sf |
+| Filter-hit reads without snoop of 100 lines in one filter bank, accepted per cycle | 1 | 1.00 | perf_hit_rate_one_bank |
 | Forwarding snoop after acceptance, idle | at most 8 cycles | 6 cycles | perf_fwd_latency |
 | Forwarding snoop after acceptance, under snoop load | at most 8 cycles | 7 cycles | perf_fwd_latency |
-| Random memory reads returned per cycle | at least 0.45 lines | 0.464 lines | perf_mem_rate |
+| Random memory reads returned per cycle | at least 0.45 lines | 0.478 lines | perf_mem_rate |
+| Random memory reads returned per cycle with 140 and 320 reads offered | at least 0.45 lines | 0.415 and 0.342 lines (missed, see Known issues) | perf_mem_rate_oversub |
 | Worst same-line atomic chain latency | at most 2,000 cycles | 410 cycles | dir_amo_chain_latency |
 | Worst miss in a set whose four masked ways are held by hot lines | at most 2,000 cycles | 243 cycles | dir_busy_way_starve |
-| Data mismatches in random sharing, seeds 11 and 12 of 30,000 transactions each | 0 over 200,000 transactions | 0 in 48,178 checked loads | rand_sharing |
+| Data mismatches in random sharing, seeds 11 and 12 of 30,000 transactions each | 0 over 200,000 transactions | 0 in 48,209 checked loads | rand_sharing |
 | Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,253 cycles | rand_sharing |
 | Data mismatches in random sharing, seeds 101 and 102 of 200,000 transactions each | 0 over 200,000 transactions | 0 in 320,694 checked loads | rand_sharing (`make scale`) |
 | Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,256 cycles | rand_sharing (`make scale`) |
 | Data mismatches with the 1,024 pool vectors running empty three times, all 20 agents | 0 | 0 | cc_pool_empty |
-| Victim p99 wait from retry to grant, 15 agents saturating one class | at most 256 cycles | 12 cycles | perf_retry_fairness |
+| Victim p99 wait from retry to grant, 15 agents saturating one class | at most 256 cycles | 11 cycles | perf_retry_fairness |
 | Largest deviation of a streaming agent's share from one sixteenth, 100,000 cycles | at most 10% | 0.5% | perf_stream_share (`make scale`) |
 | Largest deviation of a streaming agent's share from one sixteenth, 40,000 cycles | at most 10% | 1.0% | perf_stream_share |
 | Class 0 share of ingress picks, weights 3 to 1 and 1 to 4 | 75% and 20%, within 5 points | 75.0% and 20.0% | qos_weights |
-| Class 0 share of credit grants, weights 3 to 1 and 1 to 4 | 75% and 20%, within 5 points | 77.1% and 20.8% | qos_weights |
-| Other picks while a request heads its agent's buffer, aging limit 64 | at most 83 | 52 | qos_weights |
+| Class 0 share of credit grants, weights 3 to 1 and 1 to 4 | 75% and 20%, within 5 points | 77.9% and 21.1% | qos_weights |
+| Other picks while a request heads its agent's buffer, aging limit 64 | at most 83 | 55 | qos_weights |
 | Other picks while a request that found its agent's buffer empty heads it, aging limit 4 | at most 23 | 17 | qos_head_start |
 | Longest grant wait of ten class 1 agents behind 138 class 0 retries, aging limit 1 | at most 132 cycles | 21 cycles | qos_grant_wait |
 | Back-invalidations of partition A's lines while B streams four times its ways | 0 | 0 | uc_isolation |
 | Partition A's fewest trackers (held, reserved or held for A) while A waits | at least its minimum (48) | 56 | uc_isolation |
-| Data mismatches in random sharing with IO agents mixed in and half their writes stashing, seed 13, 10,035 transactions | 0 | 0 in 7,747 checked loads | rand_sharing_stash |
+| Data mismatches in random sharing with IO agents mixed in and half their writes stashing, seed 13, 10,035 transactions | 0 | 0 in 7,775 checked loads | rand_sharing_stash |
 | Worst request latency in the same run | at most 2,000 cycles | 1,301 cycles | rand_sharing_stash |
-| Stashes taken, declined, dropped and cancelled in the same run (258 stashing writes) | none given | 46.1%, 53.9%, 0%, 0% | rand_sharing_stash |
+| Stashes taken, declined, dropped and cancelled in the same run (245 stashing writes) | none given | 50.2%, 49.8%, 0%, 0% | rand_sharing_stash |
 | Stashes taken, declined, dropped and cancelled on four masked ways with lost tag words, seed 207, 4,000 transactions (271 stashing writes) | none given | 28.8%, 48.0%, 0.4%, 22.9% | rand_stash_cancel |
 | Cancels of the same run allowed by busy ways, and by a filter error alone | none given | 57 and 5 | rand_stash_cancel |
 | Data mismatches in random sharing with half the IO writes stashing, seeds 103 and 104 of 200,000 transactions each | 0 over 200,000 transactions | 0 in 311,607 checked loads | rand_sharing_stash (`make scale`) |
 | Worst request latency in the same runs | at most 2,000 cycles | 1,229 cycles | rand_sharing_stash (`make scale`) |
 | Stashes taken, declined, dropped and cancelled in the same runs (10,825 stashing writes) | none given | 45.6%, 54.4%, 0%, 0% | rand_sharing_stash (`make scale`) |
 | Back-invalidations of partition A's lines while B streams four times its ways and B's IO agents stash into B's CAs | 0 | 0 | uc_isolation_stash |
-| Partition A's fewest trackers while A waits, same run | at least its minimum (48) | 56 | uc_isolation_stash |
-| Stashes taken, declined, dropped and cancelled in the same run (327 stashing writes) | none given | 48.6%, 51.4%, 0%, 0% | uc_isolation_stash |
+| Partition A's fewest trackers while A waits, same run | at least its minimum (48) | 55 | uc_isolation_stash |
+| Stashes taken, declined, dropped and cancelled in the same run (328 stashing writes) | none given | 50.3%, 49.7%, 0%, 0% | uc_isolation_stash |
 | Cycles from a stashing write's admission to the first stash beat, idle | none given | 29 (14 to the offer, 10 from the take to the first beat) | perf_stash_latency |
 | RTL line points covered by the top-level tests | at least 90% | 95.6% | `make coverage` |
-| RTL branch points covered by the top-level tests | at least 90% | 96.0% | `make coverage` |
-| Cover points of the test plan reached | all 83 | 80 (three unreached, see Known issues) | `make coverage` |
-| Cells at full size, macros included, stashing included (commit 90b11c5) | none | 858,357 | `make synth` |
-| Area at full size, macros included, same run | none | 225,800.9 um2 | `make synth` |
-| Worst setup slack at WC, 360 MHz, before placement, same run | 0 ps or more | 128.6 ps | `make synth` |
+| RTL branch points covered by the top-level tests | at least 90% | 96.1% | `make coverage` |
+| Cover points of the test plan reached | all 82 | 79 (three unreached, see Known issues) | `make coverage` |
+| Cells at full size, macros included, stashing included (commit 6b02005) | none | 845,250 | `make synth` |
+| Area at full size, macros included, same run | none | 192,950.8 um2 | `make synth` |
+| Worst setup slack at WC, 360 MHz, before placement, same run | 0 ps or more | 71.6 ps | `make synth` |
 | Worst hold slack at BC, before placement, same run | 0 ps or more | -2.0 ps (missed) | `make synth` |
 | Units laid out with every net routed and no router violation, on commits whose files still hold | every unit | `shn_csr`, `shn_io`, `shn_rty`, `shn_fmp`, `shn_amo`, `shn_mem`, `shn_rx`, `shn_dbuf`, and the modules `shn_sf_decide`, `shn_sf_count`, `shn_sf_maint_pick`, `shn_sf_match`, `shn_trk_stash` and `shn_trk_out` (8 of 11 units) | `make pnr_unit` |
 | Worst setup slack at WC and BC of the laid-out units | 0 ps or more | 267.7 / 1,000.6 ps (`shn_csr`), 623.7 / 1,333.7 ps (`shn_io`), 757.2 / 1,404.6 ps (`shn_rty`), 471.6 / 827.4 ps (`shn_fmp`), 242.3 / 655.5 ps (`shn_amo`), 585.4 / 840.6 ps (`shn_mem`), 531.6 / 1,234.3 ps (`shn_rx`), 26.3 / 593.2 ps (`shn_dbuf`), 493.1 / 842.9 ps (`shn_trk_stash`), 413.9 / 801.2 ps (`shn_trk_out`), 311.3 / 1,682.3 ps (`shn_sf_match`), at least 1,328.0 / 1,736.4 ps (the other three filter modules) | `make pnr_unit` |
