@@ -179,9 +179,9 @@ release's last commits, and have not been rerun since.
 | Area at full size, macros included, same run | none | 192,950.8 um2 | `make synth` |
 | Worst setup slack at WC, 360 MHz, before placement, same run | 0 ps or more | 71.6 ps | `make synth` |
 | Worst hold slack at BC, before placement, same run | 0 ps or more | -2.0 ps (missed) | `make synth` |
-| Units laid out with every net routed and no router violation, on commits whose files still hold | every unit | `shn_csr`, `shn_io`, `shn_rty`, `shn_fmp`, `shn_amo`, `shn_mem`, `shn_rx`, `shn_dbuf`, and the modules `shn_sf_decide`, `shn_sf_count`, `shn_sf_maint_pick`, `shn_sf_match`, `shn_trk_stash` and `shn_trk_out` (8 of 11 units) | `make pnr_unit` |
-| Worst setup slack at WC and BC of the laid-out units | 0 ps or more | 267.7 / 1,000.6 ps (`shn_csr`), 623.7 / 1,333.7 ps (`shn_io`), 757.2 / 1,404.6 ps (`shn_rty`), 471.6 / 827.4 ps (`shn_fmp`), 242.3 / 655.5 ps (`shn_amo`), 585.4 / 840.6 ps (`shn_mem`), 531.6 / 1,234.3 ps (`shn_rx`), 26.3 / 593.2 ps (`shn_dbuf`), 493.1 / 842.9 ps (`shn_trk_stash`), 413.9 / 801.2 ps (`shn_trk_out`), 311.3 / 1,682.3 ps (`shn_sf_match`), at least 1,328.0 / 1,736.4 ps (the other three filter modules) | `make pnr_unit` |
-| Worst hold slack at WC and BC of the laid-out units | 0 ps or more | 67.1 / 54.0 ps (`shn_csr`), 34.4 / 51.6 ps (`shn_io`), 72.3 / 51.5 ps (`shn_rty`), 29.2 / 50.6 ps (`shn_fmp`), 46.9 / 9.6 ps (`shn_amo`), 78.4 / 40.6 ps (`shn_mem`), 47.8 / 0.4 ps (`shn_rx`), 78.3 / 43.4 ps (`shn_dbuf`), 101.1 / 49.4 ps (`shn_trk_stash`), 57.4 / 49.8 ps (`shn_trk_out`), 21.1 / 47.8 ps (`shn_sf_match`), at least 9.6 / 39.4 ps (the other three filter modules) | `make pnr_unit` |
+| Units laid out with every net routed and no router violation, on commits whose files still hold | every unit | `shn_csr`, `shn_io`, `shn_rty`, `shn_fmp`, `shn_amo`, `shn_mem`, `shn_rx`, and the modules `shn_sf_decide`, `shn_sf_count`, `shn_sf_maint_pick`, `shn_sf_match` and `shn_trk_stash` (7 of 11 units) | `make pnr_unit` |
+| Worst setup slack at WC and BC of the laid-out units | 0 ps or more | 284.0 / 1,018.1 ps (`shn_csr`), 623.7 / 1,333.7 ps (`shn_io`), 757.2 / 1,404.6 ps (`shn_rty`), 471.6 / 827.4 ps (`shn_fmp`), 242.3 / 655.5 ps (`shn_amo`), 585.4 / 840.6 ps (`shn_mem`), 531.6 / 1,234.3 ps (`shn_rx`), 493.1 / 842.9 ps (`shn_trk_stash`), 311.3 / 1,682.3 ps (`shn_sf_match`), at least 1,328.0 / 1,736.4 ps (the other three filter modules) | `make pnr_unit` |
+| Worst hold slack at WC and BC of the laid-out units | 0 ps or more | 48.2 / 54.1 ps (`shn_csr`), 34.4 / 51.6 ps (`shn_io`), 72.3 / 51.5 ps (`shn_rty`), 29.2 / 50.6 ps (`shn_fmp`), 46.9 / 9.6 ps (`shn_amo`), 78.4 / 40.6 ps (`shn_mem`), 47.8 / 0.4 ps (`shn_rx`), 101.1 / 49.4 ps (`shn_trk_stash`), 21.1 / 47.8 ps (`shn_sf_match`), at least 9.6 / 39.4 ps (the other three filter modules) | `make pnr_unit` |
 | Worst setup / hold slack after global routing, not yet routed in detail | 0 ps or more when routed | 1.6 / 42.8 ps (`shn_snp`, commit f0c4ff4, port clock 80 ps, RTL before the fix of its response collection) | `make pnr_route_latency`, global route report |
 | Control outputs known after reset, netlist at the gate-test sizes (568,111 cells) | all | all, in each of 64 cycles | `make pnr` (`pnr_netlist`) |
 | Line test on the netlist at the gate-test sizes | pass | pass | `make pnr` (`pnr_netlist`) |
@@ -243,33 +243,52 @@ is known. The release has these open points:
   must ask again after the clear (`err_poison_mask`). That test passes on
   the design with the change and hit its 100,000-cycle watchdog on the RTL
   of commit e740158, and its unit case failed on the filter without it.
+- Memory reads fall below the 0.45 lines per cycle of the throughput
+  figure when the agents offer more reads than the trackers can hold:
+  0.415 lines with 140 reads offered and 0.342 with 320
+  (`perf_mem_rate_oversub`). Once an agent waits for a credit grant, every
+  fresh request of its partition and class is retried (`doc/interface.rst`,
+  Admission rule), so nearly every admission costs an `RSPO_RETRY` and an
+  `RSPO_CREDIT_GRANT` on RSP_OUT, about 1,000 of each in the 3,000-cycle
+  window. The same testbench also gives 0.415 lines with 80 to 128 reads
+  offered and no retry, which is not yet explained. A mend that admits a
+  fresh request while enough trackers are free for every waiting agent
+  met the tracker unit test but broke the stream-share figure (18.5%
+  against 10%), so it is not in the design.
 - Layout. `make pnr` lays out the block unit by unit at reduced sizes, from
   one configuration and one constraint file, because the reduced top has far
   more cells than routes on these machines. Port delays count from a virtual
   clock with the unit's clock tree latency. A layout counts while the unit's
-  own files, the package and the includes are unchanged since its commit.
-  `shn_csr`, `shn_io` and `shn_rty` (commit 19f5255), `shn_fmp` and
-  `shn_amo` and `shn_mem` (e740158), `shn_rx` (f0c4ff4, at 60% utilization),
-  `shn_dbuf` (d478298) and the filter and tracker modules `shn_sf_decide`,
-  `shn_sf_count`, `shn_sf_maint_pick`, `shn_sf_match`, `shn_trk_stash` and
-  `shn_trk_out` count, each with no unrouted net, no router violation and
+  own files, the package and the includes are unchanged since its commit,
+  except that the package's error count width (`ERR_HITS_W`), changed after
+  every layout but that of `shn_csr`, is read only by the error collection
+  in `shn_csr`. `shn_csr` (commit ef39cee), `shn_io` and `shn_rty`
+  (19f5255), `shn_fmp`, `shn_amo` and `shn_mem` (e740158), `shn_rx`
+  (f0c4ff4, at 60% utilization) and the filter and tracker modules
+  `shn_sf_decide`, `shn_sf_count`, `shn_sf_maint_pick`, `shn_sf_match` and
+  `shn_trk_stash` count, each with no unrouted net, no router violation and
   slack of zero or more at WC and BC. `shn_rx` holds hold at BC by only
-  0.4 ps. `shn_snp` has no layout on its present files: its global route
-  (commit f0c4ff4, 1.6 ps of setup slack there) predates the fix of its
-  response collection, and its detailed route was stopped when that fix
-  was found. `shn_trk` and `shn_sf` do not fit in memory whole, so they are
-  laid out by kept module. Of those, `shn_sf_row_dec` and `shn_sf_bank` (in
-  its one-port form) have global routes only, and `shn_trk_admit`, `shn_trk_seq` and `shn_trk_cam`
-  have not run. The units' own logic (19,209 and 42,390 cells) exists only
-  inside the whole unit and is not laid out. One detailed router (up to
-  13.7 GB) or one testbench verilation (near 14 GB) fits at a time, which
-  limits how many layouts run in a session (`pnr_units_not_run`,
-  `pnr_router_memory`, and `doc/implementation.rst`, Unit layout results).
-- Setup is met at full size before placement with 128.6 ps of slack at WC
-  (`make synth` on commit 90b11c5, 858,357 cells, 225,800.9 um2). Hold
-  misses by 2.0 ps at BC before placement, at the snoop queue's target RAM,
-  whose write data comes straight from a flop. The layout flow's hold repair
-  is left to pad it, which has been seen to work only in the units laid out.
+  0.4 ps. `shn_dbuf` (single-bit events of merged words), `shn_trk_out`
+  (dropped credit returns), `shn_snp` (victim entries and dropped credit
+  returns) and `shn_sf_bank` (a write port of its own) changed in this
+  release and have no layout on their present files. `shn_trk` and `shn_sf`
+  do not fit in memory whole, so they are laid out by kept module. Of
+  those, `shn_sf_row_dec` has a global route only, and `shn_trk_admit`,
+  `shn_trk_seq` and `shn_trk_cam` have not run. The units' own logic
+  (19,209 and 42,390 cells) exists only inside the whole unit and is not
+  laid out. One detailed router (up to 13.7 GB) or one testbench
+  verilation (near 16 GB) fits at a time, which limits how many layouts
+  run in a session (`pnr_units_not_run`, `pnr_router_memory`, and
+  `doc/implementation.rst`, Unit layout results).
+- Setup is met at full size before placement with 71.6 ps of slack at WC
+  (`make synth` on commit 6b02005, 845,250 cells, 192,950.8 um2), on a path
+  from the ingress to the DAT_OUT credit count. Hold misses by 2.0 ps at BC
+  before placement, at the snoop queue's target RAM, whose write data comes
+  straight from a flop. The layout flow's hold repair is left to pad it,
+  which has been seen to work only in the units laid out. Each filter bank
+  gates its read address with its own read, because the lookup's set bit
+  shared by all 288 bank macros missed the clock by 5,790 ps before
+  placement, where no buffer tree is built.
 - Stashing is built and its directed tests pass, and `make scale` (the
   200,000-transaction runs with stashing) passed on commit d478298, but it
   is not yet release 1.1, because these points of the request are still
