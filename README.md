@@ -183,7 +183,7 @@ release's last commits, and have not been rerun since.
 | Worst setup slack at WC and BC of the laid-out units | 0 ps or more | 284.0 / 1,018.1 ps (`shn_csr`), 623.7 / 1,333.7 ps (`shn_io`), 757.2 / 1,404.6 ps (`shn_rty`), 471.6 / 827.4 ps (`shn_fmp`), 242.3 / 655.5 ps (`shn_amo`), 585.4 / 840.6 ps (`shn_mem`), 531.6 / 1,234.3 ps (`shn_rx`), 493.1 / 842.9 ps (`shn_trk_stash`), 311.3 / 1,682.3 ps (`shn_sf_match`), at least 1,328.0 / 1,736.4 ps (the other three filter modules) | `make pnr_unit` |
 | Worst hold slack at WC and BC of the laid-out units | 0 ps or more | 48.2 / 54.1 ps (`shn_csr`), 34.4 / 51.6 ps (`shn_io`), 72.3 / 51.5 ps (`shn_rty`), 29.2 / 50.6 ps (`shn_fmp`), 46.9 / 9.6 ps (`shn_amo`), 78.4 / 40.6 ps (`shn_mem`), 47.8 / 0.4 ps (`shn_rx`), 101.1 / 49.4 ps (`shn_trk_stash`), 21.1 / 47.8 ps (`shn_sf_match`), at least 9.6 / 39.4 ps (the other three filter modules) | `make pnr_unit` |
 | Worst setup / hold slack after global routing, not yet routed in detail | 0 ps or more when routed | 1.6 / 42.8 ps (`shn_snp`, commit f0c4ff4, port clock 80 ps, RTL before the fix of its response collection) | `make pnr_route_latency`, global route report |
-| Control outputs known after reset, netlist at the gate-test sizes (568,111 cells) | all | all, in each of 64 cycles | `make pnr` (`pnr_netlist`) |
+| Control outputs known after reset, netlist at the gate-test sizes with four victim entries (560,299 cells, commit 543454e) | all | all, in each of 64 cycles | `make pnr` (`pnr_netlist`) |
 | Line test on the netlist at the gate-test sizes | pass | pass | `make pnr` (`pnr_netlist`) |
 
 The fairness figures are measured at the reset configuration. Each
@@ -341,7 +341,8 @@ is known. The release has these open points:
   back, as it does for a lost tag XOR word, which is logged once as code 3
   with way 0 and line zero (`sf_state_xor_word_unlogged`).
 - The gate-level reset check and line test pass on the netlist at the
-  gate-test sizes (568,111 cells). They have not run on the netlist at the
+  gate-test sizes (560,299 cells, `make pnr_netlist` on commit 543454e,
+  5.7 GB per Icarus compile). They have not run on the netlist at the
   layout or full sizes, because Icarus needs about 10 kB per cell.
 - In `uc_isolation` the admission rule guarantees partition B only its
   agents' first trackers and what A and partition 3 leave, so B's requests
