@@ -419,16 +419,17 @@ is known. The release has these open points:
   mutants` had 31 unit rows (16.2 minutes of it). `make mutants` now has 75
   unit rows, and `.ci/run` has not been timed on two cores since; the 27
   filter rows alone took 30 minutes on two jobs, so a two-core run may now
-  take over an hour. On all eight cores, beside other builds and a layout,
-  a run on a clean clone of commit a2247d6 with an empty HOME took 46.3
-  minutes: `make test` (131 passed, 0 failed) and `make coverage` passed,
-  and `make mutants` failed because the line of row m66 had moved and
-  matched three places. With that row corrected, a run on a clean clone of
-  commit 24844c3 with an empty HOME on all eight cores, beside one mutant
-  build at its start, passed in 31.9 minutes: `make test` 131 passed and 0
-  failed, `make coverage` 95.6% of lines, 96.0% of branches and 80 of 83
-  cover points, `make mutants` 73 of 75 unit rows killed with m11 and m18
-  waived or proved equivalent, and `make formal` passed.
+  take over an hour. `.ci/run` has not been run as a whole on the present
+  tree. Its parts ran separately on eight shared cores: `make lint` and
+  `make elab` on the last RTL commit, `make test` on commit bbf77b5
+  (134 passed, 1 failed, the failure being `rand_stash_cancel` seed 205,
+  which the list now replaces with seed 207 as Known issues says, and the
+  build took 15.6 GB), `make coverage` on that run's data with seed 207's
+  run in place of seed 205 (95.6% of lines, 96.1% of branches, 79 of 82
+  cover points), and `make mutants` on commit 6b02005 (73 of 75 unit rows
+  killed, m11 and m18 waived or proved equivalent). Commit 6b02005, which
+  gates each filter bank's read address, ran the `sf` unit test but no
+  top-level test.
 - Mutants: 84 rows in `dv/mutants/mutants.tsv`, all deliberate test bugs
   applied to copies of the tree. The table's header names the rows that
   left it and why (m8 and m31 do not build, the lines of m9, m13, m25, m29
