@@ -108,6 +108,22 @@ Top-level tests
        on seed 36), with the retries, credit grants and worst latency.
        ``+read_agents`` limits the readers to the first agents, and
        ``+sequential_lines`` reads consecutive lines instead of random ones.
+   * - ``dbuf_unwritten_words``
+     - 170
+     - three rounds of 128 IO partial and full writes to fresh lines right
+       after power-up, with the RAMs holding random content; no data-buffer
+       error may be counted or logged, and the data read back is checked
+   * - ``err_credit_return_out``
+     - 171
+     - one credit return beyond the initial count on RSP_OUT, then on
+       DAT_OUT, at idle, then every return held under traffic; code 10 from
+       the trackers logged and counted once for each, and never more flits
+       than credits on either channel
+   * - ``cfg_part_move_load``
+     - 11
+     - 200 ``PART_MAP`` writes, 20 to 80 cycles apart, each moving one
+       agent, with ``TRK_MIN`` 2 in every partition and every tracker busy,
+       all checks and bound assertions on
    * - ``perf_fwd_latency``
      - 33
      - forwarding snoop latency, idle and under snoop load
