@@ -765,6 +765,30 @@ cells are the placed instances, with buffers, tap cells and fillers. The flow
 time is the sum of the flow's step times, and the peak memory is the largest
 of any step, which is the detailed router's.
 
+The package's error count width (``ERR_HITS_W``) changed after every layout
+below except those of ``shn_csr`` and ``shn_trk_out``. Only the error
+collection in ``shn_csr`` reads it, so the other layouts are still counted.
+``shn_csr`` was laid out again on commit ef39cee (28,155 cells, 25 minutes,
+3.7 GB) and ``shn_trk_out`` on commit 6b02005 (48,334 cells, 36 minutes,
+6.2 GB), both with no unrouted net and no router violation.
+
+.. list-table:: Layouts of this release's last changes
+   :header-rows: 1
+
+   * - Unit
+     - Setup WC / BC
+     - Hold WC / BC
+   * - ``shn_csr``
+     - 284.0 / 1,018.1 ps
+     - 48.2 / 54.1 ps
+   * - ``shn_trk_out``
+     - 401.4 / 795.3 ps
+     - 58.5 / 50.0 ps
+
+These replace the earlier rows of the two units in the tables below.
+``shn_dbuf``, ``shn_snp`` and ``shn_sf_bank`` changed after their rows
+below and do not count until they are laid out again.
+
 .. list-table:: Unit layouts that count (``make pnr_unit``)
    :header-rows: 1
 

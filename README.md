@@ -179,9 +179,9 @@ release's last commits, and have not been rerun since.
 | Area at full size, macros included, same run | none | 192,950.8 um2 | `make synth` |
 | Worst setup slack at WC, 360 MHz, before placement, same run | 0 ps or more | 71.6 ps | `make synth` |
 | Worst hold slack at BC, before placement, same run | 0 ps or more | -2.0 ps (missed) | `make synth` |
-| Units laid out with every net routed and no router violation, on commits whose files still hold | every unit | `shn_csr`, `shn_io`, `shn_rty`, `shn_fmp`, `shn_amo`, `shn_mem`, `shn_rx`, and the modules `shn_sf_decide`, `shn_sf_count`, `shn_sf_maint_pick`, `shn_sf_match` and `shn_trk_stash` (7 of 11 units) | `make pnr_unit` |
-| Worst setup slack at WC and BC of the laid-out units | 0 ps or more | 284.0 / 1,018.1 ps (`shn_csr`), 623.7 / 1,333.7 ps (`shn_io`), 757.2 / 1,404.6 ps (`shn_rty`), 471.6 / 827.4 ps (`shn_fmp`), 242.3 / 655.5 ps (`shn_amo`), 585.4 / 840.6 ps (`shn_mem`), 531.6 / 1,234.3 ps (`shn_rx`), 493.1 / 842.9 ps (`shn_trk_stash`), 311.3 / 1,682.3 ps (`shn_sf_match`), at least 1,328.0 / 1,736.4 ps (the other three filter modules) | `make pnr_unit` |
-| Worst hold slack at WC and BC of the laid-out units | 0 ps or more | 48.2 / 54.1 ps (`shn_csr`), 34.4 / 51.6 ps (`shn_io`), 72.3 / 51.5 ps (`shn_rty`), 29.2 / 50.6 ps (`shn_fmp`), 46.9 / 9.6 ps (`shn_amo`), 78.4 / 40.6 ps (`shn_mem`), 47.8 / 0.4 ps (`shn_rx`), 101.1 / 49.4 ps (`shn_trk_stash`), 21.1 / 47.8 ps (`shn_sf_match`), at least 9.6 / 39.4 ps (the other three filter modules) | `make pnr_unit` |
+| Units laid out with every net routed and no router violation, on commits whose files still hold | every unit | `shn_csr`, `shn_io`, `shn_rty`, `shn_fmp`, `shn_amo`, `shn_mem`, `shn_rx`, and the modules `shn_sf_decide`, `shn_sf_count`, `shn_sf_maint_pick`, `shn_sf_match`, `shn_trk_stash` and `shn_trk_out` (7 of 11 units) | `make pnr_unit` |
+| Worst setup slack at WC and BC of the laid-out units | 0 ps or more | 284.0 / 1,018.1 ps (`shn_csr`), 623.7 / 1,333.7 ps (`shn_io`), 757.2 / 1,404.6 ps (`shn_rty`), 471.6 / 827.4 ps (`shn_fmp`), 242.3 / 655.5 ps (`shn_amo`), 585.4 / 840.6 ps (`shn_mem`), 531.6 / 1,234.3 ps (`shn_rx`), 493.1 / 842.9 ps (`shn_trk_stash`), 401.4 / 795.3 ps (`shn_trk_out`), 311.3 / 1,682.3 ps (`shn_sf_match`), at least 1,328.0 / 1,736.4 ps (the other three filter modules) | `make pnr_unit` |
+| Worst hold slack at WC and BC of the laid-out units | 0 ps or more | 48.2 / 54.1 ps (`shn_csr`), 34.4 / 51.6 ps (`shn_io`), 72.3 / 51.5 ps (`shn_rty`), 29.2 / 50.6 ps (`shn_fmp`), 46.9 / 9.6 ps (`shn_amo`), 78.4 / 40.6 ps (`shn_mem`), 47.8 / 0.4 ps (`shn_rx`), 101.1 / 49.4 ps (`shn_trk_stash`), 58.5 / 50.0 ps (`shn_trk_out`), 21.1 / 47.8 ps (`shn_sf_match`), at least 9.6 / 39.4 ps (the other three filter modules) | `make pnr_unit` |
 | Worst setup / hold slack after global routing, not yet routed in detail | 0 ps or more when routed | 1.6 / 42.8 ps (`shn_snp`, commit f0c4ff4, port clock 80 ps, RTL before the fix of its response collection) | `make pnr_route_latency`, global route report |
 | Control outputs known after reset, netlist at the gate-test sizes with four victim entries (560,299 cells, commit 543454e) | all | all, in each of 64 cycles | `make pnr` (`pnr_netlist`) |
 | Line test on the netlist at the gate-test sizes | pass | pass | `make pnr` (`pnr_netlist`) |
@@ -261,16 +261,15 @@ is known. The release has these open points:
   clock with the unit's clock tree latency. A layout counts while the unit's
   own files, the package and the includes are unchanged since its commit,
   except that the package's error count width (`ERR_HITS_W`), changed after
-  every layout but that of `shn_csr`, is read only by the error collection
-  in `shn_csr`. `shn_csr` (commit ef39cee), `shn_io` and `shn_rty`
+  every layout but those of `shn_csr` and `shn_trk_out`, is read only by the
+  error collection in `shn_csr`. `shn_csr` (commit ef39cee), `shn_io` and `shn_rty`
   (19f5255), `shn_fmp`, `shn_amo` and `shn_mem` (e740158), `shn_rx`
   (f0c4ff4, at 60% utilization) and the filter and tracker modules
-  `shn_sf_decide`, `shn_sf_count`, `shn_sf_maint_pick`, `shn_sf_match` and
-  `shn_trk_stash` count, each with no unrouted net, no router violation and
+  `shn_sf_decide`, `shn_sf_count`, `shn_sf_maint_pick`, `shn_sf_match`,
+  `shn_trk_stash` and `shn_trk_out` (6b02005) count, each with no unrouted net, no router violation and
   slack of zero or more at WC and BC. `shn_rx` holds hold at BC by only
-  0.4 ps. `shn_dbuf` (single-bit events of merged words), `shn_trk_out`
-  (dropped credit returns), `shn_snp` (victim entries and dropped credit
-  returns) and `shn_sf_bank` (a write port of its own) changed in this
+  0.4 ps. `shn_dbuf` (single-bit events of merged words), `shn_snp`
+  (victim entries and dropped credit returns) and `shn_sf_bank` (a write port of its own) changed in this
   release and have no layout on their present files. `shn_trk` and `shn_sf`
   do not fit in memory whole, so they are laid out by kept module. Of
   those, `shn_sf_row_dec` has a global route only, and `shn_trk_admit`,
