@@ -243,6 +243,14 @@ is known. The release has these open points:
   must ask again after the clear (`err_poison_mask`). That test passes on
   the design with the change and hit its 100,000-cycle watchdog on the RTL
   of commit e740158, and its unit case failed on the filter without it.
+- `cfg_part_move_load` passes on the seed that `make test` runs, but on
+  some other seeds the reference model reports two transactions active on
+  one line and the scoreboard reports stale reads. This was traced to the
+  testbench: the reference model lets a partial write's successor begin
+  only after the write's `RSPO_ORDER_ACK`, and the IO agent model places
+  each write in the scoreboard at that ack, while the specification
+  (Requests on one line) wakes the successor once the line is final. The
+  fix of both models is not yet in the tree (`cfg_part_move_load_other_seeds`).
 - Memory reads fall below the 0.45 lines per cycle of the throughput
   figure when the agents offer more reads than the trackers can hold:
   0.415 lines with 140 reads offered and 0.342 with 320
