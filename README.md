@@ -224,7 +224,7 @@ their expected verdicts in about 33 minutes (the longest check,
 Tests listed in `dv/known_issues.txt` run in every `make test` and do not
 fail CI, and each line there gives the reason. Cover points listed there are
 counted by `make coverage` and likewise do not fail it. No data corruption
-is known. The release has these open points:
+is known in the design. The release has these open points:
 
 - The set reservation is given in the order in which lookups were first
   refused on busy ways (`doc/interface.rst`, Set reservation), so a lookup
@@ -245,14 +245,18 @@ is known. The release has these open points:
   must ask again after the clear (`err_poison_mask`). That test passes on
   the design with the change and hit its 100,000-cycle watchdog on the RTL
   of commit e740158, and its unit case failed on the filter without it.
-- `cfg_part_move_load` passes on the seed that `make test` runs, but on
-  some other seeds the reference model reports two transactions active on
-  one line and the scoreboard reports stale reads. This was traced to the
-  testbench: the reference model lets a partial write's successor begin
-  only after the write's `RSPO_ORDER_ACK`, and the IO agent model places
-  each write in the scoreboard at that ack, while the specification
-  (Requests on one line) wakes the successor once the line is final. The
-  fix of both models is not yet in the tree (`cfg_part_move_load_other_seeds`).
+- `cfg_part_move_load` passes on the seed that `make test` runs, but other
+  seeds fail. The reference model's reports of two transactions on one line
+  and the scoreboard's stale reads were traced to the testbench: both
+  models place an I/O write at its `RSPO_ORDER_ACK`, while the
+  specification (Requests on one line) wakes the successor once the line is
+  final. Their fix is not yet in the tree (`cfg_part_move_load_other_seeds`).
+  Two other failures need partition moves and are not traced: per-partition
+  `OCC_SF` counts that differ from the reference model, where the
+  specification does not say which partition an entry takes when its
+  request was admitted before a move, and seven requests outstanding for
+  more than 2,000 cycles on one seed (`cfg_part_move_load_untraced`).
+  Until the second is traced, a hang under partition moves is not ruled out.
 - Memory reads fall below the 0.45 lines per cycle of the throughput
   figure when the agents offer more reads than the trackers can hold:
   0.415 lines with 140 reads offered and 0.342 with 320
