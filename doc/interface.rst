@@ -864,7 +864,9 @@ The filter follows these rules:
   an eviction that the home has processed or by an invalidating snoop. The
   filter is therefore a superset of the CAs' lines at every moment.
 * Only ``REQ_RD_SHARED``, ``REQ_RD_UNIQUE`` and an unlisted ``REQ_UPGRADE``
-  allocate an entry on a miss. The new entry takes the requester's partition.
+  allocate an entry on a miss. The new entry takes the partition recorded in
+  the request's tracker at admission (see Admission rule), also when the
+  request waited in a same-line chain past a change of the partition map.
   When every way of that partition's mask in the set is poisoned, the miss
   allocates nothing (see Poisoned way mask).
 * The victim way is chosen by pseudo-LRU among the ways of the partition's
@@ -2593,9 +2595,11 @@ decides which entries got a vector, so you can predict the count at rest only
 once the next unique request, write or victim of each line decided there has
 shown its mode.
 
-A change of the partition map applies from the next admission or lookup.
-Each tracker and filter entry keeps the partition it was given, and occupancy
-counts follow the recorded partition.
+A change of the partition map applies from the next admission, and to the
+stash target check of the next lookup. Each tracker keeps the partition
+recorded at its admission, and each filter entry the partition of the
+request that installed it, so occupancy counts follow the recorded
+partition.
 
 A write to ``TRK_MIN``, ``WAY_MASK`` or ``POOL_LIMIT`` can meet requests that
 are already on their way. Let T be the completing cycle of the write, in
@@ -2615,6 +2619,12 @@ those cycles, while it forms its tracker counts under the new value. At most
 one request moves from the request buffers to the pipeline input in them, with
 its CRD pulse, and waits there. Other requests wait in the request buffers, so
 none is refused or lost.
+
+For a ``PART_MAP`` write, a request whose first snoop or answer leaves in
+cycle T or earlier was admitted under the old map, and one that arrives on
+the REQ channel in cycle T + 4 or later is admitted under the new map. A
+request that arrived before cycle T + 4 and whose first snoop or answer
+leaves later may have been admitted under either.
 
 Maintenance
 -----------
