@@ -21,6 +21,7 @@ tests=(
   "rand_sharing 11 +txns=30000"
   "rand_sharing 12 +txns=30000"
   "rand_sharing_stash 13 +txns=10000 +stash_percent=50 +filter_backdoor"
+  "rand_stash_cancel 205 +txns=4000 +pool_sets=4 +pool_lines=6 +stash_ways=4 +stash_percent=100 +stash_errors=30 +filter_backdoor"
   "rand_stash_cancel 207 +txns=4000 +pool_sets=4 +pool_lines=6 +stash_ways=4 +stash_percent=100 +stash_errors=30 +filter_backdoor"
   "rand_stash_cancel_narrow 204 +txns=4000 +pool_sets=2 +pool_lines=5 +stash_ways=2 +stash_percent=100 +stash_errors=30 +filter_backdoor"
   "reset_mid_traffic 21"
