@@ -85,6 +85,7 @@ int unsigned unwritten_wrong;
 
 // One round: every IO agent sends its partial writes at once, then each line is read back
 task automatic unwritten_round(input int unsigned round, input logic every_byte);
+  string kind;
   unwritten_expected.delete();
   unwritten_wrong = 0;
   for (int io = 0; io < NUM_IO; io++) begin
@@ -136,8 +137,9 @@ task automatic unwritten_round(input int unsigned round, input logic every_byte)
     end
   end
   wait fork;
+  kind = every_byte ? " with every byte enabled" : "";
   $display("INFO dbuf_unwritten_words: round %0d, %0d partial writes%s, %0d lines wrong", round,
-           NUM_IO * UNWRITTEN_PER_AGENT, every_byte ? " with every byte enabled" : "", unwritten_wrong);
+           NUM_IO * UNWRITTEN_PER_AGENT, kind, unwritten_wrong);
 endtask
 
 task automatic test_dbuf_unwritten_words();

@@ -122,6 +122,9 @@ task automatic test_perf_hit_rate_one_bank();
   end
   $display("INFO perf_hit_rate_one_bank: %0d lines %0d apart in %0d filter banks, held in S by ca%0d alone at cycle %0d",
            RATE_HIT_LINES, stride, $countones(banks), RATE_HIT_SHARER, cycle);
+  if (stride % SF_BANKS == 0 && $countones(banks) != 1) begin
+    test_error($sformatf("stimulus: lines %0d apart fall in %0d filter banks, expected one", stride, $countones(banks)));
+  end
 
   // Send every read at once; the fabric passes them as request credits come back
   snoop_log.delete();
