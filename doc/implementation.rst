@@ -417,8 +417,8 @@ the growth is in the trackers' stash state and offer stage.
 The area in this table sums the Liberty areas of the cells. The result line of
 ``make synth`` (219,035 um2) takes each instance's placement footprint, so
 the two differ slightly. The second table was printed by ``make pnr``
-(``pnr_netlist``) at the gate-test sizes, on commit 518d6e4, whose RTL is
-that of this release.
+(``pnr_netlist``) at the gate-test sizes, on commit 518d6e4, whose filter
+banks were one-port RAMs.
 
 .. list-table:: Cells by unit at the gate-test sizes (``make pnr``)
    :header-rows: 1
@@ -504,10 +504,13 @@ reservation (release 1.0 itself gave 797,519 cells, 219,035 um2 and 74.0 ps
 of setup slack, commit e014adc, the first with stashing, 846,423 cells and
 124.8 ps, and commit 53dc181 848,225 cells and 124.8 ps), and the gate-test
 figures by ``make pnr_netlist`` (see
-Gate-level tests). The layout figures are in Unit layout results. Every
-synthesis and layout figure in this document was measured while each filter
-bank was a one-port RAM (``shn_ram_1p``) with a two-entry write queue, and
-none has been rerun since the banks became one-read one-write arrays.
+Gate-level tests). The layout figures are in Unit layout results. The
+synthesis and layout figures in this document were measured while each
+filter bank was a one-port RAM (``shn_ram_1p``) with a two-entry write
+queue, except the later layouts of ``shn_csr`` and ``shn_trk_out``. The
+README (Measured results) gives the later ``make synth`` run of commit
+6b02005 and ``make pnr_netlist`` run of commit 543454e, whose banks are
+one-read one-write arrays.
 
 .. list-table:: Results
    :header-rows: 1
@@ -1491,8 +1494,9 @@ These figures are from the one-port bank. Each bank is now a
 ``shn_ram_1r1w`` array, so that its row write never takes the read port.
 The wrapper's tiling rule places a bank in 27 ``fakeregfile_32x46`` macros at
 the layout sizes (16 rows of 1,222 bits) and in 72 ``fakeregfile_128x64``
-macros at 2,048 sets (512 rows of 1,137 bits). The bank has not been
-synthesized or laid out in this form.
+macros at 2,048 sets (512 rows of 1,137 bits). The bank has not been laid
+out in this form. The full-size synthesis and the gate-test netlist that
+the README gives (Measured results) include it.
 
 ``shn_trk_admit``, ``shn_trk_seq`` and ``shn_trk_cam`` have no layout on
 the present files. ``shn_trk_seq`` was run to its global
@@ -1558,8 +1562,8 @@ Before the line test did so, it reported unknown control outputs in every
 cycle on the netlist, where the reset check, reading a vector, found none.
 
 Both tests pass on the netlist. The run below was printed by
-``make pnr_netlist`` with ``SYN_CORES=2`` on commit 518d6e4, whose RTL is
-that of this release, on the shared 8-core machine while a full-size
+``make pnr_netlist`` with ``SYN_CORES=2`` on commit 518d6e4, whose filter
+banks were one-port RAMs, on the shared 8-core machine while a full-size
 synthesis, a layout and other builds ran. The whole target took 13.5
 minutes.
 

@@ -72,7 +72,7 @@ Top-level tests
      - ``rand_sharing`` with the four IO agents mixed in and half their
        writes stashing into a random CA, 10,000 transactions
    * - ``rand_stash_cancel``
-     - 205
+     - 205, 207
      - ``rand_sharing_stash`` on four ways of partition 0, with every IO
        write stashing and tag words of unused ways lost at stash takes, so
        that installs are cancelled, 4,000 transactions
@@ -110,20 +110,21 @@ Top-level tests
        ``+sequential_lines`` reads consecutive lines instead of random ones.
    * - ``dbuf_unwritten_words``
      - 170
-     - three rounds of 128 IO partial and full writes to fresh lines right
-       after power-up, with the RAMs holding random content; no data-buffer
-       error may be counted or logged, and the data read back is checked
+     - three rounds of 128 IO writes to fresh lines right after power-up,
+       two with random byte enables and one with every byte enabled, while
+       the data buffer RAM holds random content. No data-buffer error may be
+       counted or logged, and memory and the data read back are checked.
    * - ``err_credit_return_out``
      - 171
      - one credit return beyond the initial count on RSP_OUT, then on
-       DAT_OUT, at idle, then every return held under traffic; code 10 from
-       the trackers logged and counted once for each, and never more flits
-       than credits on either channel
+       DAT_OUT, at idle, then every return held under traffic. Code 10 from
+       the trackers must be logged and counted once for each, and no more
+       flits than credits may be sent on either channel.
    * - ``cfg_part_move_load``
      - 11
      - 200 ``PART_MAP`` writes, 20 to 80 cycles apart, each moving one
-       agent, with ``TRK_MIN`` 2 in every partition and every tracker busy,
-       all checks and bound assertions on
+       agent, with ``TRK_MIN`` 2 in every partition, all checks and bound
+       assertions on. ``TRK_FREE`` must read 0 at least once.
    * - ``perf_fwd_latency``
      - 33
      - forwarding snoop latency, idle and under snoop load
@@ -961,8 +962,10 @@ with no request chained or retried. The two copies were taken before the
 latest change to the IO agent model, and that build gave the same counts
 before and after that change. A full write queue then also held the pipeline
 input, and the walker's refusals were counted only in cycles without that
-hold. The test has not been rerun since the banks took a write port and the
-hold was removed.
+hold. On commit 2493b6b, with the write port and no hold, seed 132 passed,
+and its traffic left the request buffers at 1.000 requests a cycle before
+the scrub. The two copies have not been built on that tree, so it is not
+shown that the check still fails on them at that rate.
 
 .. list-table::
    :header-rows: 1
@@ -974,6 +977,10 @@ hold was removed.
      - passed. The 48 corrections took 3,328 cycles (69.3 a set), each
        operation took its slot at the full count of 63, in set order, and
        requests left the buffers at 0.916 a cycle during the scrub. The
+       walker alone refused waiting requests in 48 cycles.
+   * - commit 2493b6b
+     - passed. The 48 corrections took 3,328 cycles (69.3 a set), and
+       requests left the buffers at 0.987 a cycle during the scrub. The
        walker alone refused waiting requests in 48 cycles.
    * - refused in the take cycle
      - failed on the refusal count. The 48 corrections took 3,328 cycles,
@@ -3034,8 +3041,7 @@ directed tests.
    * - Cover point
      - Case
      - Settled in ``rand_sharing_stash`` seed 13 and ``rand_stash_cancel``
-       seed 205, before the filter banks gained a write port (``make test``
-       now runs seed 207)
+       seed 205, before the filter banks gained a write port
    * - ``cov_rand_stash_taken``
      - a stash is taken
      - 185
@@ -3063,12 +3069,15 @@ line.
 Results
 -------
 
-The figures below were printed by ``make coverage`` in a rehearsal of
-``.ci/run`` on commit a2247d6, on a clean clone with an empty HOME, on an
-8-core machine that was also running a layout and other testbench builds.
-All 123 top-level tests left their data, and ``make test`` ended with 131
-passed and 0 failed. Release 1.0 measured 95.6% of lines, 96.0% of branches
-and 51 of 53 cover points.
+The figures below were printed by ``make coverage`` on the data of
+``make test`` on commit bbf77b5, with the run of ``rand_stash_cancel`` seed
+207 on the same build in place of seed 205, which failed there. That
+``make test`` ended with 134 passed and 1 failed. The rehearsal of
+``.ci/run`` on commit a2247d6 before it measured 933 of 976 line points,
+1,187 of 1,236 branch points and 80 of 83 cover points, one of which
+(``cov_sf_queue_full_hold``) left the plan with the bank write queue.
+Release 1.0 measured 95.6% of lines, 96.0% of branches and 51 of 53 cover
+points.
 
 .. list-table::
    :header-rows: 1
@@ -3080,15 +3089,15 @@ and 51 of 53 cover points.
      - Make target
    * - RTL line points covered
      - 90%
-     - 95.6% (933 of 976)
+     - 95.6%
      - ``make coverage``
    * - RTL branch points covered
      - 90%
-     - 96.0% (1,187 of 1,236)
+     - 96.1%
      - ``make coverage``
    * - Cover points reached
-     - all 83
-     - 80 of 83
+     - all 82
+     - 79 of 82
      - ``make coverage``
 
 The three cover points that no test reaches are listed in

@@ -120,8 +120,7 @@ that takes many minutes to compile.
 The rows without a make target were printed by `make test` (fixed seeds) on
 commit bbf77b5, and the `make coverage` rows by that target on the same run's
 data, with the run of `rand_stash_cancel` seed 207 on the same build in
-place of seed 205, because `make test` runs seed 207 since (see Known
-issues). The rows marked
+place of seed 205, which failed there (see Known issues). The rows marked
 `make scale`, `make synth` and `make pnr` come from those targets
 (`doc/verification.rst`, Results, and `doc/implementation.rst`). At the
 layout sizes the block keeps most of its cells, far more than routes on
@@ -212,12 +211,17 @@ make no back-invalidation, because the random pool fits the filter. All eight
 unit tests pass. On commit bbf77b5 `make test` ended with 134 passed and
 1 failed, of 129 top-level tests and 8 unit tests, with `perf_mem_rate_oversub`
 (two entries) failing as listed. The one failure was `rand_stash_cancel`
-seed 205, which the list has since replaced with seed 207 (see Known
-issues).
+seed 205. On commit 2493b6b, whose filter banks gate their read addresses,
+seeds 205 and 207 of `rand_stash_cancel` both passed, and the list runs
+both.
 
-`make model` was run on commit d478298 with rumur, and all 23 runs gave
-their expected verdicts in about 33 minutes (the longest check,
-`stash_target`, took 75 s over 827,711 states, `doc/models.rst`).
+`make model` was run on commit d478298 with rumur, and all 23 runs of that
+time gave their expected verdicts in about 33 minutes (the longest check,
+`stash_target`, took 75 s over 827,711 states, `doc/models.rst`). The
+pipeline model has since changed to the one-read one-write filter bank, so
+`make model` now has 22 runs. The five pipeline runs gave their expected
+verdicts in one run of `model/run.sh` given their names, and the whole
+target has not been run on the present models.
 
 ## Known issues
 
@@ -252,10 +256,11 @@ is known in the design. The release has these open points:
   specification (Requests on one line) wakes the successor once the line is
   final. Their fix is not yet in the tree (`cfg_part_move_load_other_seeds`).
   Two other failures need partition moves and are not traced: per-partition
-  `OCC_SF` counts that differ from the reference model, where the
-  specification does not say which partition an entry takes when its
-  request was admitted before a move, and seven requests outstanding for
-  more than 2,000 cycles on one seed (`cfg_part_move_load_untraced`).
+  `OCC_SF` counts that differ from the reference model, which gives a new
+  entry the requester's partition at the time it sees the request rather
+  than the partition recorded at admission (`doc/interface.rst`, Registers),
+  and seven requests outstanding for more than 2,000 cycles on one seed
+  (`cfg_part_move_load_untraced`).
   Until the second is traced, a hang under partition moves is not ruled out.
 - Memory reads fall below the 0.45 lines per cycle of the throughput
   figure when the agents offer more reads than the trackers can hold:
@@ -265,10 +270,7 @@ is known in the design. The release has these open points:
   Admission rule), so nearly every admission costs an `RSPO_RETRY` and an
   `RSPO_CREDIT_GRANT` on RSP_OUT, about 1,000 of each in the 3,000-cycle
   window. The same testbench also gives 0.415 lines with 80 to 128 reads
-  offered and no retry, which is not yet explained. A mend that admits a
-  fresh request while enough trackers are free for every waiting agent
-  met the tracker unit test but broke the stream-share figure (18.5%
-  against 10%), so it is not in the design.
+  offered and no retry, which is not yet explained.
 - Layout. `make pnr` lays out the block unit by unit at reduced sizes, from
   one configuration and one constraint file, because the reduced top has far
   more cells than routes on these machines. Port delays count from a virtual
@@ -279,12 +281,14 @@ is known in the design. The release has these open points:
   error collection in `shn_csr`. `shn_csr` (commit ef39cee), `shn_io` and `shn_rty`
   (19f5255), `shn_fmp`, `shn_amo` and `shn_mem` (e740158), `shn_rx`
   (f0c4ff4, at 60% utilization) and the filter and tracker modules
-  `shn_sf_decide`, `shn_sf_count`, `shn_sf_maint_pick`, `shn_sf_match`,
-  `shn_trk_stash` and `shn_trk_out` (6b02005) count, each with no unrouted net, no router violation and
-  slack of zero or more at WC and BC. `shn_rx` holds hold at BC by only
+  `shn_sf_decide`, `shn_sf_count` and `shn_trk_stash` (bcdde90),
+  `shn_sf_maint_pick` (abb018c), `shn_sf_match` (d478298) and
+  `shn_trk_out` (6b02005) count, each with no unrouted net, no router
+  violation and slack of zero or more at WC and BC. `shn_rx` holds hold at BC by only
   0.4 ps. `shn_dbuf` (single-bit events of merged words), `shn_snp`
-  (victim entries and dropped credit returns) and `shn_sf_bank` (a write port of its own) changed in this
-  release and have no layout on their present files. `shn_trk` and `shn_sf`
+  (victim entries and dropped credit returns) and `shn_sf_bank` (a write
+  port of its own) changed in this release and have no layout on their
+  present files. `shn_trk` and `shn_sf`
   do not fit in memory whole, so they are laid out by kept module. Of
   those, `shn_sf_row_dec` has a global route only, and `shn_trk_admit`,
   `shn_trk_seq` and `shn_trk_cam` have not run. The units' own logic
@@ -436,8 +440,7 @@ is known in the design. The release has these open points:
   tree. Its parts ran separately on eight shared cores: `make lint` and
   `make elab` on the last RTL commit, `make test` on commit bbf77b5
   (134 passed, 1 failed, the failure being `rand_stash_cancel` seed 205,
-  which the list now replaces with seed 207 as Known issues says, and the
-  build took 15.6 GB), `make coverage` on that run's data with seed 207's
+  and the build took 15.6 GB), `make coverage` on that run's data with seed 207's
   run in place of seed 205 (95.6% of lines, 96.1% of branches, 79 of 82
   cover points), and `make mutants` on commit 6b02005 (73 of 75 unit rows
   killed, m11 and m18 waived or proved equivalent). Commit 6b02005, which
