@@ -26,6 +26,8 @@ Running the tests
 ``make test`` runs the unit tests and the top-level tests and ends with
 ``N passed, N failed``. A test listed in ``dv/known_issues.txt`` still runs,
 and its failure is reported as a known issue instead of failing the target.
+A line that begins with the test's name lists every seed of it, and one that
+begins with ``NAME@SEED`` lists that seed alone.
 ``make coverage`` then reads the coverage data that ``make test`` wrote and
 checks it (see Coverage). To run a few top-level tests alone, you give their
 names to ``dv/run_tests.sh``::

@@ -278,7 +278,8 @@ for entry in "${tests[@]}"; do
   fi
 
   # A listed known issue is expected to fail
-  if [ -f "$known" ] && grep -qE "^$name( |$)" "$known"; then
+  # A line that names NAME@SEED lists that seed alone, and one that names NAME lists every seed.
+  if [ -f "$known" ] && grep -qE "^($name|$name@$seed)( |$)" "$known"; then
     if [ "$verdict" = "pass" ]; then
       echo "PASS $name (listed as a known issue, now passing)"
       passed=$((passed + 1))
