@@ -251,12 +251,23 @@ is known in the design. The release has these open points:
   models place an I/O write at its `RSPO_ORDER_ACK`, while the
   specification (Requests on one line) wakes the successor once the line is
   final. Their fix is not yet in the tree (`cfg_part_move_load_other_seeds`).
-  Two other failures need partition moves and are not traced: per-partition
-  `OCC_SF` counts that differ from the reference model, where the
-  specification does not say which partition an entry takes when its
-  request was admitted before a move, and seven requests outstanding for
-  more than 2,000 cycles on one seed (`cfg_part_move_load_untraced`).
-  Until the second is traced, a hang under partition moves is not ruled out.
+  Per-partition `OCC_SF` counts that differ from the reference model need
+  partition moves and are not traced (`cfg_part_move_load_untraced`). A new
+  entry takes the partition recorded in its request's tracker at admission,
+  as the specification states, while the reference model takes the
+  requester's partition from the map as it stands when it decides the
+  request.
+  On seed 8 with the listed plusargs seven requests stay outstanding for
+  more than 2,000 cycles (2,263 at worst), and all of them end. They are
+  the last of a 14-tracker chain on one line, whose shared reads are served
+  from memory one after another, and each first waited about 500 cycles
+  for its retry, grant and resend, because under this load nearly every
+  fresh request is retried and most trackers are reserved for resends that
+  still wait in the request buffers. No partition was below its minimum at
+  the time. Every rule met on the way is specified, and the specification
+  gives no bound for this load, so the wait is not a hang, but the test
+  keeps its 2,000-cycle check and fails on that seed
+  (`cfg_part_move_load_chain_latency`).
 - Memory reads fall below the 0.45 lines per cycle of the throughput
   figure when the agents offer more reads than the trackers can hold:
   0.415 lines with 140 reads offered and 0.342 with 320
