@@ -2954,7 +2954,7 @@ before its data has arrived.
    * - ``cov_trk_stash_drop_fill_error``
      - a stash is dropped because its merged line is flagged, and its tracker
        took a memory fill with an error
-     - none (known issue)
+     - ``stash_fill_err`` (2)
    * - ``cov_trk_stash_drop_owner_lost``
      - a stash is dropped because its merged line is flagged, and the line's
        owner answered with the line lost
@@ -3014,10 +3014,10 @@ own sweep victim, and its one drop counts under both
 ``sf`` unit test also checks a drop behind the write's own error victim and a
 drop in a poisoned set.
 
-``cov_trk_stash_drop_fill_error`` is reached by no test, and
-``dv/known_issues.txt`` lists it: no top-level test gives a stashing partial
-write a memory fill with an error response. The ``ioamo`` unit test checks
-the drop of a line flagged that way.
+``stash_fill_err`` reaches ``cov_trk_stash_drop_fill_error`` with two
+stashing partial writes whose memory reads answer SLVERR and DECERR, and the
+``ioamo`` unit test checks the same drop. The test is listed in
+``dv/known_issues.txt``, because the reference model expects an offer there.
 
 The points below are in the testbench (``dv/tests/shn_stash_tests.svh``).
 Each one counts the cycles in which the reference model settles a stash of a

@@ -102,9 +102,10 @@ module shn_axi_mem
     line_t               line;
   } write_resp_t;
 
-  // Memory and error map
+  // Memory and error maps, the second for reads only
   line_data_t memory[line_t];
   logic [1:0] error_map[line_t];
+  logic [1:0] read_error_map[line_t];
 
   // Knobs
   int unsigned stall_pct;
@@ -187,6 +188,15 @@ module shn_axi_mem
     if (error_map.exists(line)) error_map.delete(line);
   endfunction
 
+  // Answer only the reads of a line with an error response, its writes with OKAY
+  function automatic void set_read_error(line_t line, logic [1:0] resp);
+    read_error_map[line] = resp;
+  endfunction
+
+  function automatic void clear_read_error(line_t line);
+    if (read_error_map.exists(line)) read_error_map.delete(line);
+  endfunction
+
   // Stray responses, whose ID has nothing outstanding at the home
   int stray_read_after_reset;
   int stray_write_after_reset;
@@ -252,6 +262,15 @@ module shn_axi_mem
       return error_resp;
     end
     return RESP_OKAY;
+  endfunction
+
+  // Pick the response of a read
+  function automatic logic [1:0] pick_read_resp(line_t line);
+    if (read_error_map.exists(line)) begin
+      errors_injected++;
+      return read_error_map[line];
+    end
+    return pick_resp(line);
   endfunction
 
   // Check the burst shape of an address
@@ -417,7 +436,7 @@ module shn_axi_mem
         read_entry.addr = axi_araddr;
         read_entry.len = (axi_arlen < MAX_BEATS) ? int'(axi_arlen) : MAX_BEATS - 1;
         read_entry.due = cycle + READ_LATENCY;
-        read_entry.resp = pick_resp(axi_araddr[AXI_ADDR_W-1:LINE_OFFSET_W]);
+        read_entry.resp = pick_read_resp(axi_araddr[AXI_ADDR_W-1:LINE_OFFSET_W]);
         for (int beat = 0; beat <= read_entry.len; beat++) begin
           logic [AXI_ADDR_W-1:0] addr;
           line_data_t line_data;

@@ -110,11 +110,14 @@ package shn_ca_pkg;
     logic          [          1:0] stash_beats        [STASH_SLOTS];
     grant_e                        stash_state        [STASH_SLOTS];
     logic          [LINE_BITS-1:0] stash_data         [STASH_SLOTS];
+    logic          [          1:0] stash_errors       [STASH_SLOTS];
     int unsigned                   stash_offers;
     int unsigned                   stash_takes;
     int unsigned                   stash_declines;
     int unsigned                   stash_installs;
     int unsigned                   stash_cancels;
+    int unsigned                   stash_error_beats;
+    int unsigned                   stash_error_installs;
 
     // Answers held back by the answer delays, each with the cycle it leaves
     rsp_in_flit_t                  late_rsp           [      $];
@@ -179,6 +182,8 @@ package shn_ca_pkg;
       stash_declines = 0;
       stash_installs = 0;
       stash_cancels = 0;
+      stash_error_beats = 0;
+      stash_error_installs = 0;
       for (int index = 0; index < ENTRIES; index++) begin
         entry_valid[index]   = 1'b0;
         entry_state[index]   = CS_I;
@@ -575,6 +580,7 @@ package shn_ca_pkg;
         stash_beats[index] = 2'b00;
         stash_state[index] = ST_I;
         stash_data[index] = '0;
+        stash_errors[index] = 2'b00;
         flit.opcode = RSPI_STASH_TAKE;
         flit.txn = TXN_W'(txn);
         stash_takes++;
@@ -602,8 +608,12 @@ package shn_ca_pkg;
     endfunction
 
     // Take one stash beat; after both, install in M or drop after a cancel
+    // A beat with err still installs the line in M. Only the clean beats are checked, and the line as
+    // held becomes the line's value, because the flagged bytes have none.
     function void handle_stash_beat(input int index, input dat_out_flit_t flit, input logic forwarded);
       int entry;
+      logic [LINE_BITS-1:0] checked;
+      logic [LINE_BITS-1:0] expected;
       entry = stash_entry[index];
       if (forwarded) fail($sformatf("stash beat txn %0d forwarded by an agent", flit.txn));
       if (flit.htid != stash_htid[index])
@@ -611,8 +621,12 @@ package shn_ca_pkg;
       if (stash_beats[index][flit.beat]) fail($sformatf("stash beat %0d twice, txn %0d", flit.beat, flit.txn));
       if (stash_beats[index] != 2'b00 && stash_state[index] != flit.state) fail("stash beats with two states");
       if (!(flit.state inside {ST_M, ST_I})) fail($sformatf("stash beat with state %0d", flit.state));
-      if (flit.err) fail($sformatf("data error on stashed line %h", stash_line[index]));
+      if (flit.err) begin
+        stash_error_beats++;
+        $display("INFO %0t ca%0d: stash beat %0d of line %h with err", $time, ID, flit.beat, stash_line[index]);
+      end
       stash_beats[index][flit.beat] = 1'b1;
+      stash_errors[index][flit.beat] = flit.err;
       stash_state[index] = flit.state;
       if (flit.beat) stash_data[index][LINE_BITS-1:BEAT_W] = flit.data;
       else stash_data[index][BEAT_W-1:0] = flit.data;
@@ -620,8 +634,18 @@ package shn_ca_pkg;
 
       // Install the line in M, or leave it I
       if (stash_state[index] == ST_M) begin
-        shn_sb_pkg::sb_check_read(stash_line[index], stash_data[index], int'(ID));
+        checked  = stash_data[index];
+        expected = shn_sb_pkg::sb_expected(stash_line[index]);
+        if (stash_errors[index][0]) checked[BEAT_W-1:0] = expected[BEAT_W-1:0];
+        if (stash_errors[index][1]) checked[LINE_BITS-1:BEAT_W] = expected[LINE_BITS-1:BEAT_W];
+        shn_sb_pkg::sb_check_read(stash_line[index], checked, int'(ID));
         loads++;
+
+        // Hold the flagged data as the line's value
+        if (stash_errors[index] != 2'b00) begin
+          shn_sb_pkg::sb_set_line(stash_line[index], stash_data[index]);
+          stash_error_installs++;
+        end
         entry_valid[entry] = 1'b1;
         entry_line[entry] = stash_line[index];
         entry_state[entry] = CS_M;

@@ -1041,6 +1041,7 @@ module shn_tb
   `include "shn_stash_race_tests.svh"
   `include "shn_port_fault_tests.svh"
   `include "shn_rate_tests.svh"
+  `include "shn_stash_close_tests.svh"
 
   // Finish with a verdict
   task automatic finish_test(input string reason);

@@ -306,15 +306,10 @@ is known in the design. The release has these open points:
   200,000-transaction runs with stashing) passed on commit d478298, but it
   is not yet release 1.1, because these points of the request are still
   open:
-  - An uncorrectable data-buffer error found while a stash beat is read
-    sends the beat with `err`, and the target takes the line in M, where the
-    request drops and counts such a stash; the specification drops only a
-    line already flagged when the offer is due. Only the `ioamo` unit test
-    checks this path, because the top-level CA model fails on a stash beat
-    with `err` (`stash_beat_err_unit_only`).
-  - A drop on a flagged memory fill is checked only by the `ioamo` unit
-    test, and its cover point is not reached at the top level
-    (`stash_causes_unit_only`, `cov_trk_stash_drop_fill_error`).
+  - A drop on a flagged memory fill passes every check of `stash_fill_err`
+    and reaches `cov_trk_stash_drop_fill_error`, but the reference model
+    judges the fill flag before the fill returns, expects an offer and
+    fails the test (`stash_fill_err`).
   - `stash_order_ack` compares the order ack of a write with and without
     its stash only with one write in flight (`stash_order_ack_idle_only`).
   - The rows m80 to m84 each remove the fix of one of the design review
@@ -412,9 +407,6 @@ is known in the design. The release has these open points:
   merge into it is in flight, but DAT_OUT reads only lines into which nothing
   is merged, and memory reads a write's line at least two cycles after its
   last merge (`doc/verification.rst`, Cover points).
-- `cov_trk_stash_drop_fill_error` is reached by no top-level test, because
-  none gives a stashing partial write a memory fill with an error response.
-  The `ioamo` unit test checks that drop.
 - `make formal` proves the FIFO, the round-robin arbiter, the weighted
   arbiter's bound in grants, the retry engine's queues, its FIFO stay bound
   and its grant wait bound with 3 agents and aging limits up to 31, the pool
