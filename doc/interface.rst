@@ -1244,8 +1244,9 @@ agent sends them.
 A partial write keeps the agent's bytes over the owner's line, or over the
 memory line when there is no owner, whether the agent's data arrives before or
 after that line. ``RSPO_WRITE_COMP`` has ``err`` set when the AXI write
-response was an error
-or the merged line had an uncorrectable data-buffer error. A full write whose
+response was an error, when the memory read of a partial write's line was
+answered with an error, or when the merged line had an uncorrectable
+data-buffer error. A full write whose
 byte enables are not all set is a protocol error, and the bytes without an
 enable are then written to memory as zero.
 
