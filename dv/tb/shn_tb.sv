@@ -594,6 +594,8 @@ module shn_tb
       .copy_state    (copy_state),
       .slot_busy     (slot_busy),
       .slot_sequence (slot_sequence),
+      .req_valid     (req_valid),
+      .req_flit      (req_flit),
       .crd_valid     (crd_valid),
       .rsp_in_crd_rtn(rsp_in_crd_rtn),
       .dat_in_crd_rtn(dat_in_crd_rtn),

@@ -19,6 +19,10 @@ module shn_tb_checker
     input logic [NUM_AGENTS-1:0][SLOTS-1:0]       slot_busy,
     input logic [NUM_AGENTS-1:0][SLOTS-1:0][31:0] slot_sequence,
 
+    // Request flits as the home takes them
+    input logic      req_valid,
+    input req_flit_t req_flit,
+
     // Home outputs that must stay low in reset
     input logic crd_valid,
     input logic rsp_in_crd_rtn,
@@ -49,6 +53,7 @@ module shn_tb_checker
   int unsigned        age     [NUM_AGENTS][SLOTS];
   logic        [31:0] last_seq[NUM_AGENTS][SLOTS];
   logic               reported[NUM_AGENTS][SLOTS];
+  logic               sent    [NUM_AGENTS][SLOTS];
 
   // Agents whose latency a test leaves unbounded, and their worst latency
   logic               latency_free[NUM_AGENTS];
@@ -67,6 +72,7 @@ module shn_tb_checker
         age[agent][slot] = 0;
         last_seq[agent][slot] = '0;
         reported[agent][slot] = 1'b0;
+        sent[agent][slot] = 1'b0;
       end
     end
   end
@@ -112,14 +118,22 @@ module shn_tb_checker
   end
 
   // Bound every request's latency
+  // Latency counts from the first REQ flit of a transaction at the home, so the wait for a request
+  // credit inside the agent is left out, as the coherent-sharing figure measures it.
   always @(posedge clk) begin
     for (int agent = 0; agent < NUM_AGENTS; agent++) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (!rst_n || !slot_busy[agent][slot] || slot_sequence[agent][slot] != last_seq[agent][slot]) begin
           age[agent][slot] = 0;
           reported[agent][slot] = 1'b0;
+          sent[agent][slot] = 1'b0;
           last_seq[agent][slot] = slot_sequence[agent][slot];
-        end else begin
+        end
+        if (rst_n && req_valid && int'(req_flit.src) == agent && int'(req_flit.txn) == slot
+            && slot_busy[agent][slot]) begin
+          sent[agent][slot] = 1'b1;
+        end
+        if (sent[agent][slot]) begin
           age[agent][slot]++;
           if (age[agent][slot] > worst) worst = age[agent][slot];
           if (latency_free[agent] && age[agent][slot] > worst_free) worst_free = age[agent][slot];
