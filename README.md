@@ -268,7 +268,15 @@ is known in the design. The release has these open points:
   offered and no retry, which is not yet explained. A mend that admits a
   fresh request while enough trackers are free for every waiting agent
   met the tracker unit test but broke the stream-share figure (18.5%
-  against 10%), so it is not in the design.
+  against 10%), so it is not in the design. A mend that admits it while
+  the free trackers exceed what is owed plus every pending retry left the
+  rate at 0.415 and 0.342 lines, because at 140 reads this testbench
+  already keeps every tracker in use, and raised the largest stream-share
+  deviation to 7.9% on seed 72 and 15.1% on seed 73 (1.1% without it), so
+  it is not in the design either. With it, fresh requests of an agent that
+  has retried requests not yet resent are still retried behind them, so
+  such an agent stays behind its own retries while the others are admitted
+  at once.
 - Layout. `make pnr` lays out the block unit by unit at reduced sizes, from
   one configuration and one constraint file, because the reduced top has far
   more cells than routes on these machines. Port delays count from a virtual
