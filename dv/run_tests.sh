@@ -141,6 +141,7 @@ tests=(
   "dbuf_unwritten_words 170"
   "err_credit_return_out 171"
   "cfg_part_move_load 11 +part_moves=200 +move_gap_low=20 +move_gap_high=80 +move_threads=24"
+  "cfg_part_move_load 8 +part_moves=200 +move_gap_low=20 +move_gap_high=80 +move_threads=24"
   "stash_beat_err 172"
   "stash_fill_err 173"
 )

@@ -261,17 +261,15 @@ is known in the design. The release has these open points:
   as the specification states, while the reference model takes the
   requester's partition from the map as it stands when it decides the
   request.
-  On seed 8 with the listed plusargs seven requests stay outstanding for
-  more than 2,000 cycles (2,263 at worst), and all of them end. They are
+  On seed 8 with the listed plusargs, which `make test` also runs, one
+  request stays outstanding for 2,047 cycles from its REQ flit. It is among
   the last of a 14-tracker chain on one line, whose shared reads are served
-  from memory one after another, and each first waited about 500 cycles
-  for its retry, grant and resend, because under this load nearly every
-  fresh request is retried and most trackers are reserved for resends that
-  still wait in the request buffers. No partition was below its minimum at
-  the time. Every rule met on the way is specified, and the specification
-  gives no bound for this load, so the wait is not a hang, but the test
-  keeps its 2,000-cycle check and fails on that seed
-  (`cfg_part_move_load_chain_latency`).
+  from memory one after another, and it first waited about 500 cycles for
+  its retry, grant and resend, because under this load nearly every fresh
+  request is retried. Every wait met on the way is in arrival order or an
+  aged rotation behind requests that end, so this is not a hang, but the
+  specification gives no latency bound for this load and the test keeps
+  its 2,000-cycle check (`cfg_part_move_load@8`).
 - Memory reads fall below the 0.45 lines per cycle of the throughput
   figure when the agents offer more reads than the trackers can hold:
   0.415 lines with 140 reads offered and 0.342 with 320
