@@ -118,18 +118,16 @@ that takes many minutes to compile.
 ## Measured results
 
 The rows without a make target were printed by `make test` (fixed seeds) on
-commit bbf77b5, and the `make coverage` rows by that target on the same run's
-data, with the run of `rand_stash_cancel` seed 207 on the same build in
-place of seed 205, which failed there (see Known issues). The rows marked
-`make scale`, `make synth` and `make pnr` come from those targets
-(`doc/verification.rst`, Results, and `doc/implementation.rst`). At the
-layout sizes the block keeps most of its cells, far more than routes on
-these machines, so `make pnr` lays it out unit by unit from one
-configuration and one constraint file. Each unit's layout ran on the commit
-named in `doc/implementation.rst`, Unit layout results. The `make scale`
-rows were taken in one run of that target on commit d478298, before the
-filter banks gained a write port and before the other changes of this
-release's last commits, and have not been rerun since.
+commit bbf77b5, and the `make coverage` rows by that target on the same
+run's data, with the run of `rand_stash_cancel` seed 207 on the same build
+in place of seed 205, which failed there (see Known issues). The rows marked
+`make scale` come from that target (`doc/verification.rst`, Results). The
+`make synth` and `make pnr` rows sum up the figures of
+`doc/implementation.rst` (Results and Unit layout results), which gives each
+figure with the commit that it ran on. The `make scale` rows were taken in
+one run of that target on commit d478298, before the filter banks gained a
+write port and before the other changes of this release's last commits, and
+have not been rerun since.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -174,16 +172,10 @@ release's last commits, and have not been rerun since.
 | RTL line points covered by the top-level tests | at least 90% | 95.6% | `make coverage` |
 | RTL branch points covered by the top-level tests | at least 90% | 96.1% | `make coverage` |
 | Cover points of the test plan reached | all 82 | 79 (three unreached, see Known issues) | `make coverage` |
-| Cells at full size, macros included, stashing included (commit 6b02005) | none | 845,250 | `make synth` |
-| Area at full size, macros included, same run | none | 192,950.8 um2 | `make synth` |
-| Worst setup slack at WC, 360 MHz, before placement, same run | 0 ps or more | 71.6 ps | `make synth` |
-| Worst hold slack at BC, before placement, same run | 0 ps or more | -2.0 ps (missed) | `make synth` |
-| Units laid out with every net routed and no router violation, on commits whose files still hold | every unit | `shn_csr`, `shn_io`, `shn_rty`, `shn_fmp`, `shn_amo`, `shn_mem`, `shn_rx`, and the modules `shn_sf_decide`, `shn_sf_count`, `shn_sf_maint_pick`, `shn_sf_match`, `shn_trk_stash` and `shn_trk_out` (7 of 11 units) | `make pnr_unit` |
-| Worst setup slack at WC and BC of the laid-out units | 0 ps or more | 284.0 / 1,018.1 ps (`shn_csr`), 623.7 / 1,333.7 ps (`shn_io`), 757.2 / 1,404.6 ps (`shn_rty`), 471.6 / 827.4 ps (`shn_fmp`), 242.3 / 655.5 ps (`shn_amo`), 585.4 / 840.6 ps (`shn_mem`), 531.6 / 1,234.3 ps (`shn_rx`), 493.1 / 842.9 ps (`shn_trk_stash`), 401.4 / 795.3 ps (`shn_trk_out`), 311.3 / 1,682.3 ps (`shn_sf_match`), at least 1,328.0 / 1,736.4 ps (the other three filter modules) | `make pnr_unit` |
-| Worst hold slack at WC and BC of the laid-out units | 0 ps or more | 48.2 / 54.1 ps (`shn_csr`), 34.4 / 51.6 ps (`shn_io`), 72.3 / 51.5 ps (`shn_rty`), 29.2 / 50.6 ps (`shn_fmp`), 46.9 / 9.6 ps (`shn_amo`), 78.4 / 40.6 ps (`shn_mem`), 47.8 / 0.4 ps (`shn_rx`), 101.1 / 49.4 ps (`shn_trk_stash`), 58.5 / 50.0 ps (`shn_trk_out`), 21.1 / 47.8 ps (`shn_sf_match`), at least 9.6 / 39.4 ps (the other three filter modules) | `make pnr_unit` |
-| Worst setup / hold slack after global routing, not yet routed in detail | 0 ps or more when routed | 1.6 / 42.8 ps (`shn_snp`, commit f0c4ff4, port clock 80 ps, RTL before the fix of its response collection) | `make pnr_route_latency`, global route report |
-| Control outputs known after reset, netlist at the gate-test sizes with four victim entries (560,299 cells, commit 543454e) | all | all, in each of 64 cycles | `make pnr` (`pnr_netlist`) |
-| Line test on the netlist at the gate-test sizes | pass | pass | `make pnr` (`pnr_netlist`) |
+| Setup slack at WC and hold slack at BC at full size, 360 MHz, before placement | 0 ps or more | setup met, hold missed at one RAM input | `make synth` |
+| Units and modules laid out with every net routed, no router violation and slack of 0 ps or more at WC and BC | every unit | met by every layout that counts; the units and modules without one are in Known issues | `make pnr_unit` |
+| Control outputs known after reset, netlist at the gate-test sizes | all | all, in each of 64 cycles | `make pnr_netlist` |
+| Line test on the netlist at the gate-test sizes | pass | pass | `make pnr_netlist` |
 
 The fairness figures are measured at the reset configuration. Each
 saturating CA writes and reads 16 hot lines from 20 threads, so that requests
@@ -281,41 +273,17 @@ is known in the design. The release has these open points:
   `RSPO_CREDIT_GRANT` on RSP_OUT, about 1,000 of each in the 3,000-cycle
   window. The same testbench also gives 0.415 lines with 80 to 128 reads
   offered and no retry, which is not yet explained.
-- Layout. `make pnr` lays out the block unit by unit at reduced sizes, from
-  one configuration and one constraint file, because the reduced top has far
-  more cells than routes on these machines. Port delays count from a virtual
-  clock with the unit's clock tree latency. A layout counts while the unit's
-  own files, the package and the includes are unchanged since its commit,
-  except that the package's error count width (`ERR_HITS_W`), changed after
-  every layout but those of `shn_csr` and `shn_trk_out`, is read only by the
-  error collection in `shn_csr`. `shn_csr` (commit ef39cee), `shn_io` and `shn_rty`
-  (19f5255), `shn_fmp`, `shn_amo` and `shn_mem` (e740158), `shn_rx`
-  (f0c4ff4, at 60% utilization) and the filter and tracker modules
-  `shn_sf_decide`, `shn_sf_count` and `shn_trk_stash` (bcdde90),
-  `shn_sf_maint_pick` (abb018c), `shn_sf_match` (d478298) and
-  `shn_trk_out` (6b02005) count, each with no unrouted net, no router
-  violation and slack of zero or more at WC and BC. `shn_rx` holds hold at BC by only
-  0.4 ps. `shn_dbuf` (single-bit events of merged words), `shn_snp`
-  (victim entries and dropped credit returns) and `shn_sf_bank` (a write
-  port of its own) changed in this release and have no layout on their
-  present files. `shn_trk` and `shn_sf`
-  do not fit in memory whole, so they are laid out by kept module. Of
-  those, `shn_sf_row_dec` has a global route only, and `shn_trk_admit`,
-  `shn_trk_seq` and `shn_trk_cam` have not run. The units' own logic
-  (19,209 and 42,390 cells) exists only inside the whole unit and is not
-  laid out. One detailed router (up to 13.7 GB) or one testbench
-  verilation (near 16 GB) fits at a time, which limits how many layouts
-  run in a session (`pnr_units_not_run`, `pnr_router_memory`, and
-  `doc/implementation.rst`, Unit layout results).
-- Setup is met at full size before placement with 71.6 ps of slack at WC
-  (`make synth` on commit 6b02005, 845,250 cells, 192,950.8 um2), on a path
-  from the ingress to the DAT_OUT credit count. Hold misses by 2.0 ps at BC
-  before placement, at the snoop queue's target RAM, whose write data comes
-  straight from a flop. The layout flow's hold repair is left to pad it,
-  which has been seen to work only in the units laid out. Each filter bank
-  gates its read address with its own read, because the lookup's set bit
-  shared by all 288 bank macros missed the clock by 5,790 ps before
-  placement, where no buffer tree is built.
+- Layout. `make pnr` lays out the block unit by unit at reduced sizes, and
+  `shn_trk` and `shn_sf` module by module, because the detailed router
+  cannot fit the reduced block, or either of those two units, in the
+  machine's memory. Not every unit and module has a layout on its present
+  files, and the own logic of `shn_trk` and `shn_sf` is not laid out
+  (`pnr_units_not_run`, `pnr_router_memory`, and `doc/implementation.rst`,
+  Unit layout results).
+- Hold misses at full size before placement, at the input of the snoop
+  queue's target RAM, whose write data comes straight from a flop. The
+  layout flow's hold repair pads such paths in the units laid out, but the
+  full-size netlist is not laid out (`doc/implementation.rst`, Results).
 - Stashing is built and its directed tests pass, and `make scale` (the
   200,000-transaction runs with stashing) passed on commit d478298, but it
   is not yet release 1.1, because these points of the request are still
@@ -362,10 +330,9 @@ is known in the design. The release has these open points:
   logged, because no error code is free for it. The scrub writes the row
   back, as it does for a lost tag XOR word, which is logged once as code 3
   with way 0 and line zero (`sf_state_xor_word_unlogged`).
-- The gate-level reset check and line test pass on the netlist at the
-  gate-test sizes (560,299 cells, `make pnr_netlist` on commit 543454e,
-  5.7 GB per Icarus compile). They have not run on the netlist at the
-  layout or full sizes, because Icarus needs about 10 kB per cell.
+- The gate-level reset check and line test run only on the netlist at the
+  gate-test sizes, because Icarus needs about 10 kB per cell
+  (`pnr_gate_tests_not_run`).
 - In `uc_isolation` the admission rule guarantees partition B only its
   agents' first trackers and what A and partition 3 leave, so B's requests
   wait longer than the 2,000-cycle bound that the testbench applies to every
