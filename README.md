@@ -12,7 +12,9 @@ of release 1.0 is built and tested at the top level. Stashing is built in
 every unit that the specification names and runs in the top-level tests,
 but it is not yet complete as a release, because some of its tests and
 runs are still open (see Known issues). The full-size netlist, stashing
-included, meets 360 MHz before placement. Not every unit has been laid out,
+included, meets setup at 360 MHz before placement, and misses hold by 2 ps
+at one RAM input, which the layout flow's hold repair is left to pad. Not
+every unit has been laid out,
 which Measured results and Known issues below explain. Not built, and not
 specified: a second-socket port, broadcast TLB-maintenance messages, a
 home-side victim data array, and a persistent-memory flush.
@@ -92,7 +94,7 @@ make lint elab test coverage mutants formal
 | `make model` | the Murphi models in `model/` with rumur (outside CI) |
 | `make formal` | SymbiYosys k-induction proofs of the FIFO, the round-robin and weighted arbiters, the retry engine, the pool free list, the hazard CAM's line chains at reduced sizes, and the filter's transition table (see `doc/formal.rst`) |
 | `make synth` | the OpenROAD flow on ASAP7, synthesis of the full-size design and its cells by unit (outside CI, see `doc/implementation.rst`) |
-| `make pnr` | the OpenROAD flow on ASAP7 to a routed layout of each unit at reduced sizes, then the gate-level reset and line tests of the reduced block's netlist in Icarus (outside CI, see `doc/implementation.rst`); `make pnr PNR_UNIT=shn_sf` lays out one unit |
+| `make pnr` | the OpenROAD flow on ASAP7 to a routed layout of each unit at reduced sizes, then the gate-level reset and line tests of the reduced block's netlist in Icarus (outside CI, see `doc/implementation.rst`); `make pnr_unit PNR_UNIT=shn_rty` lays out one unit |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, for the
 models the Debian package `rumur`, and for the proofs SymbiYosys with the
