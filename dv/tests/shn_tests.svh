@@ -616,6 +616,8 @@ task automatic test_perf_mem_rate();
   longint unsigned start_cycle;
   real rate;
   settle();
+  rate_probe_clear();
+  rate_probe_set(1'b1, 1'b0);
   random_stop = 1'b0;
   for (int agent = 0; agent < NUM_CA; agent++) begin
     for (int thread = 0; thread < 6; thread++) begin
@@ -642,11 +644,15 @@ task automatic test_perf_mem_rate();
   repeat (1000) @(posedge clk);
   beats_start = data_beats;
   start_cycle = cycle;
+  rate_probe_set(1'b1, 1'b1);
   repeat (4000) @(posedge clk);
+  rate_probe_set(1'b1, 1'b0);
   rate = real'(data_beats - beats_start) / 2.0 / real'(cycle - start_cycle);
   random_stop = 1'b1;
   wait fork;
   wait_idle(10000);
+  rate_probe_set(1'b0, 1'b0);
+  rate_probe_report("perf_mem_rate", start_cycle, start_cycle + 4000);
   report_figure("mem_read_lines_per_cycle", rate, 0.45, 1'b1);
 endtask
 
