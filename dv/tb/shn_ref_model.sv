@@ -82,6 +82,8 @@ module shn_ref_model
     ca_mask_t          sharers;
     sf_mode_e          mode;
     logic [PART_W-1:0] part;
+    // Partitions the entry may belong to, one bit once the port has decided it
+    logic [NUM_PARTS-1:0] parts;
     bit                flexible;
   } entry_t;
 
@@ -149,6 +151,16 @@ module shn_ref_model
     bit                         dropped;
     bit                         unknown;
     bit                         chain_successor;
+
+    // Pick from the request buffer, seen as the CRD pulse, and the first snoop or answer
+    longint                     pick_order;
+    longint unsigned            first_message;
+    bit                         first_seen;
+
+    // Write data taken from the DAT_IN beats, and its place in the line's write order
+    line_data_t                 write_data;
+    line_mask_t                 write_mask;
+    bit                         placed;
 
     // Expectation
     ca_mask_t                   expect_inv;
@@ -226,6 +238,12 @@ module shn_ref_model
       dropped = 1'b0;
       unknown = 1'b0;
       chain_successor = 1'b0;
+      pick_order = -1;
+      first_message = 0;
+      first_seen = 1'b0;
+      write_data = '0;
+      write_mask = '0;
+      placed = 1'b0;
       snap_valid = 1'b0;
       snap_exists = 1'b0;
       flipped = 1'b0;
@@ -311,6 +329,25 @@ module shn_ref_model
   logic [NUM_AGENTS-1:0][PART_W-1:0] agent_part;
   int unsigned pool_limit[NUM_PARTS];
   bit sweep_victims;
+
+  // Partition map writes since reset, each with its completing cycle and the map it left
+  localparam logic [APB_ADDR_W-1:0] PART_MAP_OFFSET = 12'h040;
+  typedef struct {
+    longint unsigned                   cycle;
+    logic [NUM_AGENTS-1:0][PART_W-1:0] map;
+  } map_write_t;
+  logic [NUM_AGENTS-1:0][PART_W-1:0] reset_map;
+  map_write_t map_writes[$];
+
+  // Requests in each agent's request buffer in arrival order, named when the CRD pulse picks them
+  txn_c pick_queue[NUM_AGENTS][$];
+  longint pick_next;
+
+  // Cycle of each read ID's AR, and of the AR of the last completed fill of a line
+  longint unsigned read_ar_cycle[logic [AXI_ID_W-1:0]];
+  longint unsigned fill_ar[line_t];
+  int unsigned writes_placed;
+  int unsigned implicit_begins;
 
   // Last pool limit write of each partition
   bit limit_written[NUM_PARTS];
@@ -435,9 +472,53 @@ module shn_ref_model
 
   // Set the partition of an agent
   function automatic void ref_set_agent_part(int agent, int part);
+    map_write_t entry;
+
+    // A map the test sets without a PART_MAP write counts from now
+    if (agent_part[agent] != PART_W'(part)) begin
+      entry.cycle = cycle;
+      entry.map = agent_part;
+      entry.map[agent] = PART_W'(part);
+      map_writes.push_back(entry);
+    end
     agent_part[agent] = PART_W'(part);
     stash_config_cycle = cycle;
     stash_config_written = 1'b1;
+  endfunction
+
+  // Return the partitions under which a request may have been admitted (Registers, partition map writes)
+  // A request whose first snoop or answer left in cycle T or earlier was admitted under the map before
+  // a write completing in T, one that arrived in T + 4 or later under the map after it.
+  function automatic logic [NUM_PARTS-1:0] tracker_parts(txn_c txn);
+    logic [NUM_PARTS-1:0] parts;
+    int unsigned low;
+    int unsigned high;
+    longint unsigned first;
+    first = txn.first_seen ? txn.first_message : cycle;
+    low = 0;
+    high = 0;
+    foreach (map_writes[index]) begin
+      if (map_writes[index].cycle + LIMIT_WINDOW <= txn.arrival) low = index + 1;
+      if (map_writes[index].cycle < first) high = index + 1;
+    end
+    parts = '0;
+    for (int unsigned count = low; count <= high; count++) begin
+      parts[count == 0 ? reset_map[txn.req.src] : map_writes[count-1].map[txn.req.src]] = 1'b1;
+    end
+    return parts;
+  endfunction
+
+  // Return the lowest partition of a set
+  function automatic logic [PART_W-1:0] lowest_part(logic [NUM_PARTS-1:0] parts);
+    for (int part = 0; part < NUM_PARTS; part++) if (parts[part]) return PART_W'(part);
+    return '0;
+  endfunction
+
+  // Note the first snoop or answer of a request
+  function automatic void note_first_message(txn_c txn, longint unsigned when);
+    if (txn.first_seen) return;
+    txn.first_seen = 1'b1;
+    txn.first_message = when;
   endfunction
 
   // Accept a drop or a cancel of any stash, for tests that damage the filter or its lookups
@@ -539,18 +620,32 @@ module shn_ref_model
   endfunction
 
   // Predict at the lookup whether the home's checks must drop a stash
+  // The write's partition is the one its tracker recorded at admission, which may be either side of a
+  // partition map write, so the stash must be dropped only if it fails under every possible partition.
   function automatic void predict_stash(txn_c txn);
-    int part;
-    part = int'(agent_part[txn.req.src]);
+    logic [NUM_PARTS-1:0] parts;
+    bit pass;
+    bit fail_any;
+    parts = tracker_parts(txn);
     txn.stash_must_drop = 1'b0;
     txn.stash_may_drop = stash_errors_allowed || sweep_victims;
-    if (!stash_enable[part]) begin
+    pass = 1'b0;
+    fail_any = 1'b0;
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      if (!parts[part]) continue;
+      if (stash_enable[part] && int'(agent_part[txn.stash_target]) == part) pass = 1'b1;
+      else fail_any = 1'b1;
+    end
+    if (!pass) begin
       txn.stash_must_drop = 1'b1;
-      txn.stash_drop_reason = $sformatf("stashing off for partition %0d", part);
-    end else if (int'(agent_part[txn.stash_target]) != part) begin
-      txn.stash_must_drop = 1'b1;
-      txn.stash_drop_reason = $sformatf("ca%0d in partition %0d, the write in %0d", txn.stash_target,
-                                        agent_part[txn.stash_target], part);
+      if (!stash_enable[lowest_part(parts)]) begin
+        txn.stash_drop_reason = $sformatf("stashing off for partition %0d", lowest_part(parts));
+      end else begin
+        txn.stash_drop_reason = $sformatf("ca%0d in partition %0d, the write in %0d", txn.stash_target,
+                                          agent_part[txn.stash_target], lowest_part(parts));
+      end
+    end else if (fail_any) begin
+      txn.stash_may_drop = 1'b1;
     end
 
     // A configuration write near the lookup may be seen either way
@@ -561,6 +656,18 @@ module shn_ref_model
         txn.stash_drop_reason = {txn.stash_drop_reason, " near a configuration write"};
       end
     end
+  endfunction
+
+  // Return the partitions under which a stash that went ahead was admitted
+  function automatic logic [NUM_PARTS-1:0] stash_parts(txn_c txn);
+    logic [NUM_PARTS-1:0] parts;
+    logic [NUM_PARTS-1:0] kept;
+    parts = tracker_parts(txn);
+    kept = '0;
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      if (parts[part] && stash_enable[part] && int'(agent_part[txn.stash_target]) == part) kept[part] = 1'b1;
+    end
+    return kept != '0 ? kept : parts;
   endfunction
 
   // Check the merged line's flags once every invalidation has been answered
@@ -617,7 +724,7 @@ module shn_ref_model
   function automatic bit cancel_possible(txn_c txn, output string detail);
     int unsigned ways;
     note_set_lines(txn);
-    ways = $countones(way_mask[agent_part[txn.stash_target]]);
+    ways = $countones(way_mask[lowest_part(stash_parts(txn))]);
 
     // One more way may be held by a set reservation
     detail = $sformatf({"at most %0d other lines of set %0d in flight (cycle %0d) from the take answer at cycle %0d ",
@@ -734,7 +841,7 @@ module shn_ref_model
       txn.expect_write = 1'b0;
       stash_settle(txn, SO_TAKEN);
       if (directory.exists(txn.line)) fail(txn.line, "the line invalid until the install", "a directory entry");
-      make_sole_owner(txn.line, txn.stash_target, int'(agent_part[txn.stash_target]));
+      make_sole_owner(txn.line, txn.stash_target, stash_parts(txn));
       publish(txn.line);
     end else begin
       if (!cancel_possible(txn, detail)) fail(txn.line, "a stash install with a free way", {"cancelled with ", detail});
@@ -749,6 +856,22 @@ module shn_ref_model
   function automatic void take_pool_limit_write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data);
     int part;
     int unsigned limit;
+
+    // Follow the partition map, which applies from the next admission
+    if (addr == PART_MAP_OFFSET || addr == PART_MAP_OFFSET + 4) begin
+      map_write_t entry;
+      for (int slot = 0; slot < 16; slot++) begin
+        int agent;
+        agent = (addr == PART_MAP_OFFSET) ? slot : NUM_CA + slot;
+        if (agent < NUM_AGENTS) agent_part[agent] = data[2*slot+:PART_W];
+      end
+      entry.cycle = cycle;
+      entry.map = agent_part;
+      map_writes.push_back(entry);
+      stash_config_cycle = cycle;
+      stash_config_written = 1'b1;
+      return;
+    end
 
     // Follow the stash enables, the stash count clear and the way masks
     if (addr == STASH_CTRL_OFFSET) begin
@@ -850,9 +973,13 @@ module shn_ref_model
   endfunction
 
   // Make a CA the sole owner
-  function automatic void make_sole_owner(line_t line, int agent, int part);
-    if (directory.exists(line)) release_vector(line);
-    else directory[line].part = PART_W'(part);
+  function automatic void make_sole_owner(line_t line, int agent, logic [NUM_PARTS-1:0] parts);
+    if (directory.exists(line)) begin
+      release_vector(line);
+    end else begin
+      directory[line].parts = parts;
+      directory[line].part  = lowest_part(parts);
+    end
     directory[line].mode = MODE_PTR;
     directory[line].flexible = 1'b0;
     directory[line].owner_valid = 1'b1;
@@ -872,11 +999,19 @@ module shn_ref_model
     entry.sharers[agent] = 1'b1;
     if (entry.mode == MODE_PTR && ones(entry.sharers) > 2) begin
       slack = requests.num();
-      if (pool_limit[entry.part] > 0 && pool_used[entry.part] + slack >= pool_limit[entry.part]
-          && pool_used[entry.part] < pool_limit[entry.part] + slack) begin
-        entry.flexible = 1'b1;
+
+      // An entry whose partition is not decided may be judged against the limit of any of its partitions
+      for (int part = 0; part < NUM_PARTS; part++) begin
+        if (!entry.parts[part]) continue;
+        if (pool_limit[part] > 0 && pool_used[part] + slack >= pool_limit[part]
+            && pool_used[part] < pool_limit[part] + slack) begin
+          entry.flexible = 1'b1;
+        end
+        if (limit_in_flight(part)) entry.flexible = 1'b1;
+        if ((pool_used[part] < pool_limit[part]) != (pool_used[entry.part] < pool_limit[entry.part])) begin
+          entry.flexible = 1'b1;
+        end
       end
-      if (limit_in_flight(entry.part)) entry.flexible = 1'b1;
 
       // The same holds near an empty pool, whichever partition took the other vectors
       if (pool_total + slack >= POOL_VECTORS && pool_total < POOL_VECTORS + slack) entry.flexible = 1'b1;
@@ -939,12 +1074,12 @@ module shn_ref_model
       txn.grant = ST_E;
       txn.data_from_memory = 1'b1;
       txn.expect_comp_ack = 1'b1;
-      if (mask_poisoned(line, agent_part[requester])) begin
+      if (mask_poisoned(line, lowest_part(tracker_parts(txn)))) begin
         txn.grant = ST_I;
         uncached_misses++;
         return;
       end
-      make_sole_owner(line, requester, agent_part[requester]);
+      make_sole_owner(line, requester, tracker_parts(txn));
       return;
     end
     entry = directory[line];
@@ -975,7 +1110,7 @@ module shn_ref_model
       txn.data_after_answers = 1'b1;
     end
     txn.expect_comp_ack = 1'b1;
-    make_sole_owner(line, requester, entry.part);
+    make_sole_owner(line, requester, entry.parts);
   endfunction
 
   // Decide the outcome of a request from the directory and apply its update
@@ -1004,7 +1139,7 @@ module shn_ref_model
           txn.grant = ST_S;
           txn.data_from_memory = 1'b1;
           add_sharer(line, requester);
-        end else if (mask_poisoned(line, agent_part[requester])) begin
+        end else if (mask_poisoned(line, lowest_part(tracker_parts(txn)))) begin
           // Serve the miss in I without an entry
           txn.kind = CASE_SHARED_MEM;
           txn.data_beats = BEATS_PER_LINE;
@@ -1016,7 +1151,7 @@ module shn_ref_model
           txn.data_beats = BEATS_PER_LINE;
           txn.grant = ST_E;
           txn.data_from_memory = 1'b1;
-          make_sole_owner(line, requester, agent_part[requester]);
+          make_sole_owner(line, requester, tracker_parts(txn));
         end
       end
       REQ_RD_UNIQUE: expect_unique(txn, requester);
@@ -1028,7 +1163,7 @@ module shn_ref_model
           txn.expect_comp = 1'b1;
           txn.comp_state = entry.owner_valid ? ST_M : ST_E;
           txn.expect_comp_ack = 1'b1;
-          make_sole_owner(line, requester, entry.part);
+          make_sole_owner(line, requester, entry.parts);
         end else begin
           expect_unique(txn, requester);
         end
@@ -1197,17 +1332,52 @@ module shn_ref_model
     endcase
   endfunction
 
+  // Begin the admitted writes and atomics of a line that were picked ahead of a request
+  // The home admits requests in the order it picks them from the request buffers, which the CRD pulses
+  // show, and a write or an atomic with its data-buffer grant was admitted. One picked ahead of the
+  // request is therefore ahead of it on the line, even when none of its lookup messages has left yet,
+  // as for a partial write without snoops whose RSPO_ORDER_ACK waits on RSP_OUT.
+  function automatic void begin_picked_ahead(txn_c txn);
+    txn_c ahead[$];
+    if (txn.victim || txn.unknown || txn.pick_order < 0) return;
+    foreach (requests[key]) begin
+      if (requests[key] != txn && requests[key].line == txn.line && requests[key].state == TS_ADMITTED &&
+          requests[key].dbuf_seen && requests[key].pick_order >= 0 && requests[key].pick_order < txn.pick_order &&
+          requests[key].req.opcode inside {REQ_WR_FULL, REQ_WR_PARTIAL, REQ_ATOMIC}) begin
+        int place;
+
+        // Keep the list in pick order
+        place = ahead.size();
+        while (place > 0 && ahead[place-1].pick_order > requests[key].pick_order) place--;
+        ahead.insert(place, requests[key]);
+      end
+    end
+    foreach (ahead[index]) begin
+      if (ahead[index].state != TS_ADMITTED) continue;
+      implicit_begins++;
+      if (trace) $display("[%0t] REF TRACE %s picked ahead of %s begins first", $time, name_of(ahead[index]),
+                          name_of(txn));
+      ahead[index].sent_inv = '0;
+      ahead[index].sent_inv_home = '0;
+      ahead[index].sent_fwd = '0;
+      begin_txn(ahead[index]);
+      try_end(ahead[index]);
+    end
+  endfunction
+
   // Check that a line is free for a new transaction
   function automatic void claim_line(txn_c txn);
     txn_c previous;
     txn_c closing  [$];
+    begin_picked_ahead(txn);
     foreach (open_victims[htid]) begin
       if (open_victims[htid].line == txn.line && open_victims[htid] != txn) closing.push_back(open_victims[htid]);
     end
     foreach (closing[index]) close_victim(closing[index], "a later transaction on the line began");
 
     // A stash settled since the write's last message may already let its line go
-    if (line_owner.exists(txn.line) && !line_owner[txn.line].victim && line_owner[txn.line].kind == CASE_WRITE) begin
+    if (line_owner.exists(txn.line) && !line_owner[txn.line].victim &&
+        line_owner[txn.line].kind inside {CASE_WRITE, CASE_ATOMIC}) begin
       try_end(line_owner[txn.line]);
     end
     if (line_owner.exists(txn.line)) begin
@@ -1216,7 +1386,7 @@ module shn_ref_model
       // A successor woken early behind a partial stashing write shows that the home dropped the stash
       if (!previous.victim && previous.stash_req && previous.stash_outcome == SO_NONE && !previous.stash_offered &&
           (previous.stash_may_drop || filter_error_met(previous)) && previous.req.opcode == REQ_WR_PARTIAL &&
-          previous.snoops_done() && previous.in_beats == 2'b11 && previous.order_ack_seen) begin
+          line_final(previous)) begin
         if (!previous.stash_may_drop) stash_error_drops++;
         stash_settle(previous, SO_DROPPED);
         release_line(previous);
@@ -1348,6 +1518,46 @@ module shn_ref_model
     if (!txn.victim && txn.req.src < NUM_AGENTS) finished_by_agent[txn.req.src]++;
   endfunction
 
+  // Tell whether a write's line is final as seen at the ports (Requests on one line)
+  // Both agent beats have arrived and every invalidated CA has answered, with its beats. A partial write
+  // merges over the owner's line, over a predecessor's copy, or over the memory fill of a read sent
+  // after the write arrived.
+  function automatic bit line_final(txn_c txn);
+    if (txn.kind != CASE_WRITE || !(txn.state inside {TS_ACTIVE, TS_RELEASED, TS_DONE})) return 1'b0;
+    if (txn.in_beats != 2'b11 || !txn.snoops_done()) return 1'b0;
+    if (txn.req.opcode == REQ_WR_FULL || txn.expect_inv_home != '0 || txn.chain_successor) return 1'b1;
+    return fill_ar.exists(txn.line) && fill_ar[txn.line] >= txn.arrival;
+  endfunction
+
+  // Place a write in the line's write order, with the bytes of its DAT_IN beats
+  // A full write writes zero in the bytes that it sent without an enable (I/O requests, Writes).
+  function automatic void place_write(txn_c txn);
+    line_data_t data;
+    line_mask_t mask;
+    data = txn.write_data;
+    mask = txn.write_mask;
+    if (txn.req.opcode == REQ_WR_FULL) begin
+      for (int byte_index = 0; byte_index < LINE_BYTES; byte_index++) begin
+        if (!mask[byte_index]) data[byte_index*8+:8] = 8'h00;
+      end
+      mask = '1;
+    end
+    sb_write(txn.line, mask, data, int'(txn.req.src));
+    txn.placed = 1'b1;
+    writes_placed++;
+    if (trace) $display("[%0t] REF TRACE place %s in the write order of line 0x%0h", $time, name_of(txn), txn.line);
+  endfunction
+
+  // Take the last beat of a memory read, which may be the fill that makes a partial write's line final
+  function automatic void on_fill(logic [AXI_ID_W-1:0] id);
+    line_t line;
+    line = read_line_of_id[id];
+    fill_ar[line] = read_ar_cycle.exists(id) ? read_ar_cycle[id] : 0;
+    if (line_owner.exists(line) && !line_owner[line].victim && line_owner[line].kind == CASE_WRITE) begin
+      try_end(line_owner[line]);
+    end
+  endfunction
+
   // Check everything owed and end a transaction when its tracker would end
   function automatic void try_end(txn_c txn);
     bit done;
@@ -1359,10 +1569,15 @@ module shn_ref_model
       CASE_WB_OWNER: done = txn.in_beats == 2'b11 && txn.b_seen;
       CASE_WB_STALE, CASE_EVICT: done = 1'b1;
       CASE_WRITE: begin
-        // A successor is woken early only once the stash is no longer taken
-        if (txn.req.opcode == REQ_WR_PARTIAL && txn.snoops_done() && txn.in_beats == 2'b11 && txn.order_ack_seen &&
-            (!txn.stash_req || txn.stash_must_drop || txn.stash_outcome inside {SO_DECLINED, SO_DROPPED, SO_CANCELLED})) begin
-          release_line(txn);
+        // Place the write once its line is final, and wake a partial write's successor then
+        // The successor does not wait for RSPO_ORDER_ACK (Requests on one line), and only once the
+        // stash is no longer taken.
+        if (line_final(txn)) begin
+          if (!txn.placed) place_write(txn);
+          if (txn.req.opcode == REQ_WR_PARTIAL && (!txn.stash_req || txn.stash_must_drop ||
+              txn.stash_outcome inside {SO_DECLINED, SO_DROPPED, SO_CANCELLED})) begin
+            release_line(txn);
+          end
         end
         done = (txn.b_seen || txn.stash_outcome == SO_TAKEN) && txn.write_comp_seen;
         if (txn.stash_outcome inside {SO_TAKEN, SO_CANCELLED} && !txn.stash_ack_seen) done = 1'b0;
@@ -1546,6 +1761,8 @@ module shn_ref_model
       end
       if (txn.in_beats[flit.beat]) agent_fail($sformatf("write beat %0d sent twice for %s", flit.beat, name_of(txn)));
       txn.in_beats[flit.beat] = 1'b1;
+      txn.write_data[flit.beat*BEAT_W+:BEAT_W] = flit.data;
+      txn.write_mask[flit.beat*BEAT_BYTES+:BEAT_BYTES] = flit.be;
       if (txn.kind == CASE_WB_OWNER && txn.in_beats == 2'b11) retire_key(txn);
       if (txn.req.opcode == REQ_ATOMIC && flit.beat != txn.req.addr[5]) begin
         agent_fail($sformatf("atomic operand in beat %0d for %s", flit.beat, name_of(txn)));
@@ -1577,6 +1794,7 @@ module shn_ref_model
       return;
     end
     req_held[flit.src]++;
+    pick_queue[flit.src].push_back(null);
 
     // Resend of a retried request
     if (!flit.allow_retry) begin
@@ -1601,6 +1819,8 @@ module shn_ref_model
       retried[flit.src][flit.qos]--;
       requests[key].state = TS_WAITING;
       requests[key].req   = flit;
+      requests[key].pick_order = -1;
+      pick_queue[flit.src][$] = requests[key];
 
       // A resent request arrives again, and register windows count from this arrival
       requests[key].arrival = cycle;
@@ -1648,6 +1868,7 @@ module shn_ref_model
     txn.line = line;
     txn.arrival = cycle;
     requests[key] = txn;
+    pick_queue[flit.src][$] = txn;
 
     // Mark a request the home must drop
     if (!(flit.opcode inside {REQ_RD_SHARED, REQ_RD_UNIQUE, REQ_UPGRADE, REQ_WRITE_BACK, REQ_EVICT, REQ_RD_ONCE,
@@ -1716,12 +1937,14 @@ module shn_ref_model
       end
       if (early.line != txn.line)
         fail(txn.line, "snoops of the request's line", $sformatf("htid %0d snooped line 0x%0h", htid, early.line));
+      note_first_message(txn, early.begun);
       txn.pending = early.pending;
       txn.sent_inv = early.sent_inv;
       txn.sent_inv_home = early.sent_inv_home;
       txn.sent_fwd = early.sent_fwd;
       if (line_owner.exists(early.line) && line_owner[early.line] == early) line_owner.delete(early.line);
     end
+    note_first_message(txn, cycle);
     txn.htid = htid;
     by_htid[htid] = txn;
 
@@ -2206,10 +2429,77 @@ module shn_ref_model
     end
   endfunction
 
+  // Tell whether entries of undecided partitions can make up what is left of each partition's count
+  // Each entry takes one of the partitions in its set, so by Hall's rule the counts fit when they add up
+  // and, for every group of partitions, the entries that may take one of the group are enough for it.
+  function automatic bit counts_fit(int left[NUM_PARTS], int unsigned groups[logic [NUM_PARTS-1:0]]);
+    int unsigned total;
+    int needed;
+    int unsigned able;
+    total = 0;
+    foreach (groups[parts]) total += groups[parts];
+    needed = 0;
+    foreach (left[part]) begin
+      if (left[part] < 0) return 1'b0;
+      needed += left[part];
+    end
+    if (needed != int'(total)) return 1'b0;
+    for (int subset = 1; subset < (1 << NUM_PARTS); subset++) begin
+      needed = 0;
+      able = 0;
+      for (int part = 0; part < NUM_PARTS; part++) if (subset[part]) needed += left[part];
+      foreach (groups[parts]) if ((parts & NUM_PARTS'(subset)) != '0) able += groups[parts];
+      if (needed > int'(able)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Check OCC_SF and OCC_POOL counts read at a quiet point against the directory
+  // An entry whose partition the port has not decided counts in any partition it may belong to. Its
+  // vector, if it has one, counts in the same partition, so the full-map entries must make up the pool
+  // counts and the other entries the rest.
+  function automatic bit ref_occupancy_fits(int unsigned entries[NUM_PARTS], int unsigned vectors[NUM_PARTS],
+                                            output string detail);
+    int entry_left[NUM_PARTS];
+    int vector_left[NUM_PARTS];
+    int unsigned map_groups[logic [NUM_PARTS-1:0]];
+    int unsigned other_groups[logic [NUM_PARTS-1:0]];
+    int unsigned undecided;
+    foreach (entry_left[part]) begin
+      entry_left[part] = int'(entries[part]);
+      vector_left[part] = int'(vectors[part]);
+    end
+    undecided = 0;
+    foreach (directory[line]) begin
+      logic [NUM_PARTS-1:0] parts;
+      bit map;
+      parts = directory[line].parts;
+      map = directory[line].mode == MODE_MAP;
+      if ($countones(parts) <= 1) begin
+        entry_left[directory[line].part]--;
+        if (map) vector_left[directory[line].part]--;
+      end else begin
+        undecided++;
+        if (map) map_groups[parts] = (map_groups.exists(parts) ? map_groups[parts] : 0) + 1;
+        else other_groups[parts] = (other_groups.exists(parts) ? other_groups[parts] : 0) + 1;
+      end
+    end
+    foreach (entry_left[part]) entry_left[part] -= vector_left[part];
+    detail = $sformatf("%0d entries, %0d of them in a partition not yet decided", directory.num(), undecided);
+    foreach (directory[line]) begin
+      if ($countones(directory[line].parts) > 1) begin
+        detail = {detail, $sformatf(", line 0x%0h in 0x%0h", line, directory[line].parts)};
+      end
+    end
+    return counts_fit(vector_left, map_groups) && counts_fit(entry_left, other_groups);
+  endfunction
+
   // Print the totals
   function automatic void ref_report();
     $display("REF transactions %0d victims %0d errors %0d (agent rule %0d) open %0d", transactions_checked,
              victims_checked, errors, agent_errors, requests.size());
+    $display("REF writes placed at their final line %0d, writes and atomics begun ahead of a later pick %0d",
+             writes_placed, implicit_begins);
     $display("REF stashing writes %0d: taken %0d declined %0d dropped %0d cancelled %0d", stash_writes,
              stash_counts[STASH_TAKEN], stash_counts[STASH_DECLINED], stash_counts[STASH_DROPPED],
              stash_counts[STASH_CANCELLED]);
@@ -2261,6 +2551,12 @@ module shn_ref_model
     stash_keys.delete();
     error_windows.delete();
     foreach (req_held[agent]) req_held[agent] = 0;
+    foreach (pick_queue[agent]) pick_queue[agent].delete();
+    pick_next = 0;
+    reset_map = '0;
+    map_writes.delete();
+    read_ar_cycle.delete();
+    fill_ar.delete();
     foreach (retried[agent, qos]) retried[agent][qos] = 0;
     full_count_drops = 0;
     foreach (granted[agent, qos]) granted[agent][qos] = 0;
@@ -2278,6 +2574,8 @@ module shn_ref_model
     stash_writes = 0;
     stash_busy_cancels = 0;
     stash_error_cancels = 0;
+    writes_placed = 0;
+    implicit_begins = 0;
     stash_error_drops = 0;
     announced_agent_faults = 0;
     reset_cycles = 0;
@@ -2331,11 +2629,13 @@ module shn_ref_model
       if (axi_rvalid && axi_rready && axi_rresp[1] && read_line_of_id.exists(axi_rid)) begin
         read_error[read_line_of_id[axi_rid]] = 1'b1;
       end
+      if (axi_rvalid && axi_rready && axi_rlast && read_line_of_id.exists(axi_rid)) on_fill(axi_rid);
       if (axi_bvalid && axi_bready) on_write_response(axi_bid, axi_bresp);
       if (axi_arvalid && axi_arready) begin
         last_read[axi_araddr[PA_W-1:LINE_OFFSET_W]] = cycle;
         read_error[axi_araddr[PA_W-1:LINE_OFFSET_W]] = 1'b0;
         read_line_of_id[axi_arid] = axi_araddr[PA_W-1:LINE_OFFSET_W];
+        read_ar_cycle[axi_arid] = cycle;
       end
       if (axi_awvalid && axi_awready) on_write_address(axi_awid, axi_awaddr[PA_W-1:LINE_OFFSET_W]);
 
@@ -2391,6 +2691,14 @@ module shn_ref_model
           fail('0, "a request credit only for a request taken", $sformatf("CRD to agent %0d", crd_agent));
         end else begin
           req_held[crd_agent]--;
+
+          // The CRD pulse follows the pick of the agent's oldest request by one cycle
+          if (pick_queue[crd_agent].size() != 0) begin
+            txn_c picked;
+            picked = pick_queue[crd_agent].pop_front();
+            if (picked != null) picked.pick_order = pick_next;
+            pick_next++;
+          end
         end
       end
     end

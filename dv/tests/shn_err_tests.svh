@@ -471,27 +471,26 @@ endtask
 // Occupancy registers against the reference model, at a quiet point
 task automatic check_occupancy(input string what);
   int unsigned entries[NUM_PARTS];
+  int unsigned vectors[NUM_PARTS];
   logic [APB_DATA_W-1:0] value;
-  foreach (entries[part]) entries[part] = 0;
-  foreach (u_ref.directory[line]) entries[u_ref.directory[line].part]++;
+  string detail;
   for (int part = 0; part < NUM_PARTS; part++) begin
     reg_read(REG_OCC_TRK0 + APB_ADDR_W'(16 * part), value);
     if (value != 0) test_error($sformatf("%s: OCC_TRK%0d reads %0d with no request open", what, part, value));
     reg_read(REG_OCC_SF0 + APB_ADDR_W'(16 * part), value);
-    if (value != entries[part]) begin
-      test_error($sformatf("%s: OCC_SF%0d reads %0d, the reference model holds %0d entries", what, part, value,
-                           entries[part]));
-    end
+    entries[part] = value;
     reg_read(REG_OCC_POOL0 + APB_ADDR_W'(16 * part), value);
-    if (value != u_ref.pool_used[part]) begin
-      test_error($sformatf("%s: OCC_POOL%0d reads %0d, the reference model holds %0d vectors", what, part, value,
-                           u_ref.pool_used[part]));
-    end
+    vectors[part] = value;
+  end
+  if (!u_ref.ref_occupancy_fits(entries, vectors, detail)) begin
+    test_error($sformatf("%s: OCC_SF reads %0d %0d %0d %0d and OCC_POOL %0d %0d %0d %0d, which the reference model's %s do not fit",
+                         what, entries[0], entries[1], entries[2], entries[3], vectors[0], vectors[1], vectors[2],
+                         vectors[3], detail));
   end
   reg_read(REG_STATUS, value);
   if (value != STATUS_IDLE_VALUE) test_error($sformatf("%s: STATUS %h at a quiet point, expected %h", what, value,
                                                       STATUS_IDLE_VALUE));
-  $display("INFO %s: occupancy checked against %0d reference entries", what, u_ref.directory.size());
+  $display("INFO %s: occupancy checked against the reference model's %s", what, detail);
 endtask
 
 // Excuse exactly the agent-rule faults a test injected on purpose, and flag any other count
