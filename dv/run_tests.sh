@@ -140,6 +140,7 @@ tests=(
   "dbuf_unwritten_words 170"
   "err_credit_return_out 171"
   "cfg_part_move_load 11 +part_moves=200 +move_gap_low=20 +move_gap_high=80 +move_threads=24"
+  "io_reorder_answers 172"
 )
 if [ $# -gt 0 ]; then
   selected=()

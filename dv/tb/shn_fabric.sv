@@ -100,12 +100,17 @@ module shn_fabric
   } dat_out_item_t;
 
   // Latency settings
+  // With reorder_delay_max above zero, every home-to-agent flit takes its own delay of up to
+  // latency_max + reorder_delay_max cycles, so flits of one channel and one agent overtake each
+  // other. RSPO_RETRY flits to one agent still arrive in the order the home sent them.
   int unsigned latency_max;
   int unsigned credit_delay_max;
+  int unsigned reorder_delay_max;
 
   initial begin
     if (!$value$plusargs("fab_lat=%d", latency_max)) latency_max = 6;
     if (!$value$plusargs("crd_lat=%d", credit_delay_max)) credit_delay_max = 4;
+    if (!$value$plusargs("fab_reorder=%d", reorder_delay_max)) reorder_delay_max = 0;
   end
 
   longint unsigned cycle;
@@ -152,6 +157,15 @@ module shn_fabric
   longint unsigned rsp_out_last        [NUM_AGENTS];
   longint unsigned dat_out_last        [NUM_AGENTS];
   longint unsigned fwd_last            [NUM_AGENTS];
+  longint unsigned retry_last          [NUM_AGENTS];
+
+  // Flits delivered ahead of one sent earlier, by channel
+  int unsigned     snp_overtakes;
+  int unsigned     rsp_out_overtakes;
+  int unsigned     dat_out_overtakes;
+  int unsigned     grant_overtakes;
+  int unsigned     write_comp_overtakes;
+  int unsigned     order_ack_overtakes;
 
   int unsigned     req_pointer;
   int unsigned     rsp_in_pointer;
@@ -164,6 +178,46 @@ module shn_fabric
     longint unsigned due;
     due = cycle + 1 + longint'($urandom_range(latency_max, 0));
     return (due < last) ? last : due;
+  endfunction
+
+  // Give a home-to-agent flit its delivery cycle, in order unless reordering is on
+  function automatic longint unsigned outbound_due(inout longint unsigned last);
+    if (reorder_delay_max == 0) begin
+      last = due_after(last);
+      return last;
+    end
+    return cycle + 1 + longint'($urandom_range(latency_max + reorder_delay_max, 0));
+  endfunction
+
+  // Pick the queued flit due first among those due now, or -1
+  // Ties go to the flit sent first, which keeps RSPO_RETRY flits of one agent in order.
+  function automatic int pick_due(input longint unsigned due[$]);
+    int pick;
+    pick = -1;
+    foreach (due[index]) begin
+      if (due[index] <= cycle && (pick < 0 || due[index] < due[pick])) pick = index;
+    end
+    return pick;
+  endfunction
+
+  // Count the overtakes that the agent models must accept: a grant ahead of its retry, and a write's
+  // completion ahead of its order ack or its order ack ahead of its data-buffer grant
+  function automatic void note_response_overtake(input rsp_out_item_t queue[$], input int pick);
+    rsp_out_flit_t flit;
+    flit = queue[pick].flit;
+    for (int index = 0; index < pick; index++) begin
+      if (flit.opcode == RSPO_CREDIT_GRANT && queue[index].flit.opcode == RSPO_RETRY) begin
+        grant_overtakes++;
+        break;
+      end
+      if (queue[index].flit.txn == flit.txn &&
+          ((flit.opcode == RSPO_WRITE_COMP && queue[index].flit.opcode == RSPO_ORDER_ACK) ||
+           (flit.opcode == RSPO_ORDER_ACK && queue[index].flit.opcode == RSPO_DBUF_GRANT))) begin
+        if (flit.opcode == RSPO_WRITE_COMP) write_comp_overtakes++;
+        else order_ack_overtakes++;
+        break;
+      end
+    end
   endfunction
 
   function automatic longint unsigned return_due();
@@ -227,6 +281,7 @@ module shn_fabric
       rsp_out_last[agent] = 0;
       dat_out_last[agent] = 0;
       fwd_last[agent] = 0;
+      retry_last[agent] = 0;
     end
     snp_return_queue.delete();
     rsp_out_return_queue.delete();
@@ -248,6 +303,12 @@ module shn_fabric
     dat_in_pointer = 0;
     rsp_out_hold = 1'b0;
     dat_out_hold = 1'b0;
+    snp_overtakes = 0;
+    rsp_out_overtakes = 0;
+    dat_out_overtakes = 0;
+    grant_overtakes = 0;
+    write_comp_overtakes = 0;
+    order_ack_overtakes = 0;
     clear_all();
   end
 
@@ -379,8 +440,7 @@ module shn_fabric
         if (snp_flit.dst >= NUM_CA) begin
           fail($sformatf("SNP to agent %0d", snp_flit.dst));
         end else begin
-          snp_last[snp_flit.dst] = due_after(snp_last[snp_flit.dst]);
-          snp_queue[snp_flit.dst].push_back('{due: snp_last[snp_flit.dst], flit: snp_flit});
+          snp_queue[snp_flit.dst].push_back('{due: outbound_due(snp_last[snp_flit.dst]), flit: snp_flit});
         end
         snp_return_queue.push_back(return_due());
       end
@@ -390,9 +450,15 @@ module shn_fabric
         if (rsp_out_flit.dst >= NUM_AGENTS) begin
           fail($sformatf("RSP_OUT to agent %0d", rsp_out_flit.dst));
         end else begin
-          rsp_out_last[rsp_out_flit.dst] = due_after(rsp_out_last[rsp_out_flit.dst]);
-          rsp_out_queue[rsp_out_flit.dst].push_back('{due: rsp_out_last[rsp_out_flit.dst],
-                                                    flit: rsp_out_flit});
+          longint unsigned due;
+          due = outbound_due(rsp_out_last[rsp_out_flit.dst]);
+
+          // Keep the retries of one agent in order
+          if (rsp_out_flit.opcode == RSPO_RETRY) begin
+            if (due < retry_last[rsp_out_flit.dst]) due = retry_last[rsp_out_flit.dst];
+            retry_last[rsp_out_flit.dst] = due;
+          end
+          rsp_out_queue[rsp_out_flit.dst].push_back('{due: due, flit: rsp_out_flit});
         end
         rsp_out_return_queue.push_back(return_due());
       end
@@ -402,8 +468,7 @@ module shn_fabric
         if (dat_out_flit.dst >= NUM_AGENTS) begin
           fail($sformatf("DAT_OUT to agent %0d", dat_out_flit.dst));
         end else begin
-          dat_out_last[dat_out_flit.dst] = due_after(dat_out_last[dat_out_flit.dst]);
-          dat_out_queue[dat_out_flit.dst].push_back('{due: dat_out_last[dat_out_flit.dst],
+          dat_out_queue[dat_out_flit.dst].push_back('{due: outbound_due(dat_out_last[dat_out_flit.dst]),
                                                     flit: dat_out_flit});
         end
         dat_out_return_queue.push_back(return_due());
@@ -434,22 +499,40 @@ module shn_fabric
 
       // Deliver to the agents, one flit per channel per agent per cycle
       for (int agent = 0; agent < NUM_AGENTS; agent++) begin
-        if (snp_queue[agent].size() != 0 && snp_queue[agent][0].due <= cycle) begin
+        longint unsigned due[$];
+        int pick;
+        due.delete();
+        foreach (snp_queue[agent][index]) due.push_back(snp_queue[agent][index].due);
+        pick = pick_due(due);
+        if (pick >= 0) begin
+          if (pick > 0) snp_overtakes++;
           to_agent_snp_valid[agent] <= 1'b1;
-          to_agent_snp_flit[agent]  <= snp_queue[agent][0].flit;
-          void'(snp_queue[agent].pop_front());
+          to_agent_snp_flit[agent]  <= snp_queue[agent][pick].flit;
+          snp_queue[agent].delete(pick);
         end
-        if (rsp_out_queue[agent].size() != 0 && rsp_out_queue[agent][0].due <= cycle) begin
+        due.delete();
+        foreach (rsp_out_queue[agent][index]) due.push_back(rsp_out_queue[agent][index].due);
+        pick = pick_due(due);
+        if (pick >= 0) begin
+          if (pick > 0) begin
+            rsp_out_overtakes++;
+            note_response_overtake(rsp_out_queue[agent], pick);
+          end
           to_agent_rsp_valid[agent] <= 1'b1;
-          to_agent_rsp_flit[agent]  <= rsp_out_queue[agent][0].flit;
-          void'(rsp_out_queue[agent].pop_front());
+          to_agent_rsp_flit[agent]  <= rsp_out_queue[agent][pick].flit;
+          rsp_out_queue[agent].delete(pick);
         end
+
         // Home data and forwarded data share the agent's data input
-        if (dat_out_queue[agent].size() != 0 && dat_out_queue[agent][0].due <= cycle) begin
+        due.delete();
+        foreach (dat_out_queue[agent][index]) due.push_back(dat_out_queue[agent][index].due);
+        pick = pick_due(due);
+        if (pick >= 0) begin
+          if (pick > 0) dat_out_overtakes++;
           to_agent_dat_valid[agent] <= 1'b1;
           to_agent_dat_forwarded[agent] <= 1'b0;
-          to_agent_dat_flit[agent] <= dat_out_queue[agent][0].flit;
-          void'(dat_out_queue[agent].pop_front());
+          to_agent_dat_flit[agent] <= dat_out_queue[agent][pick].flit;
+          dat_out_queue[agent].delete(pick);
         end else if (fwd_queue[agent].size() != 0 && fwd_queue[agent][0].due <= cycle) begin
           to_agent_dat_valid[agent] <= 1'b1;
           to_agent_dat_forwarded[agent] <= 1'b1;

@@ -40,10 +40,6 @@ module shn_io_agent
     input logic          dat_in_forwarded,
     input dat_out_flit_t dat_in_flit,
 
-    // Home RSP out port, where the home orders this agent's writes
-    input logic          home_rsp_valid,
-    input rsp_out_flit_t home_rsp_flit,
-
     // Request held back for the first cycle after reset
     output logic      post_reset_valid,
     output req_flit_t post_reset_flit,
@@ -91,6 +87,7 @@ module shn_io_agent
   logic         [LINE_BYTES-1:0] slot_write_mask [      SLOTS];
   logic                          slot_granted    [      SLOTS];
   logic                          slot_ordered    [      SLOTS];
+  logic                          slot_completed  [      SLOTS];
   logic                          slot_done       [      SLOTS];
   logic                          slot_aborted    [      SLOTS];
   logic                          slot_error      [      SLOTS];
@@ -109,6 +106,9 @@ module shn_io_agent
   int unsigned                   ID;
   int unsigned                   errors;
   int unsigned                   retry_counter;
+
+  // Credit grants that overtook their retry in the fabric, by class
+  int unsigned                   held_grants     [NUM_QOS];
   logic                          armed_valid;
   req_flit_t                     armed_flit;
 
@@ -148,6 +148,7 @@ module shn_io_agent
     slot_data[slot] = '0;
     slot_granted[slot] = 1'b0;
     slot_ordered[slot] = 1'b0;
+    slot_completed[slot] = 1'b0;
     slot_done[slot] = 1'b0;
     slot_aborted[slot] = 1'b0;
     slot_error[slot] = 1'b0;
@@ -221,28 +222,44 @@ module shn_io_agent
     end
   endfunction
 
+  // Find the retried request of a class that was sent first, or -1
+  function automatic int oldest_retried(input logic qos);
+    int pick;
+    pick = -1;
+    for (int other = 0; other < SLOTS; other++) begin
+      if (slot_valid[other] && slot_retried[other] && slot_request[other].qos == qos &&
+          (pick < 0 || slot_retry_order[other] < slot_retry_order[pick])) begin
+        pick = other;
+      end
+    end
+    return pick;
+  endfunction
+
+  // Resend a retried request on a credit grant
+  function automatic void resend(input int slot);
+    req_flit_t flit;
+    slot_retried[slot] = 1'b0;
+    flit = slot_request[slot];
+    flit.allow_retry = 1'b0;
+    req_queue.push_back(flit);
+  endfunction
+
+  // Finish a write once both its order ack and its completion have arrived, in either order
+  function automatic void finish_write(input int slot);
+    if (slot_ordered[slot] && slot_completed[slot]) slot_done[slot] = 1'b1;
+  endfunction
+
   function automatic void handle_response(input rsp_out_flit_t flit);
     int slot;
     int pick;
     if (flit.dst != AGENT_W'(ID))
       fail($sformatf("response for agent %0d delivered here", flit.dst));
+
+    // A grant may overtake its retry in the fabric, so keep it for the next retry of its class
     if (flit.opcode == RSPO_CREDIT_GRANT) begin
-      pick = -1;
-      for (int other = 0; other < SLOTS; other++) begin
-        if (slot_valid[other] && slot_retried[other] && slot_request[other].qos == flit.qos &&
-            (pick < 0 || slot_retry_order[other] < slot_retry_order[pick])) begin
-          pick = other;
-        end
-      end
-      if (pick < 0) begin
-        fail($sformatf("credit grant of class %0d with no retried request", flit.qos));
-      end else begin
-        req_flit_t resend;
-        slot_retried[pick] = 1'b0;
-        resend = slot_request[pick];
-        resend.allow_retry = 1'b0;
-        req_queue.push_back(resend);
-      end
+      pick = oldest_retried(flit.qos);
+      if (pick < 0) held_grants[flit.qos]++;
+      else resend(pick);
       return;
     end
     slot = int'(flit.txn);
@@ -253,6 +270,10 @@ module shn_io_agent
     case (flit.opcode)
       RSPO_RETRY: begin
         slot_retried[slot] = 1'b1;
+        if (held_grants[flit.qos] != 0) begin
+          held_grants[flit.qos]--;
+          resend(oldest_retried(flit.qos));
+        end
       end
       RSPO_DBUF_GRANT: begin
         if (!(slot_request[slot].opcode inside {REQ_WR_FULL, REQ_WR_PARTIAL, REQ_ATOMIC}) ||
@@ -263,21 +284,26 @@ module shn_io_agent
           send_write_data(slot, flit.htid);
         end
       end
+
+      // The order ack and the completion can arrive in either order, and the ack can arrive ahead of the grant
       RSPO_ORDER_ACK: begin
         if (!(slot_request[slot].opcode inside {REQ_WR_FULL, REQ_WR_PARTIAL}) || slot_ordered[slot]) begin
           fail("unexpected order ack");
         end else begin
           slot_ordered[slot] = 1'b1;
           stream_busy[slot_request[slot].stream] = 1'b0;
+          finish_write(slot);
         end
       end
       RSPO_WRITE_COMP: begin
-        if (!(slot_request[slot].opcode inside {REQ_WR_FULL, REQ_WR_PARTIAL}) || !slot_ordered[slot] ||
+        // The completion follows the memory write, which needs the beats sent after the grant
+        if (!(slot_request[slot].opcode inside {REQ_WR_FULL, REQ_WR_PARTIAL}) || slot_completed[slot] ||
             !slot_granted[slot]) begin
           fail("write completion out of order");
         end
         if (flit.err) fail("write completion with error");
-        slot_done[slot] = 1'b1;
+        slot_completed[slot] = 1'b1;
+        finish_write(slot);
       end
       default: fail($sformatf("unexpected %s", flit.opcode.name()));
     endcase
@@ -290,6 +316,7 @@ module shn_io_agent
       slot_done[slot]  = 1'b0;
     end
     for (int stream = 0; stream < NUM_STREAMS; stream++) stream_busy[stream] = 1'b0;
+    foreach (held_grants[qos]) held_grants[qos] = 0;
     req_queue.delete();
     rsp_queue.delete();
     dat_queue.delete();
@@ -306,18 +333,6 @@ module shn_io_agent
       slot_valid[slot] = 1'b0;
     end
     clear_state();
-  end
-
-  // Order a write when the home sends its RSPO_ORDER_ACK, ahead of any successor's data or completion
-  always @(posedge clk) begin
-    if (rst_n && home_rsp_valid && home_rsp_flit.opcode == RSPO_ORDER_ACK && home_rsp_flit.dst == agent_id &&
-        int'(home_rsp_flit.txn) < SLOTS) begin
-      int slot;
-      slot = int'(home_rsp_flit.txn);
-      if (slot_valid[slot] && slot_request[slot].opcode inside {REQ_WR_FULL, REQ_WR_PARTIAL})
-        shn_sb_pkg::sb_write(slot_request[slot].addr[PA_W-1:LINE_OFFSET_W], slot_write_mask[slot],
-                             slot_write_data[slot], int'(ID));
-    end
   end
 
   // Message handler
@@ -339,6 +354,7 @@ module shn_io_agent
         end
       end
       for (int stream = 0; stream < NUM_STREAMS; stream++) stream_busy[stream] = 1'b0;
+      foreach (held_grants[qos]) held_grants[qos] = 0;
       req_queue.delete();
       rsp_queue.delete();
       dat_queue.delete();

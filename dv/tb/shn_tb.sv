@@ -445,8 +445,6 @@ module shn_tb
         .dat_in_valid    (to_agent_dat_valid[NUM_CA+io]),
         .dat_in_forwarded(to_agent_dat_forwarded[NUM_CA+io]),
         .dat_in_flit     (to_agent_dat_flit[NUM_CA+io]),
-        .home_rsp_valid  (rsp_out_valid),
-        .home_rsp_flit   (rsp_out_flit),
         .post_reset_valid(post_reset_valid[NUM_CA+io]),
         .post_reset_flit (post_reset_flit[NUM_CA+io]),
         .slot_busy       (slot_busy[NUM_CA+io][IO_SLOTS-1:0]),
@@ -1041,6 +1039,7 @@ module shn_tb
   `include "shn_stash_race_tests.svh"
   `include "shn_port_fault_tests.svh"
   `include "shn_rate_tests.svh"
+  `include "shn_reorder_tests.svh"
 
   // Finish with a verdict
   task automatic finish_test(input string reason);

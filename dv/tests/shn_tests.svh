@@ -1049,6 +1049,9 @@ task automatic run_test(input string name);
     "dbuf_unwritten_words", "err_credit_return_out", "cfg_part_move_load": fork
       run_port_fault_test(name);
     join
+    "io_reorder_answers": fork
+      run_reorder_test(name);
+    join
     default: run_err_test(name);
   endcase
 endtask
