@@ -144,6 +144,7 @@ tests=(
   "cfg_part_move_load 8 +part_moves=200 +move_gap_low=20 +move_gap_high=80 +move_threads=24"
   "stash_beat_err 172"
   "stash_fill_err 173"
+  "io_reorder_answers 172"
 )
 if [ $# -gt 0 ]; then
   selected=()

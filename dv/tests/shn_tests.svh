@@ -1058,6 +1058,9 @@ task automatic run_test(input string name);
     "stash_beat_err", "stash_fill_err": fork
       run_stash_close_test(name);
     join
+    "io_reorder_answers": fork
+      run_reorder_test(name);
+    join
     default: run_err_test(name);
   endcase
 endtask
