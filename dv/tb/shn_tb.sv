@@ -583,7 +583,8 @@ module shn_tb
   shn_tb_checker #(
       .COPIES       (CA_COPIES),
       .SLOTS        (CHECKED_SLOTS),
-      .LATENCY_LIMIT(2000)
+      .LATENCY_LIMIT(2000),
+      .EVICT_FIRST  (CA_CACHE_ENTRIES)
   ) u_checker (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -594,6 +595,7 @@ module shn_tb
       .slot_sequence (slot_sequence),
       .req_valid     (req_valid),
       .req_flit      (req_flit),
+      .rsp_out_flit  (rsp_out_flit),
       .crd_valid     (crd_valid),
       .rsp_in_crd_rtn(rsp_in_crd_rtn),
       .dat_in_crd_rtn(dat_in_crd_rtn),

@@ -5,7 +5,8 @@ module shn_tb_checker
 #(
     parameter int unsigned COPIES = 12,
     parameter int unsigned SLOTS = 8,
-    parameter int unsigned LATENCY_LIMIT = 2000
+    parameter int unsigned LATENCY_LIMIT = 2000,
+    parameter int unsigned EVICT_FIRST = COPIES
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,6 +23,9 @@ module shn_tb_checker
     // Request flits as the home takes them
     input logic      req_valid,
     input req_flit_t req_flit,
+
+    // Answers as the home sends them
+    input rsp_out_flit_t rsp_out_flit,
 
     // Home outputs that must stay low in reset
     input logic crd_valid,
@@ -54,6 +58,7 @@ module shn_tb_checker
   logic        [31:0] last_seq[NUM_AGENTS][SLOTS];
   logic               reported[NUM_AGENTS][SLOTS];
   logic               sent    [NUM_AGENTS][SLOTS];
+  logic               evict_completed[NUM_CA][COPIES];
 
   // Agents whose latency a test leaves unbounded, and their worst latency
   logic               latency_free[NUM_AGENTS];
@@ -82,6 +87,22 @@ module shn_tb_checker
     if (errors <= 20) $display("ERROR %0t checker: %s", $time, message);
   endfunction
 
+  // Note evictions that the home has completed
+  // An eviction buffer answers snoops until its RSPO_COMP reaches the CA, which may come after a later
+  // grant to another CA, so it stops counting as a holder once the home has sent that RSPO_COMP.
+  always @(posedge clk) begin
+    for (int ca = 0; ca < NUM_CA; ca++) begin
+      for (int copy = EVICT_FIRST; copy < COPIES; copy++) begin
+        if (!rst_n || !copy_valid[ca][copy]) begin
+          evict_completed[ca][copy] = 1'b0;
+        end else if (rsp_out_valid && rsp_out_flit.opcode == RSPO_COMP && int'(rsp_out_flit.dst) == ca
+                     && int'(rsp_out_flit.txn) == copy - EVICT_FIRST) begin
+          evict_completed[ca][copy] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Check single writer and single owner on every line, every cycle
   always @(negedge clk) begin
     int unsigned exclusive[logic [LINE_W-1:0]];
@@ -93,7 +114,7 @@ module shn_tb_checker
     if (rst_n) begin
       for (int ca = 0; ca < NUM_CA; ca++) begin
         for (int copy = 0; copy < COPIES; copy++) begin
-          if (copy_valid[ca][copy]) begin
+          if (copy_valid[ca][copy] && !(copy >= EVICT_FIRST && evict_completed[ca][copy])) begin
             logic [LINE_W-1:0] line;
             line = copy_line[ca][copy];
             if (!holders.exists(line)) begin
