@@ -243,18 +243,11 @@ is known in the design. The release has these open points:
   must ask again after the clear (`err_poison_mask`). That test passes on
   the design with the change and hit its 100,000-cycle watchdog on the RTL
   of commit e740158, and its unit case failed on the filter without it.
-- `cfg_part_move_load` passes on the seed that `make test` runs, but other
-  seeds fail. The reference model's reports of two transactions on one line
-  and the scoreboard's stale reads were traced to the testbench: both
-  models place an I/O write at its `RSPO_ORDER_ACK`, while the
-  specification (Requests on one line) wakes the successor once the line is
-  final. Their fix is not yet in the tree (`cfg_part_move_load_other_seeds`).
-  Per-partition `OCC_SF` counts that differ from the reference model need
-  partition moves and are not traced (`cfg_part_move_load_untraced`). A new
-  entry takes the partition recorded in its request's tracker at admission,
-  as the specification states, while the reference model takes the
-  requester's partition from the map as it stands when it decides the
-  request.
+- `cfg_part_move_load` moves agents between partitions under load. The
+  reference model judges a new filter entry whose request may have been
+  admitted under either side of a `PART_MAP` write as belonging to either
+  partition, and only the occupancy reads decide it
+  (`occ_sf_undecided_partition`).
   On seed 8 with the listed plusargs, which `make test` also runs, one
   request stays outstanding for 2,047 cycles from its REQ flit. It is among
   the last of a 14-tracker chain on one line, whose shared reads are served
@@ -364,10 +357,15 @@ is known in the design. The release has these open points:
   IO agent model places each atomic's old value in its line's write order,
   but no run has yet answered two atomics of one line out of order, so that
   placement is unexercised (`io_atomic_wait_not_run`). A planted stale old
-  value is caught. The scoreboard orders an I/O write when
-  `RSPO_ORDER_ACK` reaches its agent, so two IO agents' partial writes to one
-  line at about the same time can be recorded in the wrong order
-  (`dir_dat_in_stall` gives each IO agent lines of its own).
+  value is caught. The reference model places an I/O write in the
+  scoreboard once its line is final as seen at the ports. A write or atomic
+  that the request buffers picked ahead of another request on its line is
+  begun before it, a rule that no run has needed yet
+  (`ref_picked_ahead_not_run`).
+- `io_reorder_answers` runs I/O writes, partial writes and reads with the
+  fabric reordering home-to-agent flits as the specification allows (Channels
+  and credits), and the agent models accept every such order
+  (`io_reorder_answers` lists what it still reports).
 - `qos_weights` checks the grant wait bound only in bursts too short to
   exceed it, so a copy whose retry engine never ages a FIFO head passes it.
   `qos_grant_wait` catches that copy (mutant m46). The ingress aging check of
