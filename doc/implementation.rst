@@ -671,19 +671,19 @@ Results
      - -2.0 ps (missed), at the input of the snoop queue's target RAM,
        whose write data comes straight from a flop
    * - Cells at the gate-test sizes, macros included
-     - ``make pnr_netlist``, 543454e
+     - ``make pnr_netlist``, f1ce36f
      - none
      - 560,299
    * - Peak memory of each Icarus compile of that netlist
-     - ``make pnr_netlist``, 543454e
+     - ``make pnr_netlist``, f1ce36f
      - none
      - 5.7 GB
    * - Control outputs known after reset, netlist at the gate-test sizes
-     - ``make pnr_netlist``, 543454e
+     - ``make pnr_netlist``, f1ce36f
      - all
      - all, in each of 64 cycles
    * - Line test on the netlist at the gate-test sizes
-     - ``make pnr_netlist``, 543454e
+     - ``make pnr_netlist``, f1ce36f
      - pass
      - pass
 
