@@ -364,8 +364,8 @@ is known in the design. The release has these open points:
   (`ref_picked_ahead_not_run`).
 - `io_reorder_answers` runs I/O writes, partial writes and reads with the
   fabric reordering home-to-agent flits as the specification allows (Channels
-  and credits), and the agent models accept every such order
-  (`io_reorder_answers` lists what it still reports).
+  and credits), and the agent models and the testbench checker accept every
+  such order.
 - `qos_weights` checks the grant wait bound only in bursts too short to
   exceed it, so a copy whose retry engine never ages a FIFO head passes it.
   `qos_grant_wait` catches that copy (mutant m46). The ingress aging check of
