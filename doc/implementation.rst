@@ -783,6 +783,14 @@ peak memory is the largest of any step, which is the detailed router's.
      - 60.0 / 42.1
      - 144 min
      - 10.1 GB
+   * - ``shn_snp``, 60% utilization
+     - de8579e
+     - 80 ps
+     - 108,685
+     - 13.5 / 570.1
+     - 70.6 / 49.9
+     - 142 min
+     - 12.6 GB
    * - ``shn_trk_out``
      - 6b02005
      - 50 ps
@@ -846,8 +854,8 @@ figures are the result lines that the target printed. The flow time of
 ``shn_sf_decide``, ``shn_sf_count`` and ``shn_sf_maint_pick`` the commit is
 that of the detailed route. The steps before it ran on f0c4ff4 for
 ``shn_sf_decide`` and on 2101a30 for the other two, whose files of these
-modules are the same. The layout of ``shn_dbuf`` ran beside other jobs while
-the machine was swapping, which lengthens its flow time.
+modules are the same. The layouts of ``shn_dbuf`` and ``shn_snp`` ran beside other jobs while
+the machine was swapping, which lengthens their flow times.
 
 ``shn_rx`` has the least hold slack at BC, at a beat RAM tile's input from the
 read pointer. ``shn_dbuf`` has the least setup slack at WC. Its die is 122.9
@@ -857,14 +865,17 @@ violations after its first pass to none in five iterations, in 127 minutes.
 The die of ``shn_sf_bank`` is 121.3 um square with its 27 macros, its hold
 repair fixes 1,059 endpoints with 3,848 buffers, and its detailed router
 converges from 4,002 violations to none in seven iterations, in 64 minutes.
-Both global routes have no overflow.
+``shn_snp`` runs at the gate-test sizes (see Sizes) on a 111.0 um square
+die with no macro. Its hold repair fixes 684 endpoints with 362 buffers, its
+detailed router converges from 6,315 violations after its first pass to
+none in five iterations, in 82 minutes, and its least setup slack at WC is
+on a path through the unit from ``datin_flit`` to ``datin_discard``. All
+three global routes have no overflow. The earliest register of each routed
+tree at BC comes after the port clock: 117.0 ps for ``shn_dbuf``, 127.7 ps
+for ``shn_sf_bank`` and 129.2 ps for ``shn_snp``.
 
 These units and modules have no layout that counts:
 
-.. Replace the next item with a table row once the shn_snp layout on its
-   present files has ended.
-
-- ``shn_snp`` is not yet laid out on its present files.
 - ``shn_sf_row_dec`` has a global route only (``make pnr_route_latency`` on
   commit d478298), with no overflow, 212.4 ps of setup slack after global
   routing and its earliest register at 75.9 ps at BC, above its 50 ps port

@@ -269,9 +269,12 @@ is known in the design. The release has these open points:
 - Layout. `make pnr` lays out the block unit by unit at reduced sizes, and
   `shn_trk` and `shn_sf` module by module, because the detailed router
   cannot fit the reduced block, or either of those two units, in the
-  machine's memory. Not every unit and module has a layout on its present
-  files, and the own logic of `shn_trk` and `shn_sf` is not laid out
-  (`pnr_units_not_run`, `pnr_router_memory`, and `doc/implementation.rst`,
+  machine's memory. Every unit but those two has a layout on its present
+  files, as do the modules `shn_trk_out`, `shn_trk_stash`, `shn_sf_bank`,
+  `shn_sf_match`, `shn_sf_decide`, `shn_sf_count` and `shn_sf_maint_pick`.
+  `shn_sf_row_dec` has a global route only, `shn_trk_admit`, `shn_trk_seq`
+  and `shn_trk_cam` have no layout, and the own logic of `shn_trk` and
+  `shn_sf` is not laid out (`pnr_units_not_run`, `pnr_router_memory`, and `doc/implementation.rst`,
   Unit layout results).
 - Hold misses at full size before placement, at the input of the snoop
   queue's target RAM, whose write data comes straight from a flop. The
