@@ -123,10 +123,28 @@ Top-level tests
        the trackers must be logged and counted once for each, and no more
        flits than credits may be sent on either channel.
    * - ``cfg_part_move_load``
-     - 11
+     - 11, 8
      - 200 ``PART_MAP`` writes, 20 to 80 cycles apart, each moving one
        agent, with ``TRK_MIN`` 2 in every partition, all checks and bound
        assertions on. ``TRK_FREE`` must read 0 at least once.
+   * - ``io_reorder_answers``
+     - 172
+     - I/O writes, partial writes and reads while the fabric delays and
+       reorders home-to-agent flits as Channels and credits allows
+       (``+fab_reorder``), keeping ``RSPO_RETRY`` flits to one agent in
+       order. The run must see overtakes on SNP, RSP_OUT and DAT_OUT.
+   * - ``stash_beat_err``
+     - 172
+     - stashing writes whose buffered line gets a double-bit error after the
+       offer. The damaged beat must carry ``err``, the target take the line
+       in M, ``RSPO_WRITE_COMP`` carry ``err``, and code 6 be logged and
+       counted once.
+   * - ``stash_fill_err``
+     - 173
+     - stashing partial writes whose memory read is answered with SLVERR or
+       DECERR. The stash must be dropped and counted in ``STASH_DROPPED``,
+       the line written, ``RSPO_WRITE_COMP`` carry ``err`` and code 7 be
+       logged, and a clean round must be taken.
    * - ``perf_fwd_latency``
      - 33
      - forwarding snoop latency, idle and under snoop load
