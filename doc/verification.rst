@@ -97,7 +97,8 @@ Top-level tests
      - filter-hit reads without a snoop, accepted per cycle
    * - ``perf_mem_rate``
      - 32
-     - random memory reads returned per cycle
+     - random memory reads returned per cycle, over 4,000 cycles that start
+       1,000 cycles after ``STATUS.INIT_DONE`` is read as set
    * - ``perf_hit_rate_one_bank``
      - 34
      - one CA's filter-hit reads of 100 lines that all fall in one filter
@@ -107,7 +108,9 @@ Top-level tests
      - 35, 36
      - memory reads returned per cycle while every agent keeps
        ``+reads_per_agent`` reads of new lines outstanding (7 on seed 35, 16
-       on seed 36), with the retries, credit grants and worst latency.
+       on seed 36), with the retries, credit grants and worst latency, over
+       3,000 cycles that start 600 cycles after ``STATUS.INIT_DONE`` is read
+       as set.
        ``+read_agents`` limits the readers to the first agents, and
        ``+sequential_lines`` reads consecutive lines instead of random ones.
    * - ``dbuf_unwritten_words``

@@ -198,6 +198,25 @@ always @(posedge clk) begin
   end
 end
 
+// Wait for STATUS.INIT_DONE
+// The pipeline input is held until the init walkers finish, so a rate window that opens earlier
+// counts cycles in which no read can be taken.
+task automatic wait_home_init(input string what);
+  logic [APB_DATA_W-1:0] value;
+  int unsigned waited;
+  waited = 0;
+  reg_read(REG_STATUS, value);
+  while (!value[STATUS_INIT_DONE_BIT] && waited < 2 * HOME_INIT_CYCLES) begin
+    @(posedge clk);
+    waited++;
+    reg_read(REG_STATUS, value);
+  end
+  if (!value[STATUS_INIT_DONE_BIT]) begin
+    test_error($sformatf("%s: STATUS.INIT_DONE still clear after %0d cycles", what, waited));
+  end
+  $display("INFO %s: initialization done at cycle %0d", what, cycle);
+endtask
+
 // Read new lines one after another until told to stop
 // A line is random below its agent, thread and count fields, or the next of one sequence with +sequential_lines.
 task automatic rate_mem_worker(input int agent, input int thread, input int threads, input logic sequential);
@@ -270,7 +289,8 @@ task automatic test_perf_mem_rate_oversub();
     end
   end
 
-  // Count DAT_OUT lines, retries and grants over the window
+  // Count DAT_OUT lines, retries and grants over the window, which opens after initialization
+  wait_home_init("perf_mem_rate_oversub");
   repeat (RATE_MEM_WARM_CYCLES) @(posedge clk);
   beats_start   = data_beats;
   retries_start = retries;

@@ -639,6 +639,7 @@ task automatic test_perf_mem_rate();
       join_none
     end
   end
+  wait_home_init("perf_mem_rate");
   repeat (1000) @(posedge clk);
   beats_start = data_beats;
   start_cycle = cycle;

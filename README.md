@@ -129,7 +129,10 @@ configuration and one constraint file. Each unit's layout ran on the commit
 named in `doc/implementation.rst`, Unit layout results. The `make scale`
 rows were taken in one run of that target on commit d478298, before the
 filter banks gained a write port and before the other changes of this
-release's last commits, and have not been rerun since.
+release's last commits, and have not been rerun since. The two rows of
+random memory reads come from runs of `perf_mem_rate` and
+`perf_mem_rate_oversub` alone, made after their windows were moved to start
+once initialization has finished.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -140,8 +143,8 @@ release's last commits, and have not been rerun since.
 | Filter-hit reads without snoop of 100 lines in one filter bank, accepted per cycle | 1 | 1.00 | perf_hit_rate_one_bank |
 | Forwarding snoop after acceptance, idle | at most 8 cycles | 6 cycles | perf_fwd_latency |
 | Forwarding snoop after acceptance, under snoop load | at most 8 cycles | 7 cycles | perf_fwd_latency |
-| Random memory reads returned per cycle | at least 0.45 lines | 0.478 lines | perf_mem_rate |
-| Random memory reads returned per cycle with 140 and 320 reads offered | at least 0.45 lines | 0.415 and 0.342 lines (missed, see Known issues) | perf_mem_rate_oversub |
+| Random memory reads returned per cycle | at least 0.45 lines | 0.491 lines | perf_mem_rate |
+| Random memory reads returned per cycle with 140 and 320 reads offered | at least 0.45 lines | 0.500 and 0.441 lines (320 missed, see Known issues) | perf_mem_rate_oversub |
 | Worst same-line atomic chain latency | at most 2,000 cycles | 410 cycles | dir_amo_chain_latency |
 | Worst miss in a set whose four masked ways are held by hot lines | at most 2,000 cycles | 243 cycles | dir_busy_way_starve |
 | Data mismatches in random sharing, seeds 11 and 12 of 30,000 transactions each | 0 over 200,000 transactions | 0 in 48,209 checked loads | rand_sharing |
@@ -271,14 +274,15 @@ is known in the design. The release has these open points:
   specification gives no latency bound for this load and the test keeps
   its 2,000-cycle check (`cfg_part_move_load@8`).
 - Memory reads fall below the 0.45 lines per cycle of the throughput
-  figure when the agents offer more reads than the trackers can hold:
-  0.415 lines with 140 reads offered and 0.342 with 320
-  (`perf_mem_rate_oversub`). Once an agent waits for a credit grant, every
-  fresh request of its partition and class is retried (`doc/interface.rst`,
-  Admission rule), so nearly every admission costs an `RSPO_RETRY` and an
-  `RSPO_CREDIT_GRANT` on RSP_OUT, about 1,000 of each in the 3,000-cycle
-  window. The same testbench also gives 0.415 lines with 80 to 128 reads
-  offered and no retry, which is not yet explained.
+  figure when the agents offer 320 reads: 0.441 lines
+  (`perf_mem_rate_oversub` seed 36). Once an agent waits for a credit grant,
+  every fresh request of its partition and class is retried
+  (`doc/interface.rst`, Admission rule), so nearly every admission costs a
+  retried request and its resend on REQ, and an `RSPO_RETRY` and an
+  `RSPO_CREDIT_GRANT` on RSP_OUT, about 1,300 of each in the 3,000-cycle
+  window. With 80 to 140 reads offered the home returns 0.50 lines per
+  cycle, the limit of 64 read IDs each held for about 127 cycles, which is
+  also the limit of two R beats a line.
 - Layout. `make pnr` lays out the block unit by unit at reduced sizes, from
   one configuration and one constraint file, because the reduced top has far
   more cells than routes on these machines. Port delays count from a virtual
