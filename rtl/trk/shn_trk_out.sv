@@ -91,7 +91,7 @@ module shn_trk_out
   localparam int unsigned SOURCE_QUEUE = 0;
   localparam int unsigned SOURCE_TRACKER = 1;
   localparam int unsigned SOURCES = 2;
-  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
@@ -117,7 +117,10 @@ module shn_trk_out
 
   // Queue retry and grant responses in order
   // Both may arrive in one cycle, and a grant must never pass the retry that it answers,
-  // so they share one queue with two write ports.
+  // so they share one queue with two write ports. Eight entries keep flits queued for RSP_OUT
+  // while requests and grants still come in. When every fresh request is retried, each admission
+  // costs a retry and a grant, one cycle of RSP_OUT each, and a queue that holds the request input
+  // at three waiting flits lost an eighth of the input cycles.
   assign retry_space = queue_count <= QUEUE_COUNT_W'(QUEUE_DEPTH - 2);
   assign grant_space = retry_space;
   assign queue_pop   = rsp_send && source_grant[SOURCE_QUEUE];
