@@ -2730,8 +2730,9 @@ by ``make synth`` and ``make pnr``.
    * - throughput
      - filter-hit reads without snoop accepted at one per cycle for any
        sequence of lines, including lines whose sets share a filter bank,
-       random memory reads at 0.45 lines per cycle or more, forwarding
-       snoop within 8 cycles of acceptance
+       random memory reads at 0.45 lines per cycle or more however many
+       reads the agents keep outstanding, forwarding snoop within 8 cycles
+       of acceptance
      - admissions per cycle over a window, DAT_OUT lines per cycle, and the
        cycles from admission to ``snp_valid``. With the ingress idle,
        admission is two cycles after the REQ flit, so the snoop must be on
@@ -2739,7 +2740,9 @@ by ``make synth`` and ``make pnr``.
        memory model answers 120 cycles after the AR, drops ARREADY, AWREADY
        and WREADY on 20% of cycles at random, and returns R beats without
        gaps, because a memory that withholds R on a fifth of the cycles
-       cannot supply more than 0.4 lines per cycle.
+       cannot supply more than 0.4 lines per cycle. The read rate is also
+       measured with more reads outstanding than trackers, where nearly
+       every fresh read is retried and resent on a credit grant.
      - ``make test``
    * - I/O ordering and atomics
      - agents never see a stream's writes out of order, 20 agents

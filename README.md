@@ -141,7 +141,7 @@ have not been rerun since.
 | Forwarding snoop after acceptance, idle | at most 8 cycles | 6 cycles | perf_fwd_latency |
 | Forwarding snoop after acceptance, under snoop load | at most 8 cycles | 7 cycles | perf_fwd_latency |
 | Random memory reads returned per cycle | at least 0.45 lines | 0.491 lines | perf_mem_rate |
-| Random memory reads returned per cycle with 140 and 320 reads offered | at least 0.45 lines | 0.500 and 0.441 lines (320 missed, see Known issues) | perf_mem_rate_oversub |
+| Random memory reads returned per cycle with 140 and 320 reads offered, more than the 128 trackers | at least 0.45 lines | 0.500 and 0.488 lines | perf_mem_rate_oversub |
 | Worst same-line atomic chain latency | at most 2,000 cycles | 410 cycles | dir_amo_chain_latency |
 | Worst miss in a set whose four masked ways are held by hot lines | at most 2,000 cycles | 243 cycles | dir_busy_way_starve |
 | Data mismatches in random sharing, seeds 11 and 12 of 30,000 transactions each | 0 over 200,000 transactions | 0 in 48,209 checked loads | rand_sharing |
@@ -257,16 +257,6 @@ is known in the design. The release has these open points:
   aged rotation behind requests that end, so this is not a hang, but the
   specification gives no latency bound for this load and the test keeps
   its 2,000-cycle check (`cfg_part_move_load@8`).
-- Memory reads fall below the 0.45 lines per cycle of the throughput
-  figure when the agents offer 320 reads: 0.441 lines
-  (`perf_mem_rate_oversub` seed 36). Once an agent waits for a credit grant,
-  every fresh request of its partition and class is retried
-  (`doc/interface.rst`, Admission rule), so nearly every admission costs a
-  retried request and its resend on REQ, and an `RSPO_RETRY` and an
-  `RSPO_CREDIT_GRANT` on RSP_OUT, about 1,300 of each in the 3,000-cycle
-  window. With 80 to 140 reads offered the home returns 0.50 lines per
-  cycle, the limit of 64 read IDs each held for about 127 cycles, which is
-  also the limit of two R beats a line.
 - Layout. `make pnr` lays out the block unit by unit at reduced sizes, and
   `shn_trk` and `shn_sf` module by module, because the detailed router
   cannot fit the reduced block, or either of those two units, in the
