@@ -653,37 +653,37 @@ Results
      - Required
      - Measured
    * - Cells at full size, macros included
-     - ``make synth``, 6b02005
+     - ``make synth``, ec2904e
      - none
-     - 845,250
+     - 846,773
    * - Area at full size, macros included
-     - ``make synth``, 6b02005
+     - ``make synth``, ec2904e
      - none
-     - 192,950.8 um2
+     - 193,107.6 um2
    * - Worst setup slack at WC, full size, before placement
-     - ``make synth``, 6b02005
+     - ``make synth``, ec2904e
      - 0 ps or more
      - 71.6 ps, on a path from the ingress to the DAT_OUT credit count of
        ``shn_trk_out``
    * - Worst hold slack at BC, full size, before placement
-     - ``make synth``, 6b02005
+     - ``make synth``, ec2904e
      - 0 ps or more
      - -2.0 ps (missed), at the input of the snoop queue's target RAM,
        whose write data comes straight from a flop
    * - Cells at the gate-test sizes, macros included
-     - ``make pnr_netlist``, f1ce36f
+     - ``make pnr_netlist``, ec2904e
      - none
-     - 560,299
+     - 561,830
    * - Peak memory of each Icarus compile of that netlist
-     - ``make pnr_netlist``, f1ce36f
+     - ``make pnr_netlist``, ec2904e
      - none
      - 5.7 GB
    * - Control outputs known after reset, netlist at the gate-test sizes
-     - ``make pnr_netlist``, f1ce36f
+     - ``make pnr_netlist``, ec2904e
      - all
      - all, in each of 64 cycles
    * - Line test on the netlist at the gate-test sizes
-     - ``make pnr_netlist``, f1ce36f
+     - ``make pnr_netlist``, ec2904e
      - pass
      - pass
 
