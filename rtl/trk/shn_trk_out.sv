@@ -117,10 +117,9 @@ module shn_trk_out
 
   // Queue retry and grant responses in order
   // Both may arrive in one cycle, and a grant must never pass the retry that it answers,
-  // so they share one queue with two write ports. Eight entries keep flits queued for RSP_OUT
-  // while requests and grants still come in. When every fresh request is retried, each admission
-  // costs a retry and a grant, one cycle of RSP_OUT each, and a queue that holds the request input
-  // at three waiting flits lost an eighth of the input cycles.
+  // so they share one queue with two write ports. When every fresh request is retried, each
+  // admission costs a retry and a grant on RSP_OUT, so the queue is deep enough to keep the request
+  // input open while a few flits wait.
   assign retry_space = queue_count <= QUEUE_COUNT_W'(QUEUE_DEPTH - 2);
   assign grant_space = retry_space;
   assign queue_pop   = rsp_send && source_grant[SOURCE_QUEUE];
