@@ -1929,23 +1929,6 @@ the data buffer. The stimulus keeps the rules that the tracker keeps
 line at a time, while a cancelled read may still be outstanding beside a
 write of its line. DAT_IN beats go to the victim slots, some of them dropped
 or held by the snoop unit, and beats for trackers pass by the buffer.
-Snoop unit test
-~~~~~~~~~~~~~~~
-
-``dv/unit/snp/run.sh BUILD [SEED]`` builds ``shn_snp`` with 16 trackers and 8
-victim entries and its bound checkers. The testbench plays HP4, the CAs, the
-fabric, the data buffer, the write-back buffer and the memory master. It
-issues tracker jobs (forwarding snoops with or without invalidations,
-invalidations of a few CAs or of every CA but one, and owner data to the
-home), victims (sharers with an owner that answers clean or dirty, broadcast
-victims with at most one dirty answer and clean copies from eviction
-buffers, and victims with nothing to snoop), and stash offers. Every snoop
-is answered after a random delay, with the beats of a data answer ahead of
-it or behind it, and SNP credits come back after a random delay. The data
-buffer, the write-back buffer and the memory master apply random
-back-pressure.
-
-A model of every tracker and victim entry checks the following:
 
 .. list-table::
    :header-rows: 1
@@ -1996,6 +1979,29 @@ stage and after its AR. Every read and write must finish within 6,000
 cycles, and the run drains to idle twice. The test fails when any of these
 cases is not reached. It builds and runs in under 30 s on one core with the
 ``-O0`` build of ``make test``, and it passed on seeds 1 to 30.
+
+Snoop unit test
+~~~~~~~~~~~~~~~
+
+``dv/unit/snp/run.sh BUILD [SEED]`` builds ``shn_snp`` with 16 trackers and 8
+victim entries and its bound checkers. The testbench plays HP4, the CAs, the
+fabric, the data buffer, the write-back buffer and the memory master. It
+issues tracker jobs (forwarding snoops with or without invalidations,
+invalidations of a few CAs or of every CA but one, and owner data to the
+home), victims (sharers with an owner that answers clean or dirty, broadcast
+victims with at most one dirty answer and clean copies from eviction
+buffers, and victims with nothing to snoop), and stash offers. Every snoop
+is answered after a random delay, with the beats of a data answer ahead of
+it or behind it, and SNP credits come back after a random delay. The data
+buffer, the write-back buffer and the memory master apply random
+back-pressure.
+
+A model of every tracker and victim entry checks the following:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
    * - Item
      - Check
    * - snoop flits
