@@ -3103,8 +3103,8 @@ The figures below were printed by ``make coverage`` on the data of
 207 on the same build in place of seed 205, which failed there. That
 ``make test`` ended with 134 passed and 1 failed. The rehearsal of
 ``.ci/run`` on commit a2247d6 before it measured 933 of 976 line points,
-1,187 of 1,236 branch points and 80 of 83 cover points, one of which
-(``cov_sf_queue_full_hold``) left the plan with the bank write queue.
+1,187 of 1,236 branch points and 80 of 83 cover points, one of which, the
+hold of a full bank write queue, left the plan with that queue.
 Release 1.0 measured 95.6% of lines, 96.0% of branches and 51 of 53 cover
 points.
 
@@ -3129,10 +3129,10 @@ points.
      - 79 of 82
      - ``make coverage``
 
-The three cover points that no test reaches are listed in
-``dv/known_issues.txt``. Two cannot be reached by a legal stimulus (see
-Cover points). ``cov_trk_stash_drop_fill_error`` needs a stashing partial
-write whose memory read returns an error, which no top-level test sends.
+Three cover points were not reached in that run. Two cannot be reached by
+a legal stimulus and are listed in ``dv/known_issues.txt`` (see Cover
+points). The third, ``cov_trk_stash_drop_fill_error``, is reached by
+``stash_fill_err``, which that run did not have.
 
 Least covered files
 ~~~~~~~~~~~~~~~~~~~
