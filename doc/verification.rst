@@ -973,22 +973,20 @@ whose retry engine never ages a head under a third. The runs gave:
      - no error reported at a full count. The test failed on the count, the
        log, the source and the interrupt.
 
-``maint_wait_full`` ran on a build of the tree in which each filter bank was a
-one-port RAM with a write queue, and on builds of two copies of it, each of
-which changes only the assignment of the walker's urgent signal in
-``shn_sf_walk.sv``. The first copy keeps requests refused in the cycle in
-which the operation takes its slot, as the RTL did before this release, so
-requests are refused in two cycles for each operation. The second copy never
-takes a slot ahead of requests. Every run used seed 132, and each one's
-traffic left the request buffers at 0.911 requests a cycle before the scrub,
-with no request chained or retried. The two copies were taken before the
-latest change to the IO agent model, and that build gave the same counts
-before and after that change. A full write queue then also held the pipeline
-input, and the walker's refusals were counted only in cycles without that
-hold. On commit 2493b6b, with the write port and no hold, seed 132 passed,
-and its traffic left the request buffers at 1.000 requests a cycle before
-the scrub. The two copies have not been built on that tree, so it is not
-shown that the check still fails on them at that rate.
+The table gives ``maint_wait_full`` on seed 132 on commit 2493b6b, whose
+filter banks have a write port, and on a tree whose banks were one-port RAMs
+with a write queue, with two copies of that tree. Each copy changes only the
+assignment of the walker's urgent signal in ``shn_sf_walk.sv``. The first
+also refuses requests in the cycle in which the operation takes its slot, so
+requests are refused in two cycles for each operation, and the second never
+takes a slot ahead of requests. The copies were built with an earlier IO
+agent model, under which the one-port tree gave the same counts. On the
+one-port tree and its copies the traffic left the request buffers at 0.911
+requests a cycle before the scrub, with no request chained or retried, and
+the walker's refusals were counted only in cycles in which a full write queue
+did not hold the pipeline input. On commit 2493b6b the traffic left them at
+1.000 requests a cycle. The two copies have not been built on the present
+tree, so it is not shown that the check fails on them at that rate.
 
 .. list-table::
    :header-rows: 1
