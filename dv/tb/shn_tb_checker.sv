@@ -59,6 +59,7 @@ module shn_tb_checker
   logic               reported[NUM_AGENTS][SLOTS];
   logic               sent    [NUM_AGENTS][SLOTS];
   logic               evict_completed[NUM_CA][COPIES];
+  logic        [31:0] evict_sequence[NUM_CA][COPIES];
 
   // Agents whose latency a test leaves unbounded, and their worst latency
   logic               latency_free[NUM_AGENTS];
@@ -93,8 +94,10 @@ module shn_tb_checker
   always @(posedge clk) begin
     for (int ca = 0; ca < NUM_CA; ca++) begin
       for (int copy = EVICT_FIRST; copy < COPIES; copy++) begin
-        if (!rst_n || !copy_valid[ca][copy]) begin
+        // Clear the mark when the buffer's slot starts a new eviction
+        if (!rst_n || !copy_valid[ca][copy] || slot_sequence[ca][copy-EVICT_FIRST] != evict_sequence[ca][copy]) begin
           evict_completed[ca][copy] = 1'b0;
+          evict_sequence[ca][copy] = slot_sequence[ca][copy-EVICT_FIRST];
         end else if (rsp_out_valid && rsp_out_flit.opcode == RSPO_COMP && int'(rsp_out_flit.dst) == ca
                      && int'(rsp_out_flit.txn) == copy - EVICT_FIRST) begin
           evict_completed[ca][copy] = 1'b1;
