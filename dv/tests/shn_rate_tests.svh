@@ -203,16 +203,15 @@ end
 // counts cycles in which no read can be taken.
 task automatic wait_home_init(input string what);
   logic [APB_DATA_W-1:0] value;
-  int unsigned waited;
-  waited = 0;
+  longint unsigned start;
+  start = cycle;
   reg_read(REG_STATUS, value);
-  while (!value[STATUS_INIT_DONE_BIT] && waited < 2 * HOME_INIT_CYCLES) begin
+  while (!value[STATUS_INIT_DONE_BIT] && cycle - start < 2 * HOME_INIT_CYCLES) begin
     @(posedge clk);
-    waited++;
     reg_read(REG_STATUS, value);
   end
   if (!value[STATUS_INIT_DONE_BIT]) begin
-    test_error($sformatf("%s: STATUS.INIT_DONE still clear after %0d cycles", what, waited));
+    test_error($sformatf("%s: STATUS.INIT_DONE still clear after %0d cycles", what, cycle - start));
   end
   $display("INFO %s: initialization done at cycle %0d", what, cycle);
 endtask
