@@ -448,7 +448,7 @@ its own logic is counted with the top level and its kept modules under
 
 Both tables below were printed before each filter bank became a one-read
 one-write array, so the filter's rows and the totals differ from the present
-design. Results gives the present totals.
+design. Results gives later totals, each with its commit.
 
 .. list-table:: Cells by unit at full size (``make synth``, commit e014adc)
    :header-rows: 1
@@ -791,14 +791,6 @@ peak memory is the largest of any step, which is the detailed router's.
      - 70.6 / 49.9
      - 142 min
      - 12.6 GB
-   * - ``shn_trk_out``
-     - 6b02005
-     - 50 ps
-     - 48,334
-     - 401.4 / 795.3
-     - 58.5 / 50.0
-     - 36 min
-     - 6.2 GB
    * - ``shn_trk_stash``, 25% utilization
      - bcdde90
      - 40 ps
@@ -876,6 +868,10 @@ for ``shn_sf_bank`` and 129.2 ps for ``shn_snp``.
 
 These units and modules have no layout that counts:
 
+- ``shn_trk_out`` was laid out on commit 6b02005 (48,334 cells, setup
+  401.4 / 795.3 ps and hold 58.5 / 50.0 ps at WC / BC, 50 ps port latency),
+  but ``rtl/trk/shn_trk_out.sv`` changed after it (commit ec2904e), so that
+  layout no longer counts.
 - ``shn_sf_row_dec`` has a global route only (``make pnr_route_latency`` on
   commit d478298), with no overflow, 212.4 ps of setup slack after global
   routing and its earliest register at 75.9 ps at BC, above its 50 ps port
