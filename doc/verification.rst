@@ -132,10 +132,14 @@ Top-level tests
        assertions on. ``TRK_FREE`` must read 0 at least once.
    * - ``io_reorder_answers``
      - 172
-     - I/O writes, partial writes and reads while the fabric delays and
-       reorders home-to-agent flits as Channels and credits allows
-       (``+fab_reorder``), keeping ``RSPO_RETRY`` flits to one agent in
-       order. The run must see overtakes on SNP, RSP_OUT and DAT_OUT.
+     - I/O full and partial write streams with reads on eight lines, then
+       8,000 random transactions, while the fabric gives every home-to-agent
+       flit up to 48 extra cycles, so that flits overtake each other as
+       Channels and credits allows, with ``RSPO_RETRY`` flits to one agent
+       kept in order. The run must see overtakes on SNP, RSP_OUT and
+       DAT_OUT, a credit grant ahead of its retry and a write completion
+       ahead of its order ack. Other tests can reorder with
+       ``+fab_reorder``.
    * - ``stash_beat_err``
      - 172
      - stashing writes whose buffered line gets a double-bit error after the
