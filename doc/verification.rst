@@ -11,10 +11,10 @@ against the line's global write order. The bound checker modules listed in
 ``rtl/shn_checkers.f`` assert the units' invariants in every run. A test is a
 task in ``dv/tests/`` that runs on a fixed seed and passes only when it
 prints ``PASS`` with no error from the scoreboard, the reference model, the
-testbench checker or an assertion, within its cycle watchdog. The testbench checker holds every request to
-2,000 cycles from its first REQ flit at the home to the end of the
-requester's transaction, retries included, unless a test lifts the bound for
-its agents.
+testbench checker or an assertion, within its cycle watchdog. The testbench
+checker holds every request to 2,000 cycles from its first REQ flit at the
+home to the end of the requester's transaction, retries included, unless a
+test lifts the bound for its agents.
 
 The filter and pool, the tracker, the I/O and atomic units, the memory
 master, the snoop unit, the ingress, the registers and the common cells also
