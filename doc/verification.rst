@@ -11,10 +11,10 @@ against the line's global write order. The bound checker modules listed in
 ``rtl/shn_checkers.f`` assert the units' invariants in every run. A test is a
 task in ``dv/tests/`` that runs on a fixed seed and passes only when it
 prints ``PASS`` with no error from the scoreboard, the reference model, the
-testbench checker or an assertion, within its cycle watchdog. The testbench checker holds every request to
-2,000 cycles from its first REQ flit at the home to the end of the
-requester's transaction, retries included, unless a test lifts the bound for
-its agents.
+testbench checker or an assertion, within its cycle watchdog. The testbench
+checker holds every request to 2,000 cycles from its first REQ flit at the
+home to the end of the requester's transaction, retries included, unless a
+test lifts the bound for its agents.
 
 The filter and pool, the tracker, the I/O and atomic units, the memory
 master, the snoop unit, the ingress, the registers and the common cells also
@@ -132,10 +132,14 @@ Top-level tests
        assertions on. ``TRK_FREE`` must read 0 at least once.
    * - ``io_reorder_answers``
      - 172
-     - I/O writes, partial writes and reads while the fabric delays and
-       reorders home-to-agent flits as Channels and credits allows
-       (``+fab_reorder``), keeping ``RSPO_RETRY`` flits to one agent in
-       order. The run must see overtakes on SNP, RSP_OUT and DAT_OUT.
+     - I/O full and partial write streams with reads on eight lines, then
+       8,000 random transactions, while the fabric gives every home-to-agent
+       flit up to 48 extra cycles, so that flits overtake each other as
+       Channels and credits allows, with ``RSPO_RETRY`` flits to one agent
+       kept in order. The run must see overtakes on SNP, RSP_OUT and
+       DAT_OUT, a credit grant ahead of its retry and a write completion
+       ahead of its order ack. Other tests can reorder with
+       ``+fab_reorder``.
    * - ``stash_beat_err``
      - 172
      - stashing writes whose buffered line gets a double-bit error after the
@@ -973,22 +977,20 @@ whose retry engine never ages a head under a third. The runs gave:
      - no error reported at a full count. The test failed on the count, the
        log, the source and the interrupt.
 
-``maint_wait_full`` ran on a build of the tree in which each filter bank was a
-one-port RAM with a write queue, and on builds of two copies of it, each of
-which changes only the assignment of the walker's urgent signal in
-``shn_sf_walk.sv``. The first copy keeps requests refused in the cycle in
-which the operation takes its slot, as the RTL did before this release, so
-requests are refused in two cycles for each operation. The second copy never
-takes a slot ahead of requests. Every run used seed 132, and each one's
-traffic left the request buffers at 0.911 requests a cycle before the scrub,
-with no request chained or retried. The two copies were taken before the
-latest change to the IO agent model, and that build gave the same counts
-before and after that change. A full write queue then also held the pipeline
-input, and the walker's refusals were counted only in cycles without that
-hold. On commit 2493b6b, with the write port and no hold, seed 132 passed,
-and its traffic left the request buffers at 1.000 requests a cycle before
-the scrub. The two copies have not been built on that tree, so it is not
-shown that the check still fails on them at that rate.
+The table gives ``maint_wait_full`` on seed 132 on commit 2493b6b, whose
+filter banks have a write port, and on a tree whose banks were one-port RAMs
+with a write queue, with two copies of that tree. Each copy changes only the
+assignment of the walker's urgent signal in ``shn_sf_walk.sv``. The first
+also refuses requests in the cycle in which the operation takes its slot, so
+requests are refused in two cycles for each operation, and the second never
+takes a slot ahead of requests. The copies were built with an earlier IO
+agent model, under which the one-port tree gave the same counts. On the
+one-port tree and its copies the traffic left the request buffers at 0.911
+requests a cycle before the scrub, with no request chained or retried, and
+the walker's refusals were counted only in cycles in which a full write queue
+did not hold the pipeline input. On commit 2493b6b the traffic left them at
+1.000 requests a cycle. The two copies have not been built on the present
+tree, so it is not shown that the check fails on them at that rate.
 
 .. list-table::
    :header-rows: 1
@@ -1929,23 +1931,6 @@ the data buffer. The stimulus keeps the rules that the tracker keeps
 line at a time, while a cancelled read may still be outstanding beside a
 write of its line. DAT_IN beats go to the victim slots, some of them dropped
 or held by the snoop unit, and beats for trackers pass by the buffer.
-Snoop unit test
-~~~~~~~~~~~~~~~
-
-``dv/unit/snp/run.sh BUILD [SEED]`` builds ``shn_snp`` with 16 trackers and 8
-victim entries and its bound checkers. The testbench plays HP4, the CAs, the
-fabric, the data buffer, the write-back buffer and the memory master. It
-issues tracker jobs (forwarding snoops with or without invalidations,
-invalidations of a few CAs or of every CA but one, and owner data to the
-home), victims (sharers with an owner that answers clean or dirty, broadcast
-victims with at most one dirty answer and clean copies from eviction
-buffers, and victims with nothing to snoop), and stash offers. Every snoop
-is answered after a random delay, with the beats of a data answer ahead of
-it or behind it, and SNP credits come back after a random delay. The data
-buffer, the write-back buffer and the memory master apply random
-back-pressure.
-
-A model of every tracker and victim entry checks the following:
 
 .. list-table::
    :header-rows: 1
@@ -1996,6 +1981,29 @@ stage and after its AR. Every read and write must finish within 6,000
 cycles, and the run drains to idle twice. The test fails when any of these
 cases is not reached. It builds and runs in under 30 s on one core with the
 ``-O0`` build of ``make test``, and it passed on seeds 1 to 30.
+
+Snoop unit test
+~~~~~~~~~~~~~~~
+
+``dv/unit/snp/run.sh BUILD [SEED]`` builds ``shn_snp`` with 16 trackers and 8
+victim entries and its bound checkers. The testbench plays HP4, the CAs, the
+fabric, the data buffer, the write-back buffer and the memory master. It
+issues tracker jobs (forwarding snoops with or without invalidations,
+invalidations of a few CAs or of every CA but one, and owner data to the
+home), victims (sharers with an owner that answers clean or dirty, broadcast
+victims with at most one dirty answer and clean copies from eviction
+buffers, and victims with nothing to snoop), and stash offers. Every snoop
+is answered after a random delay, with the beats of a data answer ahead of
+it or behind it, and SNP credits come back after a random delay. The data
+buffer, the write-back buffer and the memory master apply random
+back-pressure.
+
+A model of every tracker and victim entry checks the following:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
    * - Item
      - Check
    * - snoop flits
@@ -3097,8 +3105,8 @@ The figures below were printed by ``make coverage`` on the data of
 207 on the same build in place of seed 205, which failed there. That
 ``make test`` ended with 134 passed and 1 failed. The rehearsal of
 ``.ci/run`` on commit a2247d6 before it measured 933 of 976 line points,
-1,187 of 1,236 branch points and 80 of 83 cover points, one of which
-(``cov_sf_queue_full_hold``) left the plan with the bank write queue.
+1,187 of 1,236 branch points and 80 of 83 cover points, one of which, the
+hold of a full bank write queue, left the plan with that queue.
 Release 1.0 measured 95.6% of lines, 96.0% of branches and 51 of 53 cover
 points.
 
@@ -3123,10 +3131,10 @@ points.
      - 79 of 82
      - ``make coverage``
 
-The three cover points that no test reaches are listed in
-``dv/known_issues.txt``. Two cannot be reached by a legal stimulus (see
-Cover points). ``cov_trk_stash_drop_fill_error`` needs a stashing partial
-write whose memory read returns an error, which no top-level test sends.
+Three cover points were not reached in that run. Two cannot be reached by
+a legal stimulus and are listed in ``dv/known_issues.txt`` (see Cover
+points). The third, ``cov_trk_stash_drop_fill_error``, is reached by
+``stash_fill_err``, which that run did not have.
 
 Least covered files
 ~~~~~~~~~~~~~~~~~~~
