@@ -209,13 +209,12 @@ seed 205. On commit 2493b6b, whose filter banks gate their read addresses,
 seeds 205 and 207 of `rand_stash_cancel` both passed, and the list runs
 both.
 
-`make model` was run on commit d478298 with rumur, and all 23 runs of that
-time gave their expected verdicts in about 33 minutes (the longest check,
-`stash_target`, took 75 s over 827,711 states, `doc/models.rst`). The
-pipeline model has since changed to the one-read one-write filter bank, so
-`make model` now has 22 runs. The five pipeline runs gave their expected
-verdicts in one run of `model/run.sh` given their names, and the whole
-target has not been run on the present models.
+`make model` has 22 runs. On commit d478298 the 23 runs of that tree gave
+their expected verdicts with rumur in about 33 minutes (the longest check,
+`stash_target`, took 75 s over 827,711 states, `doc/models.rst`). The five
+runs of the present pipeline model, which has the one-read one-write filter
+bank, gave theirs in one run of `model/run.sh`, and the whole target has not
+run on the present models.
 
 ## Known issues
 
@@ -297,17 +296,13 @@ is known in the design. The release has these open points:
   - Beats that a target sends long after its write has ended, once the
     tracker number is reused by a new snoop of that CA, cannot be told from
     real data.
-  - A seed sweep of `rand_stash_cancel` found the reference model judging a
-    cancel at the first stash beat, after the install lookup that decided
-    it. A probe in a copy of the tree showed that lookup finding all four
-    masked ways busy, as the specification requires, and the model now
-    judges a cancel over the window from the take answer to the first beat
-    (`doc/verification.rst`, Traced stalls and faults). The test's check for
-    a cancel that only a filter error explains fails on some other seeds,
-    because busy ways explain every cancel there
-    (`rand_stash_cancel_error_only`). With the new model, a copy whose install
-    lookup cancels whenever any masked way is busy still failed seeds 205,
-    1000 and 1001.
+  - `rand_stash_cancel` judges a cancel over the window from the take
+    answer to the first stash beat (`doc/verification.rst`, Traced stalls
+    and faults). Its check for a cancel that only a filter error explains
+    fails on seeds 1016, 1017 and 1031, because busy ways explain every
+    cancel there (`rand_stash_cancel_error_only`). A copy whose install
+    lookup cancels whenever any masked way is busy fails seeds 205, 1000
+    and 1001.
 - The ingress returns the credit of a request dropped for a broken rule
   only in a cycle in which it picks no request. The specification gives no
   bound for that return, and in a copy of the `rx` unit test with every
@@ -330,10 +325,10 @@ is known in the design. The release has these open points:
   the 2,000-cycle bound: 1,651 cycles in `perf_retry_fairness`, and 1,719
   cycles in `perf_stream_share` in both `make test` and `make scale`. The
   requests wait in same-line chains of up to 16 requests.
-- Random memory reads and the forwarding snoop under load come close to
-  their targets (see Measured results). The worst loaded case is a read that
-  arrives as the owner's acknowledgment does and chains behind the owner's
-  ending tracker, whose end is registered for timing.
+- The forwarding snoop under load comes within a cycle of its target (see
+  Measured results). The worst loaded case is a read that arrives as the
+  owner's acknowledgment does and chains behind the owner's ending tracker,
+  whose end is registered for timing.
 - An owner that answers a request's `SNP_INV_HOME` with `RSPI_SNP_ACK`
   breaks the snoop rules, and the home logs code 13 and ends the request with
   `err` set. Bytes of the line that no agent, fill or snoop wrote then read as
@@ -356,10 +351,6 @@ is known in the design. The release has these open points:
   that the request buffers picked ahead of another request on its line is
   begun before it, a rule that no run has needed yet
   (`ref_picked_ahead_not_run`).
-- `io_reorder_answers` runs I/O writes, partial writes and reads with the
-  fabric reordering home-to-agent flits as the specification allows (Channels
-  and credits), and the agent models and the testbench checker accept every
-  such order.
 - `qos_weights` checks the grant wait bound only in bursts too short to
   exceed it, so a copy whose retry engine never ages a FIFO head passes it.
   `qos_grant_wait` catches that copy (mutant m46). The ingress aging check of
