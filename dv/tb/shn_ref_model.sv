@@ -439,6 +439,14 @@ module shn_ref_model
 
   assign error_count = errors;
 
+  // Compile the large handlers as functions of their own
+  // Inlined into the always block, they made one C++ function that took most of the testbench build.
+  // A handler marked no_inline_task changes state outside its arguments, which is reported as IMPURE,
+  // and its reads and writes are left out when the logic of a clock edge is ordered. The always block
+  // reads every port and calls fail() itself, so the logic around the model is ordered as before. No
+  // handler may be the only reader of a port or the only writer of a variable that an assign reads.
+  // verilator lint_off IMPURE
+
   // Flag a home fault
   function automatic void fail(line_t line, string expected, string seen);
     errors++;
@@ -623,6 +631,7 @@ module shn_ref_model
   // The write's partition is the one its tracker recorded at admission, which may be either side of a
   // partition map write, so the stash must be dropped only if it fails under every possible partition.
   function automatic void predict_stash(txn_c txn);
+    /* verilator no_inline_task */
     logic [NUM_PARTS-1:0] parts;
     bit pass;
     bit fail_any;
@@ -771,6 +780,7 @@ module shn_ref_model
 
   // Take a stash offer
   function automatic void on_stash_offer(txn_c txn, snp_flit_t flit);
+    /* verilator no_inline_task */
     if (!txn.stash_req || txn.victim) begin
       fail(flit.line, "SNP_STASH only for a stashing write", $sformatf("htid %0d of %s", flit.htid, name_of(txn)));
       return;
@@ -791,6 +801,7 @@ module shn_ref_model
 
   // Take a stash answer of the target
   function automatic void on_stash_answer(txn_c txn, rsp_in_flit_t flit);
+    /* verilator no_inline_task */
     int unsigned key;
     if (!txn.stash_req || !txn.stash_offered || txn.stash_answer != 0 || int'(flit.src) != txn.stash_target) begin
       agent_fail($sformatf("%s from %0d with no stash offer waiting (%s)", flit.opcode.name(), flit.src, name_of(txn)));
@@ -824,6 +835,7 @@ module shn_ref_model
 
   // Take a stash beat to the target
   function automatic void on_stash_beat(txn_c txn, dat_out_flit_t flit);
+    /* verilator no_inline_task */
     string detail;
     if (txn.stash_beats[flit.beat]) fail(txn.line, "each stash beat once", $sformatf("beat %0d twice", flit.beat));
     if (txn.stash_beats != '0 && flit.state != txn.stash_state) fail(txn.line, "stash beats of one state", name_of(txn));
@@ -854,6 +866,7 @@ module shn_ref_model
   // The step applies it after the cycle's flits, so a request whose first snoop or answer leaves in
   // the access cycle T keeps the old limit.
   function automatic void take_pool_limit_write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data);
+    /* verilator no_inline_task */
     int part;
     int unsigned limit;
 
@@ -1065,6 +1078,7 @@ module shn_ref_model
 
   // Decide a read unique outcome
   function automatic void expect_unique(txn_c txn, int requester);
+    /* verilator no_inline_task */
     entry_t entry;
     line_t  line;
     line = txn.line;
@@ -1115,6 +1129,7 @@ module shn_ref_model
 
   // Decide the outcome of a request from the directory and apply its update
   function automatic void decide(txn_c txn);
+    /* verilator no_inline_task */
     entry_t entry;
     line_t line;
     int requester;
@@ -1229,6 +1244,7 @@ module shn_ref_model
 
   // Decide a victim's snoops from its entry
   function automatic void decide_victim(txn_c txn);
+    /* verilator no_inline_task */
     line_t line;
     line = txn.line;
     txn.kind = CASE_VICTIM;
@@ -1268,6 +1284,7 @@ module shn_ref_model
   // Redo a decision with the other mode of a flexible entry, once
   // Returns 1 when the decision was redone.
   function automatic bit redecide(txn_c txn);
+    /* verilator no_inline_task */
     entry_t entry;
     if (!txn.snap_valid || txn.flipped) return 1'b0;
     if (!txn.snap_ghost && !(txn.snap_exists && txn.snap.flexible)) return 1'b0;
@@ -1367,6 +1384,7 @@ module shn_ref_model
 
   // Check that a line is free for a new transaction
   function automatic void claim_line(txn_c txn);
+    /* verilator no_inline_task */
     txn_c previous;
     txn_c closing  [$];
     begin_picked_ahead(txn);
@@ -1443,6 +1461,7 @@ module shn_ref_model
 
   // Start a transaction at its first lookup message
   function automatic void begin_txn(txn_c txn);
+    /* verilator no_inline_task */
     event_t replay[$];
     claim_line(txn);
     txn.state = TS_ACTIVE;
@@ -1507,6 +1526,7 @@ module shn_ref_model
 
   // Finish a transaction
   function automatic void finish(txn_c txn);
+    /* verilator no_inline_task */
     if (trace) $display("[%0t] REF TRACE end %s", $time, name_of(txn));
     check_complete(txn);
     if (txn.stash_req && txn.stash_outcome == SO_NONE) fail(txn.line, $sformatf("one stash outcome for %s", name_of(txn)), "none");
@@ -1560,6 +1580,7 @@ module shn_ref_model
 
   // Check everything owed and end a transaction when its tracker would end
   function automatic void try_end(txn_c txn);
+    /* verilator no_inline_task */
     bit done;
     if (txn.victim || !txn.identified || txn.state == TS_DONE) return;
     case (txn.kind)
@@ -1593,6 +1614,7 @@ module shn_ref_model
 
   // Close a victim and check its snoops
   function automatic void close_victim(txn_c txn, string cause);
+    /* verilator no_inline_task */
     bit sweep;
     sweep = txn.sweep_allowed && txn.sent_inv_home == ALL_CA && txn.sent_inv == '0;
     if (!sweep && (txn.sent_inv != txn.expect_inv || txn.sent_inv_home != txn.expect_inv_home)) begin
@@ -1617,6 +1639,7 @@ module shn_ref_model
 
   // Check one snoop of a transaction
   function automatic void on_snoop(txn_c txn, snp_flit_t flit);
+    /* verilator no_inline_task */
     ca_mask_t target;
     target = bit_of(flit.dst);
     if (!snoop_fits(txn, flit)) void'(redecide(txn));
@@ -1658,6 +1681,7 @@ module shn_ref_model
 
   // Check one inbound response of a transaction
   function automatic void on_rsp_in(txn_c txn, rsp_in_flit_t flit);
+    /* verilator no_inline_task */
     ca_mask_t source;
     source = bit_of(flit.src);
 
@@ -1738,6 +1762,7 @@ module shn_ref_model
 
   // Check one inbound data beat of a transaction
   function automatic void on_dat_in(txn_c txn, dat_in_flit_t flit);
+    /* verilator no_inline_task */
     int agent;
     agent = int'(flit.src);
     if (flit.kind == DATI_SNOOP) begin
@@ -1776,6 +1801,7 @@ module shn_ref_model
 
   // Accept a request
   function automatic void on_request(req_flit_t flit);
+    /* verilator no_inline_task */
     txn_c txn;
     int unsigned key;
     bit is_ca;
@@ -1918,6 +1944,7 @@ module shn_ref_model
 
   // Bind a home transaction ID to a request, merging what was seen for it
   function automatic bit bind_htid(txn_c txn, int htid, string what);
+    /* verilator no_inline_task */
     txn_c early;
     if (htid >= int'(VICTIM_HTID_BASE)) begin
       fail(txn.line, "a tracker htid", $sformatf("htid %0d in %s", htid, what));
@@ -1965,6 +1992,7 @@ module shn_ref_model
 
   // Handle a snoop
   function automatic void on_snoop_flit(snp_flit_t flit);
+    /* verilator no_inline_task */
     txn_c txn;
     event_t buffered;
     int htid;
@@ -2068,6 +2096,7 @@ module shn_ref_model
 
   // Handle an outbound response
   function automatic void on_rsp_out(rsp_out_flit_t flit);
+    /* verilator no_inline_task */
     txn_c  txn;
     string what;
     what = flit.opcode.name();
@@ -2197,6 +2226,7 @@ module shn_ref_model
 
   // Handle an outbound data beat
   function automatic void on_dat_out(dat_out_flit_t flit);
+    /* verilator no_inline_task */
     txn_c txn;
 
     // Stash beats carry the write's htid and the target's txn
@@ -2263,6 +2293,7 @@ module shn_ref_model
 
   // Handle an AXI write address
   function automatic void on_write_address(logic [AXI_ID_W-1:0] id, line_t line);
+    /* verilator no_inline_task */
     txn_c txn;
     txn = null;
     if (writers.exists(line)) begin
@@ -2308,6 +2339,7 @@ module shn_ref_model
 
   // Handle an AXI write response
   function automatic void on_write_response(logic [AXI_ID_W-1:0] id, logic [1:0] resp);
+    /* verilator no_inline_task */
     txn_c txn;
     if (!aw_txn.exists(id)) return;
     txn = aw_txn[id];
@@ -2321,6 +2353,7 @@ module shn_ref_model
 
   // Route an inbound response
   function automatic void on_rsp_in_flit(rsp_in_flit_t flit);
+    /* verilator no_inline_task */
     event_t buffered;
     if (!by_htid.exists(int'(flit.htid))) begin
       agent_fail($sformatf("%s from %0d for idle htid %0d", flit.opcode.name(), flit.src, flit.htid));
@@ -2341,6 +2374,7 @@ module shn_ref_model
 
   // Route an inbound data beat
   function automatic void on_dat_in_flit(dat_in_flit_t flit);
+    /* verilator no_inline_task */
     event_t buffered;
     if (!by_htid.exists(int'(flit.htid))) begin
       agent_fail($sformatf("DAT_IN from %0d for idle htid %0d", flit.src, flit.htid));
