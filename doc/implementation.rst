@@ -889,7 +889,7 @@ memory follows the die and the routing more than the cell count. Even the
 smallest modules take several GB, and ``shn_rx`` at 60% utilization takes the
 most of the layouts that count. At 40% utilization the routers of ``shn_rx``
 and ``shn_snp`` need 13.6 GB or more. A top-level testbench verilation peaks
-near 16 GB, so on the 23 GB machine one detailed router or one verilation runs
+near 18 GB, so on the 23 GB machine one detailed router or one verilation runs
 at a time, and ``make pnr`` lays out its units one after another.
 
 Gate-level tests

@@ -207,7 +207,7 @@ if [ -n "${TB_CCACHE_DIR:-}" ]; then
 fi
 
 # Verilate under a lock when one is given
-# Verilator's scheduling step peaks near 11 GB on this testbench, so builds that run side by side
+# Verilator's scheduling step peaks near 18 GB on this testbench, so builds that run side by side
 # (the top-level mutants) take turns there and compile their C++ together.
 lock=()
 if [ -n "${TB_VERILATE_LOCK:-}" ]; then

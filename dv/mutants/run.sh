@@ -53,7 +53,7 @@ build_jobs=$((jobs / top_jobs))
 echo "mutants: $count ${MUTANT_ROWS:-all} rows of ${units[*]}${MUTANT_IDS:+ (only $MUTANT_IDS)} with $jobs jobs (deliberate test bugs, applied to copies)"
 
 # Run the rows in parallel
-# A top-level build peaks near 11 GB in Verilator, so at most top_jobs of them run at once, beside
+# A top-level build peaks near 18 GB in Verilator, so at most top_jobs of them run at once, beside
 # the unit rows, and they verilate one at a time.
 results=$build/results.txt
 : >"$results"
