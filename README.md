@@ -247,15 +247,6 @@ is known in the design. The release has these open points:
   admitted under either side of a `PART_MAP` write as belonging to either
   partition, and only the occupancy reads decide it
   (`occ_sf_undecided_partition`).
-  On seed 8 with the listed plusargs, which `make test` also runs, one
-  request stays outstanding for 2,047 cycles from its REQ flit. It is among
-  the last of a 14-tracker chain on one line, whose shared reads are served
-  from memory one after another, and it first waited about 500 cycles for
-  its retry, grant and resend, because under this load nearly every fresh
-  request is retried. Every wait met on the way is in arrival order or an
-  aged rotation behind requests that end, so this is not a hang, but the
-  specification gives no latency bound for this load and the test keeps
-  its 2,000-cycle check (`cfg_part_move_load@8`).
 - Layout. `make pnr` lays out the block unit by unit at reduced sizes, and
   `shn_trk` and `shn_sf` module by module, because the detailed router
   cannot fit the reduced block, or either of those two units, in the
