@@ -791,6 +791,14 @@ peak memory is the largest of any step, which is the detailed router's.
      - 70.6 / 49.9
      - 142 min
      - 12.6 GB
+   * - ``shn_trk_out``
+     - 8fc7802
+     - 50 ps
+     - 51,589
+     - 420.8 / 794.1
+     - 70.8 / 50.1
+     - 48 min
+     - 8.0 GB
    * - ``shn_trk_stash``, 25% utilization
      - bcdde90
      - 40 ps
@@ -864,14 +872,11 @@ none in five iterations, in 82 minutes, and its least setup slack at WC is
 on a path through the unit from ``datin_flit`` to ``datin_discard``. All
 three global routes have no overflow. The earliest register of each routed
 tree at BC comes after the port clock: 117.0 ps for ``shn_dbuf``, 127.7 ps
-for ``shn_sf_bank`` and 129.2 ps for ``shn_snp``.
+for ``shn_sf_bank`` and 129.2 ps for ``shn_snp``. ``shn_trk_out``'s earliest
+register is at 86.3 ps at BC, after its 50 ps port clock.
 
 These units and modules have no layout that counts:
 
-- ``shn_trk_out`` was laid out on commit 6b02005 (48,334 cells, setup
-  401.4 / 795.3 ps and hold 58.5 / 50.0 ps at WC / BC, 50 ps port latency),
-  but ``rtl/trk/shn_trk_out.sv`` changed after it (commit ec2904e), so that
-  layout no longer counts.
 - ``shn_sf_row_dec`` has a global route only (``make pnr_route_latency`` on
   commit d478298), with no overflow, 212.4 ps of setup slack after global
   routing and its earliest register at 75.9 ps at BC, above its 50 ps port
