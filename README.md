@@ -141,26 +141,26 @@ have not been rerun since.
 | Forwarding snoop after acceptance, idle | at most 8 cycles | 6 cycles | perf_fwd_latency |
 | Forwarding snoop after acceptance, under snoop load | at most 8 cycles | 7 cycles | perf_fwd_latency |
 | Random memory reads returned per cycle | at least 0.45 lines | 0.491 lines | perf_mem_rate |
-| Random memory reads returned per cycle with 140 and 320 reads offered, more than the 128 trackers | at least 0.45 lines | 0.500 and 0.488 lines | perf_mem_rate_oversub |
+| Random memory reads returned per cycle with 140 and 320 reads offered, more than the 128 trackers | at least 0.45 lines | 0.500 and 0.489 lines | perf_mem_rate_oversub |
 | Worst same-line atomic chain latency | at most 2,000 cycles | 410 cycles | dir_amo_chain_latency |
 | Worst miss in a set whose four masked ways are held by hot lines | at most 2,000 cycles | 243 cycles | dir_busy_way_starve |
 | Data mismatches in random sharing, seeds 11 and 12 of 30,000 transactions each | 0 over 200,000 transactions | 0 in 48,209 checked loads | rand_sharing |
-| Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,253 cycles | rand_sharing |
+| Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,230 cycles | rand_sharing |
 | Data mismatches in random sharing, seeds 101 and 102 of 200,000 transactions each | 0 over 200,000 transactions | 0 in 320,694 checked loads | rand_sharing (`make scale`) |
 | Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,256 cycles | rand_sharing (`make scale`) |
 | Data mismatches with the 1,024 pool vectors running empty three times, all 20 agents | 0 | 0 | cc_pool_empty |
-| Victim p99 wait from retry to grant, 15 agents saturating one class | at most 256 cycles | 11 cycles | perf_retry_fairness |
+| Victim p99 wait from retry to grant, 15 agents saturating one class | at most 256 cycles | 9 cycles | perf_retry_fairness |
 | Largest deviation of a streaming agent's share from one sixteenth, 100,000 cycles | at most 10% | 0.5% | perf_stream_share (`make scale`) |
-| Largest deviation of a streaming agent's share from one sixteenth, 40,000 cycles | at most 10% | 1.0% | perf_stream_share |
+| Largest deviation of a streaming agent's share from one sixteenth, 40,000 cycles | at most 10% | 0.9% | perf_stream_share |
 | Class 0 share of ingress picks, weights 3 to 1 and 1 to 4 | 75% and 20%, within 5 points | 75.0% and 20.0% | qos_weights |
-| Class 0 share of credit grants, weights 3 to 1 and 1 to 4 | 75% and 20%, within 5 points | 77.9% and 21.1% | qos_weights |
+| Class 0 share of credit grants, weights 3 to 1 and 1 to 4 | 75% and 20%, within 5 points | 76.7% and 20.4% | qos_weights |
 | Other picks while a request heads its agent's buffer, aging limit 64 | at most 83 | 55 | qos_weights |
 | Other picks while a request that found its agent's buffer empty heads it, aging limit 4 | at most 23 | 17 | qos_head_start |
-| Longest grant wait of ten class 1 agents behind 138 class 0 retries, aging limit 1 | at most 132 cycles | 21 cycles | qos_grant_wait |
+| Longest grant wait of ten class 1 agents behind 138 class 0 retries, aging limit 1 | at most 132 cycles | 20 cycles | qos_grant_wait |
 | Back-invalidations of partition A's lines while B streams four times its ways | 0 | 0 | uc_isolation |
 | Partition A's fewest trackers (held, reserved or held for A) while A waits | at least its minimum (48) | 56 | uc_isolation |
 | Data mismatches in random sharing with IO agents mixed in and half their writes stashing, seed 13, 10,035 transactions | 0 | 0 in 7,775 checked loads | rand_sharing_stash |
-| Worst request latency in the same run | at most 2,000 cycles | 1,301 cycles | rand_sharing_stash |
+| Worst request latency in the same run | at most 2,000 cycles | 1,290 cycles | rand_sharing_stash |
 | Stashes taken, declined, dropped and cancelled in the same run (245 stashing writes) | none given | 50.2%, 49.8%, 0%, 0% | rand_sharing_stash |
 | Stashes taken, declined, dropped and cancelled on four masked ways with lost tag words, seed 207, 4,000 transactions (271 stashing writes) | none given | 28.8%, 48.0%, 0.4%, 22.9% | rand_stash_cancel |
 | Cancels of the same run allowed by busy ways, and by a filter error alone | none given | 57 and 5 | rand_stash_cancel |
@@ -169,7 +169,7 @@ have not been rerun since.
 | Stashes taken, declined, dropped and cancelled in the same runs (10,825 stashing writes) | none given | 45.6%, 54.4%, 0%, 0% | rand_sharing_stash (`make scale`) |
 | Back-invalidations of partition A's lines while B streams four times its ways and B's IO agents stash into B's CAs | 0 | 0 | uc_isolation_stash |
 | Partition A's fewest trackers while A waits, same run | at least its minimum (48) | 55 | uc_isolation_stash |
-| Stashes taken, declined, dropped and cancelled in the same run (328 stashing writes) | none given | 50.3%, 49.7%, 0%, 0% | uc_isolation_stash |
+| Stashes taken, declined, dropped and cancelled in the same run (321 stashing writes) | none given | 50.2%, 49.8%, 0%, 0% | uc_isolation_stash |
 | Cycles from a stashing write's admission to the first stash beat, idle | none given | 29 (14 to the offer, 10 from the take to the first beat) | perf_stash_latency |
 | RTL line points covered by the top-level tests | at least 90% | 95.6% | `make coverage` |
 | RTL branch points covered by the top-level tests | at least 90% | 96.1% | `make coverage` |
@@ -182,8 +182,8 @@ have not been rerun since.
 The fairness figures are measured at the reset configuration. Each
 saturating CA writes and reads 16 hot lines from 20 threads, so that requests
 wait in same-line chains on their trackers. In the victim run of the
-30,000-cycle window the victim was retried and granted 632 times and the
-streaming CAs were retried 8,934 times.
+30,000-cycle window the victim was retried and granted 672 times and the
+streaming CAs were retried 9,525 times.
 
 Streams of misses to memory do not fill the trackers at the reset
 configuration. With eight miss threads and four hot-line writers per CA on 12
@@ -309,13 +309,10 @@ is known in the design. The release has these open points:
 - In `uc_isolation` the admission rule guarantees partition B only its
   agents' first trackers and what A and partition 3 leave, so B's requests
   wait longer than the 2,000-cycle bound that the testbench applies to every
-  other request (worst 2,507 cycles). The specification gives that bound
+  other request (worst 2,164 cycles in `uc_isolation` and 2,530 in
+  `uc_isolation_stash`). The specification gives that bound
   only for coherent sharing. A is admitted mostly through credit grants, and
   how much that lowers A's throughput has not been measured.
-- Under the fair-sharing saturation the worst request latency comes close to
-  the 2,000-cycle bound: 1,651 cycles in `perf_retry_fairness`, and 1,719
-  cycles in `perf_stream_share` in both `make test` and `make scale`. The
-  requests wait in same-line chains of up to 16 requests.
 - The forwarding snoop under load comes within a cycle of its target (see
   Measured results). The worst loaded case is a read that arrives as the
   owner's acknowledgment does and chains behind the owner's ending tracker,
