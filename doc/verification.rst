@@ -508,52 +508,40 @@ Top-level tests
        write in the first cycle after reset
 
 ``make scale`` runs ``rand_sharing`` and ``rand_sharing_stash`` at 200,000
-transactions and ``perf_stream_share`` over 100,000 cycles, outside CI. For
-release 1.0 it ran on the RTL of the release, with the testbench of commit
-c96cfa0. Both ``rand_sharing`` seeds (101 and 102) passed with no mismatch in
-320,748 checked loads, no superset error and a worst request latency of 1,255
-cycles, and ``perf_stream_share`` passed with a largest share deviation of
-0.7% and a worst request latency of 1,719 cycles. Those three rows have not
-been run since.
+transactions, ``perf_stream_share`` over 100,000 cycles and the ``sf`` unit
+test on ten seeds, outside CI. Its last run, on commit 28dd46e, passed every
+part, with no superset error in any run.
 
-The two ``rand_sharing_stash`` rows of ``make scale`` (seeds 103 and 104,
-``+filter_backdoor``) ran on commit e7f40ff, as ``make scale`` runs them but
-with only those two rows in the test list. Both passed.
-
-.. list-table:: Stash rows of ``make scale`` on commit e7f40ff
+.. list-table:: Rows of ``make scale`` on commit 28dd46e
    :header-rows: 1
-   :widths: 28 18 18
+   :widths: 34 22 22 22
 
-   * - Figure
-     - Seed 103
-     - Seed 104
-   * - Transactions
-     - 200,035
-     - 200,035
-   * - Cycles run
-     - 452,860
-     - 454,903
-   * - Loads checked, mismatches
-     - 155,860, 0
-     - 155,819, 0
-   * - Worst request latency
+   * - Run
+     - Loads checked, mismatches
+     - Worst request latency
+     - Other figures
+   * - ``rand_sharing`` 101
+     - 160,228, 0
      - 1,205 cycles
-     - 1,229 cycles
-   * - Superset errors, design filter reads
-     - 0 of 265,486
-     - 0 of 264,337
-   * - Stashing writes
-     - 5,442
-     - 5,429
-   * - Taken, declined, dropped, cancelled
-     - 2,524, 2,918, 0, 0
-     - 2,539, 2,890, 0, 0
-   * - Stash counts against the reference model
-     - exact
-     - exact
-   * - Wall-clock time
-     - 379 s
-     - 378 s
+     - 200,031 transactions
+   * - ``rand_sharing`` 102
+     - 160,568, 0
+     - 1,236 cycles
+     - 200,031 transactions
+   * - ``rand_sharing_stash`` 103
+     - 155,985, 0
+     - 1,188 cycles
+     - 5,417 stashing writes, 2,528 taken, 2,889 declined, none dropped or
+       cancelled
+   * - ``rand_sharing_stash`` 104
+     - 155,882, 0
+     - 1,222 cycles
+     - 5,390 stashing writes, 2,438 taken, 2,952 declined, none dropped or
+       cancelled
+   * - ``perf_stream_share`` 72
+     - 47,015, 0
+     - 1,297 cycles
+     - largest share deviation 0.3%
 
 Admission review tests
 ~~~~~~~~~~~~~~~~~~~~~~
