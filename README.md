@@ -366,21 +366,15 @@ is known in the design. The release has these open points:
 - The message model leaves out some combinations (retry with victims or
   errors, races between requests with pool exhaustion), checks no liveness,
   and does not hold the admission rules of design review rows 19 to 22.
-- CI time. A run of `.ci/run` on a clean clone of commit 71f164e with an
-  empty HOME under `taskset -c 0,1` passed in 44.2 minutes, when `make
-  mutants` had 31 unit rows (16.2 minutes of it). `make mutants` now has 75
-  unit rows, and `.ci/run` has not been timed on two cores since; the 27
-  filter rows alone took 30 minutes on two jobs, so a two-core run may now
-  take over an hour. `.ci/run` has not been run as a whole on the present
-  tree. Its parts ran separately on eight shared cores: `make lint` and
-  `make elab` on the last RTL commit, `make test` on commit bbf77b5
-  (134 passed, 1 failed, the failure being `rand_stash_cancel` seed 205,
-  and the build took 15.6 GB), `make coverage` on that run's data with seed 207's
-  run in place of seed 205 (95.6% of lines, 96.1% of branches, 79 of 82
-  cover points), and `make mutants` on commit 6b02005 (73 of 75 unit rows
-  killed, m11 and m18 waived or proved equivalent). Commit 6b02005, which
-  gates each filter bank's read address, ran the `sf` unit test but no
-  top-level test.
+- CI time. A run of `.ci/run` on a clean clone of commit 13e125d with an
+  empty HOME on eight cores, shared with a run of `make scale`, passed in
+  32.6 minutes. The testbench build took 245 s, `make test` ended with 140
+  passed and 0 failed, `make coverage` gave 95.6% of lines, 96.2% of
+  branches and 80 of 82 cover points, `make mutants` killed 73 of 75 unit
+  rows (m11 and m18 waived or proved equivalent), and `make formal` passed.
+  `.ci/run` has not been timed on two cores since `make mutants` grew to 75
+  unit rows. The 27 filter rows alone took 30 minutes on two jobs, so a
+  two-core run may take over an hour.
 - Mutants: 84 rows in `dv/mutants/mutants.tsv`, all deliberate test bugs
   applied to copies of the tree. The table's header names the rows that
   left it and why (m8 and m31 do not build, the lines of m9, m13, m25, m29
