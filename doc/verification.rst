@@ -3089,14 +3089,10 @@ Results
 -------
 
 The figures below were printed by ``make coverage`` on the data of
-``make test`` on commit bbf77b5, with the run of ``rand_stash_cancel`` seed
-207 on the same build in place of seed 205, which failed there. That
-``make test`` ended with 134 passed and 1 failed. The rehearsal of
-``.ci/run`` on commit a2247d6 before it measured 933 of 976 line points,
-1,187 of 1,236 branch points and 80 of 83 cover points, one of which, the
-hold of a full bank write queue, left the plan with that queue.
-Release 1.0 measured 95.6% of lines, 96.0% of branches and 51 of 53 cover
-points.
+``make test`` in a run of ``.ci/run`` on commit 13e125d. That ``make test``
+ended with 140 passed and 0 failed, with ``rand_stash_cancel`` seed 205 and
+``stash_fill_err`` failing as listed. Release 1.0 measured 95.6% of lines,
+96.0% of branches and 51 of 53 cover points.
 
 .. list-table::
    :header-rows: 1
@@ -3108,34 +3104,32 @@ points.
      - Make target
    * - RTL line points covered
      - 90%
-     - 95.6%
+     - 95.6% (935 of 978)
      - ``make coverage``
    * - RTL branch points covered
      - 90%
-     - 96.1%
+     - 96.2% (1,187 of 1,234)
      - ``make coverage``
    * - Cover points reached
      - all 82
-     - 79 of 82
+     - 80 of 82
      - ``make coverage``
 
-Three cover points were not reached in that run. Two cannot be reached by
-a legal stimulus and are listed in ``dv/known_issues.txt`` (see Cover
-points). The third, ``cov_trk_stash_drop_fill_error``, is reached by
-``stash_fill_err``, which that run did not have.
+The two cover points not reached cannot be reached by a legal stimulus and
+are listed in ``dv/known_issues.txt`` (see Cover points).
 
 Least covered files
 ~~~~~~~~~~~~~~~~~~~
 
 The table gives the files with the lowest share of covered points, as
 ``make coverage`` listed them in an earlier run, what their missed points
-are, and the kind of test that would reach them. In this release's run the
-least covered files were the two SECDED files, ``shn_fifo.sv``,
-``shn_trk_admit.sv`` (95.5% of lines, 92.9% of branches), ``shn_wrr_arb.sv``
-(92.9% of branches, with ``qos_weights`` running weights above one),
-``shn_snp_victim.sv``, ``shn_fmp.sv``, ``shn_sf_decide.sv`` (91.3% of
-lines), ``shn_mem_wr.sv`` and ``shn_trk_entry.sv``, each above 90% of its
-branches.
+are, and the kind of test that would reach them. In the run above the
+least covered files were the two SECDED files, ``shn_fifo.sv`` (90.0% of
+branches), ``shn_sf_match.sv`` (85.7% of lines), ``shn_trk_admit.sv``
+(95.5% of lines, 92.9% of branches), ``shn_wrr_arb.sv`` (92.9% of
+branches, with ``qos_weights`` running weights above one), ``shn_fmp.sv``,
+``shn_sf_decide.sv`` (91.3% of lines), ``shn_sf.sv`` and
+``shn_trk_entry.sv``.
 
 .. list-table::
    :header-rows: 1
