@@ -1,16 +1,16 @@
 Formal proofs
 =============
 
-The flop FIFO, the round-robin arbiter, the weighted arbiter with aging, the
-retry engine, the free list of the full-map pool, the same-line chains of the
-tracker's hazard CAM and the filter's transition table are proved with
-SymbiYosys, at reduced sizes where the unit has a size. These are the places
-where an entry can be lost, duplicated or reordered, a requester passed over,
-two transactions let onto one line, or a cache left out of the filter or given
-a second owner, without any other sign for many cycles. You run the proofs with
-``make formal``, which calls ``formal/run.sh`` and builds into
-``build/formal`` (or the folder given as its first argument). CI runs it
-after the mutants.
+The flop FIFO, the ingress request buffer, the round-robin arbiter, the
+weighted arbiter with aging, the retry engine, the free list of the full-map
+pool, the same-line chains of the tracker's hazard CAM and the filter's
+transition table are proved with SymbiYosys, at reduced sizes where the unit
+has a size. These are the places where an entry can be lost, duplicated or
+reordered, a requester passed over, two transactions let onto one line, or a
+cache left out of the filter or given a second owner, without any other sign
+for many cycles. You run the proofs with ``make formal``, which calls
+``formal/run.sh`` and builds into ``build/formal`` (or the folder given as its
+first argument). CI runs it after the mutants.
 
 Each proved property is a concurrent assertion in a bound checker module, in
 the clocked single-expression form that Yosys reads. The same checkers are
@@ -58,6 +58,17 @@ Proofs
      - Data leaves in push order, none lost or duplicated. The count, full and
        empty follow the accepted transfers. The stored entries and both
        pointers match the reference queue.
+     - none
+     - 6
+   * - ``shn_req_buf_depth1``, ``shn_req_buf_depth3``, ``shn_req_buf_depth4``
+     - ``shn_req_buf``, 3-bit data, depth 1, 3 and 4
+     - Requests pushed with ``push_first`` leave ahead of the others, and
+       each kind leaves in push order, none lost or duplicated. The count,
+       full and empty follow the accepted transfers, and no push is accepted
+       while full. The used slots number the count, the first count entries
+       of the order list name distinct used slots, the count of resent
+       requests matches the reference, and the listed entries match the
+       reference queue in order.
      - none
      - 6
    * - ``shn_rr_arb_n4``, ``shn_rr_arb_n5``
@@ -148,6 +159,18 @@ Proofs
        lookup enters only for a line with no tail and not for the line of a
        request entering in the same cycle.
      - 6
+
+The request buffer's checker keeps one reference queue for resent requests and
+one for fresh requests, and pops the resent queue first. Because
+``push_first``, ``push_valid`` and ``pop_ready`` are free, the proof includes
+a push and a pop in one cycle and a resent request that passes fresh ones. A
+cover run of the same harness reaches both cases in step 3. On a copy of the
+buffer that places resent requests at the tail, the depth 3 and depth 4 tasks
+fail on ``a_order`` in step 4. The depth 1 task passes there, because one
+entry has no order to break. On a copy that does not decrement ``first_count``
+on a pop, every task fails on ``a_first_count`` in step 4, and a bounded run
+at depth 4 with the internal assertions taken out fails on ``a_order`` in step
+5.
 
 The arbiter's bound counts grants, not cycles. A requester that holds its
 request is granted within N cycles in which ``advance`` is asserted with a
@@ -249,7 +272,9 @@ Results
 The last run of ``make formal`` took 124 seconds in all, with
 ``FORMAL_JOBS=1`` on a machine loaded with other builds. ``shn_rty_agents3``
 includes the grant wait bound, and took 26 seconds when it was run on its own
-(``sby -f shn_rty.sby`` in ``formal/``) on a less loaded machine.
+(``sby -f shn_rty.sby`` in ``formal/``) on a less loaded machine. The
+request buffer's times are from a later run of ``formal/run.sh`` with
+``FORMAL_JOBS=2``, which proved every task in 32 seconds in all.
 
 .. list-table::
    :header-rows: 1
@@ -266,6 +291,15 @@ includes the grant wait bound, and took 26 seconds when it was run on its own
    * - ``shn_fifo_depth4``
      - proved
      - 5 s
+   * - ``shn_req_buf_depth1``
+     - proved
+     - under 1 s
+   * - ``shn_req_buf_depth3``
+     - proved
+     - under 1 s
+   * - ``shn_req_buf_depth4``
+     - proved
+     - 1 s
    * - ``shn_rr_arb_n4``
      - proved
      - 2 s

@@ -1,6 +1,7 @@
 rtl/common/shn_fifo_checker.sv
 rtl/common/shn_fifo_order_checker.sv
 rtl/common/shn_rr_arb_checker.sv
+rtl/rx/shn_req_buf_checker.sv
 rtl/rx/shn_rx_checker.sv
 rtl/rx/shn_wrr_arb_checker.sv
 rtl/rty/shn_rty_queue_checker.sv

@@ -30,6 +30,7 @@ rtl/common/shn_tree_sum.sv
 rtl/common/shn_rr_arb.sv
 rtl/common/shn_err_pick.sv
 rtl/rx/shn_wrr_arb.sv
+rtl/rx/shn_req_buf.sv
 rtl/rx/shn_rx.sv
 rtl/rty/shn_rty.sv
 rtl/trk/shn_trk_admit.sv

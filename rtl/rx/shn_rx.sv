@@ -141,7 +141,10 @@ module shn_rx
   assign errors[ERR_REQ_SOURCE]    = req_valid && !source_ok;
   assign errors[ERR_REQ_OPCODE]    = drop_with_credit;
 
-  // Buffer each agent's requests in arrival order
+  // Buffer each agent's requests, resent ones (allow_retry clear) ahead of fresh ones
+  // A resent request was first sent before every fresh request of its agent that waits here,
+  // because it was retried after it left the buffer, so it passes none that its agent sent
+  // before it.
   assign stored.opcode             = incoming.opcode;
   assign stored.txn                = incoming.txn;
   assign stored.addr               = incoming.addr;
@@ -153,7 +156,7 @@ module shn_rx
   assign stored.stash_target       = incoming.stash_target;
 
   for (genvar agent = 0; agent < NUM_AGENTS; agent++) begin : g_agent
-    shn_fifo #(
+    shn_req_buf #(
         .WIDTH($bits(stored_req_t)),
         .DEPTH(REQ_CREDITS)
     ) u_buffer (
@@ -162,6 +165,7 @@ module shn_rx
         .push_valid(push[agent]),
         .push_ready(push_ready[agent]),
         .push_data(stored),
+        .push_first(!incoming.allow_retry),
         .pop_valid(head_valid[agent]),
         .pop_ready(pop[agent]),
         .pop_data(head[agent]),

@@ -79,11 +79,12 @@ module shn_rx_tb;
   );
 
   int unsigned errors;
+  int unsigned errors_shown = 30;
   longint cycle;
 
   function automatic void fail(input string text);
     errors++;
-    if (errors <= 30) $display("ERROR %0d %s", cycle, text);
+    if (errors <= errors_shown) $display("ERROR %0d %s", cycle, text);
   endfunction
 
   initial begin
@@ -94,6 +95,7 @@ module shn_rx_tb;
   // Knobs set by the test sequence on a rising edge and read by the driver on the falling edge
   int req_percent = 0;
   int req_error_percent = 0;
+  int resend_percent = 50;
   bit saturate = 1'b0;
   bit class_by_agent = 1'b0;
   int ready_percent = 100;
@@ -160,6 +162,7 @@ module shn_rx_tb;
     bits = random_bits();
     flit = bits[REQ_FLIT_W-1:0];
     flit.src = AGENT_W'(agent);
+    flit.allow_retry = $urandom_range(1, 100) > resend_percent;
     if (class_by_agent) flit.qos = 1'(qos_of(agent));
     choice = $urandom_range(0, 5);
     if (choice == 5) begin
@@ -243,7 +246,9 @@ module shn_rx_tb;
 
   // Reference model state
   req_flit_t waiting[NUM_AGENTS][$];
+  longint arrived[NUM_AGENTS][$];
   longint head_start[NUM_AGENTS];
+  bit head_replaced[NUM_AGENTS];
   int agent_credits[NUM_AGENTS];
   int drop_owed[NUM_AGENTS];
   int others_picked[NUM_AGENTS];
@@ -256,8 +261,18 @@ module shn_rx_tb;
 
   // Heads seen in the previous cycle, where the next pick is judged
   bit snap_head[NUM_AGENTS];
+  int snap_index[NUM_AGENTS];
+  req_flit_t snap_flit[NUM_AGENTS];
   longint snap_age[NUM_AGENTS];
   int snap_class[NUM_AGENTS];
+
+  // Picks in order, for the directed tests
+  typedef struct {
+    req_flit_t flit;
+    bit aged;
+    int aged_heads;
+  } pick_t;
+  pick_t picks[$];
 
   // Previous cycle
   bit last_reset = 1'b1;
@@ -278,6 +293,9 @@ module shn_rx_tb;
   // Counts of what the run exercised
   int picks_checked;
   int aged_picks;
+  int resent_passed_picks;
+  int heads_replaced;
+  int replaced_aged_picks;
   int runs_checked;
   int class_rounds_checked;
   int req_no_credit_sent;
@@ -302,6 +320,7 @@ module shn_rx_tb;
   function automatic void clear_model();
     for (int agent = 0; agent < NUM_AGENTS; agent++) begin
       waiting[agent].delete();
+      arrived[agent].delete();
       agent_credits[agent] = REQ_CREDITS;
       drop_owed[agent] = 0;
       others_picked[agent] = 0;
@@ -331,9 +350,17 @@ module shn_rx_tb;
   // Start a head's wait
   function automatic void start_head(input int agent, input longint start);
     head_start[agent] = start;
+    head_replaced[agent] = 1'b0;
     others_picked[agent] = 0;
     class_seen[agent] = '0;
     aged_seen[agent] = '0;
+  endfunction
+
+  // Find the head among an agent's waiting requests
+  // The oldest resent request goes first, and fresh requests keep their arrival order.
+  function automatic int head_of(input int agent);
+    foreach (waiting[agent][index]) if (!waiting[agent][index].allow_retry) return index;
+    return 0;
   endfunction
 
   // End a stretch of contested picks
@@ -371,7 +398,7 @@ module shn_rx_tb;
   endfunction
 
   // Judge the pick of the previous cycle against the heads seen then
-  function automatic void judge_pick(input int agent);
+  function automatic void judge_pick(input int agent, input req_flit_t flit);
     bit aged_any;
     bit class_present[2];
     int limit;
@@ -387,6 +414,18 @@ module shn_rx_tb;
     end
     picks_checked++;
     pick_class = snap_class[agent];
+    begin
+      pick_t pick;
+      pick.flit = flit;
+      pick.aged = snap_age[agent] >= limit;
+      pick.aged_heads = 0;
+      for (int other = 0; other < NUM_AGENTS; other++) begin
+        if (snap_head[other] && snap_age[other] >= limit) pick.aged_heads++;
+      end
+      picks.push_back(pick);
+      if (snap_index[agent] != 0) resent_passed_picks++;
+      if (head_replaced[agent] && pick.aged) replaced_aged_picks++;
+    end
 
     // Pick aged heads first, by round-robin among them
     if (aged_any) begin
@@ -464,11 +503,27 @@ module shn_rx_tb;
       end else if (!snap_head[agent]) begin
         fail($sformatf("agent %0d request picked in the cycle it arrived", agent));
         void'(waiting[agent].pop_front());
+        void'(arrived[agent].pop_front());
       end else begin
-        want = waiting[agent][0];
-        if (req.flit != want) fail($sformatf("request %h, expected %h", req.flit, want));
-        judge_pick(agent);
-        void'(waiting[agent].pop_front());
+        int taken;
+        want = waiting[agent][snap_index[agent]];
+        taken = snap_index[agent];
+        if (req.flit != want) begin
+          // Follow the request that left, so that one misorder is reported once
+          foreach (waiting[agent][index]) if (waiting[agent][index] == req.flit) taken = index;
+          if (taken == snap_index[agent]) begin
+            fail($sformatf("request %h, expected %h", req.flit, want));
+          end else if (arrived[agent][taken] == cycle - 1) begin
+            fail($sformatf("agent %0d request %h picked in the cycle it arrived, expected head %h", agent,
+                           req.flit, want));
+          end else begin
+            fail($sformatf("agent %0d picked its request %0d (allow_retry %0d), expected request %0d (allow_retry %0d)",
+                           agent, taken, req.flit.allow_retry, snap_index[agent], want.allow_retry));
+          end
+        end
+        judge_pick(agent, req.flit);
+        waiting[agent].delete(taken);
+        arrived[agent].delete(taken);
         if (waiting[agent].size() != 0) start_head(agent, cycle);
         if (!crd_valid || int'(crd_agent) != agent) begin
           fail($sformatf("no credit pulse for agent %0d one cycle after its pick", agent));
@@ -547,11 +602,26 @@ module shn_rx_tb;
   endfunction
 
   // Record the heads of this cycle for the pick judged in the next
+  // A resent request that takes the place of a waiting head keeps the age, and a head that changes
+  // class starts its round-robin checks afresh.
   function automatic void snapshot_heads();
     for (int agent = 0; agent < NUM_AGENTS; agent++) begin
+      bit had_head;
+      int last_class;
+      req_flit_t last_flit;
+      had_head = snap_head[agent] && head_start[agent] < cycle;
+      last_class = snap_class[agent];
+      last_flit = snap_flit[agent];
       snap_head[agent] = waiting[agent].size() != 0 && head_start[agent] <= cycle;
+      snap_index[agent] = snap_head[agent] ? head_of(agent) : 0;
+      snap_flit[agent] = snap_head[agent] ? waiting[agent][snap_index[agent]] : '0;
       snap_age[agent] = cycle - head_start[agent];
-      snap_class[agent] = snap_head[agent] ? int'(waiting[agent][0].qos) : 0;
+      snap_class[agent] = snap_head[agent] ? int'(snap_flit[agent].qos) : 0;
+      if (snap_head[agent] && had_head && snap_flit[agent] != last_flit) begin
+        heads_replaced++;
+        head_replaced[agent] = 1'b1;
+        if (snap_class[agent] != last_class) class_seen[agent] = '0;
+      end
     end
   endfunction
 
@@ -576,6 +646,7 @@ module shn_rx_tb;
       end else begin
         if (waiting[agent].size() == 0) start_head(agent, cycle + 1);
         waiting[agent].push_back(flit);
+        arrived[agent].push_back(cycle);
         if (waiting[agent].size() == REQ_CREDITS) buffers_full_seen++;
       end
     end
@@ -820,6 +891,126 @@ module shn_rx_tb;
     drain("broken requests");
   endtask
 
+  // Build a request fresh or resent on a credit grant
+  function automatic req_flit_t request_of(input int agent, input bit resent, input int tag);
+    req_flit_t flit;
+    flit = legal_request(agent);
+    flit.allow_retry = !resent;
+    flit.txn = TXN_W'(tag);
+    return flit;
+  endfunction
+
+  // Compare the picks of one agent with the order given
+  function automatic void check_order(input string what, input int agent, input req_flit_t order[$]);
+    req_flit_t seen[$];
+    foreach (picks[index]) if (int'(picks[index].flit.src) == agent) seen.push_back(picks[index].flit);
+    if (seen.size() != order.size()) begin
+      fail($sformatf("%s: agent %0d had %0d picks, expected %0d", what, agent, seen.size(), order.size()));
+      return;
+    end
+    foreach (order[index]) begin
+      if (seen[index] != order[index]) begin
+        fail($sformatf("%s: pick %0d of agent %0d is txn %0d allow_retry %0d, expected txn %0d allow_retry %0d",
+                       what, index, agent, seen[index].txn, seen[index].allow_retry, order[index].txn,
+                       order[index].allow_retry));
+      end
+    end
+  endfunction
+
+  // Hold the pipeline input with one request, queue the given ones behind it, then release
+  task automatic hold_and_release(input int holder, input req_flit_t queued[$]);
+    req_flit_t first;
+    ready_percent = 0;
+    picks.delete();
+    first = request_of(holder, 1'b0, 200);
+    req_script.push_back(first);
+    foreach (queued[index]) req_script.push_back(queued[index]);
+    while (req_script.size() != 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    if (!req.valid || req.flit != first || picks.size() != 1) begin
+      fail($sformatf("pipeline input not held by agent %0d, %0d picks", holder, picks.size()));
+    end
+    ready_percent = 100;
+    drain("held requests");
+  endtask
+
+  // Pick resent requests of an agent before its fresh ones, and keep its age across them
+  task automatic test_resend_order();
+    req_flit_t queued[$];
+    req_flit_t order[$];
+    int unsigned errors_before;
+    localparam int unsigned AGENT = 2;
+    localparam int unsigned HOLDER = 7;
+    localparam int unsigned SHORT_LIMIT = 12;
+    $display("resent requests ahead of fresh ones");
+    quiet();
+    aging_limit = 10'(AGE_LIMIT_MAX);
+
+    // Send one resend behind three fresh requests
+    queued = '{request_of(AGENT, 1'b0, 1), request_of(AGENT, 1'b0, 2), request_of(AGENT, 1'b0, 3),
+               request_of(AGENT, 1'b1, 4)};
+    order = '{queued[3], queued[0], queued[1], queued[2]};
+    errors_before = errors;
+    hold_and_release(HOLDER, queued);
+    check_order("one resend", AGENT, order);
+    $display("  one resend behind three fresh requests: %0d errors", errors - errors_before);
+
+    // Send two resends among fresh requests
+    queued = '{request_of(AGENT, 1'b0, 5), request_of(AGENT, 1'b1, 6), request_of(AGENT, 1'b0, 7),
+               request_of(AGENT, 1'b1, 8)};
+    order = '{queued[1], queued[3], queued[0], queued[2]};
+    errors_before = errors;
+    hold_and_release(HOLDER, queued);
+    check_order("two resends", AGENT, order);
+    $display("  two resends among fresh requests: %0d errors", errors - errors_before);
+
+    // Age one agent past the limit, then give it a resend while younger heads of others wait
+    // Only the age kept across the new head makes this agent the sole aged one, so it must be
+    // picked before every other.
+    aging_limit = 10'(SHORT_LIMIT);
+    for (int trial = 0; trial < 3; trial++) begin
+      int aged_agent;
+      int holder;
+      req_flit_t first;
+      req_flit_t resend;
+      errors_before = errors;
+      aged_agent = 4 * trial + 1;
+      holder = NUM_AGENTS - 1 - trial;
+      ready_percent = 0;
+      picks.delete();
+      first = request_of(holder, 1'b0, 200);
+      req_script.push_back(first);
+      order = '{request_of(aged_agent, 1'b0, 10), request_of(aged_agent, 1'b0, 11)};
+      foreach (order[index]) req_script.push_back(order[index]);
+      while (req_script.size() != 0) @(posedge clk);
+      repeat (2 * SHORT_LIMIT) @(posedge clk);
+      for (int young = 0; young < NUM_AGENTS && req_script.size() < 8; young++) begin
+        if (young != aged_agent && young != holder) req_script.push_back(request_of(young, 1'b0, 20));
+      end
+      resend = request_of(aged_agent, 1'b1, 12);
+      req_script.push_back(resend);
+      while (req_script.size() != 0) @(posedge clk);
+      ready_percent = 100;
+      drain("aged resend");
+      if (picks.size() < 2 || picks[0].flit != first) begin
+        fail($sformatf("aged resend trial %0d: pipeline input not held", trial));
+      end else begin
+        if (picks[1].flit != resend) begin
+          fail($sformatf("aged resend trial %0d: first pick agent %0d txn %0d, expected the resend of aged agent %0d",
+                         trial, picks[1].flit.src, picks[1].flit.txn, aged_agent));
+        end
+        if (!picks[1].aged || picks[1].aged_heads != 1) begin
+          fail($sformatf("aged resend trial %0d: first pick aged %0d with %0d aged heads, expected the only aged one",
+                         trial, picks[1].aged, picks[1].aged_heads));
+        end
+      end
+      order.push_front(resend);
+      check_order("aged resend", aged_agent, order);
+      $display("  aged resend of agent %0d: %0d errors", aged_agent, errors - errors_before);
+    end
+    aging_limit = 10'(AGE_LIMIT_MAX);
+  endtask
+
   // Fill the beat buffer with the sinks stalled, then overflow it
   task automatic test_beat_buffer();
     $display("beat buffer full, stalled sinks and dropped beats");
@@ -921,6 +1112,11 @@ module shn_rx_tb;
     saturate = $urandom_range(0, 3) == 0;
     req_percent = $urandom_range(10, 100);
     req_error_percent = $urandom_range(0, 15);
+    case ($urandom_range(0, 7))
+      0: resend_percent = 0;
+      1: resend_percent = 100;
+      default: resend_percent = $urandom_range(10, 90);
+    endcase
     ready_percent = $urandom_range(20, 100);
     rsp_percent = $urandom_range(0, 100);
     rsp_error_percent = $urandom_range(0, 20);
@@ -928,11 +1124,13 @@ module shn_rx_tb;
     dat_error_percent = $urandom_range(0, 20);
     sink_percent = $urandom_range(10, 100);
     reset_per_million = ($urandom_range(0, 1) == 0) ? 0 : 1000;
-    $display("random phase %0d: weights %0d %0d, aging limit %0d, requests %0d%%, ready %0d%%, beats %0d%%",
-             phase, weight[0], weight[1], aging_limit, req_percent, ready_percent, dat_percent);
+    $display("random phase %0d: weights %0d %0d, aging limit %0d, requests %0d%%, resent %0d%%, ready %0d%%, %s",
+             phase, weight[0], weight[1], aging_limit, req_percent, resend_percent, ready_percent,
+             $sformatf("beats %0d%%", dat_percent));
     repeat (cycles) @(posedge clk);
     drain($sformatf("random phase %0d", phase));
     class_by_agent = 1'b0;
+    resend_percent = 50;
   endtask
 
   // Watchdog
@@ -944,13 +1142,14 @@ module shn_rx_tb;
 
   // Require a count of the run to be above zero
   function automatic void require(input string what, input int count);
-    $display("  %-44s %0d", what, count);
+    $display("  %-50s %0d", what, count);
     if (count == 0) fail($sformatf("no %s in the run", what));
   endfunction
 
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("errors_shown=%d", errors_shown));
     void'($urandom(seed));
     $display("shn_rx unit test, seed %0d", seed);
     clear_model();
@@ -960,6 +1159,7 @@ module shn_rx_tb;
     drain("first cycle after reset");
 
     test_request_credits();
+    test_resend_order();
     test_beat_buffer();
     test_beat_rate();
     test_weights(3, 2, AGE_LIMIT_MAX, 100, 1500);
@@ -976,6 +1176,9 @@ module shn_rx_tb;
     $display("counts");
     require("picks checked", picks_checked);
     require("aged picks", aged_picks);
+    require("resent requests picked ahead of older fresh ones", resent_passed_picks);
+    require("resent requests that took a waiting head's place", heads_replaced);
+    require("aged picks of a resend that took the head's place", replaced_aged_picks);
     require("class runs checked at their weight", runs_checked);
     require("round-robin checks within a class", class_rounds_checked);
     require("requests without a credit", req_no_credit_sent);
