@@ -145,21 +145,34 @@ the request leaves the request buffer, whether the request is then admitted,
 retried or dropped as an error.
 
 The request buffer passes one request a cycle to the pipeline input, the
-oldest of one agent (its head). Heads of the two QoS classes are picked by
-weighted round-robin with the weights ``QOS_CTRL.WEIGHT0`` and ``WEIGHT1``,
-and heads of one class by round-robin among agents.
-A head that has been its agent's oldest request for ``QOS_CTRL.AGING_LIMIT``
-cycles or more is aged, and aged heads are picked before any other, by
-round-robin among agents. While the limit is unchanged, at most
-``AGING_LIMIT`` + 19 requests of other agents are therefore picked from the
-cycle in which a request becomes its agent's head until it is picked, and at
-most 1,042 in any case, because the age stops at 1,023. A request becomes the
-head in the cycle after its agent's previous request is picked. A request that
-arrives while its agent has no request waiting becomes the head in the cycle
-after its arrival, and one that arrives in the cycle in which its agent's last
-waiting request is picked becomes the head in the next cycle, by either rule.
-A request is therefore never picked in the cycle in which it arrives. The CRD
-pulse of a picked request follows one cycle after the pick.
+head of one agent. An agent's head is the oldest of its waiting requests
+resent on a credit grant (``allow_retry`` clear), or its oldest waiting
+request when no resent one waits. A resent request therefore passes the
+fresh requests of its agent that arrived before it, and its reserved tracker
+does not wait for them. It passes none that its agent sent before the
+retried request, because that request was retried after it left the buffer
+and fresh requests leave in the order they arrive. Heads of the two QoS
+classes are picked by weighted round-robin with the weights
+``QOS_CTRL.WEIGHT0`` and ``WEIGHT1``, and heads of one class by round-robin
+among agents.
+
+An agent's age counts the cycles in which it has a head, from 0 in the
+first cycle after its last pick or after a cycle in which none of its
+requests waited. A head whose agent's age is ``QOS_CTRL.AGING_LIMIT`` or
+more is aged, and aged heads are picked before any other, by round-robin
+among agents. A resent request that takes the head's place keeps the age.
+While the limit is unchanged, at most ``AGING_LIMIT`` + 19 requests of other
+agents are therefore picked from the cycle in which an agent gets a head
+until its next pick, and at most 1,042 in any case, because the age stops at
+1,023. An agent with a request waiting gets a head in the cycle after its
+previous pick. A request that arrives while its agent has no request
+waiting becomes the head in the cycle after its arrival, and one that
+arrives in the cycle in which its agent's last waiting request is picked
+becomes the head in the next cycle, by either rule. A resent request that
+arrives while only fresh requests of its agent wait also becomes the head
+in the cycle after its arrival. A request is therefore never picked in the
+cycle in which it arrives. The CRD pulse of a picked request follows one
+cycle after the pick.
 
 The home returns an RSP_IN credit after it has taken the flit, and RSP_IN is
 never held back by anything else. The home returns a DAT_IN credit when the
@@ -2745,7 +2758,9 @@ by ``make synth`` and ``make pnr``.
        gaps, because a memory that withholds R on a fifth of the cycles
        cannot supply more than 0.4 lines per cycle. The read rate is also
        measured with more reads outstanding than trackers, where nearly
-       every fresh read is retried and resent on a credit grant.
+       every fresh read is retried and resent on a credit grant, both with
+       agents that send a resent read behind their new ones and with agents
+       that send it ahead of them.
      - ``make test``
    * - I/O ordering and atomics
      - agents never see a stream's writes out of order, 20 agents
