@@ -105,12 +105,18 @@ Top-level tests
        bank, accepted per cycle, with no retry or snoop and the data checked.
        ``+hit_line_stride=1`` spreads the lines over the banks.
    * - ``perf_mem_rate_oversub``
-     - 35, 36
+     - 35, 36, 22, 4, 16
      - memory reads returned per cycle while every agent keeps
        ``+reads_per_agent`` reads of new lines outstanding (7 on seed 35, 16
-       on seed 36), with the retries, credit grants and worst latency, over
-       3,000 cycles that start 600 cycles after ``STATUS.INIT_DONE`` is read
-       as set.
+       on seed 36, 8 on seed 22, 9 on seed 4, 12 on seed 16), with the
+       retries, credit grants and worst latency, over 3,000 cycles that
+       start 600 cycles after ``STATUS.INIT_DONE`` is read as set
+       (``+rate_warm_cycles`` and ``+rate_window_cycles`` change both, to
+       3,000 and 6,000 on seeds 22, 4 and 16). On seeds 22, 4 and 16 the
+       fabric has no latency (``+fab_lat=0``) and passes a resent request
+       ahead of the fresh requests that its agent queued before it
+       (``+resend_first``), so it goes to the home on the agent's next
+       request credit.
        ``+read_agents`` limits the readers to the first agents, and
        ``+sequential_lines`` reads consecutive lines instead of random ones.
    * - ``dbuf_unwritten_words``
@@ -2090,10 +2096,13 @@ cycle.
      - Checks
    * - Requests
      - A request that has a credit and obeys the request rules reaches the
-       pipeline input in its agent's order with every field unchanged and
-       ``src`` set to its agent. It is held while the input stalls. A request
-       is picked in every cycle in which a head waits and the input is free,
-       and never in the cycle in which it arrives.
+       pipeline input with every field unchanged and ``src`` set to its
+       agent. Each agent's resent requests (``allow_retry`` clear) leave
+       ahead of its fresh ones, each kind in arrival order, and the stimulus
+       sends 0% to 100% of requests as resent, by phase. A request is held
+       while the input stalls. A request is picked in every cycle in which a
+       head waits and the input is free, and never in the cycle in which it
+       arrives.
    * - Credits
      - A CRD pulse names the agent one cycle after each pick. The credit of a
        dropped request comes back once, in a cycle without a pick, and no
@@ -2104,8 +2113,9 @@ cycle.
      - Aged heads are picked first, by round-robin among them, and heads of
        one class by round-robin. While both classes wait and no head is aged,
        each class is picked in runs of exactly its weight, except the first
-       and last run of such a stretch, which may be shorter. No head waits
-       through more than ``AGING_LIMIT`` + 19 picks of others.
+       and last run of such a stretch, which may be shorter. No agent's head
+       waits through more than ``AGING_LIMIT`` + 19 picks of others, and a
+       resent request that takes the head's place keeps the agent's age.
    * - Responses
      - A response with opcode 1 to 6 is passed on unchanged one cycle later,
        and a reserved opcode is dropped.
@@ -2125,7 +2135,10 @@ cycle.
        channels in the first cycle after reset are taken.
 
 The directed cases fill every request buffer behind a stalled input and
-send five flits beyond (without a credit, and from agents 20 and 31), send
+send five flits beyond (without a credit, and from agents 20 and 31), send a
+resent request, and then two, behind three fresh requests of one agent and
+check that they leave first, send a resent request to an aged agent and
+check that it is picked as the aged head, send
 broken requests of each kind, fill the beat buffer behind stalled sinks and
 overflow it, stream 120 beats, run six weighted phases with full buffers
 (weights 3 and 2, 1 and 7, 15 and 1 at the largest aging limit, then limits
@@ -2134,8 +2147,9 @@ every buffer full, and reset while the credit of a dropped request is still
 owed. Then 24 random phases of 3,000 cycles draw the weights,
 the limit, the rates, the broken flits, the backpressure and resets in
 mid-traffic. After each phase the test drains and checks that every credit
-is back. It prints ``PASS`` only without errors and when each of 22 counted
-events, such as aged picks, class runs checked at their weight, beats
+is back. It prints ``PASS`` only without errors and when each of 25 counted
+events, such as aged picks, resent requests picked ahead of older fresh
+ones, class runs checked at their weight, beats
 dropped for their htid and resets in mid-traffic, happened at least once.
 
 The specification gives no latency for the RSP_IN credit and broadcast and
@@ -2491,6 +2505,54 @@ numbered m91 to m95, which gave:
      - a response with a reserved opcode gets no credit back
      - ``rx``
      - killed (RSP_IN credit check)
+
+The rows m97 to m101 were written by hand over the request buffer's
+resend order (``shn_req_buf``). They ran with ``MUTANT_IDS="m97 m98 m99 m100
+m101" MUTANT_JOBS=2 MUTANT_ROWS=unit bash dv/mutants/run.sh build/mutants
+rx``, and each was killed first by an assertion of ``shn_req_buf_checker``.
+In copies without that checker the test's own pick order checks failed each
+of the five.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 8 10 44 12 18
+
+   * - Row
+     - Unit
+     - Class
+     - Fault
+     - Test
+     - Result
+   * - m97
+     - rx
+     - control
+     - a resent request is placed at the tail
+     - ``rx``
+     - killed (checker assertion ``a_order``)
+   * - m98
+     - rx
+     - control
+     - the count of resent requests is not lowered when the head leaves
+     - ``rx``
+     - killed (checker assertion ``a_first_count``)
+   * - m99
+     - rx
+     - control
+     - the popped slot is not freed
+     - ``rx``
+     - killed (checker assertion ``a_used_count``)
+   * - m100
+     - rx
+     - data
+     - the free-slot search picks the lowest used slot
+     - ``rx``
+     - killed (checker assertion ``a_list``)
+   * - m101
+     - rx
+     - data
+     - an insertion overwrites the list in place instead of shifting it
+     - ``rx``
+     - killed (checker assertion ``a_stored``)
 
 For m24 the ingress checker's assertion ``a_data_stage_room`` stopped the
 run first. In a one-off build without any checker, run on a copy outside the

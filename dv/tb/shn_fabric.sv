@@ -106,8 +106,13 @@ module shn_fabric
   int unsigned latency_max;
   int unsigned credit_delay_max;
   int unsigned reorder_delay_max;
+  // With resend_first set, a request resent on a credit grant (allow_retry clear) passes the
+  // fresh requests that its agent queued before it and waits only behind earlier resends, so it
+  // goes to the home on the agent's next request credit.
+  bit          resend_first;
 
   initial begin
+    resend_first = $test$plusargs("resend_first");
     if (!$value$plusargs("fab_lat=%d", latency_max)) latency_max = 6;
     if (!$value$plusargs("crd_lat=%d", credit_delay_max)) credit_delay_max = 4;
     if (!$value$plusargs("fab_reorder=%d", reorder_delay_max)) reorder_delay_max = 0;
@@ -373,7 +378,14 @@ module shn_fabric
       for (int agent = 0; agent < NUM_AGENTS; agent++) begin
         if (agent_req_valid[agent]) begin
           req_last[agent] = due_after(req_last[agent]);
-          req_queue[agent].push_back('{due: req_last[agent], flit: agent_req_flit[agent]});
+          if (resend_first && !agent_req_flit[agent].allow_retry) begin
+            int place;
+            place = 0;
+            while (place < req_queue[agent].size() && !req_queue[agent][place].flit.allow_retry) place++;
+            req_queue[agent].insert(place, '{due: req_last[agent], flit: agent_req_flit[agent]});
+          end else begin
+            req_queue[agent].push_back('{due: req_last[agent], flit: agent_req_flit[agent]});
+          end
         end
         if (agent_rsp_valid[agent]) begin
           rsp_in_last[agent] = due_after(rsp_in_last[agent]);

@@ -339,8 +339,15 @@ module shn_ref_model
   logic [NUM_AGENTS-1:0][PART_W-1:0] reset_map;
   map_write_t map_writes[$];
 
-  // Requests in each agent's request buffer in arrival order, named when the CRD pulse picks them
-  txn_c pick_queue[NUM_AGENTS][$];
+  // Requests in each agent's request buffer in pick order, named when the CRD pulse picks them
+  // Resent requests wait ahead of fresh ones, each group in arrival order. A null entry is a
+  // request the model does not follow.
+  typedef struct {
+    txn_c            txn;
+    bit              resent;
+    longint unsigned arrival;
+  } pick_entry_t;
+  pick_entry_t pick_queue[NUM_AGENTS][$];
   longint pick_next;
 
   // Cycle of each read ID's AR, and of the AR of the last completed fill of a line
@@ -1806,6 +1813,7 @@ module shn_ref_model
     int unsigned key;
     bit is_ca;
     line_t line;
+    int place;
     is_ca = flit.src < NUM_CA;
     line  = flit.addr[PA_W-1:LINE_OFFSET_W];
     key   = key_of(flit.src, flit.txn);
@@ -1820,7 +1828,14 @@ module shn_ref_model
       return;
     end
     req_held[flit.src]++;
-    pick_queue[flit.src].push_back(null);
+
+    // Queue a resent request behind the agent's earlier resent ones, ahead of its fresh ones
+    place = pick_queue[flit.src].size();
+    if (!flit.allow_retry) begin
+      place = 0;
+      while (place < pick_queue[flit.src].size() && pick_queue[flit.src][place].resent) place++;
+    end
+    pick_queue[flit.src].insert(place, '{txn: null, resent: !flit.allow_retry, arrival: cycle});
 
     // Resend of a retried request
     if (!flit.allow_retry) begin
@@ -1846,7 +1861,7 @@ module shn_ref_model
       requests[key].state = TS_WAITING;
       requests[key].req   = flit;
       requests[key].pick_order = -1;
-      pick_queue[flit.src][$] = requests[key];
+      pick_queue[flit.src][place].txn = requests[key];
 
       // A resent request arrives again, and register windows count from this arrival
       requests[key].arrival = cycle;
@@ -1894,7 +1909,7 @@ module shn_ref_model
     txn.line = line;
     txn.arrival = cycle;
     requests[key] = txn;
-    pick_queue[flit.src][$] = txn;
+    pick_queue[flit.src][place].txn = txn;
 
     // Mark a request the home must drop
     if (!(flit.opcode inside {REQ_RD_SHARED, REQ_RD_UNIQUE, REQ_UPGRADE, REQ_WRITE_BACK, REQ_EVICT, REQ_RD_ONCE,
@@ -2726,12 +2741,22 @@ module shn_ref_model
         end else begin
           req_held[crd_agent]--;
 
-          // The CRD pulse follows the pick of the agent's oldest request by one cycle
-          if (pick_queue[crd_agent].size() != 0) begin
-            txn_c picked;
-            picked = pick_queue[crd_agent].pop_front();
-            if (picked != null) picked.pick_order = pick_next;
-            pick_next++;
+          // The CRD pulse follows the pick of the agent's head by one cycle
+          // A request is picked at the earliest in the cycle after it arrived, so the head was the
+          // first request in pick order that arrived two cycles or more before this pulse.
+          begin
+            int head;
+            head = 0;
+            while (head < pick_queue[crd_agent].size() && pick_queue[crd_agent][head].arrival + 2 > cycle) head++;
+            if (head < pick_queue[crd_agent].size()) begin
+              txn_c picked;
+              picked = pick_queue[crd_agent][head].txn;
+              pick_queue[crd_agent].delete(head);
+              if (picked != null) picked.pick_order = pick_next;
+              pick_next++;
+            end else begin
+              fail('0, "a request credit for a request picked", $sformatf("CRD to agent %0d with none picked", crd_agent));
+            end
           end
         end
       end

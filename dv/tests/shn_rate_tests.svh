@@ -247,12 +247,17 @@ task automatic test_perf_mem_rate_oversub();
   longint unsigned reads_sum_start;
   logic sequential;
   int unsigned read_agents;
+  int unsigned warm_cycles;
+  int unsigned window_cycles;
   real rate;
   if (!$value$plusargs("reads_per_agent=%d", per_agent)) per_agent = 7;
+  if (!$value$plusargs("rate_warm_cycles=%d", warm_cycles)) warm_cycles = RATE_MEM_WARM_CYCLES;
+  if (!$value$plusargs("rate_window_cycles=%d", window_cycles)) window_cycles = RATE_MEM_WINDOW_CYCLES;
   sequential = $test$plusargs("sequential_lines");
   if (!$value$plusargs("read_agents=%d", read_agents)) read_agents = NUM_AGENTS;
-  if (per_agent < 1 || per_agent > IO_SLOTS || read_agents < 1 || read_agents > NUM_AGENTS) begin
-    test_error($sformatf("+reads_per_agent=%0d or +read_agents=%0d out of range", per_agent, read_agents));
+  if (per_agent < 1 || per_agent > IO_SLOTS || read_agents < 1 || read_agents > NUM_AGENTS || window_cycles < 1) begin
+    test_error($sformatf("+reads_per_agent=%0d, +read_agents=%0d or +rate_window_cycles=%0d out of range", per_agent,
+                         read_agents, window_cycles));
     return;
   end
   settle();
@@ -271,8 +276,9 @@ task automatic test_perf_mem_rate_oversub();
 
   // Leave latency unbounded here, because the 2,000-cycle bound belongs to the sharing figure and not to this load
   for (int agent = 0; agent < NUM_AGENTS; agent++) u_checker.latency_free[agent] = 1'b1;
-  $display("INFO perf_mem_rate_oversub: %0d agents keep %0d reads each outstanding, %0d in all", read_agents,
-           per_agent, read_agents * per_agent);
+  $display("INFO perf_mem_rate_oversub: %0d agents keep %0d reads each outstanding, %0d in all, resends %s",
+           read_agents, per_agent, read_agents * per_agent,
+           u_fabric.resend_first ? "ahead of queued fresh reads" : "in send order");
 
   // Start the readers, agents 0 up with +read_agents
   random_stop = 1'b0;
@@ -290,20 +296,20 @@ task automatic test_perf_mem_rate_oversub();
 
   // Count DAT_OUT lines, retries and grants over the window, which opens after initialization
   wait_home_init("perf_mem_rate_oversub");
-  repeat (RATE_MEM_WARM_CYCLES) @(posedge clk);
+  repeat (warm_cycles) @(posedge clk);
   beats_start   = data_beats;
   retries_start = retries;
   grants_start  = rate_grants;
   reads_sum_start = rate_reads_sum;
   rate_reads_worst = 0;
-  repeat (RATE_MEM_WINDOW_CYCLES) @(posedge clk);
-  rate = real'(data_beats - beats_start) / 2.0 / real'(RATE_MEM_WINDOW_CYCLES);
+  repeat (window_cycles) @(posedge clk);
+  rate = real'(data_beats - beats_start) / 2.0 / real'(window_cycles);
   window_retries = retries - retries_start;
   window_grants = rate_grants - grants_start;
   $display("INFO perf_mem_rate_oversub: %0d lines, %0d retries and %0d grants in %0d cycles",
-           (data_beats - beats_start) / 2, window_retries, window_grants, RATE_MEM_WINDOW_CYCLES);
+           (data_beats - beats_start) / 2, window_retries, window_grants, window_cycles);
   $display("INFO perf_mem_rate_oversub: AXI reads in flight %0.1f on average, at most %0d, of 64 IDs",
-           real'(rate_reads_sum - reads_sum_start) / real'(RATE_MEM_WINDOW_CYCLES), rate_reads_worst);
+           real'(rate_reads_sum - reads_sum_start) / real'(window_cycles), rate_reads_worst);
 
   // Drain
   random_stop = 1'b1;
