@@ -164,6 +164,11 @@ PNR_DENSITY_shn_rx ?= 0.70
 PNR_UTILIZATION_shn_snp ?= 60
 PNR_DENSITY_shn_snp ?= 0.70
 
+# Hold margin of the hold repair in ps
+# shn_rx's beat RAM takes its read address straight from a flop, and the macro's 50 ps hold time
+# left that input at -0.9 ps at BC after the detailed route of a layout repaired with no margin.
+PNR_HOLD_MARGIN_shn_rx ?= 10
+
 # Lower utilization of the modules with more ports than a die at 40% has room for on its edges
 PNR_UTILIZATION_shn_trk_stash ?= 25
 PNR_UTILIZATION_shn_sf_count ?= 15
@@ -173,7 +178,8 @@ PNR_UNIT_FLOORPLAN = $(if $(PNR_UTILIZATION_$(PNR_UNIT)),CORE_UTILIZATION=$(PNR_
 PNR_UNIT_DESIGN = DESIGN_NAME=$(PNR_DESIGN) DESIGN_NICKNAME=shn_top \
 	VERILOG_TOP_PARAMS="$(PNR_UNIT_PARAMS)" $(PNR_UNIT_FLOORPLAN)
 PNR_UNIT_FLOW = $(SYN_FLOW) FLOW_VARIANT=$(PNR_UNIT) $(PNR_UNIT_DESIGN) \
-	SHN_CLOCK_LATENCY=$(PNR_UNIT_LATENCY)
+	SHN_CLOCK_LATENCY=$(PNR_UNIT_LATENCY) \
+	$(if $(PNR_HOLD_MARGIN_$(PNR_UNIT)),HOLD_SLACK_MARGIN=$(PNR_HOLD_MARGIN_$(PNR_UNIT)))
 PNR_UNIT_LOGS = $(SYN_LOGS)/$(PNR_UNIT)
 
 # Clock tree of a unit without hold repair, for its latency
