@@ -146,12 +146,13 @@ retried or dropped as an error.
 
 The request buffer passes one request a cycle to the pipeline input, the
 head of one agent. An agent's head is the oldest of its waiting requests
-resent on a credit grant (``allow_retry`` clear), or its oldest waiting
-request when no resent one waits. A resent request therefore passes the
-fresh requests of its agent that arrived before it, and its reserved tracker
-does not wait for them. It passes none that its agent sent before the
-retried request, because that request was retried after it left the buffer
-and fresh requests leave in the order they arrive. Heads of the two QoS
+with ``allow_retry`` clear, which are resent on a credit grant, or its
+oldest waiting request when none of those waits. A resent request therefore
+passes the fresh requests of its agent that arrived before it, and its
+reserved tracker does not wait for them. It passes no request that arrived
+before the retried request did, because that request was retried after it
+left the buffer and fresh requests leave in the order they arrive. A head's
+class is the ``qos`` of the request at the head. Heads of the two QoS
 classes are picked by weighted round-robin with the weights
 ``QOS_CTRL.WEIGHT0`` and ``WEIGHT1``, and heads of one class by round-robin
 among agents.
@@ -171,7 +172,9 @@ arrives in the cycle in which its agent's last waiting request is picked
 becomes the head in the next cycle, by either rule. A resent request that
 arrives while only fresh requests of its agent wait also becomes the head
 in the cycle after its arrival. A request is therefore never picked in the
-cycle in which it arrives. The CRD pulse of a picked request follows one
+cycle in which it arrives. A fresh request is passed by every resent request
+of its agent that arrives while it waits, so its own wait grows with the
+retried requests that its agent resends meanwhile. The CRD pulse of a picked request follows one
 cycle after the pick.
 
 The home returns an RSP_IN credit after it has taken the flit, and RSP_IN is

@@ -660,14 +660,14 @@ example) is placed first, because it cannot take the place of another. The
 placed atomics of a line thus always form one serial order, and an old value
 that no point of that order holds fails the test.
 
-On a build of the tree before the testbench's last change to the order of
-resent requests, ``io_atomic_cas``, ``uc_cas_counter``,
+On a build of the tree before commit 90bd49f, which changed the order in
+which the agent models resend retried requests, ``io_atomic_cas``, ``uc_cas_counter``,
 ``dir_amo_chain_latency``, ``early_wake_copy_port``,
 ``dbuf_read_behind_merge``, ``err_log_protocol`` and the IO tests
 (``io_read_write``, ``cc_partial_dirty``, ``dir_stream_slow_snoop``,
 ``dir_stream_cross_slice``, ``dir_write_beat_stall``, ``dir_dat_in_stall``,
 ``park_release_invalid``, ``dir_sf_dbe_state``, ``err_owner_ack`` and
-``cc_pool_empty``) passed. On a build of this tree, ``io_atomic_cas``,
+``cc_pool_empty``) passed. On a build of the tree of commit 4f1752f, ``io_atomic_cas``,
 ``uc_cas_counter``, ``early_wake_copy_port`` and ``dbuf_read_behind_merge``
 passed again. In every run all atomics of the first five tests (730) were
 placed on arrival and none after a wait, so no answer reached its agent
@@ -676,7 +676,7 @@ with each line's four atomics sent from the four IO agents, on a copy of the
 tree, also placed all 240 on arrival. That variant passed with the earlier
 model as well, so it was not added.
 
-A copy of the tree with this RTL, taken before that testbench change, whose
+A copy of the tree with the RTL of commit 4f1752f, taken before that testbench change, whose
 atomic unit answers each atomic with the old value of the atomic before it
 (a stale old value) under a plusarg, failed ``io_atomic_cas`` and
 ``uc_cas_counter``. The IO model reported an atomic whose old value no point
@@ -737,16 +737,19 @@ settings within 5 points.
 The test also checks the two bounds of the specification exactly as they are
 stated, with no margin. In the request buffers (Channels and credits in the
 specification), at most
-``AGING_LIMIT`` + 19 requests of other agents may be picked while a request is
-its agent's head, and at most 1,042 in any case. A pick is seen as its CRD
-pulse one cycle later. A request becomes the head in the cycle of its agent's
-previous CRD pulse, and a request that finds no other request of its agent
-waiting becomes the head in the cycle after it arrives, as the specification
-states. The bound under the limit is checked for
-every request that becomes the head after the last ``QOS_CTRL`` write, in the
+``AGING_LIMIT`` + 19 requests of other agents may be picked from the cycle in
+which an agent gets a head until its next pick, and at most 1,042 in any case.
+A pick is seen as its CRD pulse one cycle later. An agent with a request
+waiting gets a head in the cycle of its previous CRD pulse, and a request
+that finds no other request of its agent waiting becomes the head in the
+cycle after it arrives, as the specification states. The bound under the
+limit is checked for
+every head that starts after the last ``QOS_CTRL`` write, in the
 ingress windows (limits of 1,023, and of 64 with weights of 15 and 1) and in
 the grant bursts (limits of 1,023, and of 4 with weights of 15 and 1). The
-bound of 1,042 is checked for every request after the warm-up.
+bound of 1,042 is checked for every head after the warm-up. No resent
+request passes a fresh one in this test, because the ingress windows retry
+nothing and the grant bursts start with empty request buffers.
 
 The grant wait bound (Grant wait in the specification) is checked in every
 burst. The fabric model
@@ -845,14 +848,16 @@ forwarded reads and evicts of ``qos_weights`` in class 0, twelve threads each,
 which keeps their buffers full. Under weights of 15 and 1 and an aging limit
 of 4, CAs 12 to 15 are class 1 and each send one read of a line of its own,
 all four together, in 40 rounds. Without aging, the last of the four would
-wait for about 16 picks for each probe ahead of it. Every request is held to
-at most 4 + 19 = 23 other picks from the cycle in which it becomes the head,
-as in ``qos_weights``. At least 100 probe requests must have found their
+wait for about 16 picks for each probe ahead of it. Every head is held to
+at most 4 + 19 = 23 other picks from the cycle in which it starts, as in
+``qos_weights``. At least 100 probe requests must have found their
 buffer empty, and at least 20 of them must have seen more than 4 other picks,
 so that the stream is known to have contended.
 
-Both tests ran on a build of this tree, and each once on a build of a copy of
-the tree with one fault. Each copy was built without the bound checker that
+Both tests ran on a build of the tree of commit 2f36adc, and each once on a
+build of a copy of that tree with one fault. Both passed again in ``make
+test`` after the request buffer began to pass resent requests ahead of fresh
+ones (commit 2c1e434). Each copy was built without the bound checker that
 asserts the same bound in simulation (``shn_rty_queue_checker`` and
 ``shn_wrr_arb_checker``), so that the test's own checks decide. The copy for
 ``qos_grant_wait`` is mutant m38, run by ``dv/mutants/run.sh`` with
@@ -891,8 +896,8 @@ asserts the same bound in simulation (``shn_rty_queue_checker`` and
        because the check judges a request only when it is picked
        (``qos_head_start_at_pick`` in ``dv/known_issues.txt``).
 
-``qos_weights`` ran again on the same build of this tree and passed with the
-figures of Measured results in the README.
+``qos_weights`` ran again on the same build and passed with the
+figures of Measured results in the README at that time.
 
 ``err_retry_count_full`` passes since the home drops such a request without
 an answer and logs its line. ``cc_pool_empty``, ``qos_weights`` and
@@ -902,8 +907,9 @@ plusarg. Without a plusarg that build is the design of this tree.
 ``cc_pool_empty`` ran again on such a build of a copy with a pool leak as its
 fault. ``qos_weights`` with its bound checks and
 ``err_retry_count_full`` ran again on a build of this tree, and
-``qos_weights`` on a build of a copy of the tree with this RTL, taken before
-the testbench's last change to the order of resent requests, whose ingress
+``qos_weights`` on a build of a copy of the tree with the RTL of that time,
+taken before commit 90bd49f changed the order in which the agent models
+resend retried requests, whose ingress
 arbiter and retry engine take both class weights as one under one plusarg,
 whose ingress arbiter takes the aging limit as 1,023 under another, and
 whose retry engine never ages a head under a third. The runs gave:

@@ -350,6 +350,12 @@ module shn_ref_model
   pick_entry_t pick_queue[NUM_AGENTS][$];
   longint pick_next;
 
+  // Credits owed for requests dropped at the ingress for a broken rule
+  // Such a request is never buffered, and its credit comes back in a cycle without a pick, which
+  // the port does not show. While one is owed, a CRD pulse may be that return, so the picks named
+  // meanwhile get no pick order.
+  int unsigned drop_owed[NUM_AGENTS];
+
   // Cycle of each read ID's AR, and of the AR of the last completed fill of a line
   longint unsigned read_ar_cycle[logic [AXI_ID_W-1:0]];
   longint unsigned fill_ar[line_t];
@@ -1814,6 +1820,7 @@ module shn_ref_model
     bit is_ca;
     line_t line;
     int place;
+    bit malformed;
     is_ca = flit.src < NUM_CA;
     line  = flit.addr[PA_W-1:LINE_OFFSET_W];
     key   = key_of(flit.src, flit.txn);
@@ -1829,16 +1836,36 @@ module shn_ref_model
     end
     req_held[flit.src]++;
 
-    // Queue a resent request behind the agent's earlier resent ones, ahead of its fresh ones
-    place = pick_queue[flit.src].size();
-    if (!flit.allow_retry) begin
-      place = 0;
-      while (place < pick_queue[flit.src].size() && pick_queue[flit.src][place].resent) place++;
+    // Find a request the ingress drops for a broken rule
+    malformed = !(flit.opcode inside {REQ_RD_SHARED, REQ_RD_UNIQUE, REQ_UPGRADE, REQ_WRITE_BACK, REQ_EVICT,
+                                      REQ_RD_ONCE, REQ_WR_FULL, REQ_WR_PARTIAL, REQ_ATOMIC});
+    if (is_ca && (flit.opcode inside {REQ_RD_ONCE, REQ_WR_FULL, REQ_WR_PARTIAL})) malformed = 1'b1;
+    if (!is_ca && (flit.opcode inside {REQ_RD_SHARED, REQ_RD_UNIQUE, REQ_UPGRADE, REQ_WRITE_BACK, REQ_EVICT})) begin
+      malformed = 1'b1;
     end
-    pick_queue[flit.src].insert(place, '{txn: null, resent: !flit.allow_retry, arrival: cycle});
+    if (flit.opcode == REQ_ATOMIC) begin
+      if (flit.amo == 3'd7 || flit.addr[2:0] != '0 || (flit.amo == AMO_CAS && flit.addr[3] != 1'b0)) begin
+        malformed = 1'b1;
+      end
+    end else if (flit.addr[LINE_OFFSET_W-1:0] != '0) begin
+      malformed = 1'b1;
+    end
+
+    // Queue a resent request behind the agent's earlier resent ones, ahead of its fresh ones
+    place = -1;
+    if (malformed) begin
+      drop_owed[flit.src]++;
+    end else begin
+      place = pick_queue[flit.src].size();
+      if (!flit.allow_retry) begin
+        place = 0;
+        while (place < pick_queue[flit.src].size() && pick_queue[flit.src][place].resent) place++;
+      end
+      pick_queue[flit.src].insert(place, '{txn: null, resent: !flit.allow_retry, arrival: cycle});
+    end
 
     // Resend of a retried request
-    if (!flit.allow_retry) begin
+    if (!flit.allow_retry && !malformed) begin
       if (!requests.exists(key) || requests[key].state != TS_RETRIED) begin
         agent_fail($sformatf("agent %0d txn %0d resent without a retry", flit.src, flit.txn));
         return;
@@ -1861,7 +1888,7 @@ module shn_ref_model
       requests[key].state = TS_WAITING;
       requests[key].req   = flit;
       requests[key].pick_order = -1;
-      pick_queue[flit.src][place].txn = requests[key];
+      if (place >= 0) pick_queue[flit.src][place].txn = requests[key];
 
       // A resent request arrives again, and register windows count from this arrival
       requests[key].arrival = cycle;
@@ -1909,23 +1936,10 @@ module shn_ref_model
     txn.line = line;
     txn.arrival = cycle;
     requests[key] = txn;
-    pick_queue[flit.src][place].txn = txn;
+    if (place >= 0) pick_queue[flit.src][place].txn = txn;
 
     // Mark a request the home must drop
-    if (!(flit.opcode inside {REQ_RD_SHARED, REQ_RD_UNIQUE, REQ_UPGRADE, REQ_WRITE_BACK, REQ_EVICT, REQ_RD_ONCE,
-                              REQ_WR_FULL, REQ_WR_PARTIAL, REQ_ATOMIC}))
-      txn.dropped = 1'b1;
-    if (is_ca && (flit.opcode inside {REQ_RD_ONCE, REQ_WR_FULL, REQ_WR_PARTIAL})) txn.dropped = 1'b1;
-    if (!is_ca && (flit.opcode inside {REQ_RD_SHARED, REQ_RD_UNIQUE, REQ_UPGRADE, REQ_WRITE_BACK, REQ_EVICT})) begin
-      txn.dropped = 1'b1;
-    end
-    if (flit.opcode == REQ_ATOMIC) begin
-      if (flit.amo == 3'd7 || flit.addr[2:0] != '0 || (flit.amo == AMO_CAS && flit.addr[3] != 1'b0)) begin
-        txn.dropped = 1'b1;
-      end
-    end else if (flit.addr[LINE_OFFSET_W-1:0] != '0) begin
-      txn.dropped = 1'b1;
-    end
+    txn.dropped = malformed;
     if (txn.dropped) $display("[%0t] REF request %s is malformed and must be dropped", $time, name_of(txn));
 
     // Note a stash target, or a stash field that the home must refuse
@@ -2601,6 +2615,7 @@ module shn_ref_model
     error_windows.delete();
     foreach (req_held[agent]) req_held[agent] = 0;
     foreach (pick_queue[agent]) pick_queue[agent].delete();
+    foreach (drop_owed[agent]) drop_owed[agent] = 0;
     pick_next = 0;
     reset_map = '0;
     map_writes.delete();
@@ -2752,8 +2767,10 @@ module shn_ref_model
               txn_c picked;
               picked = pick_queue[crd_agent][head].txn;
               pick_queue[crd_agent].delete(head);
-              if (picked != null) picked.pick_order = pick_next;
+              if (picked != null) picked.pick_order = (drop_owed[crd_agent] != 0) ? -1 : pick_next;
               pick_next++;
+            end else if (drop_owed[crd_agent] != 0) begin
+              drop_owed[crd_agent]--;
             end else begin
               fail('0, "a request credit for a request picked", $sformatf("CRD to agent %0d with none picked", crd_agent));
             end

@@ -83,9 +83,10 @@ int unsigned ingress_class_picks[NUM_QOS];
 int unsigned ingress_both_picks;
 int unsigned ingress_worst_wait[NUM_QOS];
 
-// Picks of other agents while a request is its agent's head. The head starts in the cycle of its agent's
-// previous CRD pulse, or in the cycle after its arrival if its agent had no request waiting, and its picks are
-// the CRD pulses after that cycle and before its own.
+// Picks of other agents while an agent has a head. The head starts in the cycle of its agent's previous CRD
+// pulse, or in the cycle after an arrival if its agent had no request waiting, and its picks are the CRD pulses
+// after that cycle and before the agent's next one. The arrival and fresh flag taken with a pulse are those of
+// the agent's oldest request, which holds while no resent request waits behind a fresh one.
 logic aging_on;
 logic aging_limit_valid;
 int unsigned aging_limit;
@@ -211,7 +212,7 @@ always @(posedge clk) begin
     if (apb_psel && apb_penable && apb_pwrite && apb_pready && apb_paddr == REG_TRK_MIN0 + 12'hC)
       trk_min3_written = cycle;
 
-    // A request leaves its buffer with its credit, in arrival order within the agent
+    // A request leaves its buffer with its credit
     if (crd_valid && crd_agent < NUM_AGENTS) begin
       if (press_arrivals[crd_agent].size() != 0) begin
         longint unsigned arrival;
