@@ -91,6 +91,10 @@ change of sizes, so give a unit a new ``BUILD`` when you change its sizes.
    * - ``PNR_DENSITY_``\ *unit*
      - 0.70 for ``shn_rx`` and ``shn_snp``
      - placement density of one unit's layout, 0.55 when unset
+   * - ``PNR_HOLD_MARGIN_``\ *unit*
+     - 10 for ``shn_rx``
+     - hold margin in ps of the hold repair after the clock tree and the
+       global route (the flow's ``HOLD_SLACK_MARGIN``), none when unset
    * - ``GATE_PARAMS``
      - see the sizes table
      - top-level parameters of the gate-level tests' netlist
@@ -653,37 +657,38 @@ Results
      - Required
      - Measured
    * - Cells at full size, macros included
-     - ``make synth``, ec2904e
+     - ``make synth``, 2c1e434
      - none
-     - 846,773
+     - 852,513
    * - Area at full size, macros included
-     - ``make synth``, ec2904e
+     - ``make synth``, 2c1e434
      - none
-     - 193,107.6 um2
+     - 193,526.6 um2
    * - Worst setup slack at WC, full size, before placement
-     - ``make synth``, ec2904e
+     - ``make synth``, 2c1e434
      - 0 ps or more
-     - 71.6 ps, on a path from the ingress to the DAT_OUT credit count of
-       ``shn_trk_out``
+     - 55.8 ps, on a path from the read pointer of the ingress's inbound
+       beat stage through the snoop unit's response collection and the data
+       buffer to the DAT_OUT credit count of ``shn_trk_out``
    * - Worst hold slack at BC, full size, before placement
-     - ``make synth``, ec2904e
+     - ``make synth``, 2c1e434
      - 0 ps or more
      - -2.0 ps (missed), at the input of the snoop queue's target RAM,
        whose write data comes straight from a flop
    * - Cells at the gate-test sizes, macros included
-     - ``make pnr_netlist``, ec2904e
+     - ``make pnr_netlist``, c1be902
      - none
-     - 561,830
+     - 567,325
    * - Peak memory of each Icarus compile of that netlist
-     - ``make pnr_netlist``, ec2904e
+     - ``make pnr_netlist``, c1be902
      - none
      - 5.7 GB
    * - Control outputs known after reset, netlist at the gate-test sizes
-     - ``make pnr_netlist``, ec2904e
+     - ``make pnr_netlist``, c1be902
      - all
      - all, in each of 64 cycles
    * - Line test on the netlist at the gate-test sizes
-     - ``make pnr_netlist``, ec2904e
+     - ``make pnr_netlist``, c1be902
      - pass
      - pass
 
@@ -767,14 +772,14 @@ peak memory is the largest of any step, which is the detailed router's.
      - 78.4 / 40.6
      - 37 min
      - 11.0 GB
-   * - ``shn_rx``, 60% utilization
-     - f0c4ff4
+   * - ``shn_rx``, 60% utilization, 10 ps hold margin
+     - 3c12661
      - 100 ps
-     - 97,013
-     - 531.6 / 1,234.3
-     - 47.8 / 0.4
-     - 91 min
-     - 11.9 GB
+     - 105,241
+     - 452.1 / 1,186.5
+     - 74.7 / 16.9
+     - 64 min
+     - 12.9 GB
    * - ``shn_dbuf``
      - 61d5438
      - 80 ps
@@ -858,7 +863,11 @@ modules are the same. The layouts of ``shn_dbuf`` and ``shn_snp`` ran beside oth
 the machine was swapping, which lengthens their flow times.
 
 ``shn_rx`` has the least hold slack at BC, at a beat RAM tile's input from the
-read pointer. ``shn_dbuf`` has the least setup slack at WC. Its die is 122.9
+write pointer. Its beat RAM takes both addresses straight from flops into
+macros with a 50 ps hold time, and its layout with no hold margin (commit
+2c1e434) missed hold by 0.9 ps at BC there after the detailed route, so it
+is repaired with a 10 ps margin. Its earliest register at BC is at 138.7 ps,
+after its 100 ps port clock. ``shn_dbuf`` has the least setup slack at WC. Its die is 122.9
 um square with 14 macros, its hold repair after the clock tree fixes 1,025
 endpoints with 748 buffers, and its detailed router converges from 9,646
 violations after its first pass to none in five iterations, in 127 minutes.

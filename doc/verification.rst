@@ -515,10 +515,13 @@ Top-level tests
 
 ``make scale`` runs ``rand_sharing`` and ``rand_sharing_stash`` at 200,000
 transactions, ``perf_stream_share`` over 100,000 cycles and the ``sf`` unit
-test on ten seeds, outside CI. Its last run, on commit 28dd46e, passed every
-part, with no superset error in any run.
+test on ten seeds, outside CI. Its last run, on commit c1be902, passed every
+part, with no superset error in any run. It reused a testbench build of the
+same tree without coverage (``REUSE_BUILD=1``). The four random runs gave the
+same loads, latencies and stash counts as the run on commit 28dd46e, before
+the request buffer passed resent requests ahead of fresh ones.
 
-.. list-table:: Rows of ``make scale`` on commit 28dd46e
+.. list-table:: Rows of ``make scale`` on commit c1be902
    :header-rows: 1
    :widths: 34 22 22 22
 
@@ -545,9 +548,9 @@ part, with no superset error in any run.
      - 5,390 stashing writes, 2,438 taken, 2,952 declined, none dropped or
        cancelled
    * - ``perf_stream_share`` 72
-     - 47,015, 0
-     - 1,297 cycles
-     - largest share deviation 0.3%
+     - 47,625, 0
+     - 1,307 cycles
+     - largest share deviation 0.5%
 
 Admission review tests
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2922,6 +2925,14 @@ before its data has arrived.
    * - ``cov_rx_beat_held``
      - the DAT_IN output stage is held
      - ``dir_dat_in_stall``, ``retry_storm``, ``rand_sharing`` and 2 more
+   * - ``cov_first_passes_fresh``
+     - a resent request enters an agent's request buffer ahead of a
+       waiting fresh one
+     - ``perf_stream_share``, ``perf_retry_fairness``, ``retry_storm`` and 17 more
+   * - ``cov_push_pop``
+     - an agent's request buffer takes a request in the cycle in which its
+       head leaves
+     - ``dir_dat_in_stall``, ``cc_pool_empty``, ``uc_isolation`` and 60 more
    * - ``cov_trk_response_queue_full``
      - new requests wait while the retry and grant queue is full
      - ``retry_storm``, ``perf_stream_share``, ``dir_admit_first_tracker`` and 2 more
@@ -3157,9 +3168,12 @@ Results
 -------
 
 The figures below were printed by ``make coverage`` on the data of
-``make test`` in a run of ``.ci/run`` on commit 13e125d. That ``make test``
-ended with 140 passed and 0 failed, with ``rand_stash_cancel`` seed 205 and
-``stash_fill_err`` failing as listed. Release 1.0 measured 95.6% of lines,
+``make test`` in a run of ``.ci/run`` on commit c1be902. That ``make test``
+ended with 143 passed and 0 failed, with ``rand_stash_cancel`` seed 205 and
+``stash_fill_err`` failing as listed. The run's own ``make coverage`` failed
+because the test plan did not yet name the two cover points of the request
+buffer's checker, and the figures are from ``make coverage`` on the same
+data with the plan that names them. Release 1.0 measured 95.6% of lines,
 96.0% of branches and 51 of 53 cover points.
 
 .. list-table::
@@ -3172,15 +3186,15 @@ ended with 140 passed and 0 failed, with ``rand_stash_cancel`` seed 205 and
      - Make target
    * - RTL line points covered
      - 90%
-     - 95.6% (935 of 978)
+     - 95.5% (942 of 986)
      - ``make coverage``
    * - RTL branch points covered
      - 90%
-     - 96.2% (1,187 of 1,234)
+     - 96.3% (1,188 of 1,234)
      - ``make coverage``
    * - Cover points reached
-     - all 82
-     - 80 of 82
+     - all 84
+     - 82 of 84
      - ``make coverage``
 
 The two cover points not reached cannot be reached by a legal stimulus and
@@ -3194,7 +3208,8 @@ The table gives the files with the lowest share of covered points, as
 are, and the kind of test that would reach them. In the run above the
 least covered files were the two SECDED files, ``shn_fifo.sv`` (90.0% of
 branches), ``shn_sf_match.sv`` (85.7% of lines), ``shn_trk_admit.sv``
-(95.5% of lines, 92.9% of branches), ``shn_wrr_arb.sv`` (92.9% of
+(95.5% of lines, 92.9% of branches), ``shn_req_buf.sv`` (90.9% of 11
+lines), ``shn_wrr_arb.sv`` (92.9% of
 branches, with ``qos_weights`` running weights above one), ``shn_fmp.sv``,
 ``shn_sf_decide.sv`` (91.3% of lines), ``shn_sf.sv`` and
 ``shn_trk_entry.sv``.

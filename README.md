@@ -55,7 +55,7 @@ is `include/shn_regs.h`.
 
 | Feature | State |
 |---|---|
-| Fabric port with seven credited channels, request buffers, QoS arbitration with aging (`shn_rx`) | built |
+| Fabric port with seven credited channels, request buffers that pass resent requests ahead of fresh ones, QoS arbitration with aging (`shn_rx`) | built |
 | 128 trackers, physical-count admission with agent reserves and partition minimums, trackers held for a partition below its minimum, hazard CAM, same-line chains (`shn_trk`) | built |
 | Retry FIFOs per class and credit grants, with a request dropped and logged at a full pending retry count (`shn_rty`) | built |
 | Filter pipeline with an input register and HP1 to HP4, four banks of one read and one write port with same-set bypass, SECDED with tag and state XOR rebuild, PLRU under way masks, busy-way mask, replay (`shn_sf`) | built |
@@ -92,7 +92,7 @@ make lint elab test coverage mutants formal
 | `make mutants_top` | the deliberate test bugs that a top-level test catches, each a rebuild of the testbench in a copy of the tree (outside CI, every release) |
 | `make scale` | `rand_sharing` and `rand_sharing_stash` at 200,000 transactions on two fixed seeds each, `perf_stream_share` over 100,000 cycles, and the `sf` unit test on ten seeds (outside CI) |
 | `make model` | the Murphi models in `model/` with rumur (outside CI) |
-| `make formal` | SymbiYosys k-induction proofs of the FIFO, the round-robin and weighted arbiters, the retry engine, the pool free list, the hazard CAM's line chains at reduced sizes, and the filter's transition table (see `doc/formal.rst`) |
+| `make formal` | SymbiYosys k-induction proofs of the FIFO, the ingress request buffer, the round-robin and weighted arbiters, the retry engine, the pool free list, the hazard CAM's line chains at reduced sizes, and the filter's transition table (see `doc/formal.rst`) |
 | `make synth` | the OpenROAD flow on ASAP7, synthesis of the full-size design and its cells by unit (outside CI, see `doc/implementation.rst`) |
 | `make pnr` | the OpenROAD flow on ASAP7 to a routed layout of each unit at reduced sizes, then the gate-level reset and line tests of the reduced block's netlist in Icarus (outside CI, see `doc/implementation.rst`); `make pnr_unit PNR_UNIT=shn_rty` lays out one unit |
 
@@ -120,10 +120,11 @@ that takes many minutes to compile.
 ## Measured results
 
 The rows without a make target were printed by `make test` (fixed seeds) in
-a run of `.ci/run` on commit 13e125d, and the `make coverage` rows by that
-target on the same run's data. The rows marked `make scale` come from one
-run of that target on commit 28dd46e (`doc/verification.rst`, Results).
-Commits after 13e125d change only documents and the text of known issues.
+a run of `.ci/run` on commit c1be902, and the `make coverage` rows by that
+target on the same run's data with the cover points of the request buffer
+added to the test plan. The rows marked `make scale` come from one
+run of that target on commit c1be902 (`doc/verification.rst`, Results).
+Commits after c1be902 change only documents.
 The `make synth` and `make pnr` rows sum up the figures of
 `doc/implementation.rst` (Results and Unit layout results), which gives each
 figure with the commit that it ran on.
@@ -138,7 +139,8 @@ figure with the commit that it ran on.
 | Forwarding snoop after acceptance, idle | at most 8 cycles | 6 cycles | perf_fwd_latency |
 | Forwarding snoop after acceptance, under snoop load | at most 8 cycles | 7 cycles | perf_fwd_latency |
 | Random memory reads returned per cycle | at least 0.45 lines | 0.491 lines | perf_mem_rate |
-| Random memory reads returned per cycle with 140 and 320 reads offered, more than the 128 trackers | at least 0.45 lines | 0.500 and 0.489 lines | perf_mem_rate_oversub |
+| Random memory reads returned per cycle with 140 and 320 reads offered, more than the 128 trackers | at least 0.45 lines | 0.500 and 0.486 lines | perf_mem_rate_oversub |
+| Random memory reads returned per cycle with 160, 180 and 240 reads outstanding, each resent read sent ahead of its agent's new ones, 6,000 cycles | at least 0.45 lines | 0.499, 0.500 and 0.500 lines | perf_mem_rate_oversub |
 | Worst same-line atomic chain latency | at most 2,000 cycles | 410 cycles | dir_amo_chain_latency |
 | Worst miss in a set whose four masked ways are held by hot lines | at most 2,000 cycles | 243 cycles | dir_busy_way_starve |
 | Data mismatches in random sharing, seeds 11 and 12 of 30,000 transactions each | 0 over 200,000 transactions | 0 in 48,209 checked loads | rand_sharing |
@@ -146,16 +148,16 @@ figure with the commit that it ran on.
 | Data mismatches in random sharing, seeds 101 and 102 of 200,000 transactions each | 0 over 200,000 transactions | 0 in 320,796 checked loads | rand_sharing (`make scale`) |
 | Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,236 cycles | rand_sharing (`make scale`) |
 | Data mismatches with the 1,024 pool vectors running empty three times, all 20 agents | 0 | 0 | cc_pool_empty |
-| Victim p99 wait from retry to grant, 15 agents saturating one class | at most 256 cycles | 9 cycles | perf_retry_fairness |
-| Largest deviation of a streaming agent's share from one sixteenth, 100,000 cycles | at most 10% | 0.3% | perf_stream_share (`make scale`) |
-| Largest deviation of a streaming agent's share from one sixteenth, 40,000 cycles | at most 10% | 0.9% | perf_stream_share |
+| Victim p99 wait from retry to grant, 15 agents saturating one class | at most 256 cycles | 8 cycles | perf_retry_fairness |
+| Largest deviation of a streaming agent's share from one sixteenth, 100,000 cycles | at most 10% | 0.5% | perf_stream_share (`make scale`) |
+| Largest deviation of a streaming agent's share from one sixteenth, 40,000 cycles | at most 10% | 1.1% | perf_stream_share |
 | Class 0 share of ingress picks, weights 3 to 1 and 1 to 4 | 75% and 20%, within 5 points | 75.0% and 20.0% | qos_weights |
-| Class 0 share of credit grants, weights 3 to 1 and 1 to 4 | 75% and 20%, within 5 points | 76.7% and 20.4% | qos_weights |
-| Other picks while a request heads its agent's buffer, aging limit 64 | at most 83 | 55 | qos_weights |
+| Class 0 share of credit grants, weights 3 to 1 and 1 to 4 | 75% and 20%, within 5 points | 77.3% and 18.1% | qos_weights |
+| Other picks while an agent has a head in its request buffer, aging limit 64 | at most 83 | 55 | qos_weights |
 | Other picks while a request that found its agent's buffer empty heads it, aging limit 4 | at most 23 | 17 | qos_head_start |
 | Longest grant wait of ten class 1 agents behind 138 class 0 retries, aging limit 1 | at most 132 cycles | 20 cycles | qos_grant_wait |
 | Back-invalidations of partition A's lines while B streams four times its ways | 0 | 0 | uc_isolation |
-| Partition A's fewest trackers (held, reserved or held for A) while A waits | at least its minimum (48) | 56 | uc_isolation |
+| Partition A's fewest trackers (held, reserved or held for A) while A waits | at least its minimum (48) | 55 | uc_isolation |
 | Data mismatches in random sharing with IO agents mixed in and half their writes stashing, seed 13, 10,035 transactions | 0 | 0 in 7,775 checked loads | rand_sharing_stash |
 | Worst request latency in the same run | at most 2,000 cycles | 1,290 cycles | rand_sharing_stash |
 | Stashes taken, declined, dropped and cancelled in the same run (245 stashing writes) | none given | 50.2%, 49.8%, 0%, 0% | rand_sharing_stash |
@@ -166,11 +168,11 @@ figure with the commit that it ran on.
 | Stashes taken, declined, dropped and cancelled in the same runs (10,807 stashing writes) | none given | 46.0%, 54.0%, 0%, 0% | rand_sharing_stash (`make scale`) |
 | Back-invalidations of partition A's lines while B streams four times its ways and B's IO agents stash into B's CAs | 0 | 0 | uc_isolation_stash |
 | Partition A's fewest trackers while A waits, same run | at least its minimum (48) | 55 | uc_isolation_stash |
-| Stashes taken, declined, dropped and cancelled in the same run (321 stashing writes) | none given | 50.2%, 49.8%, 0%, 0% | uc_isolation_stash |
+| Stashes taken, declined, dropped and cancelled in the same run (324 stashing writes) | none given | 42.6%, 57.4%, 0%, 0% | uc_isolation_stash |
 | Cycles from a stashing write's admission to the first stash beat, idle | none given | 29 (14 to the offer, 10 from the take to the first beat) | perf_stash_latency |
-| RTL line points covered by the top-level tests | at least 90% | 95.6% | `make coverage` |
-| RTL branch points covered by the top-level tests | at least 90% | 96.2% | `make coverage` |
-| Cover points of the test plan reached | all 82 | 80 (two cannot be reached, see Known issues) | `make coverage` |
+| RTL line points covered by the top-level tests | at least 90% | 95.5% | `make coverage` |
+| RTL branch points covered by the top-level tests | at least 90% | 96.3% | `make coverage` |
+| Cover points of the test plan reached | all 84 | 82 (two cannot be reached, see Known issues) | `make coverage` |
 | Setup slack at WC and hold slack at BC at full size, 360 MHz, before placement | 0 ps or more | setup met, hold missed at one RAM input | `make synth` |
 | Units and modules laid out with every net routed, no router violation and slack of 0 ps or more at WC and BC | every unit | met by every layout that counts; the units and modules without one are in Known issues | `make pnr_unit` |
 | Control outputs known after reset, netlist at the gate-test sizes | all | all, in each of 64 cycles | `make pnr_netlist` |
@@ -179,8 +181,8 @@ figure with the commit that it ran on.
 The fairness figures are measured at the reset configuration. Each
 saturating CA writes and reads 16 hot lines from 20 threads, so that requests
 wait in same-line chains on their trackers. In the victim run of the
-30,000-cycle window the victim was retried and granted 672 times and the
-streaming CAs were retried 9,525 times.
+30,000-cycle window the victim was retried and granted 669 times and the
+streaming CAs were retried 9,335 times.
 
 Streams of misses to memory do not fill the trackers at the reset
 configuration. With eight miss threads and four hot-line writers per CA on 12
@@ -199,8 +201,8 @@ model's default of withholding R on 20% of cycles an earlier design measured
 The random sharing runs pass with no data mismatch, no single-writer
 violation, no filter-superset violation and no reference-model report. They
 make no back-invalidation, because the random pool fits the filter. All eight
-unit tests pass. In the run of `.ci/run` on commit 13e125d, `make test`
-ended with 140 passed and 0 failed: 132 top-level tests and the 8 unit tests
+unit tests pass. In the run of `.ci/run` on commit c1be902, `make test`
+ended with 143 passed and 0 failed: 135 top-level tests and the 8 unit tests
 passed, and `rand_stash_cancel` seed 205 and `stash_fill_err` failed as
 listed in `dv/known_issues.txt`.
 
@@ -246,7 +248,8 @@ is known in the design. The release has these open points:
   `shn_trk` and `shn_sf` module by module, because the detailed router
   cannot fit the reduced block, or either of those two units, in the
   machine's memory. Every unit but those two has a layout on its present
-  files, as do the modules `shn_trk_out`, `shn_trk_stash`, `shn_sf_bank`,
+  files (`shn_rx` on commit 3c12661, with its request buffers that pass
+  resent requests ahead of fresh ones), as do the modules `shn_trk_out`, `shn_trk_stash`, `shn_sf_bank`,
   `shn_sf_match`, `shn_sf_decide`, `shn_sf_count` and `shn_sf_maint_pick`.
   `shn_sf_row_dec` has a global route only, `shn_trk_admit`, `shn_trk_seq`
   and `shn_trk_cam` have no layout, and the own logic of `shn_trk` and
@@ -257,7 +260,7 @@ is known in the design. The release has these open points:
   layout flow's hold repair pads such paths in the units laid out, but the
   full-size netlist is not laid out (`doc/implementation.rst`, Results).
 - Stashing is built and its directed tests pass, and `make scale` (the
-  200,000-transaction runs with stashing) passed on commit 28dd46e, but it
+  200,000-transaction runs with stashing) passed on commit c1be902, but it
   is not yet release 1.1, because these points of the request are still
   open:
   - A drop on a flagged memory fill passes every check of `stash_fill_err`
@@ -304,7 +307,7 @@ is known in the design. The release has these open points:
 - In `uc_isolation` the admission rule guarantees partition B only its
   agents' first trackers and what A and partition 3 leave, so B's requests
   wait longer than the 2,000-cycle bound that the testbench applies to every
-  other request (worst 2,164 cycles in `uc_isolation` and 2,530 in
+  other request (worst 2,140 cycles in `uc_isolation` and 2,315 in
   `uc_isolation_stash`). The specification gives that bound
   only for coherent sharing. A is admitted mostly through credit grants, and
   how much that lowers A's throughput has not been measured.
@@ -354,7 +357,7 @@ is known in the design. The release has these open points:
   merge into it is in flight, but DAT_OUT reads only lines into which nothing
   is merged, and memory reads a write's line at least two cycles after its
   last merge (`doc/verification.rst`, Cover points).
-- `make formal` proves the FIFO, the round-robin arbiter, the weighted
+- `make formal` proves the FIFO, the ingress request buffer, the round-robin arbiter, the weighted
   arbiter's bound in grants, the retry engine's queues, its FIFO stay bound
   and its grant wait bound with 3 agents and aging limits up to 31, the pool
   free list, the hazard CAM's line chains at reduced sizes, and the filter's
@@ -375,15 +378,15 @@ is known in the design. The release has these open points:
   `.ci/run` has not been timed on two cores since `make mutants` grew to 75
   unit rows. The 27 filter rows alone took 30 minutes on two jobs, so a
   two-core run may take over an hour.
-- Mutants: 84 rows in `dv/mutants/mutants.tsv`, all deliberate test bugs
+- Mutants: 89 rows in `dv/mutants/mutants.tsv`, all deliberate test bugs
   applied to copies of the tree. The table's header names the rows that
   left it and why (m8 and m31 do not build, the lines of m9, m13, m25, m29
-  and m30 are gone) and how each group was written. CI runs the 75 rows of
+  and m30 are gone) and how each group was written. CI runs the 80 rows of
   the units in `dv/mutants/ci_units.txt` that a unit test catches (`make
   mutants`). The ingress, the memory master and the snoop unit now have unit
   tests, so their rows m23, m24, m26, m27 and m28 moved from top-level tests
   to the `rx`, `mem` and `snp` unit tests, which kill them, and the
-  hand-written rows m70 to m79 and m90 to m95 over those units are killed by
+  hand-written rows m70 to m79, m90 to m95 and m97 to m101 over those units are killed by
   the same tests. The rows m60 to m69 over the set reservation's refusal
   order, the miss served in I on all-poisoned ways and the scrub of a lost
   XOR word, and m96 over the sweep's write-back of a newly poisoned way, are
