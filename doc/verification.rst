@@ -3168,12 +3168,9 @@ Results
 -------
 
 The figures below were printed by ``make coverage`` on the data of
-``make test`` in a run of ``.ci/run`` on commit c1be902. That ``make test``
+``make test`` in a run of ``.ci/run`` on commit d10272f. That ``make test``
 ended with 143 passed and 0 failed, with ``rand_stash_cancel`` seed 205 and
-``stash_fill_err`` failing as listed. The run's own ``make coverage`` failed
-because the test plan did not yet name the two cover points of the request
-buffer's checker, and the figures are from ``make coverage`` on the same
-data with the plan that names them. Release 1.0 measured 95.6% of lines,
+``stash_fill_err`` failing as listed. Release 1.0 measured 95.6% of lines,
 96.0% of branches and 51 of 53 cover points.
 
 .. list-table::

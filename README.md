@@ -120,11 +120,10 @@ that takes many minutes to compile.
 ## Measured results
 
 The rows without a make target were printed by `make test` (fixed seeds) in
-a run of `.ci/run` on commit c1be902, and the `make coverage` rows by that
-target on the same run's data with the cover points of the request buffer
-added to the test plan. The rows marked `make scale` come from one
+a run of `.ci/run` on commit d10272f, and the `make coverage` rows by that
+target on the same run's data. The rows marked `make scale` come from one
 run of that target on commit c1be902 (`doc/verification.rst`, Results).
-Commits after c1be902 change only documents.
+Commits after d10272f change only documents.
 The `make synth` and `make pnr` rows sum up the figures of
 `doc/implementation.rst` (Results and Unit layout results), which gives each
 figure with the commit that it ran on.
@@ -201,7 +200,7 @@ model's default of withholding R on 20% of cycles an earlier design measured
 The random sharing runs pass with no data mismatch, no single-writer
 violation, no filter-superset violation and no reference-model report. They
 make no back-invalidation, because the random pool fits the filter. All eight
-unit tests pass. In the run of `.ci/run` on commit c1be902, `make test`
+unit tests pass. In the run of `.ci/run` on commit d10272f, `make test`
 ended with 143 passed and 0 failed: 135 top-level tests and the 8 unit tests
 passed, and `rand_stash_cancel` seed 205 and `stash_fill_err` failed as
 listed in `dv/known_issues.txt`.
@@ -369,15 +368,19 @@ is known in the design. The release has these open points:
 - The message model leaves out some combinations (retry with victims or
   errors, races between requests with pool exhaustion), checks no liveness,
   and does not hold the admission rules of design review rows 19 to 22.
-- CI time. A run of `.ci/run` on a clean clone of commit 13e125d with an
-  empty HOME on eight cores, shared with a run of `make scale`, passed in
-  32.6 minutes. The testbench build took 245 s, `make test` ended with 140
-  passed and 0 failed, `make coverage` gave 95.6% of lines, 96.2% of
-  branches and 80 of 82 cover points, `make mutants` killed 73 of 75 unit
-  rows (m11 and m18 waived or proved equivalent), and `make formal` passed.
-  `.ci/run` has not been timed on two cores since `make mutants` grew to 75
-  unit rows. The 27 filter rows alone took 30 minutes on two jobs, so a
-  two-core run may take over an hour.
+- CI time. A run of `.ci/run` on a clean clone of commit d10272f with an
+  empty HOME on eight cores passed in 26 minutes. The testbench build took
+  228 s, `make test` ended with 143 passed and 0 failed, `make coverage`
+  gave 95.5% of lines, 96.3% of branches and 82 of 84 cover points, `make
+  mutants` killed 78 of 80 unit rows (m11 and m18 waived or proved
+  equivalent), and `make formal` passed. On two cores (pinned with
+  `taskset`, empty HOME) `.ci/run` on commit c1be902 took 33 minutes up to
+  the end of `make test`, with a testbench build of 840 s, and stopped at
+  `make coverage` on the two cover points then missing from the test plan.
+  `make mutants` alone took 68 minutes there on commit 3fba296, with the same
+  80 rows, so a whole two-core run is estimated at about 105 minutes, near
+  the 120-minute limit and well past the half-hour aim. It has not been run
+  whole on two cores.
 - Mutants: 89 rows in `dv/mutants/mutants.tsv`, all deliberate test bugs
   applied to copies of the tree. The table's header names the rows that
   left it and why (m8 and m31 do not build, the lines of m9, m13, m25, m29
@@ -394,10 +397,8 @@ is known in the design. The release has these open points:
   only a top-level test catches: m35 and m36 (`shn_dbuf`), m46 (`shn_rty`),
   m53 (`shn_trk`) and m80 to m84, each of which removes the fix of one of
   the design review rows S1 to S5 for its `stash_review` test. In a run of
-  `make mutants_top` on commit d478298, m35, m46 and m53 were killed and
-  m36 survived, waived as below; m23 and m24 were still top-level rows
-  there and were killed too. In a run of `make mutants_top` on commit
-  304e245 with only m80 to m84, all five were killed.
+  `make mutants_top` on commit c1be902 (`COVERAGE=0`), eight of the nine
+  were killed and m36 survived, waived as below.
   One tracker survivor (m11) is waived as a reset-value fault that cannot
   be observed, one register survivor (m18) is proved equivalent by eqy, and
   m36, a zero byte mask written with an atomic result, is waived because
