@@ -174,8 +174,8 @@ arrives while only fresh requests of its agent wait also becomes the head
 in the cycle after its arrival. A request is therefore never picked in the
 cycle in which it arrives. A fresh request is passed by every resent request
 of its agent that arrives while it waits, so its own wait grows with the
-retried requests that its agent resends meanwhile. The CRD pulse of a picked request follows one
-cycle after the pick.
+retried requests that its agent resends meanwhile. The CRD pulse of a picked
+request follows one cycle after the pick.
 
 The home returns an RSP_IN credit after it has taken the flit, and RSP_IN is
 never held back by anything else. The home returns a DAT_IN credit when the

@@ -341,7 +341,13 @@ is known in the design. The release has these open points:
   `qos_grant_wait` catches that copy (mutant m46). The ingress aging check of
   `qos_weights` and `qos_head_start` judges a request only when it is picked,
   so a head that is never picked is caught only by the 2,000-cycle
-  completion check and the watchdog (`qos_head_start_at_pick`).
+  completion check and the watchdog (`qos_head_start_at_pick`). No
+  top-level test checks the aging bound while a resent request passes a
+  fresh one, which the `rx` unit test, the request buffer's checker and its
+  proof cover (`qos_resend_pass_not_run`). The reference model gives no
+  pick order to the picks of an agent that is owed the credit of a request
+  dropped at the ingress, because the port does not show which CRD pulse
+  returns it (`ref_pick_order_drop_owed`).
 - Only one set reservation is held in the home at a time, and a lookup already
   in HP3 when it is taken can still take the reserved way. With two lost
   state words in one row, a full-map entry's pool vector stays allocated
