@@ -1888,7 +1888,7 @@ module shn_ref_model
       requests[key].state = TS_WAITING;
       requests[key].req   = flit;
       requests[key].pick_order = -1;
-      if (place >= 0) pick_queue[flit.src][place].txn = requests[key];
+      pick_queue[flit.src][place].txn = requests[key];
 
       // A resent request arrives again, and register windows count from this arrival
       requests[key].arrival = cycle;
