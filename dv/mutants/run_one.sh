@@ -47,4 +47,6 @@ elif [ $status -ne 0 ] && grep -qE '(^|[^A-Za-z])FAIL|Assertion failed|watchdog'
 else
   echo "$id SURVIVED $test"
 fi
-rm -rf "$work/build/obj" "$work/build"/*/obj
+# Keep only the logs: a unit build takes about 400 MB, and the rows of a run would fill the disk
+find "$work/build" -type f ! -name '*.log' -delete 2>/dev/null
+find "$work/build" -depth -mindepth 1 -type d -empty -delete 2>/dev/null
