@@ -30,8 +30,9 @@ says otherwise. Reset may assert again at any later cycle.
 Running the proofs
 ------------------
 
-Every task of every ``.sby`` file in ``formal/`` is run, two at a time, with
-the ``smtbmc`` engine and the solver that the file names (Yices or Bitwuzla). A task passes only when SymbiYosys reports a successful
+Every task of every ``.sby`` file in ``formal/`` is run, two at a time, each
+in its own SymbiYosys call and folder and under a limit of
+``FORMAL_TASK_TIMEOUT`` seconds (900 unless set), with the ``smtbmc`` engine and the solver that the file names (Yices or Bitwuzla). A task passes only when SymbiYosys reports a successful
 proof by k-induction. A failed assertion, an induction that does not close
 (``UNKNOWN``), a time-out, an error or a missing tool fails the target. The
 script prints one line per task with its depth and run time, and

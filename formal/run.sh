@@ -19,6 +19,11 @@ build=$(cd "$build" && pwd)
 
 failed=0
 started=$(date +%s)
+task_limit=${FORMAL_TASK_TIMEOUT:-900}
+
+# List every task of every file
+list=$build/tasks.txt
+: > "$list"
 for proof in "$here"/*.sby; do
   name=$(basename "$proof" .sby)
   tasks=$(sby --dumptasks "$proof" 2> /dev/null)
@@ -28,26 +33,35 @@ for proof in "$here"/*.sby; do
     continue
   fi
   echo "formal $name: proving $(echo $tasks)"
-
-  # Run every task of the file, two at a time
-  (cd "$here" && sby -f -j "$jobs" --prefix "$build/$name" "$proof" > "$build/$name.log" 2>&1)
-
-  # Accept only a finished proof of each task
   for task in $tasks; do
-    folder=$build/${name}_$task
-    status=$(head -n 1 "$folder/status" 2> /dev/null | cut -d' ' -f1)
-    seconds=$(grep -o 'Elapsed clock time \[H:MM:SS (secs)\]: [0-9:]* ([0-9]*)' "$folder/logfile.txt" 2> /dev/null \
-      | grep -o '([0-9]*)' | tr -d '()')
-    depth=$(grep -E '^depth ' "$folder/config.sby" 2> /dev/null | cut -d' ' -f2)
-    if [ "$status" = PASS ] && grep -q 'successful proof by k-induction' "$folder/logfile.txt"; then
-      echo "formal ${name}_$task: PASS (k-induction at depth $depth, ${seconds}s)"
-    else
-      reason=$(grep -m 1 -E 'failed assertion|DONE' "$folder/logfile.txt" 2> /dev/null | sed 's/^SBY [0-9:]* //')
-      echo "formal ${name}_$task: FAIL (${status:-no status}, ${reason:-see $build/$name.log})"
-      failed=1
-    fi
+    echo "$name $task" >> "$list"
   done
 done
+
+# Run each task in its own sby call and folder under a time limit, so that no task waits on another
+export here build task_limit
+xargs -P "$jobs" -L 1 sh -c 'mkdir -p "$build/$0-$1" && cd "$here" && timeout "$task_limit" \
+  sby -f --prefix "$build/$0-$1/$0" "$0.sby" "$1" > "$build/$0_$1.log" 2>&1; echo $? > "$build/$0_$1.exit"' < "$list"
+
+# Accept only a finished proof of each task
+while read -r name task; do
+  folder=$build/$name-$task/${name}_$task
+  code=$(cat "$build/${name}_$task.exit" 2> /dev/null)
+  status=$(head -n 1 "$folder/status" 2> /dev/null | cut -d' ' -f1)
+  seconds=$(grep -o 'Elapsed clock time \[H:MM:SS (secs)\]: [0-9:]* ([0-9]*)' "$folder/logfile.txt" 2> /dev/null \
+    | grep -o '([0-9]*)' | tr -d '()')
+  depth=$(grep -E '^depth ' "$folder/config.sby" 2> /dev/null | cut -d' ' -f2)
+  if [ "$code" = 124 ]; then
+    echo "formal ${name}_$task: FAIL (no result after the ${task_limit}s limit)"
+    failed=1
+  elif [ "$code" = 0 ] && [ "$status" = PASS ] && grep -q 'successful proof by k-induction' "$folder/logfile.txt"; then
+    echo "formal ${name}_$task: PASS (k-induction at depth $depth, ${seconds}s)"
+  else
+    reason=$(grep -m 1 -E 'failed assertion|DONE' "$folder/logfile.txt" 2> /dev/null | sed 's/^SBY [0-9:]* //')
+    echo "formal ${name}_$task: FAIL (${status:-no status}, exit ${code:-none}, ${reason:-see $build/${name}_$task.log})"
+    failed=1
+  fi
+done < "$list"
 
 echo "formal: $(($(date +%s) - started))s in all"
 if [ "$failed" -ne 0 ]; then
