@@ -3121,8 +3121,12 @@ drop in a poisoned set.
 
 ``stash_fill_err`` reaches ``cov_trk_stash_drop_fill_error`` with two
 stashing partial writes whose memory reads answer SLVERR and DECERR, and the
-``ioamo`` unit test checks the same drop. The test is listed in
-``dv/known_issues.txt``, because the reference model expects an offer there.
+``ioamo`` unit test checks the same drop. The reference model judges the
+merged line's flags when the line becomes final, which for a partial write
+with no owner is when its memory fill has returned. It then expects a
+flagged line to be dropped and a clean one to be offered, and it fails an
+offer that comes before the fill. The test's third write gets a clean fill
+and must be offered and taken.
 
 The points below are in the testbench (``dv/tests/shn_stash_tests.svh``).
 Each one counts the cycles in which the reference model settles a stash of a

@@ -692,7 +692,7 @@ module shn_ref_model
     return kept != '0 ? kept : parts;
   endfunction
 
-  // Check the merged line's flags once every invalidation has been answered
+  // Check the merged line's flags once the line is final
   function automatic void predict_stash_merge(txn_c txn);
     for (int agent = 0; agent < NUM_CA; agent++) begin
       if (txn.expect_inv_home[agent] && txn.answered[agent] && !txn.data_answer[agent]) begin
@@ -805,6 +805,12 @@ module shn_ref_model
     if (txn.stash_offered) fail(txn.line, "one stash offer", $sformatf("second offer for %s", name_of(txn)));
     if (txn.in_beats != 2'b11 || !txn.snoops_done())
       fail(txn.line, "the offer after both write beats and every invalidation answer", name_of(txn));
+
+    // Expect no offer before a partial write's memory fill
+    // The model begins a write that snoops nothing at its RSPO_ORDER_ACK, which it takes after the SNP flit
+    // of the same cycle, so a write not begun yet is left to the flag check below.
+    if (txn.state inside {TS_ACTIVE, TS_RELEASED} && txn.in_beats == 2'b11 && txn.snoops_done() && !line_final(txn))
+      fail(txn.line, "the offer after the memory fill of the partial write", name_of(txn));
     if (txn.aw_seen) fail(txn.line, "no memory write before the stash offer", name_of(txn));
     predict_stash_merge(txn);
     if (txn.stash_must_drop) fail(txn.line, $sformatf("the stash dropped (%s)", txn.stash_drop_reason), "SNP_STASH");
@@ -1608,6 +1614,10 @@ module shn_ref_model
         // stash is no longer taken.
         if (line_final(txn)) begin
           if (!txn.placed) place_write(txn);
+
+          // Judge the merged line's flags once the line is final
+          // A partial write with no owner merges over its memory fill, so a fill error is known only now.
+          if (txn.stash_req && txn.stash_outcome == SO_NONE && !txn.stash_offered) predict_stash_merge(txn);
           if (txn.req.opcode == REQ_WR_PARTIAL && (!txn.stash_req || txn.stash_must_drop ||
               txn.stash_outcome inside {SO_DECLINED, SO_DROPPED, SO_CANCELLED})) begin
             release_line(txn);

@@ -262,10 +262,6 @@ is known in the design. The release has these open points:
   200,000-transaction runs with stashing) passed on commit c1be902, but it
   is not yet release 1.1, because these points of the request are still
   open:
-  - A drop on a flagged memory fill passes every check of `stash_fill_err`
-    and reaches `cov_trk_stash_drop_fill_error`, but the reference model
-    judges the fill flag before the fill returns, expects an offer and
-    fails the test (`stash_fill_err`).
   - `stash_order_ack` compares the order ack of a write with and without
     its stash only with one write in flight (`stash_order_ack_idle_only`).
   - The rows m80 to m84 each remove the fix of one of the design review
