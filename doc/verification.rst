@@ -1654,6 +1654,23 @@ request first. The setup checks, which hold the take answer until the pool
 is empty, check the testbench's own stimulus and were not run against a
 fault.
 
+Row m102 was written for those two checks. Its install lookup writes a
+filter entry with no owner (``shn_sf_decide``, ``new_owner.valid`` is
+cleared for an install), so the next unique request of the line is served
+from memory and the target keeps its copy in M. On a copy of the tree of
+commit 93a8559 built without the bound checkers, as for m80 to m84 above,
+``stash_pool_empty_full`` (seed 159) ran to its end. The sole-owner checks
+of both installs fired first (cycles 15,095 and 16,734). At the unique
+request of the first line the reference model (data from the home where a
+forward was due, cycle 16,879), the scoreboard (stale data, cycle 16,887)
+and the port checker (two CAs in M or E) fired, and then at cycle 16,890
+both checks: the request was not forwarded by ca12, and ca12 still held the
+line in M. Both fired again for the second line at cycle 17,047. Run as
+``make mutants_top`` runs a row (``dv/mutants/run_one.sh``, with the
+checkers and ``+stop_on_error``), m102 was killed by the filter checker's
+``a_install_entry`` at cycle 14,986. On the design with the checkers,
+``stash_pool_empty_full`` passed with ``+stop_on_error``.
+
 Traced stalls and faults
 ------------------------
 
@@ -2444,7 +2461,61 @@ rows in the table. The rows ran with ``make mutants_top`` on commit 304e245
 (``MUTANT_IDS="m80 m81 m82 m83 m84"``, ``COVERAGE=0``, two rows at a time),
 and each review test failed on its copy. For m80 to m83 a bound assertion of
 the filter or the tracker stopped the run before the test's own checks were
-reached; those tests were not run on copies without the checkers.
+reached.
+
+Each row was then applied to a copy of the tree of commit 93a8559 whose
+testbench was built without the bound checkers, so that only the test's own
+checks, the scoreboard, the reference model, the testbench's port checker
+and the watchdog could fail it. In each copy ``rtl/shn_checkers.f`` was
+removed, and the report of ``rand_sharing`` that reads the filter checker's
+reservation counts was taken out, because the testbench does not build
+without that checker. Each copy was built once with ``COVERAGE=0`` and ran
+its review test with the seed of ``dv/run_tests.sh``, without
+``+stop_on_error``. Every test failed on its own checks, so no review test
+was changed. The table gives the first check that fired and its cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 76
+
+   * - Row
+     - Test
+     - What fired without the checkers
+   * - m80
+     - ``stash_review_s1``
+     - the port checker at cycle 3,157 (agent 16 ``txn`` 0 outstanding for
+       more than 2,000 cycles), then the same for ``txn`` 1 to 4 and the
+       watchdog at 60,000 cycles. Line A's install waits for a way that the
+       later writes of its stream hold, so the five writes never complete
+       and the test's outcome checks are not reached.
+   * - m81
+     - ``stash_review_s2``
+     - the reference model at cycle 1,293 (the read of ca5 active on the
+       line beside the partial write it should wait for), then at cycle
+       1,438 the test's checks of the take round: stash beats with state I,
+       the taken line written to memory, no ``SNP_FWD_SHARED`` to the
+       target and the reader served by the home. The decline rounds failed
+       their check that the successor's data follows the decline.
+   * - m82
+     - ``stash_review_s3``
+     - the test's check at cycle 2,216 that no ``SNP_STASH`` is sent while
+       the order ack waits for an RSP_OUT credit (offer at cycle 2,022),
+       then the reference model (no ``RSPO_ORDER_ACK``), the port checker
+       and the watchdog. The offer came after the slow invalidation answer
+       (cycle 2,014), so the check that ``SNP_STASH`` follows every
+       invalidation answer did not fire.
+   * - m83
+     - ``stash_review_s4``
+     - the reference model at cycle 1,208 (a DAT_OUT beat of the tracker
+       of agent 17's write where it expected none), the target model's
+       check of its read's granted state and the scoreboard, then at cycle 1,880 the test's checks that each stash
+       beat carries the take answer's ``txn`` and that each read gets only
+       its own two beats, and the watchdog
+   * - m84
+     - ``stash_review_s5``
+     - the test's error log check at cycle 1,440 (no valid log after the
+       read once with a stash field), and each later case's log, count and
+       interrupt checks
 
 The top-level mutant runs pass ``+stop_on_error``, whose watcher in the
 testbench starts counting errors at the first clock edge. An error test that

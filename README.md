@@ -265,15 +265,12 @@ is known in the design. The release has these open points:
   - `stash_order_ack` compares the order ack of a write with and without
     its stash only with one write in flight (`stash_order_ack_idle_only`).
   - The rows m80 to m84 each remove the fix of one of the design review
-    rows S1 to S5, and each review test failed on its copy (`make
-    mutants_top` on commit 304e245), but for m80 to m83 a bound assertion
-    fired before the test's own checks, which have not been run on copies
-    without the checkers, and m82 cannot show the check that the offer
-    follows every invalidation answer failing (`stash_review_fix_copies`).
-  - Two checks of `stash_pool_empty_full`, the forward by the target and
-    the target's invalid copy after the next unique request, were not seen
-    to fire on a planted fault, because the one fault that reached them hung
-    that request first.
+    rows S1 to S5, and each review test failed on its copy, also on copies
+    built without the bound checkers (on commit 93a8559), where m80 failed
+    only by the 2,000-cycle completion check and the watchdog. m82 cannot
+    show the check that the offer follows every invalidation answer
+    failing, and the rule that an install takes no set reservation has no
+    copy of its own (`stash_review_fix_copies`).
   - `stash_review_s7` passes because the home offers the later write only
     after the first one has ended, so the target's decline in its transient
     state is checked only by `make model`.
