@@ -380,7 +380,7 @@ is known in the design. The release has these open points:
   80 rows, so a whole two-core run is estimated at about 105 minutes, near
   the 120-minute limit and well past the half-hour aim. It has not been run
   whole on two cores.
-- Mutants: 89 rows in `dv/mutants/mutants.tsv`, all deliberate test bugs
+- Mutants: 90 rows in `dv/mutants/mutants.tsv`, all deliberate test bugs
   applied to copies of the tree. The table's header names the rows that
   left it and why (m8 and m31 do not build, the lines of m9, m13, m25, m29
   and m30 are gone) and how each group was written. CI runs the 80 rows of
@@ -392,12 +392,16 @@ is known in the design. The release has these open points:
   the same tests. The rows m60 to m69 over the set reservation's refusal
   order, the miss served in I on all-poisoned ways and the scrub of a lost
   XOR word, and m96 over the sweep's write-back of a newly poisoned way, are
-  killed by the `sf` unit test. `make mutants_top` runs the nine rows that
+  killed by the `sf` unit test. `make mutants_top` runs the ten rows that
   only a top-level test catches: m35 and m36 (`shn_dbuf`), m46 (`shn_rty`),
-  m53 (`shn_trk`) and m80 to m84, each of which removes the fix of one of
-  the design review rows S1 to S5 for its `stash_review` test. In a run of
+  m53 (`shn_trk`), m80 to m84, each of which removes the fix of one of
+  the design review rows S1 to S5 for its `stash_review` test, and m102
+  (`shn_sf`, for the target checks of `stash_pool_empty_full`). In a run of
   `make mutants_top` on commit c1be902 (`COVERAGE=0`), eight of the nine
-  were killed and m36 survived, waived as below.
+  rows it had then were killed and m36 survived, waived as below. m102 was
+  killed by its test in a copy run as `make mutants_top` runs it, and in a
+  copy without the bound checkers (on commit 93a8559); the whole target has
+  not run since it was added.
   One tracker survivor (m11) is waived as a reset-value fault that cannot
   be observed, one register survivor (m18) is proved equivalent by eqy, and
   m36, a zero byte mask written with an atomic result, is waived because
