@@ -812,6 +812,22 @@ peak memory is the largest of any step, which is the detailed router's.
      - 101.1 / 49.4
      - 10 min
      - 3.5 GB
+   * - ``shn_trk_cam``
+     - 93a8559
+     - 50 ps
+     - 67,990
+     - 54.7 / 566.0
+     - 69.5 / 52.8
+     - 65 min
+     - 7.5 GB
+   * - ``shn_trk_seq``
+     - 93a8559
+     - 50 ps
+     - 47,826
+     - 466.0 / 793.2
+     - 36.8 / 47.3
+     - 36 min
+     - 6.0 GB
    * - ``shn_sf_bank``
      - 61d5438
      - 50 ps
@@ -836,6 +852,14 @@ peak memory is the largest of any step, which is the detailed router's.
      - 24.4 / 39.4
      - 19 min
      - 6.1 GB
+   * - ``shn_sf_row_dec``
+     - 93a8559
+     - 50 ps
+     - 74,073
+     - 286.4 / 1,656.7
+     - 52.3 / 30.2
+     - 47 min
+     - 9.0 GB
    * - ``shn_sf_count``, 15% utilization
      - bcdde90
      - 50 ps
@@ -884,14 +908,37 @@ tree at BC comes after the port clock: 117.0 ps for ``shn_dbuf``, 127.7 ps
 for ``shn_sf_bank`` and 129.2 ps for ``shn_snp``. ``shn_trk_out``'s earliest
 register is at 86.3 ps at BC, after its 50 ps port clock.
 
+``shn_trk_cam``, ``shn_trk_seq`` and ``shn_sf_row_dec`` are laid out on dies
+of 97.6 um, 79.0 um and 98.2 um square, and their global routes have no
+overflow. Synthesis flattens the 32 ``shn_trk_entry`` instances of
+``shn_trk_seq`` into one module. The hold repair finds no endpoint to fix in
+``shn_trk_cam`` or ``shn_trk_seq``, and the least setup slack at WC of each is
+on a path through the module, from ``passes`` to ``early_wake`` and from
+``comp_ack_trk`` to ``ack_error``. The detailed router of ``shn_trk_cam``
+reaches no violation after its seventh pass, from 5,141 after the first, in
+51 minutes, while a top-level testbench verilation beside it made the
+machine swap. That of ``shn_trk_seq`` does so after its seventh pass, from
+5,270, in 28 minutes. The hold repair of ``shn_sf_row_dec`` after the clock
+tree fixes 1,222 endpoints with 3,677 buffers, and its detailed router
+reaches no violation after its fourth pass, from 5,164 after the first, in
+35 minutes. The earliest register of each routed tree at BC comes after the
+50 ps port clock, at 101.5 ps for ``shn_trk_cam``, 94.2 ps for
+``shn_trk_seq`` and 105.2 ps for ``shn_sf_row_dec``. The synthesis step of
+``shn_trk_seq`` was run alone through the flow's ``synth`` target with the
+settings of ``make pnr_unit``, which went on from it.
+
 These units and modules have no layout that counts:
 
-- ``shn_sf_row_dec`` has a global route only (``make pnr_route_latency`` on
-  commit d478298), with no overflow, 212.4 ps of setup slack after global
-  routing and its earliest register at 75.9 ps at BC, above its 50 ps port
-  clock. ``make pnr_unit`` goes on from that global route.
-- ``shn_trk_admit``, ``shn_trk_seq`` and ``shn_trk_cam`` have not been laid
-  out.
+- ``shn_trk_admit`` misses setup at WC. Its ``make pnr_unit`` on commit
+  93a8559 was stopped in the detailed route, because the repair after the
+  global route ended at -51.0 ps on a die of 101.3 um square. The registered
+  decision flags ``free_one`` and ``free_two`` miss, on paths that start at
+  the inputs ``agent_part`` and ``grant_agent`` after the 833 ps input delay
+  and pass about 55 cells. A timing report of that global route, with the
+  wires that the global router estimates, gives the cells 2,055 ps of the
+  worst path and the wires 21 ps. A smaller die shortens only the wires, so
+  no floorplan setting was tried, and the path needs an RTL change. Before
+  placement the floorplan's repair leaves ``free_two`` at -8.1 ps.
 - The own logic of ``shn_trk`` and of ``shn_sf`` is not laid out, because
   the whole units do not fit in memory (see Unit layouts).
 

@@ -248,12 +248,12 @@ is known in the design. The release has these open points:
   cannot fit the reduced block, or either of those two units, in the
   machine's memory. Every unit but those two has a layout on its present
   files (`shn_rx` on commit 3c12661, with its request buffers that pass
-  resent requests ahead of fresh ones), as do the modules `shn_trk_out`, `shn_trk_stash`, `shn_sf_bank`,
-  `shn_sf_match`, `shn_sf_decide`, `shn_sf_count` and `shn_sf_maint_pick`.
-  `shn_sf_row_dec` has a global route only, `shn_trk_admit`, `shn_trk_seq`
-  and `shn_trk_cam` have no layout, and the own logic of `shn_trk` and
-  `shn_sf` is not laid out (`pnr_units_not_run`, `pnr_router_memory`, and `doc/implementation.rst`,
-  Unit layout results).
+  resent requests ahead of fresh ones), as does every module of the two but
+  `shn_trk_admit`. That module misses setup at WC by 51.0 ps after its global
+  route (`make pnr_unit` on commit 93a8559), on paths from its inputs through
+  about 55 cells, which need an RTL change. The own logic of `shn_trk` and
+  `shn_sf` is not laid out (`pnr_units_not_run`, `pnr_router_memory`, and
+  `doc/implementation.rst`, Unit layout results).
 - Hold misses at full size before placement, at the input of the snoop
   queue's target RAM, whose write data comes straight from a flop. The
   layout flow's hold repair pads such paths in the units laid out, but the
