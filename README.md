@@ -289,6 +289,15 @@ is known in the design. The release has these open points:
   bound for that return, and in a copy of the `rx` unit test with every
   buffer full and the input always ready the credit came back 3,079 cycles
   later, once traffic stopped (`rx_drop_credit_wait`).
+- The testbench models share Verilator's one random stream, whose order
+  between the fabric and the memory model differs between the coverage
+  build of `make test` and a `COVERAGE=0` build, so random tests run other
+  stimulus in the two, and a `make test` failure is reproduced only in a
+  coverage build. `rand_stash_cancel` seed 205 fails its filter-error check
+  only in the coverage build for that reason. Giving each model a stream of
+  its own makes the builds agree, but on that copy `dir_resv_oldest` seed
+  162 and `maint_wait_full` seed 132 failed, which are not yet judged
+  (`tb_shared_random_stream`).
 - A double-bit error in a row's state XOR word alone is neither counted nor
   logged, because no error code is free for it. The scrub writes the row
   back, as it does for a lost tag XOR word, which is logged once as code 3
