@@ -7,6 +7,10 @@ mkdir -p "$build"
 status=0
 
 for test in secded fifo rr_arb; do
+  if [ $status -ne 0 ] && [ "${UNIT_STOP_ON_FAIL:-0}" = 1 ]; then
+    echo "unit/common: ${test}_tb skipped, because the run stops at its first failure"
+    continue
+  fi
   echo "unit/common: building ${test}_tb"
   case $test in
     secded) files="$root/rtl/common/shn_secded_enc.sv $root/rtl/common/shn_secded_dec.sv
@@ -17,7 +21,7 @@ for test in secded fifo rr_arb; do
     rr_arb) files="$root/rtl/common/shn_first_set.sv $root/rtl/common/shn_rr_arb.sv $root/rtl/common/shn_rr_arb_checker.sv
                    $root/dv/unit/common/rr_arb_tb.sv" ;;
   esac
-  verilator --binary --timing --assert -j 2 --top-module ${test}_tb -Mdir "$build/$test" $files > "$build/$test.build.log" 2>&1 \
+  verilator --binary --timing --assert -j 2 --top-module ${test}_tb -Mdir "$build/$test" ${UNIT_VERILATOR_FLAGS:-} $files > "$build/$test.build.log" 2>&1 \
     || { echo "FAIL ${test}_tb: build, see $build/$test.build.log"; status=1; continue; }
   echo "unit/common: running ${test}_tb"
   "$build/$test/V${test}_tb" > "$build/$test.log" 2>&1 || true

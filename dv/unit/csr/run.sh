@@ -18,7 +18,7 @@ fi
 # Build the test with the bound checker, in a folder with extra Verilator options
 build_tb() {
   verilator --binary --timing --assert -j 2 \
-    --top-module shn_csr_tb -Mdir "$1" $2 \
+    --top-module shn_csr_tb -Mdir "$1" $2 ${UNIT_VERILATOR_FLAGS:-} \
     "$here/shn_csr_tb.vlt" \
     "$root/rtl/shn_pkg.sv" \
     "$root/rtl/csr/shn_csr.sv" \

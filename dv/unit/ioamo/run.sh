@@ -8,7 +8,7 @@ rtl=$(cd "$here/../../../rtl" && pwd)
 mkdir -p "$build"
 echo "building shn_ioamo unit testbench in $build"
 verilator --binary --timing --assert -j ${JOBS:-2} -CFLAGS -O1 --output-split 8000 -Wno-fatal -Wno-lint -Wno-style \
-  --top-module shn_ioamo_tb -Mdir "$build" -o shn_ioamo_tb \
+  --top-module shn_ioamo_tb -Mdir "$build" -o shn_ioamo_tb ${UNIT_VERILATOR_FLAGS:-} \
   "$rtl/shn_pkg.sv" "$rtl"/if/*.sv \
   "$rtl/common/shn_fifo.sv" "$rtl/common/shn_first_set.sv" "$rtl/common/shn_onehot_enc.sv" \
   "$rtl/common/shn_tree_sum.sv" "$rtl/common/shn_rr_arb.sv" "$rtl/common/shn_ram_1r1w.sv" \

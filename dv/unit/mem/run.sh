@@ -8,7 +8,7 @@ rtl=$(cd "$here/../../../rtl" && pwd)
 mkdir -p "$build"
 echo "building shn_mem unit testbench in $build"
 verilator --binary --timing --assert -j ${JOBS:-2} -Wno-fatal -Wno-lint -Wno-style \
-  --top-module shn_mem_tb -Mdir "$build" -o shn_mem_tb \
+  --top-module shn_mem_tb -Mdir "$build" -o shn_mem_tb ${UNIT_VERILATOR_FLAGS:-} \
   "$rtl/shn_pkg.sv" "$rtl"/if/*.sv \
   "$rtl/common/shn_fifo.sv" "$rtl/common/shn_ram_1r1w.sv" \
   "$rtl/mem/shn_mem_rd.sv" "$rtl/mem/shn_mem_wr.sv" "$rtl/mem/shn_wbb.sv" "$rtl/mem/shn_mem.sv" \

@@ -9,7 +9,7 @@ rtl=$(cd "$here/../../../rtl" && pwd)
 mkdir -p "$build"
 echo "building shn_rx unit testbench in $build"
 verilator --binary --timing --assert -j ${JOBS:-2} -CFLAGS -O1 -Wno-fatal -Wno-lint -Wno-style \
-  --top-module shn_rx_tb -Mdir "$build" -o shn_rx_tb \
+  --top-module shn_rx_tb -Mdir "$build" -o shn_rx_tb ${UNIT_VERILATOR_FLAGS:-} \
   "$rtl/shn_pkg.sv" "$rtl"/if/*.sv \
   "$rtl/common/shn_fifo.sv" "$rtl/common/shn_first_set.sv" "$rtl/common/shn_rr_arb.sv" \
   "$rtl/common/shn_ram_1r1w.sv" "$rtl/rx/shn_wrr_arb.sv" "$rtl/rx/shn_req_buf.sv" "$rtl/rx/shn_rx.sv" \

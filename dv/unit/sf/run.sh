@@ -9,7 +9,7 @@ RTL=$HERE/../../../rtl
 mkdir -p "$BUILD"
 
 # Small loop unrolling and -O1 keep the build under a minute
-FLAGS="--binary --timing --assert -j 2 -fno-inline --unroll-count 4"
+FLAGS="--binary --timing --assert -j 2 -fno-inline --unroll-count 4 ${UNIT_VERILATOR_FLAGS:-}"
 MAKE_OPT="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 COMMON="$RTL/shn_pkg.sv $RTL/sf/shn_sf_pkg.sv $RTL/if/shn_fmp_if.sv
   $RTL/common/shn_ram_1p.sv $RTL/common/shn_ram_1r1w.sv
@@ -41,6 +41,10 @@ fi
 
 # Run the filter on every seed, each of which must end with PASS
 for seed in $SEEDS; do
+  if [ -n "$failed" ] && [ "${UNIT_STOP_ON_FAIL:-0}" = 1 ]; then
+    echo "tb_sf: seed $seed skipped, because the run stops at its first failure"
+    continue
+  fi
   echo "tb_sf: running seed $seed"
   "$BUILD/sf/tb_sf" +seed="$seed" | tee "$BUILD/sf_run_$seed.log"
   if tail -n 5 "$BUILD/sf_run_$seed.log" | grep -q '^PASS$'; then

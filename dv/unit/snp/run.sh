@@ -13,7 +13,7 @@ status=0
 build_tb() {
   mkdir -p "$1"
   verilator --binary --timing --assert -j ${JOBS:-2} -CFLAGS -O1 --output-split 8000 -Wno-fatal -Wno-lint -Wno-style \
-    -Werror-USERERROR --top-module shn_snp_tb -Mdir "$1" -o shn_snp_tb $2 \
+    -Werror-USERERROR --top-module shn_snp_tb -Mdir "$1" -o shn_snp_tb $2 ${UNIT_VERILATOR_FLAGS:-} \
     "$rtl/shn_pkg.sv" "$rtl"/if/*.sv \
     "$rtl/common/shn_fifo.sv" "$rtl/common/shn_first_set.sv" "$rtl/common/shn_rr_arb.sv" \
     "$rtl/common/shn_ram_1r1w.sv" \
@@ -30,11 +30,20 @@ run_tb() {
   grep -q "^PASS" "$1/run_$seed.log"
 }
 
+# Stop at the first failure when asked
+stop_after_failure() {
+  if [ "$status" -ne 0 ] && [ "${UNIT_STOP_ON_FAIL:-0}" = 1 ]; then
+    echo "shn_snp unit test stopped at its first failure"
+    exit 1
+  fi
+}
+
 # Full test at the testbench's own sizes
 echo "building shn_snp unit testbench in $build"
 build_tb "$build" "" || { grep -E "%Error" "$build/build.log" | head -30; exit 1; }
 echo "running seed $seed"
 run_tb "$build" "" || status=1
+stop_after_failure
 
 # Victim cases at the smallest victim buffer
 echo "building shn_snp unit testbench with 4 victim entries in $build/victims4"
@@ -46,6 +55,7 @@ else
   echo "FAIL shn_snp unit test: the build with 4 victim entries failed"
   status=1
 fi
+stop_after_failure
 
 # Refuse 2 victim entries, for the reason given in shn_snp_victim
 refusal="VICTIMS is below the number of partitions"

@@ -11,7 +11,7 @@ mkdir -p "$build" "$small"
 # Build one testbench: build_tb <folder> [verilator option]
 build_tb() {
   verilator --binary --timing --assert -j 2 -CFLAGS -O1 --output-split 8000 -Wno-fatal -Wno-lint -Wno-style \
-    --top-module shn_trk_tb -Mdir "$1" -o shn_trk_tb $2 \
+    --top-module shn_trk_tb -Mdir "$1" -o shn_trk_tb $2 ${UNIT_VERILATOR_FLAGS:-} \
     "$rtl/shn_pkg.sv" "$rtl"/if/*.sv \
     "$rtl/common/shn_fifo.sv" "$rtl/common/shn_first_set.sv" "$rtl/common/shn_onehot_enc.sv" \
     "$rtl/common/shn_tree_sum.sv" "$rtl/common/shn_rr_arb.sv" "$rtl/common/shn_ram_1r1w.sv" \
@@ -23,14 +23,22 @@ build_tb() {
     "$here/shn_trk_tb.vlt" "$here/shn_trk_tb.sv" > "$1/build.log" 2>&1 || { cat "$1/build.log"; exit 1; }
 }
 
+# Build the 32-tracker testbench after the first run when the run is to stop at its first failure
 echo "building shn_trk unit testbench in $build"
 build_tb "$build"
-echo "building the 32-tracker testbench in $small"
-build_tb "$small" -GTRACKERS=32
+if [ "${UNIT_STOP_ON_FAIL:-0}" != 1 ]; then
+  echo "building the 32-tracker testbench in $small"
+  build_tb "$small" -GTRACKERS=32
+fi
 
 echo "running seed $seed"
 "$build/shn_trk_tb" +seed="$seed" | tee "$build/run_$seed.log"
 grep -q "^PASS" "$build/run_$seed.log"
+
+if [ "${UNIT_STOP_ON_FAIL:-0}" = 1 ]; then
+  echo "building the 32-tracker testbench in $small"
+  build_tb "$small" -GTRACKERS=32
+fi
 
 echo "running seed $seed at 32 trackers, agents moved under saturating load"
 "$small/shn_trk_tb" +seed="$seed" +moved_agents | tee "$small/run_$seed.log"
