@@ -2204,6 +2204,15 @@ or waived with its reason in ``dv/mutants/waivers.txt``, which holds at most
 two rows. The units whose rows run in CI are listed in
 ``dv/mutants/ci_units.txt``.
 
+A unit row runs its unit test with ``UNIT_STOP_ON_FAIL=1``, which ends the
+test at its first failing testbench or seed, so a survivor still runs the
+whole test. Each job builds its rows in one slot folder and shares a
+compiler cache there with Verilator's ``--output-groups 0 -fno-dfg``, so a
+fault recompiles mostly the files it changes. The rows that run whole (the
+waived and equivalent ones) and the costliest unit tests start first, and a
+job keeps to one unit test while that test has rows left. Only each row's
+logs are kept. At most eight jobs run unless ``MUTANT_JOBS`` is set.
+
 ``dv/mutants/draw.sh`` draws the lines of a unit with ``shuf`` on a fixed seed
 and takes each line's fault from a fixed list of control and data operators.
 New rows are appended and the table is committed before they run. To draw
