@@ -3252,9 +3252,9 @@ Results
 -------
 
 The figures below were printed by ``make coverage`` on the data of
-``make test`` in a run of ``.ci/run`` on commit d10272f. That ``make test``
-ended with 143 passed and 0 failed, with ``rand_stash_cancel`` seed 205 and
-``stash_fill_err`` failing as listed. Release 1.0 measured 95.6% of lines,
+``make test`` in a run of ``.ci/run`` on commit bffd618. That ``make test``
+ended with 144 passed and 0 failed, with ``rand_stash_cancel`` seed 205
+failing as listed. Release 1.0 measured 95.6% of lines,
 96.0% of branches and 51 of 53 cover points.
 
 .. list-table::

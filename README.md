@@ -120,10 +120,11 @@ that takes many minutes to compile.
 ## Measured results
 
 The rows without a make target were printed by `make test` (fixed seeds) in
-a run of `.ci/run` on commit d10272f, and the `make coverage` rows by that
-target on the same run's data. The rows marked `make scale` come from one
-run of that target on commit c1be902 (`doc/verification.rst`, Results).
-Commits after d10272f change only documents.
+a run of `.ci/run` on commit bffd618, and the `make coverage` rows by that
+target on the same run's data; every figure line of that run was the same
+as in the run on commit d10272f before it. The rows marked `make scale`
+come from one run of that target on commit c1be902 (`doc/verification.rst`,
+Results). Commits after bffd618 change only documents.
 The `make synth` and `make pnr` rows sum up the figures of
 `doc/implementation.rst` (Results and Unit layout results), which gives each
 figure with the commit that it ran on.
@@ -200,10 +201,10 @@ model's default of withholding R on 20% of cycles an earlier design measured
 The random sharing runs pass with no data mismatch, no single-writer
 violation, no filter-superset violation and no reference-model report. They
 make no back-invalidation, because the random pool fits the filter. All eight
-unit tests pass. In the run of `.ci/run` on commit d10272f, `make test`
-ended with 143 passed and 0 failed: 135 top-level tests and the 8 unit tests
-passed, and `rand_stash_cancel` seed 205 and `stash_fill_err` failed as
-listed in `dv/known_issues.txt`.
+unit tests pass. In the run of `.ci/run` on commit bffd618, `make test`
+ended with 144 passed and 0 failed: 136 top-level tests and the 8 unit tests
+passed, and `rand_stash_cancel` seed 205 failed as listed in
+`dv/known_issues.txt`.
 
 `make model` has 22 runs. On commit d478298 the 23 runs of that tree gave
 their expected verdicts with rumur in about 33 minutes (the longest check,
@@ -376,19 +377,16 @@ is known in the design. The release has these open points:
 - The message model leaves out some combinations (retry with victims or
   errors, races between requests with pool exhaustion), checks no liveness,
   and does not hold the admission rules of design review rows 19 to 22.
-- CI time. A run of `.ci/run` on a clean clone of commit d10272f with an
-  empty HOME on eight cores passed in 26 minutes. The testbench build took
-  228 s, `make test` ended with 143 passed and 0 failed, `make coverage`
-  gave 95.5% of lines, 96.3% of branches and 82 of 84 cover points, `make
-  mutants` killed 78 of 80 unit rows (m11 and m18 waived or proved
-  equivalent), and `make formal` passed. On two cores (pinned with
-  `taskset`, empty HOME) `.ci/run` on commit c1be902 took 33 minutes up to
-  the end of `make test`, with a testbench build of 840 s, and stopped at
-  `make coverage` on the two cover points then missing from the test plan.
-  `make mutants` alone took 68 minutes there on commit 3fba296, with the same
-  80 rows, so a whole two-core run is estimated at about 105 minutes, near
-  the 120-minute limit and well past the half-hour aim. It has not been run
-  whole on two cores.
+- CI time. A run of `.ci/run` on a clean clone of commit bffd618 with an
+  empty HOME on six cores (pinned with `taskset`) passed in 25 minutes. The
+  testbench build took 335 s, `make test` ended with 144 passed and 0
+  failed, `make coverage` gave 95.5% of lines, 96.3% of branches and 82 of
+  84 cover points, `make mutants` killed 78 of 80 unit rows (m11 and m18
+  waived or proved equivalent) in about 11 minutes and held 486 MB of disk
+  at its end, and `make formal` passed. On two cores `make mutants` alone
+  took 24 minutes (commit 93a8559 with the present mutant scripts, against
+  67 minutes with the earlier ones), and `make test` took 33 minutes on
+  commit c1be902.
 - Mutants: 90 rows in `dv/mutants/mutants.tsv`, all deliberate test bugs
   applied to copies of the tree. The table's header names the rows that
   left it and why (m8 and m31 do not build, the lines of m9, m13, m25, m29
