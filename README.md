@@ -383,10 +383,12 @@ is known in the design. The release has these open points:
   failed, `make coverage` gave 95.5% of lines, 96.3% of branches and 82 of
   84 cover points, `make mutants` killed 78 of 80 unit rows (m11 and m18
   waived or proved equivalent) in about 11 minutes and held 486 MB of disk
-  at its end, and `make formal` passed. On two cores `make mutants` alone
-  took 24 minutes (commit 93a8559 with the present mutant scripts, against
-  67 minutes with the earlier ones), and `make test` took 33 minutes on
-  commit c1be902.
+  at its end, and `make formal` passed. On two cores (pinned with
+  `taskset`, empty HOME) the whole `.ci/run` on commit 16149b4 passed in 64
+  minutes, with the same results: 42 minutes up to the end of `make
+  coverage`, with a testbench build of 956 s, and about 22 minutes for
+  `make mutants`. That is under the 120-minute limit but past the
+  half-hour aim.
 - Mutants: 90 rows in `dv/mutants/mutants.tsv`, all deliberate test bugs
   applied to copies of the tree. The table's header names the rows that
   left it and why (m8 and m31 do not build, the lines of m9, m13, m25, m29
