@@ -385,8 +385,8 @@ is known in the design. The release has these open points:
   waived or proved equivalent) in about 11 minutes and held 486 MB of disk
   at its end, and `make formal` passed. On two cores (pinned with
   `taskset`, empty HOME) the whole `.ci/run` on commit 16149b4 passed in 64
-  minutes, with the same results: 42 minutes up to the end of `make
-  coverage`, with a testbench build of 956 s, and about 22 minutes for
+  minutes, with the same results: 37 minutes up to the end of `make
+  coverage`, with a testbench build of 956 s, and 26 minutes for
   `make mutants`. That is under the 120-minute limit but past the
   half-hour aim.
 - Mutants: 90 rows in `dv/mutants/mutants.tsv`, all deliberate test bugs
