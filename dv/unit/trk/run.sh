@@ -23,22 +23,17 @@ build_tb() {
     "$here/shn_trk_tb.vlt" "$here/shn_trk_tb.sv" > "$1/build.log" 2>&1 || { cat "$1/build.log"; exit 1; }
 }
 
-# Build the 32-tracker testbench after the first run when the run is to stop at its first failure
+# Build the 32-tracker testbench only after the first run has passed
+# The script ends at the first failure (set -e), so a failing first run never needs it.
 echo "building shn_trk unit testbench in $build"
 build_tb "$build"
-if [ "${UNIT_STOP_ON_FAIL:-0}" != 1 ]; then
-  echo "building the 32-tracker testbench in $small"
-  build_tb "$small" -GTRACKERS=32
-fi
 
 echo "running seed $seed"
 "$build/shn_trk_tb" +seed="$seed" | tee "$build/run_$seed.log"
 grep -q "^PASS" "$build/run_$seed.log"
 
-if [ "${UNIT_STOP_ON_FAIL:-0}" = 1 ]; then
-  echo "building the 32-tracker testbench in $small"
-  build_tb "$small" -GTRACKERS=32
-fi
+echo "building the 32-tracker testbench in $small"
+build_tb "$small" -GTRACKERS=32
 
 echo "running seed $seed at 32 trackers, agents moved under saturating load"
 "$small/shn_trk_tb" +seed="$seed" +moved_agents | tee "$small/run_$seed.log"
