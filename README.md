@@ -124,7 +124,10 @@ a run of `.ci/run` on commit bffd618, and the `make coverage` rows by that
 target on the same run's data; every figure line of that run was the same
 as in the run on commit d10272f before it. The rows marked `make scale`
 come from one run of that target on commit c1be902 (`doc/verification.rst`,
-Results). Commits after bffd618 change only documents.
+Results). Commits after bffd618 change only documents and the place of the
+tracker unit test's second build, which now always follows its first run
+(that unit test and two of its mutant rows ran on the change, not the whole
+`.ci/run`).
 The `make synth` and `make pnr` rows sum up the figures of
 `doc/implementation.rst` (Results and Unit layout results), which gives each
 figure with the commit that it ran on.
