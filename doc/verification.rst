@@ -113,12 +113,25 @@ Top-level tests
        start 600 cycles after ``STATUS.INIT_DONE`` is read as set
        (``+rate_warm_cycles`` and ``+rate_window_cycles`` change both, to
        3,000 and 6,000 on seeds 22, 4 and 16). On seeds 22, 4 and 16 the
-       fabric has no latency (``+fab_lat=0``) and passes a resent request
-       ahead of the fresh requests that its agent queued before it
+       fabric adds no random latency (``+fab_lat=0``), so a flit reaches
+       its receiver two cycles after it is sent, and it passes a resent
+       request ahead of the fresh requests that its agent queued before it
        (``+resend_first``), so it goes to the home on the agent's next
        request credit.
        ``+read_agents`` limits the readers to the first agents, and
        ``+sequential_lines`` reads consecutive lines instead of random ones.
+   * - ``perf_mem_rate_steps``
+     - 2
+     - memory reads returned per cycle in one run while every agent keeps
+       7, then 8, then 12 reads of new lines outstanding, each depth
+       measured over 6,000 cycles after 3,000 cycles of warm-up and held to
+       0.45 lines per cycle. The fabric passes every flit in the cycle it is
+       sent (``+fab_same_cycle``), returns each home credit one cycle after
+       the flit and passes a resent read ahead of its agent's new ones. The
+       first R beat comes 120 cycles after the AR. Spare readers wait for a
+       free slot, so an agent sends its next read as soon as one ends. The
+       depth rises without a pause, so the CAs fill their 512-entry caches
+       at 12 reads and evict as they read.
    * - ``dbuf_unwritten_words``
      - 170
      - three rounds of 128 IO writes to fresh lines right after power-up,

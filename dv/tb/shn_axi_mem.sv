@@ -108,6 +108,8 @@ module shn_axi_mem
   logic [1:0] read_error_map[line_t];
 
   // Knobs
+  // The first R beat of a read comes read_latency + 1 cycles after its AR handshake.
+  int unsigned read_latency;
   int unsigned stall_pct;
   int unsigned pace_pct;
   int unsigned error_permille;
@@ -150,6 +152,7 @@ module shn_axi_mem
 
   // Read knobs
   initial begin
+    read_latency = READ_LATENCY;
     stall_pct = 20;
     pace_pct = 20;
     error_permille = 0;
@@ -435,7 +438,7 @@ module shn_axi_mem
         read_entry.id = axi_arid;
         read_entry.addr = axi_araddr;
         read_entry.len = (axi_arlen < MAX_BEATS) ? int'(axi_arlen) : MAX_BEATS - 1;
-        read_entry.due = cycle + READ_LATENCY;
+        read_entry.due = cycle + read_latency;
         read_entry.resp = pick_read_resp(axi_araddr[AXI_ADDR_W-1:LINE_OFFSET_W]);
         for (int beat = 0; beat <= read_entry.len; beat++) begin
           logic [AXI_ADDR_W-1:0] addr;

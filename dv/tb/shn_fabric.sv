@@ -110,9 +110,13 @@ module shn_fabric
   // fresh requests that its agent queued before it and waits only behind earlier resends, so it
   // goes to the home on the agent's next request credit.
   bit          resend_first;
+  // With same_cycle set, the fabric steps on the falling clock edge, so a flit with no latency reaches
+  // its receiver in the cycle in which it was sent, and a credit returned in a cycle is used from the next.
+  bit          same_cycle;
 
   initial begin
     resend_first = $test$plusargs("resend_first");
+    same_cycle = $test$plusargs("fab_same_cycle");
     if (!$value$plusargs("fab_lat=%d", latency_max)) latency_max = 6;
     if (!$value$plusargs("crd_lat=%d", credit_delay_max)) credit_delay_max = 4;
     if (!$value$plusargs("fab_reorder=%d", reorder_delay_max)) reorder_delay_max = 0;
@@ -181,7 +185,7 @@ module shn_fabric
 
   function automatic longint unsigned due_after(input longint unsigned last);
     longint unsigned due;
-    due = cycle + 1 + longint'($urandom_range(latency_max, 0));
+    due = cycle + (same_cycle ? 0 : 1) + longint'($urandom_range(latency_max, 0));
     return (due < last) ? last : due;
   endfunction
 
@@ -191,7 +195,7 @@ module shn_fabric
       last = due_after(last);
       return last;
     end
-    return cycle + 1 + longint'($urandom_range(latency_max + reorder_delay_max, 0));
+    return cycle + (same_cycle ? 0 : 1) + longint'($urandom_range(latency_max + reorder_delay_max, 0));
   endfunction
 
   // Pick the queued flit due first among those due now, or -1
@@ -317,7 +321,29 @@ module shn_fabric
     clear_all();
   end
 
-  always @(posedge clk) begin
+  // Take credit returns from the home
+  function automatic void take_credits();
+    if (crd_valid) begin
+      if (crd_agent >= NUM_AGENTS) fail($sformatf("CRD for agent %0d", crd_agent));
+      else if (req_credits[crd_agent] >= REQ_CREDITS) fail($sformatf("CRD overflow for agent %0d", crd_agent));
+      else req_credits[crd_agent]++;
+    end
+    if (rsp_in_crd_rtn) begin
+      if (rsp_in_credits >= RSP_IN_CREDITS) fail("RSP_IN credit overflow");
+      else rsp_in_credits++;
+    end
+    if (dat_in_crd_rtn) begin
+      if (dat_in_credits >= DAT_IN_CREDITS) fail("DAT_IN credit overflow");
+      else dat_in_credits++;
+    end
+  endfunction
+
+  // Step on the rising edge, or on the falling edge with same_cycle set
+  always @(posedge clk or negedge clk) begin
+    if (same_cycle ? !clk : clk) step();
+  end
+
+  task automatic step();
     cycle <= cycle + 1;
     to_agent_snp_valid <= '0;
     to_agent_rsp_valid <= '0;
@@ -358,21 +384,7 @@ module shn_fabric
         });
       end
     end else begin
-      // Take credit returns from the home
-      if (crd_valid) begin
-        if (crd_agent >= NUM_AGENTS) fail($sformatf("CRD for agent %0d", crd_agent));
-        else if (req_credits[crd_agent] >= REQ_CREDITS)
-          fail($sformatf("CRD overflow for agent %0d", crd_agent));
-        else req_credits[crd_agent]++;
-      end
-      if (rsp_in_crd_rtn) begin
-        if (rsp_in_credits >= RSP_IN_CREDITS) fail("RSP_IN credit overflow");
-        else rsp_in_credits++;
-      end
-      if (dat_in_crd_rtn) begin
-        if (dat_in_credits >= DAT_IN_CREDITS) fail("DAT_IN credit overflow");
-        else dat_in_credits++;
-      end
+      if (!same_cycle) take_credits();
 
       // Queue flits from the agents
       for (int agent = 0; agent < NUM_AGENTS; agent++) begin
@@ -444,6 +456,7 @@ module shn_fabric
           dat_in_pointer <= (agent + 1) % NUM_AGENTS;
         end
       end
+      if (same_cycle) take_credits();
 
       // Route outbound flits from the home
       if (snp_valid) begin
@@ -553,6 +566,6 @@ module shn_fabric
         end
       end
     end
-  end
+  endtask
 
 endmodule

@@ -320,3 +320,78 @@ task automatic test_perf_mem_rate_oversub();
   $display("FIGURE mem_oversub_worst_latency_cycles %0d", worst_latency);
   report_figure("mem_oversub_read_lines_per_cycle", rate, 0.45, 1'b1);
 endtask
+
+// Memory reads at rising depths in one run
+localparam int unsigned RATE_STEPS = 3;
+localparam int unsigned RATE_STEP_WARM_CYCLES = 3000;
+localparam int unsigned RATE_STEP_WINDOW_CYCLES = 6000;
+localparam int unsigned RATE_STEP_SPARE_READERS = 2;
+
+// Raise the reads each agent keeps outstanding from 7 to 8 to 12 without a pause
+// The CAs fill their caches during the last depth and evict as they read, as any finite cache must.
+task automatic test_perf_mem_rate_steps();
+  int unsigned depths[RATE_STEPS];
+  int unsigned beats_start;
+  int unsigned retries_start;
+  int unsigned grants_start;
+  int unsigned threads;
+  real rate;
+  depths = '{7, 8, 12};
+  if (!u_fabric.same_cycle) begin
+    test_error("perf_mem_rate_steps needs +fab_same_cycle, so that the fabric passes each flit in the cycle it is sent");
+    return;
+  end
+  settle();
+
+  // Memory of the throughput figure
+  // The model counts from the cycle after the AR handshake, so 119 puts the first R beat 120 cycles after the AR.
+  u_mem.read_latency = 119;
+  u_mem.pace_pct = 0;
+  u_mem.stall_pct = 20;
+
+  // Fabric without latency, credits back one cycle after the flit, resent reads ahead of new ones
+  u_fabric.latency_max = 0;
+  u_fabric.credit_delay_max = 0;
+  u_fabric.resend_first = 1'b1;
+
+  for (int agent = 0; agent < NUM_CA; agent++) ca_entry_limit[agent] = CA_CACHE_ENTRIES;
+  for (int agent = 0; agent < NUM_AGENTS; agent++) u_checker.latency_free[agent] = 1'b1;
+  wait_home_init("perf_mem_rate_steps");
+
+  random_stop = 1'b0;
+  threads = 0;
+  for (int step = 0; step < RATE_STEPS; step++) begin
+    // Hold each agent to its depth, with spare readers that send the next read as soon as a slot frees
+    for (int agent = 0; agent < NUM_CA; agent++) ca_slot_limit[agent] = depths[step];
+    for (int io = 0; io < NUM_IO; io++) io_slot_limit[io] = depths[step];
+    $display("INFO perf_mem_rate_steps: %0d agents keep %0d reads each outstanding from cycle %0d", NUM_AGENTS,
+             depths[step], cycle);
+    for (int agent = 0; agent < NUM_AGENTS; agent++) begin
+      for (int thread = threads; thread < depths[step] + RATE_STEP_SPARE_READERS; thread++) begin
+        fork
+          automatic int reader = agent;
+          automatic int worker = thread;
+          rate_mem_worker(reader, worker, 1, 1'b0);
+        join_none
+      end
+    end
+    threads = depths[step] + RATE_STEP_SPARE_READERS;
+
+    // Count DAT_OUT lines over the window
+    repeat (RATE_STEP_WARM_CYCLES) @(posedge clk);
+    beats_start   = data_beats;
+    retries_start = retries;
+    grants_start  = rate_grants;
+    repeat (RATE_STEP_WINDOW_CYCLES) @(posedge clk);
+    rate = real'(data_beats - beats_start) / 2.0 / real'(RATE_STEP_WINDOW_CYCLES);
+    $display("INFO perf_mem_rate_steps: %0d reads each, %0d lines, %0d retries and %0d grants in %0d cycles",
+             depths[step], (data_beats - beats_start) / 2, retries - retries_start, rate_grants - grants_start,
+             RATE_STEP_WINDOW_CYCLES);
+    report_figure($sformatf("mem_steps_%0d_read_lines_per_cycle", depths[step]), rate, 0.45, 1'b1);
+  end
+
+  // Drain
+  random_stop = 1'b1;
+  wait fork;
+  wait_idle(20000);
+endtask

@@ -866,6 +866,12 @@ task automatic run_test(input string name);
         test_perf_mem_rate_oversub();
       join
     end
+    "perf_mem_rate_steps": begin
+      watchdog_cycles = 200000;
+      fork
+        test_perf_mem_rate_steps();
+      join
+    end
     "perf_fwd_latency": begin
       watchdog_cycles = 300000;
       fork
