@@ -1890,7 +1890,9 @@ Unit tests
    * - ``trk``
      - the tracker and the retry engine with a model of the home pipeline
        (admission, retry and grant, line chains, the stash refused after a
-       replay behind an error or sweep victim), and a second build at 32
+       replay behind an error or sweep victim), grant offers refused with
+       five and six retry and grant flits waiting while RSP_OUT credits are
+       held, and a second build at 32
        trackers in which agents are moved one at a time under saturating
        load with a minimum of 2 in every partition
    * - ``ioamo``

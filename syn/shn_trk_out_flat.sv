@@ -16,6 +16,7 @@ module shn_trk_out_flat
     input  logic          grant_push,
     input  rsp_out_flit_t grant_flit,
     output logic          grant_space,
+    input  logic          grant_offer,
 
     // Tracker fields
     input logic [TRACKERS-1:0][AGENT_W-1:0] trk_agent,
@@ -114,6 +115,7 @@ module shn_trk_out_flat
       .grant_push     (grant_push),
       .grant_flit     (grant_flit),
       .grant_space    (grant_space),
+      .grant_offer    (grant_offer),
       .trk_agent      (trk_agent),
       .trk_txn        (trk_txn),
       .dat_stash      (dat_stash),

@@ -682,6 +682,7 @@ module shn_trk
       .grant_push     (grant_accept),
       .grant_flit     (grant_flit),
       .grant_space    (grant_space),
+      .grant_offer    (rty.grant),
       .trk_agent      (trk_agent),
       .trk_txn        (trk_txn),
       .dat_stash      (dat_stash),

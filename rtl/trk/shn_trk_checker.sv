@@ -10,7 +10,11 @@ module shn_trk_checker
     localparam int unsigned COUNT_W = $clog2(TRACKERS + 1),
     localparam int unsigned STABLE_CYCLES = 4,
     localparam int unsigned RSP_CREDIT_W = $clog2(RSP_OUT_CREDITS + 1),
-    localparam int unsigned DAT_CREDIT_W = $clog2(DAT_OUT_CREDITS + 1)
+    localparam int unsigned DAT_CREDIT_W = $clog2(DAT_OUT_CREDITS + 1),
+    localparam int unsigned RESPONSE_QUEUE_DEPTH = 8,
+    localparam int unsigned RESPONSE_COUNT_W = $clog2(RESPONSE_QUEUE_DEPTH + 1),
+    localparam int unsigned GRANT_WAIT_LIMIT = 4,
+    localparam int unsigned REQUEST_WAIT_LIMIT = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -59,6 +63,11 @@ module shn_trk_checker
     input logic [DAT_CREDIT_W-1:0] dat_credits,
     input logic                    rsp_send,
     input logic                    dat_issue,
+
+    // Retry and grant queue
+    input logic [RESPONSE_COUNT_W-1:0] response_queue_count,
+    input logic                        request_taken,
+    input logic                        grant_offer,
 
     // Stash phase
     // The checker reads a few fields of each record.
@@ -357,6 +366,20 @@ module shn_trk_checker
   dat_credits_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
     dat_credits <= DAT_CREDIT_W'(DAT_OUT_CREDITS));
+
+  // Take grants and new requests only while the retry and grant queue has room
+  grant_only_with_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant_accept |-> (response_queue_count <= RESPONSE_COUNT_W'(GRANT_WAIT_LIMIT)));
+
+  request_only_with_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    request_taken |-> (response_queue_count <= RESPONSE_COUNT_W'(REQUEST_WAIT_LIMIT)));
+
+  request_after_room_refusal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (grant_offer && (response_queue_count > RESPONSE_COUNT_W'(GRANT_WAIT_LIMIT))) |=>
+      !(request_taken && (response_queue_count > RESPONSE_COUNT_W'(GRANT_WAIT_LIMIT))));
 
   // Follow each stashing write
   // The shadow flags are set by the events that the tracker sees and cleared at admission.
@@ -691,6 +714,9 @@ bind shn_trk shn_trk_checker #(
     .dat_credits(u_out.dat_credits),
     .rsp_send(u_out.rsp_send),
     .dat_issue(u_out.dat_issue),
+    .response_queue_count(u_out.queue_count),
+    .request_taken(take_new),
+    .grant_offer(rty.grant),
 
     // Stash phase
     .admitted(admitted),

@@ -18,6 +18,7 @@ module shn_trk_out
     input  logic          grant_push,
     input  rsp_out_flit_t grant_flit,
     output logic          grant_space,
+    input  logic          grant_offer,
 
     // Tracker fields
     input logic [TRACKERS-1:0][AGENT_W-1:0] trk_agent,
@@ -94,6 +95,8 @@ module shn_trk_out
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned REQUEST_ROOM = QUEUE_DEPTH - 2;
+  localparam int unsigned GRANT_ROOM = QUEUE_DEPTH - 4;
 
   logic          [ RSP_CREDIT_W-1:0] rsp_credits;
   logic          [ DAT_CREDIT_W-1:0] dat_credits;
@@ -104,6 +107,7 @@ module shn_trk_out
   logic          [      QUEUE_W-1:0] queue_tail;
   logic          [QUEUE_COUNT_W-1:0] queue_count;
   logic                              queue_pop;
+  logic                              grant_refused;
   logic          [      SOURCES-1:0] source_request;
   logic          [      SOURCES-1:0] source_grant;
   logic                              source_any;
@@ -118,11 +122,21 @@ module shn_trk_out
   // Queue retry and grant responses in order
   // Both may arrive in one cycle, and a grant must never pass the retry that it answers,
   // so they share one queue with two write ports. When every fresh request is retried, each
-  // admission costs a retry and a grant on RSP_OUT, so the queue is deep enough to keep the request
-  // input open while a few flits wait.
-  assign retry_space = queue_count <= QUEUE_COUNT_W'(QUEUE_DEPTH - 2);
-  assign grant_space = retry_space;
-  assign queue_pop   = rsp_send && source_grant[SOURCE_QUEUE];
+  // admission costs a retry and a grant on RSP_OUT. Grant offers stop two flits before new
+  // requests do, so a burst of grants cannot close the request input. After an offer is refused
+  // for room, new requests stop at the grant level for a cycle, so retries cannot starve grants.
+  assign grant_space = queue_count <= QUEUE_COUNT_W'(GRANT_ROOM);
+  assign retry_space = (queue_count <= QUEUE_COUNT_W'(REQUEST_ROOM)) && !(grant_refused && !grant_space);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grant_refused <= 1'b0;
+    end else begin
+      grant_refused <= grant_offer && !grant_space;
+    end
+  end
+
+  assign queue_pop = rsp_send && source_grant[SOURCE_QUEUE];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -21,6 +21,10 @@ module shn_trk_tb
   localparam int unsigned DRAIN_CYCLES = 20000;
   localparam int unsigned CFG_SETTLE_CYCLES = 6;
   localparam int unsigned MOVES = 40;
+  localparam int unsigned GRANT_WAIT_LIMIT = 4;
+  localparam int unsigned REQUEST_WAIT_LIMIT = 6;
+  localparam int unsigned WAIT_LEVELS = 8;
+  localparam int unsigned LEVEL_HOLD_CYCLES = 200;
 
   // Transaction progress
   localparam int unsigned T_QUEUED = 0;
@@ -162,7 +166,16 @@ module shn_trk_tb
   int unsigned              outstanding_limit;
   int unsigned              hold_ack_percent;
   bit                       credit_hold;
+  bit                       rsp_credit_hold;
+  bit                       rsp_return_now;
+  bit                       requests_paused;
   int                       full_part;
+
+  // Retry and grant flits waiting for RSP_OUT
+  int                       response_waiting;
+  bit                       room_refused;
+  int unsigned              stat_request_room_held;
+  int unsigned              stat_offer_waiting [WAIT_LEVELS];
 
   // Reference admission counts
   int                       model_free;
@@ -666,6 +679,8 @@ module shn_trk_tb
     int unsent_before[NUM_AGENTS][NUM_QOS];
     int returns[NUM_PARTS];
     bit settled;
+    int waiting_before;
+    bit room_refused_before;
 
     // Take the home's counts while a configuration change settles
     // For a few cycles after a change the home may decide under either value, as the
@@ -735,9 +750,33 @@ module shn_trk_tb
       end
     end
 
+    // Take off the retry and grant flits that reached RSP_OUT
+    // A flit on the port left the queue in the cycle before, so what remains is what waits
+    // in this cycle.
+    if (rsp_out_valid && ((rsp_out_flit.opcode == RSPO_RETRY)
+                          || (rsp_out_flit.opcode == RSPO_CREDIT_GRANT))) begin
+      response_waiting--;
+      if (response_waiting < 0) begin
+        fail("retry or grant flit on RSP_OUT with none waiting");
+        response_waiting = 0;
+    room_refused = 1'b0;
+    stat_request_room_held = 0;
+      end
+    end
+    waiting_before = response_waiting;
+
+    // Note an offer refused for room, which holds new requests above four flits in the next cycle
+    room_refused_before = room_refused;
+    room_refused = rty.grant && (waiting_before > int'(GRANT_WAIT_LIMIT));
+    if (req.valid && room_refused_before && (waiting_before > int'(GRANT_WAIT_LIMIT))
+        && (waiting_before <= int'(REQUEST_WAIT_LIMIT))) begin
+      stat_request_room_held++;
+    end
+
     // Credit grants from the retry engine
     // A partition at or below its minimum gives its held trackers first, except that an
-    // agent's first tracker in the partition takes a free one when the rule allows it.
+    // agent's first tracker in the partition takes a free one when the rule allows it. An
+    // offer is refused while more than four retry and grant flits wait.
     if (rty.grant) begin
       bit expected;
       bit rule;
@@ -751,13 +790,17 @@ module shn_trk_tb
       ready = pool_ready(part);
       rule = admissible(agent, 1'b1);
       first = count_in(cfg_last, agent, part) == 0;
-      expected = u_dut.u_out.grant_space && (ready || rule);
+      expected = (waiting_before <= int'(GRANT_WAIT_LIMIT)) && (ready || rule);
+      if (settled && (ready || rule) && (waiting_before < int'(WAIT_LEVELS))) begin
+        stat_offer_waiting[waiting_before]++;
+      end
       if (settled && (expected != rty.grant_ready)) begin
         fail($sformatf(
-             "grant for agent %0d: ready %0b, model %0b (free %0d spendable %0d owed %0d)",
+             "grant for agent %0d: ready %0b, model %0b (%0d retry and grant flits wait, free %0d spendable %0d owed %0d)",
              agent,
              rty.grant_ready,
              expected,
+             waiting_before,
              model_free,
              spendable_of(
                  cfg_last
@@ -785,6 +828,7 @@ module shn_trk_tb
         model_resv[agent]++;
         model_pending[agent][rty.grant_qos]--;
         stat_granted++;
+        response_waiting++;
       end
     end
 
@@ -799,6 +843,15 @@ module shn_trk_tb
       agent = int'(req.flit.src);
       part = int'(cfg.agent_part[agent]);
       expect_retry = 1'b0;
+
+      // Hold new requests while more than six retry and grant flits wait, or more than four
+      // after an offer refused for room
+      if ((waiting_before > int'(REQUEST_WAIT_LIMIT))
+          || (room_refused_before && (waiting_before > int'(GRANT_WAIT_LIMIT)))) begin
+        fail($sformatf(
+             "request %0h taken while %0d retry and grant flits wait, offer refused for room %0b",
+             key, waiting_before, room_refused_before));
+      end
 
       // Admit one agent's requests of one class in the order they were sent
       // This follows the home's own decision, so it holds whatever the model expects.
@@ -906,6 +959,11 @@ module shn_trk_tb
       if (expect_retry) begin
         txns[key].progress = T_RETRIED;
         stat_retried++;
+
+        // Queue the retry unless the agent's pending count is full, which drops the request
+        if (!rty.full[agent][req.flit.qos]) begin
+          response_waiting++;
+        end
       end else if (expect_admit) begin
         int line;
         int qos;
@@ -1274,6 +1332,9 @@ module shn_trk_tb
     end else begin
       req.valid = 1'b0;
     end
+    if (requests_paused) begin
+      req.valid = 1'b0;
+    end
     drop_bad_requests();
 
     // Answer the busy query at HP2
@@ -1546,7 +1607,13 @@ module shn_trk_tb
     // Credit returns
     rsp_out_crd_rtn = 1'b0;
     dat_out_crd_rtn = 1'b0;
-    if (!credit_hold && (rsp_credit_debt > 0) && (random_range(0, 2) != 0)) begin
+    if (rsp_return_now && (rsp_credit_debt > 0)) begin
+      rsp_return_now  = 1'b0;
+      rsp_out_crd_rtn = 1'b1;
+      rsp_credit_debt--;
+      rsp_credits_held++;
+    end else if (!credit_hold && !rsp_credit_hold && (rsp_credit_debt > 0)
+                 && (random_range(0, 2) != 0)) begin
       rsp_out_crd_rtn = 1'b1;
       rsp_credit_debt--;
       rsp_credits_held++;
@@ -1614,6 +1681,11 @@ module shn_trk_tb
     errors = 0;
     generate_on = 1'b0;
     credit_hold = 1'b0;
+    rsp_credit_hold = 1'b0;
+    rsp_return_now = 1'b0;
+    requests_paused = 1'b0;
+    response_waiting = 0;
+    stat_offer_waiting = '{default: 0};
     full_part = 0;
     load_percent = 60;
     outstanding_limit = 24;
@@ -1759,6 +1831,8 @@ module shn_trk_tb
     hold_ack_percent = 50;
     $display("[%0d] phase 6: one agent alone in its partition beside a minimum of 90", cyc);
     run_phase();
+
+    grant_queue_limit();
   endtask
 
   // Return one credit beyond the initial count on RSP_OUT and on DAT_OUT at idle
@@ -1793,6 +1867,73 @@ module shn_trk_tb
                      seen_err[ERR_RSP_RETURN], seen_err[ERR_DAT_RETURN]));
     end
     credit_hold = 1'b0;
+  endtask
+
+  // Make grant offers while five and six retry and grant flits wait
+  // RSP_OUT credits are held while the trackers are full, so retries fill the queue and the
+  // retried agents keep waiting. New requests are then paused while the trackers end, and
+  // single credit returns take the queue down to six and then five flits. There every offer
+  // that a free tracker would allow must still be refused.
+  task automatic grant_queue_limit();
+    int unsigned offers_before[WAIT_LEVELS];
+    @(negedge clk);
+    phase = 0;
+    generate_on = 1'b0;
+    credit_hold = 1'b0;
+    look.ready = 1'b1;
+    hold_ack_percent = 0;
+    drain_all();
+    configure(0);
+    repeat (100) @(negedge clk);
+    $display("[%0d] grant offers while RSP_OUT credits are held and the retry and grant queue fills",
+             cyc);
+    offers_before = stat_offer_waiting;
+
+    // Fill the trackers with reads acknowledged late
+    load_percent = 100;
+    hold_ack_percent = 100;
+    generate_on = 1'b1;
+    repeat (400) @(negedge clk);
+
+    // Hold RSP_OUT credits until six flits wait, then pause new requests
+    rsp_credit_hold = 1'b1;
+    for (int count = 0; count < 2000; count++) begin
+      if (response_waiting >= int'(REQUEST_WAIT_LIMIT)) break;
+      @(negedge clk);
+    end
+    generate_on = 1'b0;
+    requests_paused = 1'b1;
+    $display("[%0d] %0d retry and grant flits wait, %0d trackers free in the model", cyc,
+             response_waiting, model_free);
+    if (response_waiting < int'(REQUEST_WAIT_LIMIT)) begin
+      fail("the retry and grant queue never reached six flits while RSP_OUT credits were held");
+    end
+
+    // Let the trackers whose reads are done end
+    repeat (1000) @(negedge clk);
+
+    // Return single credits down to each level and stay there
+    for (int level = int'(REQUEST_WAIT_LIMIT); level > int'(GRANT_WAIT_LIMIT); level--) begin
+      for (int count = 0; (count < 200) && (response_waiting > level); count++) begin
+        rsp_return_now = 1'b1;
+        repeat (4) @(negedge clk);
+      end
+      $display("[%0d] %0d retry and grant flits wait, %0d trackers free in the model", cyc,
+               response_waiting, model_free);
+      repeat (LEVEL_HOLD_CYCLES) @(negedge clk);
+    end
+
+    // Release the credits and the requests
+    rsp_credit_hold = 1'b0;
+    requests_paused = 1'b0;
+    hold_ack_percent = 0;
+    drain_all();
+    $display("grant queue limit: %0d offers that a tracker allowed with 5 flits waiting, %0d with 6",
+             stat_offer_waiting[5] - offers_before[5], stat_offer_waiting[6] - offers_before[6]);
+    if ((stat_offer_waiting[5] == offers_before[5])
+        || (stat_offer_waiting[6] == offers_before[6])) begin
+      fail("no offer that a tracker allowed was made with 5 or 6 retry and grant flits waiting");
+    end
   endtask
 
   // Wait until every transaction has ended
@@ -1936,6 +2077,15 @@ module shn_trk_tb
     end
     $display("admission: %0d first trackers of a partition taken from its held trackers",
              stat_first_held);
+    $display("requests held above four flits after an offer refused for room: %0d cycles",
+             stat_request_room_held);
+    if (stat_request_room_held == 0) begin
+      fail("no request waited above four flits after an offer refused for room");
+    end
+    $display("grant offers that a tracker allowed, by retry and grant flits waiting 0 to 7: %0d %0d %0d %0d %0d %0d %0d %0d",
+             stat_offer_waiting[0], stat_offer_waiting[1], stat_offer_waiting[2],
+             stat_offer_waiting[3], stat_offer_waiting[4], stat_offer_waiting[5],
+             stat_offer_waiting[6], stat_offer_waiting[7]);
     if (moved_only) begin
       if ((stat_first_held == 0) || (stat_paused == 0)) begin
         fail("the run never moved an agent or took a first tracker from the held ones");
