@@ -1919,22 +1919,29 @@ cycle.
 
 An offer is refused when no tracker is held for the agent's partition and
 none can be reserved for it, and also while more than four ``RSPO_RETRY`` and
-``RSPO_CREDIT_GRANT`` flits wait for RSP_OUT. The agent then joins the tail
-of the round-robin FIFO and its wait starts again, so the wait from retry to
-grant also depends on when trackers end. The fair-sharing figure measures
-it under load. The home takes no new request from the request buffers while
-more than six such flits wait, nor, in the cycle after an offer was refused
-for RSP_OUT, while more than four wait.
+``RSPO_CREDIT_GRANT`` flits wait for RSP_OUT. A retry or grant waits from the
+cycle after the one in which it is decided until the cycle before it is on
+RSP_OUT, so a retry decided in the same cycle as a grant does not count
+against that grant, and it is sent ahead of it. The agent of a refused offer
+joins the tail of the round-robin FIFO and its wait starts again, so the
+wait from retry to grant also depends on when trackers end. The fair-sharing
+figure measures it under load.
+
+The home takes no new request from the request buffers while more than six
+such flits wait. In the cycle after an offer made while more than four
+waited, whether or not a tracker could be given for it, the home also takes
+no new request while more than four wait.
 
 At the ports the bound reads as follows. Let T be a cycle after an agent's
 ``RSPO_RETRY`` of class c from which, in every cycle, a tracker is held for
-the agent's partition or can be reserved for it, and no offer is refused for
-RSP_OUT. While ``AGING_LIMIT`` is unchanged, the agent's
+the agent's partition or can be reserved for it, and no offer is made while
+more than four such flits wait. While ``AGING_LIMIT`` is unchanged, the agent's
 ``RSPO_CREDIT_GRANT`` of class c is on RSP_OUT by cycle T + 20 ×
 (``AGING_LIMIT`` + 4) + 32, provided the fabric returns RSP_OUT credits at
 once. The 32 cycles cover the end of the tracker, an offer to the agent
 already refused, and the flits ahead of the grant on RSP_OUT, which are at
-most five retries and grants, each of which can alternate with a tracker's
+most five retries and grants (four waiting when the grant is given and a
+retry decided in the same cycle), each of which can alternate with a tracker's
 response. A tracker that a message from an agent ends (see the table of home
 actions) counts as ended in the cycle in which that message arrives. An
 agent that holds no tracker and no reservation can always be reserved, by

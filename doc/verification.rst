@@ -4,7 +4,8 @@ Verification plan
 Salween-HN is verified at the top level by one module-based SystemVerilog
 testbench (``dv/tb/shn_tb.sv``). Sixteen CA models keep small MOESI caches,
 four IO models issue reads, stream writes and atomics, and an AXI4 memory
-model answers with 120 cycles of latency and random backpressure. A
+model answers with random backpressure, its first R beat 121 cycles after
+the AR unless a test sets it. A
 transaction-level reference model of the home, written from the
 specification, follows every request, and a scoreboard checks every load
 against the line's global write order. The bound checker modules listed in
@@ -113,11 +114,11 @@ Top-level tests
        start 600 cycles after ``STATUS.INIT_DONE`` is read as set
        (``+rate_warm_cycles`` and ``+rate_window_cycles`` change both, to
        3,000 and 6,000 on seeds 22, 4 and 16). On seeds 22, 4 and 16 the
-       fabric adds no random latency (``+fab_lat=0``), so a flit reaches
-       its receiver two cycles after it is sent, and it passes a resent
-       request ahead of the fresh requests that its agent queued before it
-       (``+resend_first``), so it goes to the home on the agent's next
-       request credit.
+       fabric adds no random latency (``+fab_lat=0``), and a flit reaches
+       its receiver two cycles after it is sent. There the fabric also
+       passes a resent request ahead of the fresh requests that its agent
+       queued before it (``+resend_first``), and the request goes to the
+       home on the agent's next request credit.
        ``+read_agents`` limits the readers to the first agents, and
        ``+sequential_lines`` reads consecutive lines instead of random ones.
    * - ``perf_mem_rate_steps``
@@ -130,8 +131,9 @@ Top-level tests
        the flit and passes a resent read ahead of its agent's new ones. The
        first R beat comes 120 cycles after the AR. Spare readers wait for a
        free slot, so an agent sends its next read as soon as one ends. The
-       depth rises without a pause, so the CAs fill their 512-entry caches
-       at 12 reads and evict as they read.
+       depth rises without a pause between steps, and the CAs fill their
+       512-entry caches during the last step and then evict as they read.
+       Request latency is not held to 2,000 cycles.
    * - ``dbuf_unwritten_words``
      - 170
      - three rounds of 128 IO writes to fresh lines right after power-up,
@@ -1892,7 +1894,8 @@ Unit tests
        (admission, retry and grant, line chains, the stash refused after a
        replay behind an error or sweep victim), grant offers refused with
        five and six retry and grant flits waiting while RSP_OUT credits are
-       held, and a second build at 32
+       held, new requests held above four flits in the cycle after such an
+       offer, and a second build at 32
        trackers in which agents are moved one at a time under saturating
        load with a minimum of 2 in every partition
    * - ``ioamo``
@@ -3029,7 +3032,7 @@ before its data has arrived.
        head leaves
      - ``dir_dat_in_stall``, ``cc_pool_empty``, ``uc_isolation`` and 60 more
    * - ``cov_trk_response_queue_full``
-     - new requests wait while the retry and grant queue is full
+     - new requests wait for room in the retry and grant queue
      - ``retry_storm``, ``perf_stream_share``, ``dir_admit_first_tracker`` and 2 more
    * - ``cov_trk_rsp_credits_empty``
      - RSP_OUT credits run out

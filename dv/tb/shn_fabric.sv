@@ -112,6 +112,8 @@ module shn_fabric
   bit          resend_first;
   // With same_cycle set, the fabric steps on the falling clock edge, so a flit with no latency reaches
   // its receiver in the cycle in which it was sent, and a credit returned in a cycle is used from the next.
+  // A home reset and a test that changes the fabric's queues on the falling edge would race with it,
+  // so the mode is only for runs without either.
   bit          same_cycle;
 
   initial begin

@@ -996,6 +996,7 @@ module shn_tb
 
   // Reset the home; the last reset edge lets the fabric send an armed request
   task automatic reset_home(input int unsigned cycles);
+    if (u_fabric.same_cycle) test_error("a home reset with +fab_same_cycle, whose fabric steps on the falling edge");
     rst_n <= 1'b0;
     repeat (cycles - 1) @(posedge clk);
     reset_ending = 1'b1;

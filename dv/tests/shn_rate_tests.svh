@@ -328,7 +328,7 @@ localparam int unsigned RATE_STEP_WINDOW_CYCLES = 6000;
 localparam int unsigned RATE_STEP_SPARE_READERS = 2;
 
 // Raise the reads each agent keeps outstanding from 7 to 8 to 12 without a pause
-// The CAs fill their caches during the last depth and evict as they read, as any finite cache must.
+// The CAs fill their caches during the last depth and evict as they read.
 task automatic test_perf_mem_rate_steps();
   int unsigned depths[RATE_STEPS];
   int unsigned beats_start;
@@ -343,17 +343,18 @@ task automatic test_perf_mem_rate_steps();
   end
   settle();
 
-  // Memory of the throughput figure
+  // Set the memory of the throughput figure
   // The model counts from the cycle after the AR handshake, so 119 puts the first R beat 120 cycles after the AR.
   u_mem.read_latency = 119;
   u_mem.pace_pct = 0;
   u_mem.stall_pct = 20;
 
-  // Fabric without latency, credits back one cycle after the flit, resent reads ahead of new ones
+  // Pass flits at once and resent reads ahead of new ones
   u_fabric.latency_max = 0;
   u_fabric.credit_delay_max = 0;
   u_fabric.resend_first = 1'b1;
 
+  // Leave latency unbounded, because the 2,000-cycle bound belongs to the sharing figure and not to this load
   for (int agent = 0; agent < NUM_CA; agent++) ca_entry_limit[agent] = CA_CACHE_ENTRIES;
   for (int agent = 0; agent < NUM_AGENTS; agent++) u_checker.latency_free[agent] = 1'b1;
   wait_home_init("perf_mem_rate_steps");

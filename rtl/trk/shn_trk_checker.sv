@@ -376,6 +376,7 @@ module shn_trk_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     request_taken |-> (response_queue_count <= RESPONSE_COUNT_W'(REQUEST_WAIT_LIMIT)));
 
+  // Hold new requests above four flits after an offer refused for room
   request_after_room_refusal :
   assert property (@(posedge clk) disable iff (!rst_n)
     (grant_offer && (response_queue_count > RESPONSE_COUNT_W'(GRANT_WAIT_LIMIT))) |=>

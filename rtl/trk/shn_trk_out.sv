@@ -95,8 +95,8 @@ module shn_trk_out
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int unsigned REQUEST_ROOM = QUEUE_DEPTH - 2;
-  localparam int unsigned GRANT_ROOM = QUEUE_DEPTH - 4;
+  localparam int unsigned REQUEST_WAIT_LIMIT = QUEUE_DEPTH - 2;
+  localparam int unsigned GRANT_WAIT_LIMIT = QUEUE_DEPTH - 4;
 
   logic          [ RSP_CREDIT_W-1:0] rsp_credits;
   logic          [ DAT_CREDIT_W-1:0] dat_credits;
@@ -107,7 +107,7 @@ module shn_trk_out
   logic          [      QUEUE_W-1:0] queue_tail;
   logic          [QUEUE_COUNT_W-1:0] queue_count;
   logic                              queue_pop;
-  logic                              grant_refused;
+  logic                              room_refused;
   logic          [      SOURCES-1:0] source_request;
   logic          [      SOURCES-1:0] source_grant;
   logic                              source_any;
@@ -122,17 +122,19 @@ module shn_trk_out
   // Queue retry and grant responses in order
   // Both may arrive in one cycle, and a grant must never pass the retry that it answers,
   // so they share one queue with two write ports. When every fresh request is retried, each
-  // admission costs a retry and a grant on RSP_OUT. Grant offers stop two flits before new
-  // requests do, so a burst of grants cannot close the request input. After an offer is refused
-  // for room, new requests stop at the grant level for a cycle, so retries cannot starve grants.
-  assign grant_space = queue_count <= QUEUE_COUNT_W'(GRANT_ROOM);
-  assign retry_space = (queue_count <= QUEUE_COUNT_W'(REQUEST_ROOM)) && !(grant_refused && !grant_space);
+  // admission costs a retry and a grant on RSP_OUT. Grant offers stop at four waiting flits and
+  // new requests at six, so a run of grants leaves room for the retries of new requests. New
+  // requests also stop at four in the cycle after an offer refused for room, so that a stream of
+  // retries cannot starve grants.
+  assign grant_space = queue_count <= QUEUE_COUNT_W'(GRANT_WAIT_LIMIT);
+  assign retry_space = (queue_count <= QUEUE_COUNT_W'(REQUEST_WAIT_LIMIT))
+                       && !(room_refused && !grant_space);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      grant_refused <= 1'b0;
+      room_refused <= 1'b0;
     end else begin
-      grant_refused <= grant_offer && !grant_space;
+      room_refused <= grant_offer && !grant_space;
     end
   end
 

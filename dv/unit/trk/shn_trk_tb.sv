@@ -759,8 +759,6 @@ module shn_trk_tb
       if (response_waiting < 0) begin
         fail("retry or grant flit on RSP_OUT with none waiting");
         response_waiting = 0;
-    room_refused = 1'b0;
-    stat_request_room_held = 0;
       end
     end
     waiting_before = response_waiting;
@@ -768,7 +766,7 @@ module shn_trk_tb
     // Note an offer refused for room, which holds new requests above four flits in the next cycle
     room_refused_before = room_refused;
     room_refused = rty.grant && (waiting_before > int'(GRANT_WAIT_LIMIT));
-    if (req.valid && room_refused_before && (waiting_before > int'(GRANT_WAIT_LIMIT))
+    if (req.valid && look.ready && room_refused_before && (waiting_before > int'(GRANT_WAIT_LIMIT))
         && (waiting_before <= int'(REQUEST_WAIT_LIMIT))) begin
       stat_request_room_held++;
     end
@@ -1685,6 +1683,8 @@ module shn_trk_tb
     rsp_return_now = 1'b0;
     requests_paused = 1'b0;
     response_waiting = 0;
+    room_refused = 1'b0;
+    stat_request_room_held = 0;
     stat_offer_waiting = '{default: 0};
     full_part = 0;
     load_percent = 60;
