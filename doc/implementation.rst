@@ -657,38 +657,38 @@ Results
      - Required
      - Measured
    * - Cells at full size, macros included
-     - ``make synth``, 2c1e434
+     - ``make synth``, 6f728fe
      - none
-     - 852,513
+     - 852,515
    * - Area at full size, macros included
-     - ``make synth``, 2c1e434
+     - ``make synth``, 6f728fe
      - none
-     - 193,526.6 um2
+     - 193,527.7 um2
    * - Worst setup slack at WC, full size, before placement
-     - ``make synth``, 2c1e434
+     - ``make synth``, 6f728fe
      - 0 ps or more
      - 55.8 ps, on a path from the read pointer of the ingress's inbound
        beat stage through the snoop unit's response collection and the data
        buffer to the DAT_OUT credit count of ``shn_trk_out``
    * - Worst hold slack at BC, full size, before placement
-     - ``make synth``, 2c1e434
+     - ``make synth``, 6f728fe
      - 0 ps or more
      - -2.0 ps (missed), at the input of the snoop queue's target RAM,
        whose write data comes straight from a flop
    * - Cells at the gate-test sizes, macros included
-     - ``make pnr_netlist``, c1be902
+     - ``make pnr_netlist``, 6f728fe
      - none
-     - 567,325
+     - 567,339
    * - Peak memory of each Icarus compile of that netlist
-     - ``make pnr_netlist``, c1be902
+     - ``make pnr_netlist``, 6f728fe
      - none
      - 5.7 GB
    * - Control outputs known after reset, netlist at the gate-test sizes
-     - ``make pnr_netlist``, c1be902
+     - ``make pnr_netlist``, 6f728fe
      - all
      - all, in each of 64 cycles
    * - Line test on the netlist at the gate-test sizes
-     - ``make pnr_netlist``, c1be902
+     - ``make pnr_netlist``, 6f728fe
      - pass
      - pass
 
@@ -797,13 +797,13 @@ peak memory is the largest of any step, which is the detailed router's.
      - 142 min
      - 12.6 GB
    * - ``shn_trk_out``
-     - 8fc7802
+     - 6f728fe
      - 50 ps
-     - 51,589
-     - 420.8 / 794.1
-     - 70.8 / 50.1
-     - 48 min
-     - 8.0 GB
+     - 51,811
+     - 428.9 / 792.8
+     - 39.6 / 50.1
+     - 58 min
+     - 9.0 GB
    * - ``shn_trk_stash``, 25% utilization
      - bcdde90
      - 40 ps
@@ -906,7 +906,8 @@ on a path through the unit from ``datin_flit`` to ``datin_discard``. All
 three global routes have no overflow. The earliest register of each routed
 tree at BC comes after the port clock: 117.0 ps for ``shn_dbuf``, 127.7 ps
 for ``shn_sf_bank`` and 129.2 ps for ``shn_snp``. ``shn_trk_out``'s earliest
-register is at 86.3 ps at BC, after its 50 ps port clock.
+register is at 88.8 ps at BC, after its 50 ps port clock, its hold repair
+finds no endpoint to fix, and its global route has no overflow.
 
 ``shn_trk_cam``, ``shn_trk_seq`` and ``shn_sf_row_dec`` are laid out on dies
 of 97.6 um, 79.0 um and 98.2 um square, and their global routes have no

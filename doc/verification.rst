@@ -530,13 +530,17 @@ Top-level tests
 
 ``make scale`` runs ``rand_sharing`` and ``rand_sharing_stash`` at 200,000
 transactions, ``perf_stream_share`` over 100,000 cycles and the ``sf`` unit
-test on ten seeds, outside CI. Its last run, on commit c1be902, passed every
-part, with no superset error in any run. It reused a testbench build of the
+test on ten seeds, outside CI. Its last whole run, on commit c1be902, passed
+every part. The list of top-level runs (``dv/scale_tests.txt``) ran again on
+commit ce61a55, with the retry and grant queue rule of the present RTL, and
+passed with no superset error in any run. It reused a testbench build of the
 same tree without coverage (``REUSE_BUILD=1``). The four random runs gave the
-same loads, latencies and stash counts as the run on commit 28dd46e, before
-the request buffer passed resent requests ahead of fresh ones.
+same loads, latencies and stash counts as the runs on commits c1be902 and
+28dd46e, and ``perf_stream_share`` moved from 0.5% to 0.6%. The ``sf`` unit
+test on ten seeds, whose RTL has not changed since, last ran on commit
+c1be902.
 
-.. list-table:: Rows of ``make scale`` on commit c1be902
+.. list-table:: Rows of the top-level runs of ``make scale`` on commit ce61a55
    :header-rows: 1
    :widths: 34 22 22 22
 
@@ -563,9 +567,9 @@ the request buffer passed resent requests ahead of fresh ones.
      - 5,390 stashing writes, 2,438 taken, 2,952 declined, none dropped or
        cancelled
    * - ``perf_stream_share`` 72
-     - 47,625, 0
-     - 1,307 cycles
-     - largest share deviation 0.5%
+     - 47,367, 0
+     - 1,304 cycles
+     - largest share deviation 0.6%
 
 Admission review tests
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -3270,8 +3274,8 @@ Results
 -------
 
 The figures below were printed by ``make coverage`` on the data of
-``make test`` in a run of ``.ci/run`` on commit bffd618. That ``make test``
-ended with 144 passed and 0 failed, with ``rand_stash_cancel`` seed 205
+``make test`` in a run of ``.ci/run`` on commit 6f728fe. That ``make test``
+ended with 145 passed and 0 failed, with ``rand_stash_cancel`` seed 205
 failing as listed. Release 1.0 measured 95.6% of lines,
 96.0% of branches and 51 of 53 cover points.
 
@@ -3285,11 +3289,11 @@ failing as listed. Release 1.0 measured 95.6% of lines,
      - Make target
    * - RTL line points covered
      - 90%
-     - 95.5% (942 of 986)
+     - 95.5% (943 of 987)
      - ``make coverage``
    * - RTL branch points covered
      - 90%
-     - 96.3% (1,188 of 1,234)
+     - 96.3% (1,190 of 1,236)
      - ``make coverage``
    * - Cover points reached
      - all 84

@@ -7,7 +7,8 @@ shift
 here="$(cd "$(dirname "$0")" && pwd)"
 root="$(dirname "$here")"
 known="$here/known_issues.txt"
-timeout_seconds="${TEST_TIMEOUT:-300}"
+# A wide wall-clock limit, because each test's cycle watchdog is the real bound
+timeout_seconds="${TEST_TIMEOUT:-1200}"
 
 # Tests and their fixed seeds
 tests=(

@@ -120,14 +120,13 @@ that takes many minutes to compile.
 ## Measured results
 
 The rows without a make target were printed by `make test` (fixed seeds) in
-a run of `.ci/run` on commit bffd618, and the `make coverage` rows by that
-target on the same run's data; every figure line of that run was the same
-as in the run on commit d10272f before it. The rows marked `make scale`
-come from one run of that target on commit c1be902 (`doc/verification.rst`,
-Results). Commits after bffd618 change only documents and the place of the
-tracker unit test's second build, which now always follows its first run
-(that unit test and two of its mutant rows ran on the change, not the whole
-`.ci/run`).
+a run of `.ci/run` on commit 6f728fe, and the `make coverage` rows by that
+target on the same run's data. The rows marked `make scale` come from a run
+of that target's top-level list on commit ce61a55, whose RTL differs from
+that of 6f728fe only in names and comments, and its filter unit test last
+ran on commit c1be902 (`doc/verification.rst`, Top-level tests). Commits
+after 6f728fe change only documents, known-issue lines and the default
+wall-clock limit of `dv/run_tests.sh`.
 The `make synth` and `make pnr` rows sum up the figures of
 `doc/implementation.rst` (Results and Unit layout results), which gives each
 figure with the commit that it ran on.
@@ -143,7 +142,7 @@ figure with the commit that it ran on.
 | Forwarding snoop after acceptance, under snoop load | at most 8 cycles | 7 cycles | perf_fwd_latency |
 | Random memory reads returned per cycle | at least 0.45 lines | 0.491 lines | perf_mem_rate |
 | Random memory reads returned per cycle with 140 and 320 reads offered, more than the 128 trackers | at least 0.45 lines | 0.500 and 0.486 lines | perf_mem_rate_oversub |
-| Random memory reads returned per cycle with 160, 180 and 240 reads outstanding, each resent read sent ahead of its agent's new ones, 6,000 cycles | at least 0.45 lines | 0.499, 0.500 and 0.500 lines | perf_mem_rate_oversub |
+| Random memory reads returned per cycle with 140, then 160, then 240 reads outstanding in one run, a fabric that passes each flit in the cycle it is sent and returns each credit one cycle after its flit, each resent read sent ahead of its agent's new ones, 6,000 cycles at each | at least 0.45 lines | 0.500, 0.500 and 0.498 lines | perf_mem_rate_steps |
 | Worst same-line atomic chain latency | at most 2,000 cycles | 410 cycles | dir_amo_chain_latency |
 | Worst miss in a set whose four masked ways are held by hot lines | at most 2,000 cycles | 243 cycles | dir_busy_way_starve |
 | Data mismatches in random sharing, seeds 11 and 12 of 30,000 transactions each | 0 over 200,000 transactions | 0 in 48,209 checked loads | rand_sharing |
@@ -151,16 +150,16 @@ figure with the commit that it ran on.
 | Data mismatches in random sharing, seeds 101 and 102 of 200,000 transactions each | 0 over 200,000 transactions | 0 in 320,796 checked loads | rand_sharing (`make scale`) |
 | Worst request latency in random sharing, same runs | at most 2,000 cycles | 1,236 cycles | rand_sharing (`make scale`) |
 | Data mismatches with the 1,024 pool vectors running empty three times, all 20 agents | 0 | 0 | cc_pool_empty |
-| Victim p99 wait from retry to grant, 15 agents saturating one class | at most 256 cycles | 8 cycles | perf_retry_fairness |
-| Largest deviation of a streaming agent's share from one sixteenth, 100,000 cycles | at most 10% | 0.5% | perf_stream_share (`make scale`) |
-| Largest deviation of a streaming agent's share from one sixteenth, 40,000 cycles | at most 10% | 1.1% | perf_stream_share |
+| Victim p99 wait from retry to grant, 15 agents saturating one class | at most 256 cycles | 19 cycles | perf_retry_fairness |
+| Largest deviation of a streaming agent's share from one sixteenth, 100,000 cycles | at most 10% | 0.6% | perf_stream_share (`make scale`) |
+| Largest deviation of a streaming agent's share from one sixteenth, 40,000 cycles | at most 10% | 0.7% | perf_stream_share |
 | Class 0 share of ingress picks, weights 3 to 1 and 1 to 4 | 75% and 20%, within 5 points | 75.0% and 20.0% | qos_weights |
-| Class 0 share of credit grants, weights 3 to 1 and 1 to 4 | 75% and 20%, within 5 points | 77.3% and 18.1% | qos_weights |
+| Class 0 share of credit grants, weights 3 to 1 and 1 to 4 | 75% and 20%, within 5 points | 78.2% and 19.3% | qos_weights |
 | Other picks while an agent has a head in its request buffer, aging limit 64 | at most 83 | 55 | qos_weights |
 | Other picks while a request that found its agent's buffer empty heads it, aging limit 4 | at most 23 | 17 | qos_head_start |
 | Longest grant wait of ten class 1 agents behind 138 class 0 retries, aging limit 1 | at most 132 cycles | 20 cycles | qos_grant_wait |
 | Back-invalidations of partition A's lines while B streams four times its ways | 0 | 0 | uc_isolation |
-| Partition A's fewest trackers (held, reserved or held for A) while A waits | at least its minimum (48) | 55 | uc_isolation |
+| Partition A's fewest trackers (held, reserved or held for A) while A waits | at least its minimum (48) | 54 | uc_isolation |
 | Data mismatches in random sharing with IO agents mixed in and half their writes stashing, seed 13, 10,035 transactions | 0 | 0 in 7,775 checked loads | rand_sharing_stash |
 | Worst request latency in the same run | at most 2,000 cycles | 1,290 cycles | rand_sharing_stash |
 | Stashes taken, declined, dropped and cancelled in the same run (245 stashing writes) | none given | 50.2%, 49.8%, 0%, 0% | rand_sharing_stash |
@@ -171,7 +170,7 @@ figure with the commit that it ran on.
 | Stashes taken, declined, dropped and cancelled in the same runs (10,807 stashing writes) | none given | 46.0%, 54.0%, 0%, 0% | rand_sharing_stash (`make scale`) |
 | Back-invalidations of partition A's lines while B streams four times its ways and B's IO agents stash into B's CAs | 0 | 0 | uc_isolation_stash |
 | Partition A's fewest trackers while A waits, same run | at least its minimum (48) | 55 | uc_isolation_stash |
-| Stashes taken, declined, dropped and cancelled in the same run (324 stashing writes) | none given | 42.6%, 57.4%, 0%, 0% | uc_isolation_stash |
+| Stashes taken, declined, dropped and cancelled in the same run (319 stashing writes) | none given | 50.5%, 49.5%, 0%, 0% | uc_isolation_stash |
 | Cycles from a stashing write's admission to the first stash beat, idle | none given | 29 (14 to the offer, 10 from the take to the first beat) | perf_stash_latency |
 | RTL line points covered by the top-level tests | at least 90% | 95.5% | `make coverage` |
 | RTL branch points covered by the top-level tests | at least 90% | 96.3% | `make coverage` |
@@ -184,8 +183,8 @@ figure with the commit that it ran on.
 The fairness figures are measured at the reset configuration. Each
 saturating CA writes and reads 16 hot lines from 20 threads, so that requests
 wait in same-line chains on their trackers. In the victim run of the
-30,000-cycle window the victim was retried and granted 669 times and the
-streaming CAs were retried 9,335 times.
+30,000-cycle window the victim was retried and granted 665 times and the
+streaming CAs were retried 9,370 times.
 
 Streams of misses to memory do not fill the trackers at the reset
 configuration. With eight miss threads and four hot-line writers per CA on 12
@@ -204,8 +203,8 @@ model's default of withholding R on 20% of cycles an earlier design measured
 The random sharing runs pass with no data mismatch, no single-writer
 violation, no filter-superset violation and no reference-model report. They
 make no back-invalidation, because the random pool fits the filter. All eight
-unit tests pass. In the run of `.ci/run` on commit bffd618, `make test`
-ended with 144 passed and 0 failed: 136 top-level tests and the 8 unit tests
+unit tests pass. In the run of `.ci/run` on commit 6f728fe, `make test`
+ended with 145 passed and 0 failed: 137 top-level tests and the 8 unit tests
 passed, and `rand_stash_cancel` seed 205 failed as listed in
 `dv/known_issues.txt`.
 
@@ -253,7 +252,8 @@ is known in the design. The release has these open points:
   machine's memory. Every unit but those two has a layout on its present
   files (`shn_rx` on commit 3c12661, with its request buffers that pass
   resent requests ahead of fresh ones), as does every module of the two but
-  `shn_trk_admit`. That module misses setup at WC by 51.0 ps after its global
+  `shn_trk_admit` (`shn_trk_out` on commit 6f728fe, with the present limits
+  of its retry and grant queue). That module misses setup at WC by 51.0 ps after its global
   route (`make pnr_unit` on commit 93a8559), on paths from its inputs through
   about 55 cells, which need an RTL change. The own logic of `shn_trk` and
   `shn_sf` is not laid out (`pnr_units_not_run`, `pnr_router_memory`, and
@@ -380,28 +380,32 @@ is known in the design. The release has these open points:
 - The message model leaves out some combinations (retry with victims or
   errors, races between requests with pool exhaustion), checks no liveness,
   and does not hold the admission rules of design review rows 19 to 22.
-- CI time. A run of `.ci/run` on a clean clone of commit bffd618 with an
-  empty HOME on six cores (pinned with `taskset`) passed in 25 minutes. The
-  testbench build took 335 s, `make test` ended with 144 passed and 0
-  failed, `make coverage` gave 95.5% of lines, 96.3% of branches and 82 of
-  84 cover points, `make mutants` killed 78 of 80 unit rows (m11 and m18
-  waived or proved equivalent) in about 11 minutes and held 486 MB of disk
-  at its end, and `make formal` passed. On two cores (pinned with
-  `taskset`, empty HOME) the whole `.ci/run` on commit 16149b4 passed in 64
-  minutes, with the same results: 37 minutes up to the end of `make
-  coverage`, with a testbench build of 956 s, and 26 minutes for
-  `make mutants`. That is under the 120-minute limit but past the
-  half-hour aim.
-- Mutants: 90 rows in `dv/mutants/mutants.tsv`, all deliberate test bugs
+- CI time. A run of `.ci/run` on a clean clone of commit 6f728fe with an
+  empty HOME on four cores (pinned with `taskset`, beside other jobs)
+  passed in 33 minutes. The testbench build took 466 s, `make test` ended
+  with 145 passed and 0 failed in about 20 minutes, `make coverage` gave
+  95.5% of lines, 96.3% of branches and 82 of 84 cover points, `make
+  mutants` killed 80 of 82 unit rows (m11 and m18 waived or proved
+  equivalent) in about 12 minutes and held 509 MB of disk at its end, and
+  `make formal` passed. On two cores (pinned with `taskset`, empty HOME) the
+  whole `.ci/run` on commit 16149b4 passed in 64 minutes: 37 minutes up to
+  the end of `make coverage`, with a testbench build of 956 s, and 26
+  minutes for `make mutants`. That is under the 120-minute limit but past
+  the half-hour aim, and the present tree, with one more top-level test of
+  about six minutes and two more tracker rows, was not timed on two cores.
+- Mutants: 92 rows in `dv/mutants/mutants.tsv`, all deliberate test bugs
   applied to copies of the tree. The table's header names the rows that
   left it and why (m8 and m31 do not build, the lines of m9, m13, m25, m29
-  and m30 are gone) and how each group was written. CI runs the 80 rows of
+  and m30 are gone) and how each group was written. CI runs the 82 rows of
   the units in `dv/mutants/ci_units.txt` that a unit test catches (`make
   mutants`). The ingress, the memory master and the snoop unit now have unit
   tests, so their rows m23, m24, m26, m27 and m28 moved from top-level tests
   to the `rx`, `mem` and `snp` unit tests, which kill them, and the
   hand-written rows m70 to m79, m90 to m95 and m97 to m101 over those units are killed by
-  the same tests. The rows m60 to m69 over the set reservation's refusal
+  the same tests. m103 and m104 set the retry and grant queue's limit on
+  grant offers back to that of new requests and drop the hold of new
+  requests after an offer refused for room, and the tracker unit test kills
+  both, also in copies built without the tracker checker. The rows m60 to m69 over the set reservation's refusal
   order, the miss served in I on all-poisoned ways and the scrub of a lost
   XOR word, and m96 over the sweep's write-back of a newly poisoned way, are
   killed by the `sf` unit test. `make mutants_top` runs the ten rows that
