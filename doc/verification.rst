@@ -122,9 +122,10 @@ Top-level tests
        ``+read_agents`` limits the readers to the first agents, and
        ``+sequential_lines`` reads consecutive lines instead of random ones.
    * - ``perf_mem_rate_steps``
-     - 2
+     - 2, 4
      - memory reads returned per cycle in one run while every agent keeps
-       7, then 8, then 12 reads of new lines outstanding, each depth
+       7, then 8, then 12 reads of new lines outstanding (on seed 4 with
+       ``+rate_steps_deep`` also 16, 20 and 24), each depth
        measured over 6,000 cycles after 3,000 cycles of warm-up and held to
        0.45 lines per cycle. The fabric passes every flit in the cycle it is
        sent (``+fab_same_cycle``), returns each home credit one cycle after

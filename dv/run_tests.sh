@@ -35,6 +35,7 @@ tests=(
   "perf_mem_rate_oversub 4 +reads_per_agent=9 +resend_first +fab_lat=0 +rate_warm_cycles=3000 +rate_window_cycles=6000"
   "perf_mem_rate_oversub 16 +reads_per_agent=12 +resend_first +fab_lat=0 +rate_warm_cycles=3000 +rate_window_cycles=6000"
   "perf_mem_rate_steps 2 +fab_same_cycle"
+  "perf_mem_rate_steps 4 +fab_same_cycle +rate_steps_deep"
   "perf_fwd_latency 33"
   "io_read_write 41"
   "io_atomic_cas 42"

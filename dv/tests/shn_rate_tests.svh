@@ -322,21 +322,22 @@ task automatic test_perf_mem_rate_oversub();
 endtask
 
 // Memory reads at rising depths in one run
-localparam int unsigned RATE_STEPS = 3;
 localparam int unsigned RATE_STEP_WARM_CYCLES = 3000;
 localparam int unsigned RATE_STEP_WINDOW_CYCLES = 6000;
 localparam int unsigned RATE_STEP_SPARE_READERS = 2;
 
-// Raise the reads each agent keeps outstanding from 7 to 8 to 12 without a pause
-// The CAs fill their caches during the last depth and evict as they read.
+// Raise the reads each agent keeps outstanding from 7 to 8 to 12 without a pause, and on to 16,
+// 20 and 24 with +rate_steps_deep
+// The CAs fill their caches during the 12-read step and evict as they read.
 task automatic test_perf_mem_rate_steps();
-  int unsigned depths[RATE_STEPS];
+  int unsigned depths[$];
   int unsigned beats_start;
   int unsigned retries_start;
   int unsigned grants_start;
   int unsigned threads;
   real rate;
   depths = '{7, 8, 12};
+  if ($test$plusargs("rate_steps_deep")) depths = '{7, 8, 12, 16, 20, 24};
   if (!u_fabric.same_cycle) begin
     test_error("perf_mem_rate_steps needs +fab_same_cycle, so that the fabric passes each flit in the cycle it is sent");
     return;
@@ -361,7 +362,7 @@ task automatic test_perf_mem_rate_steps();
 
   random_stop = 1'b0;
   threads = 0;
-  for (int step = 0; step < RATE_STEPS; step++) begin
+  for (int step = 0; step < depths.size(); step++) begin
     // Hold each agent to its depth, with spare readers that send the next read as soon as a slot frees
     for (int agent = 0; agent < NUM_CA; agent++) ca_slot_limit[agent] = depths[step];
     for (int io = 0; io < NUM_IO; io++) io_slot_limit[io] = depths[step];

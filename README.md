@@ -258,6 +258,16 @@ is known in the design. The release has these open points:
   about 55 cells, which need an RTL change. The own logic of `shn_trk` and
   `shn_sf` is not laid out (`pnr_units_not_run`, `pnr_router_memory`, and
   `doc/implementation.rst`, Unit layout results).
+- Memory reads at more than 12 outstanding per agent. With the fabric of
+  `perf_mem_rate_steps` and the depth raised on to 16, 20 and 24 reads per
+  agent (`+rate_steps_deep`), seeds 4 and 5 give 0.444, 0.445 and 0.445
+  lines per cycle, below the 0.45 of the specification, while seeds 1, 2, 3
+  and 6 give 0.490 or more. In that run the home stays in a state in which about a quarter of
+  the ingress picks are fresh reads that are retried, and the picks, shared
+  with the CA evictions, leave too few for reads. The RTL before the
+  present retry and grant queue rule reached the same state (0.4498 lines
+  per cycle on seed 4 from 16 reads and on seed 1 at 24), so that rule does
+  not end it, and no mend has been made (`perf_mem_rate_steps@4`).
 - Hold misses at full size before placement, at the input of the snoop
   queue's target RAM, whose write data comes straight from a flop. The
   layout flow's hold repair pads such paths in the units laid out, but the
@@ -388,11 +398,10 @@ is known in the design. The release has these open points:
   mutants` killed 80 of 82 unit rows (m11 and m18 waived or proved
   equivalent) in about 12 minutes and held 509 MB of disk at its end, and
   `make formal` passed. On two cores (pinned with `taskset`, empty HOME) the
-  whole `.ci/run` on commit 16149b4 passed in 64 minutes: 37 minutes up to
-  the end of `make coverage`, with a testbench build of 956 s, and 26
-  minutes for `make mutants`. That is under the 120-minute limit but past
-  the half-hour aim, and the present tree, with one more top-level test of
-  about six minutes and two more tracker rows, was not timed on two cores.
+  whole `.ci/run` on commit 666285b passed in 65 minutes with the same
+  results: 38 minutes up to the end of `make coverage`, with a testbench
+  build of 826 s, and 27 minutes for `make mutants`. That is under the
+  120-minute limit but past the half-hour aim.
 - Mutants: 92 rows in `dv/mutants/mutants.tsv`, all deliberate test bugs
   applied to copies of the tree. The table's header names the rows that
   left it and why (m8 and m31 do not build, the lines of m9, m13, m25, m29
