@@ -125,8 +125,10 @@ target on the same run's data. The rows marked `make scale` come from a run
 of that target's top-level list on commit ce61a55, whose RTL differs from
 that of 6f728fe only in names and comments, and its filter unit test last
 ran on commit c1be902 (`doc/verification.rst`, Top-level tests). Commits
-after 6f728fe change only documents, known-issue lines and the default
-wall-clock limit of `dv/run_tests.sh`.
+after 6f728fe change documents, known-issue lines and the default
+wall-clock limit of `dv/run_tests.sh`, and add the run of
+`perf_mem_rate_steps` on seed 4 to 24 reads per agent, which is listed as
+a known issue and does not change the figures above.
 The `make synth` and `make pnr` rows sum up the figures of
 `doc/implementation.rst` (Results and Unit layout results), which gives each
 figure with the commit that it ran on.
@@ -401,7 +403,11 @@ is known in the design. The release has these open points:
   whole `.ci/run` on commit 666285b passed in 65 minutes with the same
   results: 38 minutes up to the end of `make coverage`, with a testbench
   build of 826 s, and 27 minutes for `make mutants`. That is under the
-  120-minute limit but past the half-hour aim.
+  120-minute limit but past the half-hour aim. A run on commit 9bc4f17,
+  which adds the seed 4 run of `perf_mem_rate_steps` to 24 reads per agent,
+  passed on six cores (pinned with `taskset`, empty HOME) in 34 minutes with
+  the same figure lines, and that run failed as listed; it was not timed on
+  two cores.
 - Mutants: 92 rows in `dv/mutants/mutants.tsv`, all deliberate test bugs
   applied to copies of the tree. The table's header names the rows that
   left it and why (m8 and m31 do not build, the lines of m9, m13, m25, m29
